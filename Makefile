@@ -1,0 +1,77 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and mutant runs
+# =============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+TOP         ?= sbq_top
+FILELIST    := rtl/sbq.f
+LINT_CFG    := rtl/sbq_lint.vlt
+BUILD       := build
+JOBS        ?= $(shell nproc)
+export TMPDIR := /tmp
+
+# shipped builds: D_MAX at four engines, engine count at D_MAX 11
+BUILDS      := 3:4 5:4 7:4 11:4 17:4 11:2 11:3 11:5 11:6 11:7 11:8
+ELAB_BUILDS := 3:2 11:4
+
+.PHONY: all ci lint test elab mutants mutants-draw clean
+
+all: ci
+
+ci: lint test elab mutants
+
+# -----------------------------------------------------------------------------
+# lint
+# -----------------------------------------------------------------------------
+
+lint:
+	@for build in $(BUILDS); do \
+	  d=$${build%%:*}; n=$${build##*:}; \
+	  echo "lint D_MAX=$$d NUM_ENGINES=$$n"; \
+	  verilator --lint-only -Wall -Irtl $(LINT_CFG) -f $(FILELIST) \
+	    --top-module $(TOP) -GDMax=$$d -GNumEngines=$$n; \
+	  slang -q -Irtl -f $(FILELIST) --top $(TOP) \
+	    -G DMax=$$d -G NumEngines=$$n; \
+	done
+
+# -----------------------------------------------------------------------------
+# test
+# -----------------------------------------------------------------------------
+
+test:
+	python3 -m pytest -n $(JOBS) --dist loadfile dv/tests
+
+# -----------------------------------------------------------------------------
+# elaboration: no latch, loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for build in $(ELAB_BUILDS); do \
+	  d=$${build%%:*}; n=$${build##*:}; \
+	  echo "elab D_MAX=$$d NUM_ENGINES=$$n"; \
+	  yosys -q -l $(BUILD)/elab/elab_$${d}_$${n}.log -p " \
+	    read_slang -Irtl -f $(FILELIST) --top $(TOP) \
+	      -G DMax=$$d -G NumEngines=$$n; \
+	    hierarchy -check -top $(TOP); \
+	    proc; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    flatten; \
+	    opt_clean; \
+	    check -assert"; \
+	done
+
+# -----------------------------------------------------------------------------
+# mutants
+# -----------------------------------------------------------------------------
+
+mutants:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv
+
+mutants-draw:
+	python3 dv/mutants/draw_mutants.py --table dv/mutants/mutants.tsv
+
+clean:
+	rm -rf $(BUILD)

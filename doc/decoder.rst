@@ -1,0 +1,447 @@
+=====================================
+Sandbag-QEC decoding engine reference
+=====================================
+
+.. sectnum::
+
+This document defines the decoding graph of one window and the union-find
+algorithm that every engine runs on it. The algorithm is given as a sequential
+reference. The RTL pipelines it, but its result (every corrected edge, the
+committed masks, the step count and the three check values) is exactly the
+result of the sequential reference, window by window.
+
+Code geometry
+=============
+
+Plaquettes and data qubits
+--------------------------
+
+For a run-time distance ``d`` (odd, 3 to ``D_MAX``) the plaquette positions
+form a ``(d+1) x (d+1)`` grid at ``(i, j)`` with ``0 <= i, j <= d``, and the data
+qubits form a ``d x d`` grid at ``(r, c)``. Plaquette ``(i, j)`` covers the
+data qubits ``(r, c)`` with ``r`` in ``{i-1, i}`` and ``c`` in ``{j-1, j}`` that
+lie on the grid.
+
+A position has basis X when ``i + j`` is even and basis Z when ``i + j`` is
+odd. Which positions hold a plaquette is given below.
+
+.. list-table:: Plaquettes present on the grid
+   :header-rows: 1
+
+   * - Basis
+     - Rows
+     - Columns
+     - Count per row
+   * - X
+     - ``i = 0``
+     - even ``j``, ``2 <= j <= d-1``
+     - ``(d-1)/2``
+   * - X
+     - ``1 <= i <= d-1``
+     - ``1 <= j <= d-1`` with ``i + j`` even
+     - ``(d-1)/2``
+   * - X
+     - ``i = d``
+     - odd ``j``, ``1 <= j <= d-2``
+     - ``(d-1)/2``
+   * - Z
+     - ``1 <= i <= d-1``
+     - ``0 <= j <= d`` with ``i + j`` odd
+     - ``(d+1)/2``
+
+Each basis has ``S = (d^2 - 1)/2`` plaquettes. A position of a basis's parity
+that holds no plaquette is a *boundary position* of that basis. For X these
+are the positions with ``j = 0`` or ``j = d``, and for Z the positions with
+``i = 0`` or ``i = d``.
+
+Addresses
+---------
+
+A position of one basis is named by its row ``i`` and its half-column
+``jh = j >> 1``. Both bases use the same ``jh`` range because positions of one
+parity in one row differ in ``j`` by 2. Given ``i`` and ``jh``, the column is
+``j = 2*jh + (i mod 2)`` for X and ``j = 2*jh + 1 - (i mod 2)`` for Z.
+
+Addresses use the ``D_MAX`` grid for every run-time ``d``, with the constants
+``HALF = (D_MAX+1)/2`` and ``VPL = ceil((D_MAX+1)^2 / 2)``:
+
+.. list-table:: Address formulas
+   :header-rows: 1
+
+   * - Quantity
+     - Formula
+   * - plaquette index in a layer
+     - ``p = i * HALF + jh``
+   * - vertex address
+     - ``v = t * VPL + p`` for window layer ``t``
+   * - edge address
+     - ``4 * v_owner + slot`` with slot DL = 0, DR = 1, TD = 2
+   * - data-qubit bit in engine masks
+     - ``r * D_MAX + c``
+   * - crossing-mask bit
+     - ``p`` of the plaquette
+
+Ascending vertex address is the same order as ascending ``(t, i, jh)``.
+
+Decoding graph of a window
+==========================
+
+Layers and vertices
+-------------------
+
+A window of ``n`` layers has window layers ``t = 0 .. n-1``. Window layer 0
+is the lowest round of the window. A *real vertex* is ``(t, i, jh)`` for a
+plaquette of the window's basis and ``0 <= t <= n-1``. Boundary positions in
+those layers and every position of layer ``n`` (the virtual layer) and of
+layer ``-1`` belong to the boundary. In the union-find all boundary positions
+act as one boundary node.
+
+Edges and ownership
+-------------------
+
+Every edge is owned by one position and stored in one of its three slots.
+
+.. list-table:: Edge slots
+   :header-rows: 1
+
+   * - Slot
+     - Owner ``(t, i, j)``
+     - Other end
+     - Exists when
+     - Class
+   * - DL
+     - any position of the basis
+     - ``(t, i+1, j-1)``
+     - ``t < n``, ``i <= d-1``, ``j >= 1``
+     - space, data qubit ``(i, j-1)``
+   * - DR
+     - any position of the basis
+     - ``(t, i+1, j+1)``
+     - ``t < n``, ``i <= d-1``, ``j <= d-1``
+     - space, data qubit ``(i, j)``
+   * - TD
+     - a plaquette
+     - ``(t-1, i, j)``
+     - ``1 <= t <= n-1``; ``t = 0`` when the lower boundary is open;
+       ``t = n`` when the upper boundary is open
+     - time, measurement of ``(i, j)`` in window round ``t - 1``
+
+Only one end of a space edge can be a boundary position, so every edge has at
+least one real end. A time edge owned by layer 0 ends at the boundary below,
+and one owned by layer ``n`` joins the top layer to the boundary above. Space
+edges weigh ``W_SPACE`` and time edges ``W_TIME`` (1 to 15).
+
+Incident edges and growth order
+-------------------------------
+
+A real vertex ``(t, i, j)`` has up to six incident edges. They are visited in
+the order of their direction codes. The opposite of code ``c`` is ``7 - c``.
+
+.. list-table:: Direction codes
+   :header-rows: 1
+
+   * - Code
+     - Direction
+     - Edge
+     - Far end
+   * - 1
+     - UL
+     - DR of ``(t, i-1, j-1)``, when ``i >= 1``, ``j >= 1``
+     - ``(t, i-1, j-1)``
+   * - 2
+     - UR
+     - DL of ``(t, i-1, j+1)``, when ``i >= 1``, ``j <= d-1``
+     - ``(t, i-1, j+1)``
+   * - 3
+     - TD
+     - TD of ``(t, i, j)``, when it exists
+     - ``(t-1, i, j)``, the boundary for ``t = 0``
+   * - 4
+     - TU
+     - TD of ``(t+1, i, j)``, when it exists
+     - ``(t+1, i, j)``, the boundary for ``t = n-1``
+   * - 5
+     - DL
+     - DL of ``(t, i, j)``, when ``i <= d-1``, ``j >= 1``
+     - ``(t, i+1, j-1)``
+   * - 6
+     - DR
+     - DR of ``(t, i, j)``, when ``i <= d-1``, ``j <= d-1``
+     - ``(t, i+1, j+1)``
+
+A far end that is a boundary position is the boundary node.
+
+Window kinds
+------------
+
+The scheduler describes each window to the engine with the fields below. The
+values per window kind are defined in the interface specification, section
+*Windows and epochs*.
+
+.. list-table:: Window descriptor fields used by the engine
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``layers``
+     - ``n``, 1 to ``LAYERS_MAX``
+   * - ``lower_open``, ``upper_open``
+     - TD edges of layer 0 and of layer ``n`` exist
+   * - ``space_lo``, ``space_hi``
+     - DL and DR edges owned by layers in this range are committed
+   * - ``time_lo``, ``time_hi``
+     - TD edges owned by layers in this range are committed
+   * - ``cross_lo_en``, ``cross_lo_layer``
+     - corrected TD edges owned by this layer form the lower crossing mask
+   * - ``cross_hi_en``, ``cross_hi_layer``
+     - corrected TD edges owned by this layer form the upper crossing mask
+   * - ``art_lo``, ``art_hi``
+     - artificial defects of layer 0 and of layer ``n - 1``, one bit per ``p``
+   * - ``limit``
+     - work limit in steps
+
+Reference algorithm
+===================
+
+State
+-----
+
+.. list-table:: Algorithm state
+   :header-rows: 1
+
+   * - Item
+     - Per
+     - Initial value
+   * - ``support``
+     - edge
+     - 0
+   * - ``visited``
+     - real vertex
+     - 0
+   * - ``parent``, ``size``, ``parity``, ``flag``
+     - real vertex
+     - itself, 1, 0, 0
+   * - ``defect``
+     - real vertex
+     - 0
+   * - frontier, next frontier
+     - window
+     - empty
+   * - fusion queue, tree-edge list
+     - window
+     - empty
+   * - ``used``, ``grow_count``, ``fuse_check``
+     - window
+     - ``CostStart``, 0, 0
+   * - ``odd``
+     - window
+     - number of roots with odd parity and no flag
+
+``find(v)`` follows ``parent`` to the root. Path compression is allowed and
+changes no result.
+
+Load
+----
+
+The defect stream of the window carries the real defects in ascending vertex
+order. Layer 0 is XORed with ``art_lo`` and layer ``n - 1`` with ``art_hi``
+(both masks apply when ``n = 1``). Each resulting defect ``v``, in ascending
+address order, gets ``defect = 1``, ``parity = 1``, ``visited = 1`` and is
+appended to the frontier. ``used`` grows by ``CostLoad`` for every defect entry
+of the defect stream and every set bit of ``art_lo`` and ``art_hi``, whether or
+not the entry survives the XOR. The closing beat of the stream costs nothing.
+
+Growth pass
+-----------
+
+While ``odd > 0`` and the frontier is not empty, a growth pass runs, followed
+by a fusion pass. A growth pass walks the frontier in list order. For the
+``m``-th vertex ``x`` (``m = 0`` first), with ``q`` entries already in the
+fusion queue of this pass and ``T`` entries in the tree-edge list, the
+reservation is::
+
+    need = used + (CostPass if m = 0 else 0) + CostVisit
+         + VisitFanout * (CostFuse + CostTree)
+         + q * (CostFuse + CostTree) + T * CostTree + CostFinish
+
+If ``need > limit`` the window overflows: the pass stops before ``x``, the
+fusion pass runs on the queue as it stands, no further growth pass starts,
+and peeling follows. A pass that stops before its first vertex is not charged
+``CostPass``. Otherwise ``used`` grows by ``CostPass`` (when ``m = 0``)
+and by ``CostVisit``, and ``x`` is visited:
+
+1. ``x`` is *active* when ``find(x)`` has odd parity and no flag. No union
+   happens during a growth pass, so this reads the state at the start of the
+   pass.
+2. For each incident edge ``e`` of ``x`` in direction order: when ``x`` is
+   active and ``support[e] < weight(e)``, ``support[e]`` grows by 1 and
+   ``grow_count`` by 1. When this increment brings ``support[e]`` to
+   ``weight(e)``, the pair ``(x, direction)`` is appended to the fusion queue, and a far end that
+   is a real, unvisited vertex is marked visited and appended to the next
+   frontier.
+3. When, after step 2, any incident edge of ``x`` is still below its weight,
+   ``x`` itself is appended to the next frontier, active or not.
+
+An edge whose two ends are both visited in one pass sees both increments in
+frontier order, so the second visit reads the support written by the first.
+
+Fusion pass
+-----------
+
+The fusion pass processes the queue in order. ``used`` grows by ``CostFuse``
+per entry. For entry ``(x, dir)`` with far end ``y``:
+
+* ``y`` is the boundary: with ``r = find(x)``, when ``flag[r] = 0`` the edge is
+  a tree edge and ``flag[r]`` is set. Otherwise nothing happens.
+* ``y`` is real: with ``a = find(x)`` and ``b = find(y)``, nothing happens
+  when ``a = b``. Otherwise the edge is a tree edge unless both ``flag[a]``
+  and ``flag[b]`` are set, and ``a`` and ``b`` are united.
+
+Union keeps the root with the larger ``size``. On equal sizes the lower
+address becomes the root. The root gets the sum of the sizes, the XOR of the
+parities and the OR of the flags. Each union updates the checksum::
+
+    fuse_check = rotl32(fuse_check, 1) XOR (winner[15:0] << 16 | loser[15:0])
+
+where ``winner`` and ``loser`` are the vertex addresses ``t * VPL + p`` of the
+two roots.
+Tree edges are appended to the tree-edge list as ``(x, dir)``. ``odd`` is kept
+equal to the number of roots with odd parity and no flag. After the fusion
+pass the next frontier becomes the frontier.
+
+Peeling
+-------
+
+A cluster is *peelable* when its root has even parity or a flag. Peeling
+covers the tree edges of peelable clusters only. ``used`` grows by
+``CostTree`` for every entry of the tree-edge list, peelable or not.
+
+For every real vertex the peel state holds the number of incident tree edges
+(``degree``) and the XOR of their direction codes as seen from the vertex
+(``dxor``). A real vertex of a peelable cluster with ``degree = 1`` is a
+leaf. Removing leaf ``u`` takes its one edge ``e`` in direction ``dxor[u]``
+towards far end ``y``:
+
+1. When ``defect[u] = 1``, ``e`` is corrected, ``defect[u]`` is cleared, and a
+   real ``y`` gets ``defect[y]`` inverted.
+2. ``degree[u]`` becomes 0. A real ``y`` gets ``degree[y]`` reduced by 1 and
+   ``dxor[y]`` XORed with ``7 - dxor[u]``. When ``degree[y]`` becomes 1, ``y``
+   is a leaf.
+
+Leaves are removed until none is left. The set of corrected edges does not
+depend on the order, because an edge is corrected exactly when the part of its
+tree away from the boundary holds an odd number of defects. After peeling,
+every vertex of a peelable cluster has ``defect = 0``.
+
+Finish
+------
+
+``used`` grows by ``CostFinish``, and the result is formed.
+
+Result
+======
+
+The engine result holds the fields below.
+
+.. list-table:: Engine result
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Definition
+   * - ``overflow``
+     - 1
+     - the reservation stopped growth
+   * - ``steps``
+     - 16
+     - final ``used``
+   * - ``grow_count``
+     - 16
+     - number of support increments, modulo 2^16
+   * - ``fuse_check``
+     - 32
+     - checksum of all unions
+   * - ``peel_sig``
+     - 32
+     - number of corrected edges modulo 2^16 in bits 31:16, sum of their
+       edge addresses modulo 2^16 in bits 15:0 (a TD edge owned by the
+       virtual layer has the address ``4 * (n * VPL + p) + 2``)
+   * - ``data_mask``
+     - ``D_MAX^2``
+     - XOR, over corrected DL and DR edges owned by layers
+       ``space_lo .. space_hi``, of the bit of their data qubit
+   * - ``cross_lo``
+     - ``VPL``
+     - bit ``p`` set when the TD edge of ``(cross_lo_layer, p)`` is corrected
+       and ``cross_lo_en`` is set
+   * - ``cross_hi``
+     - ``VPL``
+     - the same for ``cross_hi_layer`` and ``cross_hi_en``
+
+A corrected TD edge owned by a layer in ``time_lo .. time_hi`` is a committed
+measurement correction. It enters no mask of the result other than the
+crossing masks, and it appears on the correction stream with its committed
+bit set, as does every corrected space edge in the commit range.
+
+Step costs
+==========
+
+Every cost is at least the worst-case number of cycles the RTL spends on the
+step, so an engine always delivers its result within ``limit`` cycles of its
+dispatch.
+
+.. list-table:: Step costs in cycles
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Step
+   * - ``CostStart``
+     - 32
+     - dispatch, descriptor and pipeline fill
+   * - ``CostLoad``
+     - 2
+     - one defect-stream entry or one set artificial-mask bit
+   * - ``CostPass``
+     - 16
+     - turnaround of one growth pass and its fusion pass
+   * - ``CostVisit``
+     - 2
+     - one frontier vertex with all its support increments
+   * - ``VisitFanout``
+     - 6
+     - most fusion-queue entries one visit can add
+   * - ``CostFuse``
+     - 2
+     - one fusion-queue entry
+   * - ``CostTree``
+     - 4
+     - one tree edge, leaf search and peel
+   * - ``CostFinish``
+     - 32
+     - result delivery
+
+Worked example
+==============
+
+Distance 3 on the default build (``HALF = 6``), basis X, one layer, both time
+boundaries closed, weights 2, limit 5000, and one defect at the X plaquette
+``(1, 1)`` (``jh = 0``, ``p = 6``). Its incident edges are UL (DR of the
+boundary position ``(0, 0)``), UR (DL of the plaquette ``(0, 2)``, ``p = 1``),
+DL (to the boundary position ``(2, 0)``) and DR (to the plaquette ``(2, 2)``,
+``p = 13``).
+
+Pass 1 grows the four edges to support 1. None reaches weight 2, so the queue
+stays empty and ``(1, 1)`` is appended to the next frontier. Pass 2 grows them
+to 2 in the order UL, UR, DL, DR. The queue becomes UL, UR, DL, DR, and the
+next frontier holds ``(0, 2)`` and ``(2, 2)``. ``(1, 1)`` is not appended,
+because all its edges are at weight.
+
+The fusion pass sets the flag of ``(1, 1)`` through UL, a tree edge. UR unites
+``(1, 1)`` with ``(0, 2)``. This is a tree edge, and ``(0, 2)`` wins the tie
+with the lower address. DL finds a flagged root and is skipped. DR unites the
+root ``(0, 2)`` (size 2) with ``(2, 2)``. ``odd`` is 0, so peeling follows.
+``(0, 2)`` and ``(2, 2)`` are leaves without a defect. After them ``(1, 1)``
+is a leaf whose one edge is UL, which is corrected, so the data mask holds
+qubit ``(0, 0)``. The step count is 32 + 2 + (16 + 2) + 0 + (16 + 2) + 4 * 2
++ 3 * 4 + 32 = 122.

@@ -1,0 +1,844 @@
+=====================================
+Sandbag-QEC interface specification
+=====================================
+
+.. sectnum::
+
+Sandbag-QEC decodes the X and Z stabilizer bases of one rotated surface-code
+patch in real time. Syndrome rounds arrive on an AXI4-Stream, are cut into
+A, B and F windows per basis, decoded by a pool of union-find engines, checked
+against each other when spare engines allow, and released as commit records
+with a logical-flip strobe exactly ``L`` cycles after the closing beat of the
+last round they depend on. The decoding algorithm is defined in the engine
+reference, *Sandbag-QEC decoding engine reference*.
+
+Build parameters
+================
+
+Every memory is sized by the build configuration ``sbq_cfg_t`` in ``sbq_pkg``.
+The table lists the parameters and the values derived from them.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - ``D_MAX``
+     - 11
+     - 3, 5, 7, 11, 17
+     - largest run-time distance
+   * - ``NUM_ENGINES``
+     - 4
+     - 2 to 8
+     - engines in the pool
+   * - ``S_MAX``
+     - 60
+     - derived
+     - ``(D_MAX^2 - 1)/2``, plaquettes per basis
+   * - ``HALF``
+     - 6
+     - derived
+     - ``(D_MAX + 1)/2``, half-columns per row
+   * - ``VPL``
+     - 72
+     - derived
+     - ``ceil((D_MAX + 1)^2 / 2)``, vertex slots per layer
+   * - ``LAYERS_MAX``
+     - 33
+     - derived
+     - ``3 * D_MAX``, layers of the largest window
+   * - ``RING_SLOTS``
+     - 77
+     - derived
+     - ``7 * D_MAX``, round slots per basis
+   * - ``R_MAX``
+     - 18
+     - derived
+     - beats of the longest commit record at ``D_MAX``
+
+The constants of the specification are listed below. Every one is a
+``localparam`` of ``sbq_pkg``.
+
+.. list-table:: Specification constants
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Use
+   * - ``Tail``
+     - 240 cycles
+     - check, handoff, frame and record assembly after a B or F deadline
+   * - ``SpacingLead``
+     - 2 cycles
+     - lead of the release spacing query
+   * - ``DispatchSlack``
+     - 64 cycles
+     - least work limit above the load cost for a dispatch
+   * - ``ScrubDivisor``
+     - 31
+     - share of each engine memory rewritten after a window
+   * - ``AbortCycles``
+     - 16 cycles
+     - longest time from an abort request to an idle engine
+   * - ``ResetFence``
+     - 4 cycles
+     - fence ahead of an internal reset
+
+Ports
+=====
+
+The block has one clock and two active-low resets, listed with every other
+port below.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - core and register clock, 480 MHz in the reference flow
+   * - ``rst_ni``
+     - in
+     - 1
+     - core reset, active low, asynchronous
+   * - ``presetn_i``
+     - in
+     - 1
+     - register file reset, active low, asynchronous
+   * - ``s_axis_syn_tvalid``
+     - in
+     - 1
+     - syndrome stream valid
+   * - ``s_axis_syn_tready``
+     - out
+     - 1
+     - syndrome stream ready
+   * - ``s_axis_syn_tdata``
+     - in
+     - 64
+     - syndrome stream data
+   * - ``s_axis_syn_tlast``
+     - in
+     - 1
+     - last beat of a round packet
+   * - ``m_axis_cmt_tvalid``
+     - out
+     - 1
+     - commit stream valid
+   * - ``m_axis_cmt_tready``
+     - in
+     - 1
+     - commit stream ready
+   * - ``m_axis_cmt_tdata``
+     - out
+     - 64
+     - commit stream data
+   * - ``m_axis_cmt_tlast``
+     - out
+     - 1
+     - last beat of a commit record
+   * - ``m_axis_cmt_tuser``
+     - out
+     - 1
+     - bit 0 marks the first beat of a record
+   * - ``flip_strobe_o``
+     - out
+     - 1
+     - one-cycle pulse in the release cycle of each record
+   * - ``flip_o``
+     - out
+     - 2
+     - logical flip of the record, bit 0 basis X, bit 1 basis Z, valid with
+       the strobe
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB address
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB control
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB protection, accepted and ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB read data
+   * - ``pready_o``
+     - out
+     - 1
+     - APB ready, high in every access phase
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB error, set on an unmapped address
+   * - ``irq_o``
+     - out
+     - 1
+     - OR of the sticky status bits enabled in ``IRQ_EN``
+
+Both streams follow AXI4-Stream: a beat transfers at a rising edge where
+``tvalid`` and ``tready`` are both high, and a source holds its beat until it
+transfers. Cycle numbers in this document count rising edges of ``clk_i``. A
+beat *accepted in cycle n* transferred at edge ``n``.
+
+Syndrome stream
+===============
+
+Round packets
+-------------
+
+Each syndrome round is one packet: a header beat followed by the ancilla
+beats. The last round of an experiment is followed by a closing packet that
+carries the data-qubit readout instead of ancillas. The header is given
+below.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 14:0
+     - ``round``
+     - round index
+   * - 15
+     - ``end``
+     - set on the closing packet
+   * - 63:16
+     - ``stamp``
+     - 48-bit timestamp of the round
+
+The round index starts at 0 with every experiment and counts up by one per
+packet, the closing packet included. Index 0 is reserved for the start of an
+experiment, so the index after 32,767 is 1. The initialized and readout bases
+are not carried by the header. They are register fields, latched at round 0.
+
+Ancilla order
+-------------
+
+The ancilla bits of a round are the measured values of every plaquette of
+both bases in raster order: row ``i`` from 0 to ``d``, and within a row column
+``j`` from 0 to ``d``, skipping positions that hold no plaquette (geometry in
+the engine reference, section *Code geometry*). Row 0 and row ``d`` hold
+``(d-1)/2`` plaquettes each and every other row holds ``d``. Bit ``k`` of the
+payload is bit ``k mod 64`` of ancilla beat ``k / 64``. Unused bits of the
+last beat are ignored.
+
+The closing packet carries the ``d^2`` data-qubit readout bits in raster order
+of ``(r, c)``, bit ``k = r*d + c`` placed the same way.
+
+.. list-table:: Packet length in beats, header included
+   :header-rows: 1
+
+   * - d
+     - Round packet
+     - Closing packet
+   * - 3
+     - 2
+     - 2
+   * - 5
+     - 2
+     - 2
+   * - 7
+     - 2
+     - 2
+   * - 9
+     - 3
+     - 3
+   * - 11
+     - 3
+     - 3
+   * - 13
+     - 4
+     - 4
+   * - 15
+     - 5
+     - 5
+   * - 17
+     - 6
+     - 6
+
+In general a round packet has ``1 + ceil((d^2 - 1)/64)`` beats and a closing
+packet ``1 + ceil(d^2 / 64)``. ``tlast`` on any other beat is a length error.
+
+Detection events
+----------------
+
+For each basis the detection layer of round ``r`` is the syndrome of round
+``r`` XOR the syndrome of round ``r - 1``. At round 0 the initialized basis is
+compared against zero, and the other basis only sets its reference, so its
+layer 0 holds no defect. The closing packet adds one layer to the readout
+basis only: each readout-basis plaquette's value is the parity of its data
+qubits, XORed with the last round's syndrome. This layer has the closing
+packet's round index. Each layer's defects are written to the round buffer in
+ascending plaquette index.
+
+Experiments and errors
+----------------------
+
+An experiment starts with a round-0 packet that passes its length check
+while the latched configuration is valid. Packets outside an experiment that
+are not round 0 are dropped. The outcome of every error is listed below.
+
+.. list-table:: Syndrome stream errors
+   :header-rows: 1
+
+   * - Case
+     - Detected at
+     - Outcome
+   * - index not previous + 1 (gap)
+     - header
+     - abort
+   * - index equal to the previous (duplicate)
+     - header
+     - abort
+   * - ``tlast`` early or missing (length)
+     - the beat with the wrong ``tlast``
+     - abort; beats up to the next ``tlast`` are dropped
+   * - index 0 during an experiment
+     - header
+     - abort, then the packet starts a new experiment if its length is right
+   * - not round 0 and no experiment
+     - header
+     - packet dropped, ``STATUS.drop``
+   * - invalid configuration at round 0
+     - header
+     - packet dropped, ``STATUS.reject``, no experiment
+   * - closing packet
+     - ``tlast``
+     - end of experiment
+
+An abort ends the experiment at the last good round. Its pending B windows
+become F windows with open upper boundaries, released ``L`` after the beat that
+revealed the abort with the abort flag. ``STATUS.abort`` is set. A configuration
+is valid when ``d`` is odd and ``3 <= d <= D_MAX``, ``1 <= C <= D_MAX``,
+``1 <= U <= D_MAX``, both weights are at least 1, ``BUDGET >= 256`` and
+``L >= 2 * BUDGET + Tail``.
+
+Admission
+---------
+
+Ingest accepts one beat per cycle. It holds ``s_axis_syn_tready`` low only at
+a header beat, or at a beat that fixes a release cycle, in these cases:
+
+* the round buffer has no free slot, the scheduler no free window entry for
+  each basis, or the release timer no free entry;
+* the release spacing rule (section *Release timing*) fails for the beat;
+* a core reset has ended and an enabled engine has not finished its initial
+  scrub;
+* the register file is in reset or in its reset fence, at a round-0 header;
+* the unpacking of the previous round is still in progress.
+
+Ingest never holds the stream on the number of enabled engines.
+
+Windows and epochs
+==================
+
+Window scheme
+-------------
+
+The run-time configuration ``d``, ``C``, ``U``, the weights, ``L``, ``BUDGET``
+and the two bases is latched at round 0 and used by every window and record of
+that experiment. With ``P = C + U`` each basis is cut into the windows below.
+Rounds are layers, and the closing packet's layer belongs to the readout basis
+only.
+
+.. list-table:: Windows of one basis
+   :header-rows: 1
+
+   * - Window
+     - Layers
+     - Commits
+     - Created
+   * - ``A_0``
+     - ``[0, P)``
+     - ``[0, C)``
+     - at the close of round ``P - 1``
+   * - ``A_k``, ``k >= 1``
+     - ``[kP - U, kP + C + U)``
+     - ``[kP, kP + C)``
+     - at the close of round ``kP + C + U - 1``
+   * - ``B_k``
+     - ``[kP + C, (k+1)P)``
+     - all its layers
+     - at the close of ``A_k``
+   * - F after ``A_k``
+     - ``[kP + C, last]``
+     - all its layers
+     - replaces the pending ``B_k`` at the closing packet or an abort
+   * - F alone
+     - ``[0, last]``
+     - all its layers
+     - at the closing packet or an abort before ``A_0`` closes
+
+``last`` is the readout layer for the readout basis, and otherwise the last
+round before the closing packet, or the last good round of an aborted
+experiment. The closing packet never closes an A window.
+
+Engine descriptors
+------------------
+
+Each window is described to the engine by the fields of the engine reference,
+section *Window kinds*. Window layer 0 is the first layer of the window and
+``n`` its number of layers.
+
+.. list-table:: Descriptor per window kind
+   :header-rows: 1
+
+   * - Kind
+     - lower_open
+     - upper_open
+     - space
+     - time
+     - crossings
+     - art_lo, art_hi
+   * - ``A_0``
+     - basis is not the initialized basis
+     - 1
+     - ``0 .. C-1``
+     - ``0 .. C``
+     - hi at ``C``
+     - 0, 0
+   * - ``A_k``
+     - 1
+     - 1
+     - ``U .. U+C-1``
+     - ``U .. U+C``
+     - lo at ``U``, hi at ``U+C``
+     - 0, 0
+   * - ``B_k``
+     - 0
+     - 0
+     - ``0 .. n-1``
+     - ``1 .. n-1``
+     - none
+     - ``A_k`` hi, ``A_(k+1)`` lo
+   * - F after ``A_k``
+     - 0
+     - 0 for the readout basis at a closing packet, else 1
+     - ``0 .. n-1``
+     - ``1 .. n`` when the upper side is open, else ``1 .. n-1``
+     - none
+     - ``A_k`` hi, 0
+   * - F alone
+     - basis is not the initialized basis
+     - as above
+     - ``0 .. n-1``
+     - ``0 .. n`` or ``0 .. n-1`` as above
+     - none
+     - 0, 0
+
+A time edge range starting at 0 only commits the layer-0 time edge when the
+lower side is open, because only then does it exist.
+
+Epochs
+------
+
+Epoch ``k`` holds ``B_(k-1)`` and ``A_k`` of both bases (epoch 0 holds
+``A_0`` only) and closes with round ``kP + C + U - 1``. Its record commits
+rounds ``[kP - U, kP + C)``. The last epoch of an experiment holds the two F
+windows and closes with the closing packet or the abort.
+
+Release timing
+==============
+
+Release cycle
+-------------
+
+``T_close`` is the cycle in which the beat that closes an epoch was accepted:
+the ``tlast`` beat of its last round, the ``tlast`` beat of the closing packet,
+or the beat that revealed an abort. The record of the epoch is released in
+cycle ``T_close + L``, with the ``L`` of its experiment: the first beat is
+presented with ``m_axis_cmt_tvalid`` high from that cycle, and
+``flip_strobe_o`` is high for that one cycle whatever ``m_axis_cmt_tready``
+is.
+
+Spacing
+-------
+
+Before accepting a beat that fixes a ``T_close``, ingest checks that the
+interval ``[T + L, T + L + R_MAX)`` for acceptance cycle ``T`` overlaps no
+pending release interval. The query is made ``SpacingLead`` cycles ahead, and
+``tready`` stays low in every cycle where the answer is negative. Pending
+releases lie at fixed future cycles, so the hold ends. Two release intervals
+never overlap.
+
+Deadlines and limits
+--------------------
+
+The deadline of a B or F window is its release cycle minus ``Tail``. The
+deadline of an A window is that minus ``BUDGET``. A window is dispatched with
+the work limit ``min(BUDGET, deadline - now)`` only when that limit is at
+least ``CostStart + CostLoad * entries + CostFinish + DispatchSlack``, where
+``entries`` counts its defect-stream entries and artificial-mask bits. A
+window that cannot be dispatched so before its deadline is released with the
+not-decoded flag and empty masks.
+
+Scaled test rates
+-----------------
+
+Tests at ``d`` = 3, 5 and 7 send rounds back to back at the scaled round
+period ``40 * (d + 1)`` cycles, with ``L = 80 * d * (d + 1)`` and
+``BUDGET = 40 * d * (d + 1) - 280``. At ``d = 11`` these give the real round
+period of 480 cycles, ``L = 10,560`` and ``BUDGET = 5,000``.
+
+.. list-table:: Scaled rates
+   :header-rows: 1
+
+   * - d
+     - Round period
+     - L
+     - BUDGET
+   * - 3
+     - 160
+     - 960
+     - 200
+   * - 5
+     - 240
+     - 2,400
+     - 920
+   * - 7
+     - 320
+     - 4,480
+     - 1,960
+   * - 11
+     - 480
+     - 10,560
+     - 5,000
+
+Commit stream
+=============
+
+Record layout
+-------------
+
+A record is a header beat, a timestamp beat and one section per window, in
+the order B (or F) X, B (or F) Z, A X, A Z. ``m_axis_cmt_tuser[0]`` is set on
+the header beat only, and ``tlast`` on the last beat. The header beat is
+listed below.
+
+.. list-table:: Record header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 14:0
+     - ``round``
+     - index of the round whose beat fixed ``T_close``, or the last good round
+       after an abort
+   * - 15
+     - ``final``
+     - last record of the experiment
+   * - 19:16
+     - ``sections``
+     - number of window sections, 2 or 4
+   * - 24:20
+     - ``d``
+     - distance of the experiment
+   * - 25
+     - ``abort``
+     - the experiment was aborted
+   * - 31:26
+     - reserved
+     - 0
+   * - 47:32
+     - ``epoch``
+     - epoch index within the experiment
+   * - 63:48
+     - reserved
+     - 0
+
+The timestamp beat holds the 48-bit timestamp of the round named in the header
+in bits 47:0 and the logical flips (bit 48 basis X, bit 49 basis Z). Each
+section starts with the beat below.
+
+.. list-table:: Section header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 1:0
+     - ``kind``
+     - 0 A, 1 B, 2 F
+   * - 2
+     - ``basis``
+     - 0 X, 1 Z
+   * - 17:3
+     - ``first``
+     - first committed round
+   * - 32:18
+     - ``last``
+     - last committed round
+   * - 38:33
+     - ``flags``
+     - overflow, not decoded, duplicated, voted, mismatch, abort (bit 33
+       first)
+   * - 54:39
+     - ``limit``
+     - work limit the window ran with
+   * - 63:55
+     - reserved
+     - 0
+
+The section header is followed by the data-qubit mask, ``d^2`` bits in
+raster order ``r*d + c`` over ``ceil(d^2 / 64)`` beats. A sections then carry
+the lower and the upper crossing mask, each ``S`` bits over ``ceil(S / 64)``
+beats, bit ``s`` for the ``s``-th plaquette of the basis in raster order.
+
+The logical flip of basis X is the parity of the committed data-qubit
+corrections of its windows in column ``c = 0``, and of basis Z in row
+``r = 0``.
+
+Back-pressure
+-------------
+
+A record is presented in its release cycle. When ``m_axis_cmt_tready`` is low
+then, the record waits, later records queue behind it in release order,
+``STATUS.late`` is set and the late counter counts the record once. The
+strobe is never delayed.
+
+Registers
+=========
+
+The register file is reached over APB4 with a 12-bit byte address. Every
+register is 32 bits wide. Every transfer completes in its first access-phase
+cycle, so ``pready_o`` is high in every access phase outside reset. An address
+is mapped only when it is listed in the map below, so ``0x064`` to ``0x06C``,
+every address above ``0x070`` and every address whose bits 1:0 are not 0 are
+unmapped. An access to an unmapped address completes with ``pslverr_o`` and
+reads 0, and ``pslverr_o`` is low in every other cycle. Writes to read-only
+registers are ignored without an error. ``pstrb_i`` selects the bytes written
+to RW, W1C and WO registers, and ``pprot_i`` is ignored. Bits outside the
+listed fields read 0 and ignore writes. A field holds any value written to it,
+because the configuration is checked only when ingest latches it at round 0.
+The map follows.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5342_5101
+     - block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - 4:0 ``D_MAX``, 11:8 ``NUM_ENGINES``, 23:16 ``R_MAX``
+   * - 0x008
+     - ``DIST``
+     - RW
+     - min(11, ``D_MAX``)
+     - 4:0 ``d``
+   * - 0x00C
+     - ``WINDOW``
+     - RW
+     - ``C`` = ``U`` = reset ``d``
+     - 4:0 ``C``, 12:8 ``U``
+   * - 0x010
+     - ``LATENCY``
+     - RW
+     - 10,560
+     - 19:0 ``L``
+   * - 0x014
+     - ``BUDGET``
+     - RW
+     - 5,000
+     - 15:0 ``BUDGET``
+   * - 0x018
+     - ``WEIGHT``
+     - RW
+     - 2, 2
+     - 3:0 ``W_SPACE``, 11:8 ``W_TIME``
+   * - 0x01C
+     - ``BASIS``
+     - RW
+     - 0
+     - 0 initialized basis, 1 readout basis (0 X, 1 Z)
+   * - 0x020
+     - ``ENG_EN``
+     - RW
+     - all engines
+     - one bit per engine
+   * - 0x024
+     - ``ENG_RETIRE``
+     - WO
+     - 0
+     - writing 1 to bit ``e`` retires engine ``e``
+   * - 0x028
+     - ``ENG_RETIRED``
+     - RO
+     - 0
+     - retired engines, kept by the core
+   * - 0x02C
+     - ``ENG_READY``
+     - RO
+     - 0
+     - engines that have finished their initial scrub
+   * - 0x030
+     - ``STATUS``
+     - W1C
+     - 0
+     - sticky: 0 abort, 1 drop, 2 reject, 3 overflow, 4 not decoded,
+       5 mismatch, 6 retired, 7 late, 8 backstop
+   * - 0x034
+     - ``IRQ_EN``
+     - RW
+     - 0
+     - one enable per ``STATUS`` bit
+   * - 0x038
+     - ``LIVE``
+     - RO
+     - 0
+     - 0 experiment active, 1 core ready, 2 stream held
+   * - 0x03C
+     - ``CNT_CLEAR``
+     - WO
+     - 0
+     - writing 1 to bit ``n`` clears counter ``n``
+   * - 0x040
+     - ``CNT_WINDOWS``
+     - RO
+     - 0
+     - counter 0: windows with a final result
+   * - 0x044
+     - ``CNT_DUPLICATED``
+     - RO
+     - 0
+     - counter 1: windows run on two copies
+   * - 0x048
+     - ``CNT_VOTED``
+     - RO
+     - 0
+     - counter 2: windows run on three copies
+   * - 0x04C
+     - ``CNT_OVERFLOW``
+     - RO
+     - 0
+     - counter 3: overflow windows
+   * - 0x050
+     - ``CNT_NOT_DECODED``
+     - RO
+     - 0
+     - counter 4: windows released not decoded
+   * - 0x054
+     - ``CNT_MISMATCH``
+     - RO
+     - 0
+     - counter 5: windows whose copies disagreed
+   * - 0x058
+     - ``CNT_LATE``
+     - RO
+     - 0
+     - counter 6: records presented late
+   * - 0x05C
+     - ``CNT_ABORT``
+     - RO
+     - 0
+     - counter 7: aborted experiments
+   * - 0x060
+     - ``CNT_DROP``
+     - RO
+     - 0
+     - counter 8: dropped packets
+   * - 0x070
+     - ``LAST_ERR``
+     - RO
+     - 0
+     - 2:0 error buffer, 3 valid, 7:4 engine of copy 0, 11:8 copy 1,
+       15:12 copy 2, 16 three copies
+
+A write takes effect at the end of its access phase. A read returns the
+register as it was at the start of its access phase, and ``ENG_RETIRED``,
+``ENG_READY`` and ``LIVE`` as the core drives them in that cycle. An event
+reported by the core sets its ``STATUS`` bit, adds one to its counter or loads
+``LAST_ERR`` at the end of the cycle in which it is reported. ``irq_o`` is
+driven from a flop and is high exactly when a ``STATUS`` bit and its
+``IRQ_EN`` bit are both set. A write of 1 to ``ENG_RETIRE`` bit ``e`` sends the
+core one retirement request for engine ``e``. Bits of ``ENG_EN``,
+``ENG_RETIRE``, ``ENG_RETIRED`` and ``ENG_READY`` at and above ``NUM_ENGINES``
+read 0 and ignore writes. A load of ``LAST_ERR`` overwrites bits 16:0 and sets
+bit 3, which then stays set until the next load or APB reset. ``ENG_EN`` may be
+written to all zeros, and every window is then released not decoded.
+
+Counters are 32 bits and wrap. Configuration registers (``DIST`` to
+``BASIS``) are latched by ingest at each round 0 and never change a running
+experiment. ``ENG_EN`` and ``ENG_RETIRE`` act on the next dispatch. A
+retirement aborts a running copy of that engine. A retirement is refused for
+the last enabled engine.
+
+Concurrent requests
+-------------------
+
+The outcome of requests that meet in one cycle is fixed below.
+
+.. list-table:: Requests in one cycle
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - W1C write of a ``STATUS`` bit and a hardware set of the same bit
+     - the bit stays set
+   * - ``CNT_CLEAR`` of a counter and an event it counts
+     - the counter becomes 1
+   * - configuration write and the round 0 that latches it
+     - the value before the write is latched
+   * - software retirement and checker retirement of one engine
+     - one retirement, counted once
+   * - ``ENG_EN`` cleared while the engine runs a copy
+     - the copy completes, the engine gets no new dispatch
+   * - ``ENG_RETIRE`` while the engine runs a copy
+     - the copy is aborted and counts as lost
+
+Resets
+======
+
+Each reset pin is taken through a reset controller. Its assertion and its
+release are both synchronized to ``clk_i``. When the controller sees its pin
+low it first raises a fence for ``ResetFence`` cycles and then asserts the
+internal reset of its domain from a flop. After the pin rises, the internal
+reset is released from a flop and the fence ``ResetFence`` cycles later. The
+pin must stay low for at least 8 cycles. While a domain is fenced or in reset,
+signals from it into the other domain are held at their last value, or at
+their inactive value for events.
+
+A core reset alone clears every window, record and engine, cuts a record in
+progress, holds ``s_axis_syn_tready`` and ``m_axis_cmt_tvalid`` low, and keeps
+every register. After it, the first beat accepted is parsed as a header,
+``s_axis_syn_tready`` stays low until every enabled engine has scrubbed its
+memories (at most ``(LAYERS_MAX + 1) * VPL + 64`` cycles), and the next record
+starts with ``tuser[0]``. A sink discards a record whose start beat is
+followed by another start beat before ``tlast``.
+
+An APB reset alone returns every register to its reset value and completes no
+APB transfer while it lasts (``pready_o`` low). A transfer whose setup or access
+phase has started waits through the reset and completes in the first cycle
+after the internal reset is released, against the reset values. The running experiment keeps
+its latched configuration, and retirement state, which lives in the core,
+is kept. A round 0 is not admitted while the register file is fenced or in
+reset.

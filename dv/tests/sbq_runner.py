@@ -1,0 +1,66 @@
+# =============================================================================
+# sbq_runner.py : builds and runs one cocotb bench under Verilator
+# =============================================================================
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+TB = ROOT / "dv" / "tb"
+BUILD = ROOT / "build"
+
+# Verilator options shared by every bench: assertions on, random initial
+# state so that nothing relies on initial values.
+VERILATOR_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-UNUSEDPARAM",
+    "-Wno-UNUSEDSIGNAL",
+]
+
+
+def read_filelist(name):
+    """Source files of an rtl/*.f list, relative paths resolved."""
+    files = []
+    for line in (RTL / name).read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("//") or line.startswith("+"):
+            continue
+        files.append(str((RTL / line).resolve()))
+    return files
+
+
+def run(toplevel, sources, test_module, build_name, parameters=None,
+        defines=None, testcase=None, seed=1, extra_env=None):
+    """Build once per build_name and run test_module against toplevel."""
+    runner = get_runner("verilator")
+    build_dir = BUILD / build_name
+    runner.build(
+        sources=sources,
+        includes=[str(RTL)],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_args=VERILATOR_ARGS + ["--top-module", toplevel],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        always=False,
+    )
+    env = {"SBQ_ROOT": str(ROOT)}
+    env.update(extra_env or {})
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=seed,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        extra_env=env,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+    )
+    return results

@@ -1,0 +1,247 @@
+// =============================================================================
+// sbq_pkg.sv : build configuration, constants and shared types
+// =============================================================================
+
+package sbq_pkg;
+
+  // ===========================================================================
+  // Build configuration
+  // ===========================================================================
+
+  typedef struct packed {
+    int unsigned D_MAX;
+    int unsigned NUM_ENGINES;
+    // derived sizes
+    int unsigned S_MAX;
+    int unsigned HALF;
+    int unsigned VPL;
+    int unsigned LAYERS_MAX;
+    int unsigned RING_SLOTS;
+    int unsigned DQ_BITS;
+    int unsigned WIN_ENTRIES;
+    int unsigned REL_ENTRIES;
+    int unsigned R_MAX;
+    // derived widths
+    int unsigned ROW_W;
+    int unsigned COL_W;
+    int unsigned PLAQ_W;
+    int unsigned LAYER_W;
+    int unsigned VTX_W;
+    int unsigned SLOT_W;
+    int unsigned ENG_W;
+    int unsigned WIN_W;
+    int unsigned REL_W;
+    int unsigned DEFECT_W;
+  } sbq_cfg_t;
+
+  function automatic int unsigned sbq_clog2(int unsigned value);
+    return (value <= 1) ? 1 : $clog2(value);
+  endfunction
+
+  function automatic int unsigned sbq_ceil64(int unsigned bits);
+    return (bits + 63) / 64;
+  endfunction
+
+  // Longest commit record at a distance: header, timestamp, two B or F
+  // sections and two A sections with both crossing masks.
+  function automatic int unsigned sbq_record_beats(int unsigned d);
+    int unsigned dq_beats;
+    int unsigned s_beats;
+    dq_beats = sbq_ceil64(d * d);
+    s_beats  = sbq_ceil64((d * d - 1) / 2);
+    return 2 + 2 * (1 + dq_beats) + 2 * (1 + dq_beats + 2 * s_beats);
+  endfunction
+
+  function automatic sbq_cfg_t sbq_cfg(int unsigned d_max, int unsigned num_engines);
+    sbq_cfg_t cfg;
+    cfg.D_MAX       = d_max;
+    cfg.NUM_ENGINES = num_engines;
+    cfg.S_MAX       = (d_max * d_max - 1) / 2;
+    cfg.HALF        = (d_max + 1) / 2;
+    cfg.VPL         = ((d_max + 1) * (d_max + 1) + 1) / 2;
+    cfg.LAYERS_MAX  = 3 * d_max;
+    cfg.RING_SLOTS  = 7 * d_max;
+    cfg.DQ_BITS     = d_max * d_max;
+    cfg.WIN_ENTRIES = 16;
+    cfg.REL_ENTRIES = 8;
+    cfg.R_MAX       = sbq_record_beats(d_max);
+    cfg.ROW_W       = sbq_clog2(d_max + 1);
+    cfg.COL_W       = sbq_clog2(cfg.HALF);
+    cfg.PLAQ_W      = sbq_clog2(cfg.VPL);
+    cfg.LAYER_W     = sbq_clog2(cfg.LAYERS_MAX + 2);
+    cfg.VTX_W       = sbq_clog2((cfg.LAYERS_MAX + 1) * cfg.VPL);
+    cfg.SLOT_W      = sbq_clog2(cfg.RING_SLOTS);
+    cfg.ENG_W       = sbq_clog2(num_engines);
+    cfg.WIN_W       = sbq_clog2(cfg.WIN_ENTRIES);
+    cfg.REL_W       = sbq_clog2(cfg.REL_ENTRIES);
+    cfg.DEFECT_W    = sbq_clog2(cfg.LAYERS_MAX * cfg.S_MAX + 1);
+    return cfg;
+  endfunction
+
+  localparam sbq_cfg_t SbqCfgDefault = sbq_cfg(11, 4);
+
+  // ===========================================================================
+  // Field widths fixed by the interface
+  // ===========================================================================
+
+  localparam int unsigned DataW       = 64;
+  localparam int unsigned RoundW      = 15;
+  localparam int unsigned StampW      = 48;
+  localparam int unsigned CycleW      = 32;
+  localparam int unsigned DistW       = 5;
+  localparam int unsigned WeightW     = 4;
+  localparam int unsigned LatencyW    = 20;
+  localparam int unsigned BudgetW     = 16;
+  localparam int unsigned StepW       = 16;
+  localparam int unsigned CheckW      = 32;
+  localparam int unsigned EpochW      = 16;
+  localparam int unsigned TagW        = 5;
+  localparam int unsigned MaxEngines  = 8;
+  localparam int unsigned ErrBufW     = 3;
+
+  localparam logic [RoundW-1:0] RoundLast = '1;
+
+  // ===========================================================================
+  // Timing constants of the specification
+  // ===========================================================================
+
+  localparam int unsigned Tail          = 240;
+  localparam int unsigned SpacingLead   = 2;
+  localparam int unsigned DispatchSlack = 64;
+  localparam int unsigned ScrubDivisor  = 31;
+  localparam int unsigned AbortCycles   = 16;
+  localparam int unsigned ResetFence    = 4;
+
+  // ===========================================================================
+  // Engine step costs, in cycles
+  // ===========================================================================
+
+  localparam int unsigned CostStart  = 32;
+  localparam int unsigned CostLoad   = 2;
+  localparam int unsigned CostVisit  = 2;
+  localparam int unsigned CostPass   = 16;
+  localparam int unsigned CostFuse   = 2;
+  localparam int unsigned CostTree   = 4;
+  localparam int unsigned CostFinish = 32;
+  localparam int unsigned VisitFanout = 6;
+
+  // ===========================================================================
+  // Enumerations
+  // ===========================================================================
+
+  typedef enum logic {
+    BasisX = 1'b0,
+    BasisZ = 1'b1
+  } basis_e;
+
+  typedef enum logic [1:0] {
+    WinA     = 2'd0,
+    WinB     = 2'd1,
+    WinF     = 2'd2,
+    WinNone  = 2'd3
+  } win_kind_e;
+
+  // incident edge directions of a vertex, in growth order; the opposite of
+  // code c is 7 - c
+  typedef enum logic [2:0] {
+    DirNone = 3'd0,
+    DirUl   = 3'd1,
+    DirUr   = 3'd2,
+    DirTd   = 3'd3,
+    DirTu   = 3'd4,
+    DirDl   = 3'd5,
+    DirDr   = 3'd6
+  } dir_e;
+
+  // edge slots owned by a vertex position
+  typedef enum logic [1:0] {
+    SlotDl = 2'd0,
+    SlotDr = 2'd1,
+    SlotTd = 2'd2
+  } edge_slot_e;
+
+  // round-closed event kinds
+  typedef enum logic [1:0] {
+    EvtRound   = 2'd0,
+    EvtClosing = 2'd1,
+    EvtAbort   = 2'd2
+  } evt_kind_e;
+
+  // ===========================================================================
+  // Window section flags
+  // ===========================================================================
+
+  typedef struct packed {
+    logic aborted;
+    logic mismatch;
+    logic voted;
+    logic duplicated;
+    logic not_decoded;
+    logic overflow;
+  } win_flags_t;
+
+  // ===========================================================================
+  // Per-experiment configuration, latched at round 0
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [DistW-1:0]    d;
+    logic [DistW-1:0]    c;
+    logic [DistW-1:0]    u;
+    logic [WeightW-1:0]  w_space;
+    logic [WeightW-1:0]  w_time;
+    logic [LatencyW-1:0] latency;
+    logic [BudgetW-1:0]  budget;
+    basis_e              init_basis;
+    basis_e              readout_basis;
+  } xcfg_t;
+
+  // ===========================================================================
+  // Ingest status pulses toward the registers
+  // ===========================================================================
+
+  typedef struct packed {
+    logic drop;
+    logic reject;
+    logic abort_gap;
+    logic abort_dup;
+    logic abort_length;
+    logic abort_restart;
+    logic start;
+    logic closing;
+  } ingest_evt_t;
+
+  // ===========================================================================
+  // Register file event positions
+  // ===========================================================================
+
+  localparam int unsigned StatusW     = 9;
+  localparam int unsigned NumCounters = 9;
+  localparam int unsigned LiveW       = 3;
+  localparam int unsigned LastErrW    = 17;
+
+  typedef enum int unsigned {
+    StatusAbort,
+    StatusDrop,
+    StatusReject,
+    StatusOverflow,
+    StatusNotDecoded,
+    StatusMismatch,
+    StatusRetired,
+    StatusLate,
+    StatusBackstop
+  } status_bit_e;
+
+  typedef enum int unsigned {
+    CountWindows,
+    CountDuplicated,
+    CountVoted,
+    CountOverflow,
+    CountNotDecoded,
+    CountMismatch,
+    CountLate,
+    CountAbort,
+    CountDrop
+  } counter_e;
+
+endpackage
