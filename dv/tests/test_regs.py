@@ -1,0 +1,868 @@
+# =============================================================================
+# test_regs.py : APB4 register file tests against a register model
+# =============================================================================
+
+import os
+import random
+import re
+import subprocess
+from collections import deque
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+import sbq_runner
+
+# =============================================================================
+# Register map, from the interface specification, section Registers
+# =============================================================================
+
+ID_VALUE = 0x5342_5101
+DIST_DEFAULT = 11
+LATENCY_RESET = 10_560
+BUDGET_RESET = 5_000
+WEIGHT_RESET = 0x0202
+WORD_MASK = 0xFFFF_FFFF
+
+STATUS_BITS = ["abort", "drop", "reject", "overflow", "not_decoded",
+               "mismatch", "retired", "late", "backstop"]
+COUNTERS = ["CNT_WINDOWS", "CNT_DUPLICATED", "CNT_VOTED", "CNT_OVERFLOW",
+            "CNT_NOT_DECODED", "CNT_MISMATCH", "CNT_LATE", "CNT_ABORT",
+            "CNT_DROP"]
+NUM_STATUS = len(STATUS_BITS)
+NUM_COUNTERS = len(COUNTERS)
+STATUS_MASK = (1 << NUM_STATUS) - 1
+COUNT_MASK = (1 << NUM_COUNTERS) - 1
+LAST_ERR_MASK = 0x1_FFFF
+LAST_ERR_VALID = 1 << 3
+CNT_FIRST = 0x040
+
+OFFSETS = {
+    "ID": 0x000,
+    "BUILD": 0x004,
+    "DIST": 0x008,
+    "WINDOW": 0x00C,
+    "LATENCY": 0x010,
+    "BUDGET": 0x014,
+    "WEIGHT": 0x018,
+    "BASIS": 0x01C,
+    "ENG_EN": 0x020,
+    "ENG_RETIRE": 0x024,
+    "ENG_RETIRED": 0x028,
+    "ENG_READY": 0x02C,
+    "STATUS": 0x030,
+    "IRQ_EN": 0x034,
+    "LIVE": 0x038,
+    "CNT_CLEAR": 0x03C,
+    **{name: CNT_FIRST + 4 * n for n, name in enumerate(COUNTERS)},
+    "LAST_ERR": 0x070,
+}
+NAMES = {offset: name for name, offset in OFFSETS.items()}
+
+ACCESS = {
+    "ID": "RO", "BUILD": "RO", "DIST": "RW", "WINDOW": "RW", "LATENCY": "RW",
+    "BUDGET": "RW", "WEIGHT": "RW", "BASIS": "RW", "ENG_EN": "RW",
+    "ENG_RETIRE": "WO", "ENG_RETIRED": "RO", "ENG_READY": "RO",
+    "STATUS": "W1C", "IRQ_EN": "RW", "LIVE": "RO", "CNT_CLEAR": "WO",
+    **{name: "RO" for name in COUNTERS},
+    "LAST_ERR": "RO",
+}
+
+RW_REGS = ["DIST", "WINDOW", "LATENCY", "BUDGET", "WEIGHT", "BASIS", "ENG_EN",
+           "IRQ_EN"]
+
+
+def record_beats(d):
+    """Longest commit record at distance d, from section Record layout."""
+    dq_beats = -(-d * d // 64)
+    s_beats = -(-((d * d - 1) // 2) // 64)
+    return 2 + 2 * (1 + dq_beats) + 2 * (1 + dq_beats + 2 * s_beats)
+
+
+def byte_mask(strb):
+    return sum(0xFF << (8 * i) for i in range(4) if (strb >> i) & 1)
+
+
+# =============================================================================
+# Register model
+# =============================================================================
+
+class RegModel:
+    """Cycle model of the register file: state after the last clock edge."""
+
+    def __init__(self, d_max, engines):
+        self.d_max = d_max
+        self.engines = engines
+        self.eng_mask = (1 << engines) - 1
+        dist = min(DIST_DEFAULT, d_max)
+        self.rw_mask = {
+            "DIST": 0x1F, "WINDOW": 0x1F1F, "LATENCY": 0xF_FFFF,
+            "BUDGET": 0xFFFF, "WEIGHT": 0x0F0F, "BASIS": 0x3,
+            "ENG_EN": self.eng_mask, "IRQ_EN": STATUS_MASK,
+        }
+        self.rw_reset = {
+            "DIST": dist, "WINDOW": (dist << 8) | dist,
+            "LATENCY": LATENCY_RESET, "BUDGET": BUDGET_RESET,
+            "WEIGHT": WEIGHT_RESET, "BASIS": 0, "ENG_EN": self.eng_mask,
+            "IRQ_EN": 0,
+        }
+        self.build = d_max | (engines << 8) | (record_beats(d_max) << 16)
+        self.reset()
+
+    def reset(self):
+        self.rw = dict(self.rw_reset)
+        self.status = 0
+        self.counters = [0] * NUM_COUNTERS
+        self.last_err = 0
+        self.retire = 0
+
+    def reset_value(self, name):
+        """Reset value of the map, with the core's inputs at 0."""
+        if name == "ID":
+            return ID_VALUE
+        if name == "BUILD":
+            return self.build
+        return self.rw_reset.get(name, 0)
+
+    def read(self, addr, live):
+        """Read data and error of an access to addr in the current cycle."""
+        name = NAMES.get(addr)
+        if name is None:
+            return 0, True
+        if name == "ID":
+            value = ID_VALUE
+        elif name == "BUILD":
+            value = self.build
+        elif name in self.rw:
+            value = self.rw[name]
+        elif name == "ENG_RETIRED":
+            value = live["eng_retired"] & self.eng_mask
+        elif name == "ENG_READY":
+            value = live["eng_ready"] & self.eng_mask
+        elif name == "LIVE":
+            value = live["live"] & 0x7
+        elif name == "STATUS":
+            value = self.status
+        elif name in COUNTERS:
+            value = self.counters[COUNTERS.index(name)]
+        elif name == "LAST_ERR":
+            value = self.last_err
+        else:
+            value = 0
+        return value, False
+
+    def edge(self, write, hw):
+        """Clock edge: write is (addr, data, strb) of a completing write."""
+        status_clear = 0
+        count_clear = 0
+        self.retire = 0
+        if write is not None:
+            addr, data, strb = write
+            name = NAMES.get(addr)
+            bits = data & byte_mask(strb)
+            if name in self.rw:
+                merged = (self.rw[name] & ~byte_mask(strb)) | bits
+                self.rw[name] = merged & self.rw_mask[name]
+            elif name == "STATUS":
+                status_clear = bits & STATUS_MASK
+            elif name == "ENG_RETIRE":
+                self.retire = bits & self.eng_mask
+            elif name == "CNT_CLEAR":
+                count_clear = bits & COUNT_MASK
+        self.status = (self.status & ~status_clear) | hw["status_set"]
+        for n in range(NUM_COUNTERS):
+            increment = (hw["count"] >> n) & 1
+            if (count_clear >> n) & 1:
+                self.counters[n] = increment
+            else:
+                self.counters[n] = (self.counters[n] + increment) & WORD_MASK
+        if hw["last_err_valid"]:
+            self.last_err = (hw["last_err"] & LAST_ERR_MASK) | LAST_ERR_VALID
+
+    def irq(self):
+        return int((self.status & self.rw["IRQ_EN"]) != 0)
+
+    def xcfg(self):
+        window = self.rw["WINDOW"]
+        weight = self.rw["WEIGHT"]
+        basis = self.rw["BASIS"]
+        return {
+            "cfg_d_o": self.rw["DIST"],
+            "cfg_c_o": window & 0x1F,
+            "cfg_u_o": (window >> 8) & 0x1F,
+            "cfg_latency_o": self.rw["LATENCY"],
+            "cfg_budget_o": self.rw["BUDGET"],
+            "cfg_w_space_o": weight & 0xF,
+            "cfg_w_time_o": (weight >> 8) & 0xF,
+            "cfg_init_basis_o": basis & 1,
+            "cfg_readout_basis_o": (basis >> 1) & 1,
+        }
+
+
+# =============================================================================
+# Lock-step bench
+# =============================================================================
+
+class Transfer:
+    def __init__(self, addr, write, data, strb, prot):
+        self.addr = addr
+        self.write = write
+        self.data = data
+        self.strb = strb
+        self.prot = prot
+        self.rdata = None
+        self.err = None
+        self.setup_cycle = None
+        self.done_cycle = None
+        self.reset_seen = False
+
+
+QUIET_HW = {"status_set": 0, "count": 0, "last_err_valid": 0, "last_err": 0,
+            "eng_retired": 0, "eng_ready": 0, "live": 0}
+
+
+class Bench:
+    """Drives inputs at the falling edge, checks every output against the
+    model in the same cycle, then applies the rising edge to the model."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.d_max = int(os.environ.get("SBQ_DMAX", "11"))
+        self.engines = int(os.environ.get("SBQ_ENGINES", "4"))
+        self.rng = random.Random(seed)
+        self.model = RegModel(self.d_max, self.engines)
+        self.queue = deque()
+        self.phase = None
+        self.current = None
+        self.gap = 0
+        self.max_gap = 0
+        self.rst = 0
+        self.reset_fn = None
+        self.hw_random = False
+        self.hw_fn = None
+        self.hw_once = None
+        self.at_edge = None
+        self.cycle = 0
+        self.checking = False
+        self.completed = []
+        self.retire_pulses = [0] * self.engines
+        self.irq_history = []
+
+    # ---------------------------------------------------------------- setup
+
+    async def start(self):
+        # reset goes low before the first clock edge, because every flop
+        # and the reset pin itself start at a random value
+        self.dut.rst_ni.value = 0
+        self.dut.clk_i.value = 0
+        self._drive_apb(None)
+        self._drive_hw(QUIET_HW)
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(self.dut.clk_i, 2, unit="ns").start(start_high=False))
+        self.rst = 0
+        await self.run(4)
+        self.checking = True
+        self.rst = 1
+        await self.run(2)
+
+    # ------------------------------------------------------------- requests
+
+    def submit(self, addr, write=False, data=0, strb=None, prot=None):
+        if strb is None:
+            strb = 0xF if write else 0
+        if prot is None:
+            prot = self.rng.randrange(8)
+        transfer = Transfer(addr, write, data & WORD_MASK, strb, prot)
+        self.queue.append(transfer)
+        return transfer
+
+    async def read(self, addr):
+        transfer = self.submit(addr)
+        await self.drain()
+        return transfer
+
+    async def write(self, addr, data, strb=0xF):
+        transfer = self.submit(addr, True, data, strb)
+        await self.drain()
+        return transfer
+
+    def pulse(self, **hw):
+        self.hw_once = hw
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=100_000):
+        for _ in range(limit):
+            if not self.queue and self.phase is None:
+                return
+            await self.step()
+        raise AssertionError("APB traffic did not drain")
+
+    async def run_until(self, predicate, limit=1_000):
+        for _ in range(limit):
+            if predicate(self):
+                return
+            await self.step()
+        raise AssertionError("condition not reached")
+
+    # ---------------------------------------------------------------- drive
+
+    def _drive_apb(self, phase):
+        dut = self.dut
+        if phase is None:
+            dut.psel_i.value = 0
+            dut.penable_i.value = 0
+            dut.paddr_i.value = self.rng.randrange(1 << 12)
+            dut.pwrite_i.value = self.rng.randrange(2)
+            dut.pwdata_i.value = self.rng.randrange(1 << 32)
+            dut.pstrb_i.value = self.rng.randrange(16)
+            dut.pprot_i.value = self.rng.randrange(8)
+            return
+        transfer = self.current
+        dut.psel_i.value = 1
+        dut.penable_i.value = int(phase == "access")
+        dut.paddr_i.value = transfer.addr
+        dut.pwrite_i.value = int(transfer.write)
+        dut.pwdata_i.value = transfer.data
+        dut.pstrb_i.value = transfer.strb
+        dut.pprot_i.value = transfer.prot
+
+    def _drive_hw(self, hw):
+        dut = self.dut
+        dut.status_set_i.value = hw["status_set"]
+        dut.count_i.value = hw["count"]
+        dut.last_err_valid_i.value = hw["last_err_valid"]
+        dut.last_err_i.value = hw["last_err"]
+        dut.eng_retired_i.value = hw["eng_retired"]
+        dut.eng_ready_i.value = hw["eng_ready"]
+        dut.live_i.value = hw["live"]
+
+    def _random_hw(self):
+        rng = self.rng
+        status = sum(1 << n for n in range(NUM_STATUS) if rng.random() < 0.04)
+        count = sum(1 << n for n in range(NUM_COUNTERS) if rng.random() < 0.3)
+        return {
+            "status_set": status,
+            "count": count,
+            "last_err_valid": int(rng.random() < 0.05),
+            "last_err": rng.randrange(1 << 17),
+            "eng_retired": rng.randrange(1 << self.engines),
+            "eng_ready": rng.randrange(1 << self.engines),
+            "live": rng.randrange(8),
+        }
+
+    def _next_phase(self):
+        if self.phase is None:
+            if self.gap > 0:
+                self.gap -= 1
+            elif self.queue:
+                self.current = self.queue.popleft()
+                self.current.setup_cycle = self.cycle
+                self.phase = "setup"
+        return self.phase
+
+    # ----------------------------------------------------------------- step
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        if self.at_edge is not None:
+            self.at_edge(self)
+            self.at_edge = None
+
+        phase = self._next_phase()
+        self._drive_apb(phase)
+        if self.reset_fn is not None:
+            self.rst = self.reset_fn(self)
+        rst = self.rst
+        dut.rst_ni.value = rst
+
+        hw = dict(self._random_hw() if self.hw_random else QUIET_HW)
+        if self.hw_fn is not None:
+            hw.update(self.hw_fn(self))
+        if self.hw_once is not None:
+            hw.update(self.hw_once)
+            self.hw_once = None
+        self._drive_hw(hw)
+
+        # asynchronous reset acts within the cycle
+        if not rst:
+            self.model.reset()
+            if self.current is not None:
+                self.current.reset_seen = True
+
+        await ReadOnly()
+        if self.checking:
+            self._check_outputs(phase, rst, hw)
+        self.irq_history.append(int(dut.irq_o.value))
+
+        # rising edge
+        completing = phase == "access" and rst
+        write = None
+        if completing and self.current.write:
+            write = (self.current.addr, self.current.data, self.current.strb)
+        if rst:
+            self.model.edge(write, hw)
+
+        if phase == "setup":
+            self.phase = "access"
+        elif completing:
+            self.current.done_cycle = self.cycle
+            self.completed.append(self.current)
+            self.current = None
+            self.phase = None
+            self.gap = self.rng.randint(0, self.max_gap) if self.max_gap else 0
+        self.cycle += 1
+
+    def _check_outputs(self, phase, rst, hw):
+        dut = self.dut
+        model = self.model
+        where = f"cycle {self.cycle}"
+
+        assert int(dut.pready_o.value) == rst, f"{where}: pready_o"
+        if phase == "access" and rst:
+            transfer = self.current
+            data, err = model.read(transfer.addr, hw)
+            got_err = int(dut.pslverr_o.value)
+            assert got_err == int(err), (
+                f"{where}: pslverr_o {got_err} at 0x{transfer.addr:03x}")
+            transfer.err = bool(got_err)
+            if not transfer.write:
+                got = int(dut.prdata_o.value)
+                assert got == data, (
+                    f"{where}: read 0x{transfer.addr:03x} got 0x{got:08x}"
+                    f" expected 0x{data:08x}")
+                transfer.rdata = got
+        else:
+            assert int(dut.pslverr_o.value) == 0, f"{where}: pslverr_o idle"
+
+        assert int(dut.irq_o.value) == model.irq(), f"{where}: irq_o"
+        assert int(dut.eng_en_o.value) == model.rw["ENG_EN"], (
+            f"{where}: eng_en_o")
+        retire = int(dut.retire_o.value)
+        assert retire == model.retire, (
+            f"{where}: retire_o 0x{retire:x} expected 0x{model.retire:x}")
+        for engine in range(self.engines):
+            self.retire_pulses[engine] += (retire >> engine) & 1
+        for port, value in model.xcfg().items():
+            got = int(getattr(dut, port).value)
+            assert got == value, f"{where}: {port} {got} expected {value}"
+
+
+async def new_bench(dut, seed=1):
+    bench = Bench(dut, seed)
+    await bench.start()
+    return bench
+
+
+# =============================================================================
+# Directed tests
+# =============================================================================
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every register reads its reset value, outputs are at reset."""
+    bench = await new_bench(dut)
+    model = bench.model
+    for name, offset in OFFSETS.items():
+        transfer = await bench.read(offset)
+        assert not transfer.err, name
+        assert transfer.rdata == model.reset_value(name), (
+            f"{name} 0x{transfer.rdata:08x}")
+    assert int(dut.cfg_d_o.value) == min(DIST_DEFAULT, bench.d_max)
+    assert int(dut.eng_en_o.value) == (1 << bench.engines) - 1
+    assert int(dut.irq_o.value) == 0
+    assert int(dut.retire_o.value) == 0
+
+
+@cocotb.test()
+async def test_access_types(dut):
+    """All ones and all zeros with every pstrb pattern, read back."""
+    bench = await new_bench(dut, seed=2)
+    model = bench.model
+    for name, offset in OFFSETS.items():
+        for strb in range(16):
+            for pattern in (WORD_MASK, 0):
+                if name == "STATUS":
+                    bench.pulse(status_set=STATUS_MASK)
+                    await bench.run(1)
+                if name in COUNTERS or name == "LAST_ERR":
+                    bench.pulse(count=COUNT_MASK, last_err_valid=1,
+                                last_err=bench.rng.randrange(1 << 17))
+                    await bench.run(1)
+                before, _ = model.read(offset, QUIET_HW)
+                write = await bench.write(offset, pattern, strb)
+                assert not write.err, name
+                after = await bench.read(offset)
+                access = ACCESS[name]
+                mask = byte_mask(strb)
+                if access == "RO":
+                    assert after.rdata == before, name
+                elif access == "WO":
+                    assert after.rdata == 0, name
+                elif access == "W1C":
+                    assert after.rdata == before & ~(pattern & mask), name
+                else:
+                    field_mask = model.rw_mask[name]
+                    expected = ((before & ~mask) | (pattern & mask)) & field_mask
+                    assert after.rdata == expected, f"{name} strb {strb:x}"
+    # engine retire pulses were checked cycle by cycle
+    assert all(count > 0 for count in bench.retire_pulses)
+
+
+@cocotb.test()
+async def test_unmapped(dut):
+    """Unmapped and unaligned addresses set pslverr, read 0, change nothing."""
+    bench = await new_bench(dut, seed=3)
+    model = bench.model
+    for name in RW_REGS:
+        await bench.write(OFFSETS[name], 0x5A5A_5A5A)
+    snapshot = {name: model.read(OFFSETS[name], QUIET_HW)[0] for name in OFFSETS}
+
+    unmapped = [0x064, 0x068, 0x06C, 0x074, 0x078, 0x0FC, 0x100, 0x400, 0x800,
+                0xFFC, 0x001, 0x002, 0x003, 0x009, 0x00A, 0x033, 0x071]
+    unmapped += [bench.rng.randrange(0x074, 0x1000) for _ in range(40)]
+    for addr in unmapped:
+        read = await bench.read(addr)
+        assert read.err and read.rdata == 0, f"0x{addr:03x}"
+        write = await bench.write(addr, WORD_MASK, bench.rng.randrange(16))
+        assert write.err, f"0x{addr:03x}"
+    for name, offset in OFFSETS.items():
+        read = await bench.read(offset)
+        assert not read.err
+        assert read.rdata == snapshot[name], name
+
+
+@cocotb.test()
+async def test_w1c_against_set(dut):
+    """A W1C clear and a hardware set of one bit in one cycle leave it set."""
+    bench = await new_bench(dut, seed=4)
+    status = OFFSETS["STATUS"]
+    for bit in range(NUM_STATUS):
+        bench.pulse(status_set=STATUS_MASK)
+        await bench.run(1)
+
+        def collide(b, bit=bit):
+            if b.phase == "access" and b.current.addr == status:
+                return {"status_set": 1 << bit}
+            return {}
+
+        bench.hw_fn = collide
+        await bench.write(status, STATUS_MASK)
+        bench.hw_fn = None
+        read = await bench.read(status)
+        assert read.rdata == 1 << bit, f"bit {bit}: 0x{read.rdata:03x}"
+
+        # a set of another bit in the cycle of the clear
+        other = (bit + 1) % NUM_STATUS
+
+        def collide_other(b, other=other):
+            if b.phase == "access" and b.current.addr == status:
+                return {"status_set": 1 << other}
+            return {}
+
+        bench.hw_fn = collide_other
+        await bench.write(status, 1 << bit)
+        bench.hw_fn = None
+        read = await bench.read(status)
+        assert read.rdata == 1 << other, f"bit {bit}: 0x{read.rdata:03x}"
+        await bench.write(status, STATUS_MASK)
+
+
+@cocotb.test()
+async def test_counter_clear_against_increment(dut):
+    """A clear and an event in one cycle give 1; counters wrap."""
+    bench = await new_bench(dut, seed=5)
+    clear = OFFSETS["CNT_CLEAR"]
+    for _ in range(5):
+        bench.pulse(count=COUNT_MASK)
+        await bench.run(1)
+    for n, name in enumerate(COUNTERS):
+        read = await bench.read(OFFSETS[name])
+        assert read.rdata == 5, name
+
+    # every odd counter counts in the cycle of the clear
+    odd = sum(1 << n for n in range(1, NUM_COUNTERS, 2))
+
+    def collide(b):
+        if b.phase == "access" and b.current.addr == clear:
+            return {"count": odd}
+        return {}
+
+    bench.hw_fn = collide
+    await bench.write(clear, COUNT_MASK)
+    bench.hw_fn = None
+    for n, name in enumerate(COUNTERS):
+        read = await bench.read(OFFSETS[name])
+        assert read.rdata == (n & 1), f"{name} {read.rdata}"
+
+    # wrap at 32 bits: load the counters one below the wrap
+    def load(b):
+        packed = 0
+        for n in range(NUM_COUNTERS):
+            packed |= (WORD_MASK - 1) << (32 * n)
+        b.dut.u_regs.count_q.value = packed
+        b.model.counters = [WORD_MASK - 1] * NUM_COUNTERS
+
+    bench.at_edge = load
+    for _ in range(3):
+        bench.pulse(count=COUNT_MASK)
+        await bench.run(1)
+    for name in COUNTERS:
+        read = await bench.read(OFFSETS[name])
+        assert read.rdata == 1, f"{name} 0x{read.rdata:08x}"
+
+
+@cocotb.test()
+async def test_irq(dut):
+    """irq_o is the OR of STATUS bits enabled in IRQ_EN."""
+    bench = await new_bench(dut, seed=6)
+    status = OFFSETS["STATUS"]
+    irq_en = OFFSETS["IRQ_EN"]
+    for bit in range(NUM_STATUS):
+        bench.pulse(status_set=1 << bit)
+        await bench.run(2)
+        assert int(dut.irq_o.value) == 0
+        await bench.write(irq_en, 1 << bit)
+        await bench.run(1)
+        assert int(dut.irq_o.value) == 1, f"bit {bit}"
+        await bench.write(irq_en, STATUS_MASK & ~(1 << bit))
+        await bench.run(1)
+        assert int(dut.irq_o.value) == 0, f"bit {bit}"
+        await bench.write(irq_en, STATUS_MASK)
+        await bench.run(1)
+        assert int(dut.irq_o.value) == 1
+        await bench.write(status, 1 << bit)
+        await bench.run(1)
+        assert int(dut.irq_o.value) == 0, f"bit {bit}"
+        await bench.write(irq_en, 0)
+
+
+@cocotb.test()
+async def test_last_err(dut):
+    """A capture loads bits 16:0 and sets the valid bit."""
+    bench = await new_bench(dut, seed=7)
+    last_err = OFFSETS["LAST_ERR"]
+    for value in (0x0_0000, 0x1_FFF7, 0x0_5A35, 0x1_2340):
+        bench.pulse(last_err_valid=1, last_err=value)
+        await bench.run(1)
+        read = await bench.read(last_err)
+        assert read.rdata == value | LAST_ERR_VALID
+    bench.pulse(last_err_valid=0, last_err=0x1_FFFF)
+    await bench.run(1)
+    read = await bench.read(last_err)
+    assert read.rdata == 0x1_2340 | LAST_ERR_VALID
+
+
+@cocotb.test()
+async def test_reset_mid_access(dut):
+    """Reset asserted alone in the middle of transfers."""
+    bench = await new_bench(dut, seed=8)
+    model = bench.model
+    bench.hw_random = True
+
+    for name in RW_REGS:
+        await bench.write(OFFSETS[name], 0xA5A5_A5A5 ^ bench.rng.randrange(1 << 32))
+    await bench.write(OFFSETS["IRQ_EN"], STATUS_MASK)
+    await bench.run(20)
+
+    for target, write, stop_phase in (("DIST", False, "access"),
+                                      ("WINDOW", True, "access"),
+                                      ("LATENCY", False, "setup"),
+                                      ("BUDGET", True, "setup"),
+                                      ("ID", False, "access")):
+        await bench.write(OFFSETS[target], 0x1234_5678)
+        transfer = bench.submit(OFFSETS[target], write, 0x0000_0303)
+        if stop_phase == "access":
+            await bench.run_until(lambda b: b.current is transfer
+                                  and b.phase == "access")
+        else:
+            await bench.run_until(lambda b: b.phase is None and b.gap == 0
+                                  and b.queue and b.queue[0] is transfer)
+        bench.rst = 0
+        await bench.run(bench.rng.randint(8, 12))
+        assert transfer.done_cycle is None, "transfer completed in reset"
+        bench.rst = 1
+        release = bench.cycle
+
+        # a transfer held in its access phase completes in the first cycle
+        await bench.drain()
+        assert transfer.reset_seen
+        if stop_phase == "access":
+            assert transfer.done_cycle == release
+        if write:
+            read = await bench.read(OFFSETS[target])
+            mask = model.rw_mask[target]
+            expected = 0x0303 & mask
+            assert read.rdata == expected, target
+        else:
+            assert transfer.rdata == model.reset_value(target), target
+
+    # setup phase in the first cycle after the reset ends
+    for target in ("DIST", "STATUS", "CNT_WINDOWS", "ENG_EN"):
+        bench.rst = 0
+        await bench.run(10)
+        bench.rst = 1
+        release = bench.cycle
+        transfer = bench.submit(OFFSETS[target])
+        await bench.drain()
+        assert transfer.setup_cycle == release
+        assert transfer.done_cycle == release + 1
+
+    # write in the first cycle after the reset ends
+    bench.rst = 0
+    await bench.run(10)
+    bench.rst = 1
+    transfer = bench.submit(OFFSETS["DIST"], True, 0x7)
+    await bench.drain()
+    assert transfer.setup_cycle == transfer.done_cycle - 1
+    read = await bench.read(OFFSETS["DIST"])
+    assert read.rdata == 0x7
+
+
+# =============================================================================
+# Random traffic
+# =============================================================================
+
+def random_transfer(bench):
+    rng = bench.rng
+    roll = rng.random()
+    if roll < 0.06:
+        addr = rng.choice([0x064, 0x068, 0x06C, rng.randrange(0x074, 0x1000),
+                           rng.randrange(0x1000)])
+    else:
+        name = rng.choice(list(OFFSETS))
+        if name in ("STATUS", "CNT_CLEAR", "IRQ_EN") or name in RW_REGS:
+            name = rng.choice([name, name, "STATUS", "CNT_CLEAR"])
+        addr = OFFSETS[name]
+    write = rng.random() < 0.5
+    data = rng.choice([0, WORD_MASK, rng.randrange(1 << 32),
+                       1 << rng.randrange(32)])
+    strb = rng.randrange(16) if write else 0
+    return bench.submit(addr, write, data, strb)
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random transfers, events and resets against the model."""
+    bench = await new_bench(dut, seed=9)
+    bench.hw_random = True
+    bench.max_gap = 3
+
+    state = {"countdown": 0}
+
+    def reset_fn(b):
+        if state["countdown"] > 0:
+            state["countdown"] -= 1
+            return 0
+        if b.rng.random() < 0.002:
+            state["countdown"] = b.rng.randint(8, 14)
+            return 0
+        return 1
+
+    bench.reset_fn = reset_fn
+    for _ in range(3000):
+        random_transfer(bench)
+        if len(bench.queue) > 4:
+            await bench.run(4)
+    await bench.drain()
+    bench.reset_fn = None
+    bench.rst = 1
+    await bench.run(4)
+
+    resets = sum(1 for t in bench.completed if t.reset_seen)
+    errors = sum(1 for t in bench.completed if t.err)
+    dut._log.info("%d transfers, %d held across a reset, %d errors",
+                  len(bench.completed), resets, errors)
+    assert resets > 0 and errors > 0
+    assert any(bench.irq_history)
+
+
+# =============================================================================
+# Builds
+# =============================================================================
+
+SOURCES = [str(sbq_runner.RTL / "sbq_pkg.sv"),
+           str(sbq_runner.RTL / "sbq_regs.sv"),
+           str(sbq_runner.TB / "sbq_regs_tb.sv")]
+
+
+def run_build(build_name, d_max, engines, testcase=None, seed=1):
+    sbq_runner.run(
+        "sbq_regs_tb", SOURCES, "test_regs", build_name,
+        parameters={"DMax": d_max, "NumEngines": engines},
+        testcase=testcase, seed=seed,
+        extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines)})
+
+
+def test_regs_engines2():
+    run_build("regs_d11_e2", 11, 2)
+
+
+def test_regs_engines4():
+    run_build("regs_d11_e4", 11, 4)
+
+
+def test_regs_engines8():
+    run_build("regs_d11_e8", 11, 8)
+
+
+def test_regs_dmax3():
+    run_build("regs_d3_e4", 3, 4)
+
+
+@pytest.mark.parametrize("seed", [2, 3, 4])
+def test_regs_random_initial_state(seed):
+    run_build("regs_d11_e4", 11, 4, seed=seed,
+              testcase=["test_reset_values", "test_reset_mid_access"])
+
+
+# =============================================================================
+# Software header
+# =============================================================================
+
+def test_regs_header(tmp_path):
+    """The C header agrees with the register map."""
+    header = sbq_runner.ROOT / "sw" / "sbq_regs.h"
+    checks = {f"SBQ_{name}_OFFSET": offset for name, offset in OFFSETS.items()}
+    checks.update({
+        "SBQ_ID_RESET": ID_VALUE,
+        "SBQ_DIST_RESET(3u)": 3,
+        "SBQ_DIST_RESET(17u)": 11,
+        "SBQ_WINDOW_RESET(11u)": 0x0B0B,
+        "SBQ_WINDOW_RESET(5u)": 0x0505,
+        "SBQ_LATENCY_RESET": LATENCY_RESET,
+        "SBQ_BUDGET_RESET": BUDGET_RESET,
+        "SBQ_WEIGHT_RESET": WEIGHT_RESET,
+        "SBQ_ENG_EN_RESET(4u)": 0xF,
+        "SBQ_STATUS_MASK": STATUS_MASK,
+        "SBQ_CNT_CLEAR_MASK": COUNT_MASK,
+        "SBQ_LAST_ERR_MASK": LAST_ERR_MASK,
+        "SBQ_LAST_ERR_VALID": LAST_ERR_VALID,
+        "SBQ_CNT_OFFSET(8u)": OFFSETS["CNT_DROP"],
+        "SBQ_STATUS_BACKSTOP": 1 << STATUS_BITS.index("backstop"),
+        "SBQ_STATUS_LATE": 1 << STATUS_BITS.index("late"),
+        "SBQ_LATENCY_L_MASK": 0xF_FFFF,
+        "SBQ_WINDOW_U_MASK": 0x1F00,
+        "SBQ_WEIGHT_W_TIME_MASK": 0x0F00,
+        "SBQ_BUILD_R_MAX_MASK": 0xFF_0000,
+    })
+    names = list(checks)
+    lines = [f'  printf("%u\\n", (unsigned)({name}));' for name in names]
+    source = tmp_path / "check.c"
+    source.write_text(
+        f'#include <stdio.h>\n#include "{header}"\nint main(void) {{\n'
+        + "\n".join(lines) + "\n  return 0;\n}\n")
+    binary = tmp_path / "check"
+    subprocess.run(["cc", "-std=c99", "-Wall", "-Werror", "-o", str(binary),
+                    str(source)], check=True)
+    output = subprocess.run([str(binary)], check=True, capture_output=True,
+                            text=True).stdout.split()
+    for name, value in zip(names, output):
+        assert int(value) == checks[name], name
+    text = header.read_text()
+    assert re.search(r"^/\* =+\n \* sbq_regs\.h : ", text, re.M)

@@ -1,0 +1,195 @@
+/* =============================================================================
+ * sbq_regs.h : Sandbag-QEC register offsets and fields
+ * =============================================================================
+ */
+
+#ifndef SBQ_REGS_H
+#define SBQ_REGS_H
+
+/* Byte offsets from the block base; every register is 32 bits. Reset values
+ * that depend on the build take its D_MAX or NUM_ENGINES as an argument. */
+
+/* ===========================================================================
+ * ID
+ * =========================================================================== */
+#define SBQ_ID_OFFSET                 0x000u
+#define SBQ_ID_RESET                  0x53425101u
+
+/* ===========================================================================
+ * BUILD
+ * =========================================================================== */
+#define SBQ_BUILD_OFFSET              0x004u
+#define SBQ_BUILD_D_MAX_SHIFT         0u
+#define SBQ_BUILD_D_MAX_MASK          0x0000001Fu
+#define SBQ_BUILD_NUM_ENGINES_SHIFT   8u
+#define SBQ_BUILD_NUM_ENGINES_MASK    0x00000F00u
+#define SBQ_BUILD_R_MAX_SHIFT         16u
+#define SBQ_BUILD_R_MAX_MASK          0x00FF0000u
+
+/* ===========================================================================
+ * DIST
+ * =========================================================================== */
+#define SBQ_DIST_OFFSET               0x008u
+#define SBQ_DIST_D_SHIFT              0u
+#define SBQ_DIST_D_MASK               0x0000001Fu
+#define SBQ_DIST_RESET(d_max)         ((d_max) < 11u ? (d_max) : 11u)
+
+/* ===========================================================================
+ * WINDOW
+ * =========================================================================== */
+#define SBQ_WINDOW_OFFSET             0x00Cu
+#define SBQ_WINDOW_C_SHIFT            0u
+#define SBQ_WINDOW_C_MASK             0x0000001Fu
+#define SBQ_WINDOW_U_SHIFT            8u
+#define SBQ_WINDOW_U_MASK             0x00001F00u
+#define SBQ_WINDOW_RESET(d_max)       ((SBQ_DIST_RESET(d_max) << SBQ_WINDOW_U_SHIFT) | \
+                                       SBQ_DIST_RESET(d_max))
+
+/* ===========================================================================
+ * LATENCY
+ * =========================================================================== */
+#define SBQ_LATENCY_OFFSET            0x010u
+#define SBQ_LATENCY_L_SHIFT           0u
+#define SBQ_LATENCY_L_MASK            0x000FFFFFu
+#define SBQ_LATENCY_RESET             10560u
+
+/* ===========================================================================
+ * BUDGET
+ * =========================================================================== */
+#define SBQ_BUDGET_OFFSET             0x014u
+#define SBQ_BUDGET_BUDGET_SHIFT       0u
+#define SBQ_BUDGET_BUDGET_MASK        0x0000FFFFu
+#define SBQ_BUDGET_RESET              5000u
+
+/* ===========================================================================
+ * WEIGHT
+ * =========================================================================== */
+#define SBQ_WEIGHT_OFFSET             0x018u
+#define SBQ_WEIGHT_W_SPACE_SHIFT      0u
+#define SBQ_WEIGHT_W_SPACE_MASK       0x0000000Fu
+#define SBQ_WEIGHT_W_TIME_SHIFT       8u
+#define SBQ_WEIGHT_W_TIME_MASK        0x00000F00u
+#define SBQ_WEIGHT_RESET              0x00000202u
+
+/* ===========================================================================
+ * BASIS (0 X, 1 Z)
+ * =========================================================================== */
+#define SBQ_BASIS_OFFSET              0x01Cu
+#define SBQ_BASIS_INIT_SHIFT          0u
+#define SBQ_BASIS_INIT_MASK           0x00000001u
+#define SBQ_BASIS_READOUT_SHIFT       1u
+#define SBQ_BASIS_READOUT_MASK        0x00000002u
+#define SBQ_BASIS_RESET               0x00000000u
+
+/* ===========================================================================
+ * ENG_EN
+ * =========================================================================== */
+#define SBQ_ENG_EN_OFFSET             0x020u
+#define SBQ_ENG_EN_MASK(engines)      ((1u << (engines)) - 1u)
+#define SBQ_ENG_EN_RESET(engines)     SBQ_ENG_EN_MASK(engines)
+
+/* ===========================================================================
+ * ENG_RETIRE (write only, reads 0)
+ * =========================================================================== */
+#define SBQ_ENG_RETIRE_OFFSET         0x024u
+#define SBQ_ENG_RETIRE_MASK(engines)  SBQ_ENG_EN_MASK(engines)
+#define SBQ_ENG_RETIRE_RESET          0x00000000u
+
+/* ===========================================================================
+ * ENG_RETIRED
+ * =========================================================================== */
+#define SBQ_ENG_RETIRED_OFFSET        0x028u
+#define SBQ_ENG_RETIRED_MASK(engines) SBQ_ENG_EN_MASK(engines)
+#define SBQ_ENG_RETIRED_RESET         0x00000000u
+
+/* ===========================================================================
+ * ENG_READY
+ * =========================================================================== */
+#define SBQ_ENG_READY_OFFSET          0x02Cu
+#define SBQ_ENG_READY_MASK(engines)   SBQ_ENG_EN_MASK(engines)
+#define SBQ_ENG_READY_RESET           0x00000000u
+
+/* ===========================================================================
+ * STATUS (write 1 to clear)
+ * =========================================================================== */
+#define SBQ_STATUS_OFFSET             0x030u
+#define SBQ_STATUS_ABORT              (1u << 0)
+#define SBQ_STATUS_DROP               (1u << 1)
+#define SBQ_STATUS_REJECT             (1u << 2)
+#define SBQ_STATUS_OVERFLOW           (1u << 3)
+#define SBQ_STATUS_NOT_DECODED        (1u << 4)
+#define SBQ_STATUS_MISMATCH           (1u << 5)
+#define SBQ_STATUS_RETIRED            (1u << 6)
+#define SBQ_STATUS_LATE               (1u << 7)
+#define SBQ_STATUS_BACKSTOP           (1u << 8)
+#define SBQ_STATUS_MASK               0x000001FFu
+#define SBQ_STATUS_RESET              0x00000000u
+
+/* ===========================================================================
+ * IRQ_EN (same bits as STATUS)
+ * =========================================================================== */
+#define SBQ_IRQ_EN_OFFSET             0x034u
+#define SBQ_IRQ_EN_MASK               SBQ_STATUS_MASK
+#define SBQ_IRQ_EN_RESET              0x00000000u
+
+/* ===========================================================================
+ * LIVE
+ * =========================================================================== */
+#define SBQ_LIVE_OFFSET               0x038u
+#define SBQ_LIVE_ACTIVE               (1u << 0)
+#define SBQ_LIVE_CORE_READY           (1u << 1)
+#define SBQ_LIVE_HELD                 (1u << 2)
+#define SBQ_LIVE_MASK                 0x00000007u
+#define SBQ_LIVE_RESET                0x00000000u
+
+/* ===========================================================================
+ * CNT_CLEAR (write only, reads 0; bit n clears counter n)
+ * =========================================================================== */
+#define SBQ_CNT_CLEAR_OFFSET          0x03Cu
+#define SBQ_CNT_CLEAR_MASK            0x000001FFu
+#define SBQ_CNT_CLEAR_RESET           0x00000000u
+
+/* ===========================================================================
+ * Counters (32 bits, wrap)
+ * =========================================================================== */
+#define SBQ_CNT_WINDOWS               0u
+#define SBQ_CNT_DUPLICATED            1u
+#define SBQ_CNT_VOTED                 2u
+#define SBQ_CNT_OVERFLOW              3u
+#define SBQ_CNT_NOT_DECODED           4u
+#define SBQ_CNT_MISMATCH              5u
+#define SBQ_CNT_LATE                  6u
+#define SBQ_CNT_ABORT                 7u
+#define SBQ_CNT_DROP                  8u
+#define SBQ_CNT_COUNT                 9u
+
+#define SBQ_CNT_OFFSET(n)             (0x040u + 4u * (n))
+#define SBQ_CNT_WINDOWS_OFFSET        0x040u
+#define SBQ_CNT_DUPLICATED_OFFSET     0x044u
+#define SBQ_CNT_VOTED_OFFSET          0x048u
+#define SBQ_CNT_OVERFLOW_OFFSET       0x04Cu
+#define SBQ_CNT_NOT_DECODED_OFFSET    0x050u
+#define SBQ_CNT_MISMATCH_OFFSET       0x054u
+#define SBQ_CNT_LATE_OFFSET           0x058u
+#define SBQ_CNT_ABORT_OFFSET          0x05Cu
+#define SBQ_CNT_DROP_OFFSET           0x060u
+#define SBQ_CNT_RESET                 0x00000000u
+
+/* ===========================================================================
+ * LAST_ERR
+ * =========================================================================== */
+#define SBQ_LAST_ERR_OFFSET           0x070u
+#define SBQ_LAST_ERR_BUF_SHIFT        0u
+#define SBQ_LAST_ERR_BUF_MASK         0x00000007u
+#define SBQ_LAST_ERR_VALID            (1u << 3)
+#define SBQ_LAST_ERR_COPY0_SHIFT      4u
+#define SBQ_LAST_ERR_COPY0_MASK       0x000000F0u
+#define SBQ_LAST_ERR_COPY1_SHIFT      8u
+#define SBQ_LAST_ERR_COPY1_MASK       0x00000F00u
+#define SBQ_LAST_ERR_COPY2_SHIFT      12u
+#define SBQ_LAST_ERR_COPY2_MASK       0x0000F000u
+#define SBQ_LAST_ERR_THREE            (1u << 16)
+#define SBQ_LAST_ERR_MASK             0x0001FFFFu
+#define SBQ_LAST_ERR_RESET            0x00000000u
+
+#endif /* SBQ_REGS_H */
