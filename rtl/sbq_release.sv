@@ -1,0 +1,526 @@
+// =============================================================================
+// sbq_release.sv : release table, spacing check and commit stream
+// =============================================================================
+
+module sbq_release #(
+  parameter sbq_pkg::sbq_cfg_t Cfg     = sbq_pkg::SbqCfgDefault,
+  parameter type               epoch_t = logic,
+  parameter int unsigned       BeatW   = 6
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  // cycle counter
+  output logic [      sbq_pkg::CycleW-1:0]     cycle_o,
+  // spacing query
+  input  logic                                 query_valid_i,
+  input  logic [      sbq_pkg::CycleW-1:0]     query_time_i,
+  output logic                                 query_ok_o,
+  // reservation
+  output logic                                 free_o,
+  output logic [             Cfg.REL_W-1:0]    free_id_o,
+  input  logic                                 reserve_valid_i,
+  input  epoch_t                               reserve_i,
+  // record body
+  input  logic                                 body_valid_i,
+  input  logic [             Cfg.REL_W-1:0]    body_rel_i,
+  input  logic [                 BeatW-1:0]    body_beat_i,
+  input  logic [       sbq_pkg::DataW-1:0]     body_data_i,
+  input  logic                                 done_valid_i,
+  input  logic [             Cfg.REL_W-1:0]    done_rel_i,
+  input  logic [                       1:0]    done_flip_i,
+  // commit stream
+  output logic                                 m_axis_tvalid_o,
+  input  logic                                 m_axis_tready_i,
+  output logic [       sbq_pkg::DataW-1:0]     m_axis_tdata_o,
+  output logic                                 m_axis_tlast_o,
+  output logic                                 m_axis_tuser_o,
+  // strobe
+  output logic                                 flip_strobe_o,
+  output logic [                       1:0]    flip_o,
+  // events
+  output logic                                 late_o,
+  output logic                                 incomplete_o,
+  output logic                                 overlap_o
+);
+
+  import sbq_pkg::*;
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned Entries   = Cfg.REL_ENTRIES;
+  localparam int unsigned RelW      = Cfg.REL_W;
+  localparam int unsigned BeatSlots = 1 << BeatW;
+  localparam int unsigned BodyDepth = Entries * BeatSlots;
+  localparam int unsigned BodyAddrW = $clog2(BodyDepth);
+  localparam int unsigned QueueW    = $clog2(Entries + 1);
+
+  localparam logic [CycleW-1:0] RecordMax = CycleW'(Cfg.R_MAX);
+
+  // ===========================================================================
+  // Record length per distance and section count
+  // ===========================================================================
+
+  function automatic logic [BeatW-1:0] mask_beats(logic [DistW-1:0] d);
+    unique case (d)
+      5'd3, 5'd5, 5'd7: return BeatW'(1);
+      5'd9, 5'd11:      return BeatW'(2);
+      5'd13:            return BeatW'(3);
+      5'd15:            return BeatW'(4);
+      default:          return BeatW'(5);
+    endcase
+  endfunction
+
+  function automatic logic [BeatW-1:0] cross_beats(logic [DistW-1:0] d);
+    unique case (d)
+      5'd3, 5'd5, 5'd7, 5'd9, 5'd11: return BeatW'(1);
+      5'd13, 5'd15:                  return BeatW'(2);
+      default:                       return BeatW'(3);
+    endcase
+  endfunction
+
+  function automatic logic [BeatW-1:0] record_beats(logic [DistW-1:0] d, logic [2:0] sections,
+                                                    logic final_epoch);
+    logic [BeatW-1:0] b_section;
+    logic [BeatW-1:0] a_section;
+    b_section = BeatW'(1) + mask_beats(d);
+    a_section = b_section + BeatW'(2) * cross_beats(d);
+    if (sections == 3'd4) return BeatW'(2) + BeatW'(2) * b_section + BeatW'(2) * a_section;
+    if (final_epoch) return BeatW'(2) + BeatW'(2) * b_section;
+    return BeatW'(2) + BeatW'(2) * a_section;
+  endfunction
+
+  // ===========================================================================
+  // Cycle counter
+  // ===========================================================================
+
+  logic [CycleW-1:0] cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cycle_q <= '0;
+    else cycle_q <= cycle_q + CycleW'(1);
+  end
+
+  assign cycle_o = cycle_q;
+
+  // ===========================================================================
+  // Release table
+  // ===========================================================================
+
+  logic   [Entries-1:0]             used_q;
+  logic   [Entries-1:0]             done_q;
+  logic   [Entries-1:0]             fired_q;
+  logic   [ Entries-1:0][CycleW-1:0] due_q;
+  epoch_t [Entries-1:0]             epoch_q;
+  logic   [ Entries-1:0][BeatW-1:0] beats_q;
+  logic   [      Entries-1:0][1:0]  flip_q;
+
+  logic   [Entries-1:0]             hit;
+  logic   [Entries-1:0]             fire_q;
+  logic   [Entries-1:0]             retire;
+  logic   [     RelW-1:0]           fire_rel;
+  logic                             fire_any_q;
+
+  // due next cycle, registered so the strobe lands on the due cycle itself
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      hit[e] = used_q[e] && !fired_q[e] && (due_q[e] == cycle_q + CycleW'(1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_q     <= '0;
+      fire_any_q <= 1'b0;
+    end else begin
+      fire_q     <= hit;
+      fire_any_q <= |hit;
+    end
+  end
+
+  always_comb begin
+    fire_rel = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (fire_q[e]) fire_rel = RelW'(e);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q  <= '0;
+      done_q  <= '0;
+      fired_q <= '0;
+      due_q   <= '0;
+      epoch_q <= '0;
+      beats_q <= '0;
+      flip_q  <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (retire[e]) begin
+          used_q[e]  <= 1'b0;
+          done_q[e]  <= 1'b0;
+          fired_q[e] <= 1'b0;
+        end
+        if (fire_q[e]) fired_q[e] <= 1'b1;
+      end
+      if (reserve_valid_i) begin
+        used_q[reserve_i.rel]  <= 1'b1;
+        done_q[reserve_i.rel]  <= 1'b0;
+        fired_q[reserve_i.rel] <= 1'b0;
+        due_q[reserve_i.rel]   <= reserve_i.release_cycle;
+        epoch_q[reserve_i.rel] <= reserve_i;
+        beats_q[reserve_i.rel] <= record_beats(reserve_i.d, reserve_i.sections,
+                                               reserve_i.final_epoch);
+        flip_q[reserve_i.rel]  <= 2'b00;
+      end
+      if (done_valid_i) begin
+        done_q[done_rel_i] <= 1'b1;
+        flip_q[done_rel_i] <= done_flip_i;
+      end
+    end
+  end
+
+  // lowest free entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_o    <= 1'b0;
+      free_id_o <= '0;
+    end else begin
+      free_o    <= 1'b0;
+      free_id_o <= '0;
+      for (int e = Entries - 1; e >= 0; e--) begin
+        if (!used_q[e] && !(reserve_valid_i && reserve_i.rel == RelW'(e))) begin
+          free_o    <= 1'b1;
+          free_id_o <= RelW'(e);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Strobe
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_strobe_o <= 1'b0;
+      flip_o        <= 2'b00;
+    end else begin
+      flip_strobe_o <= |hit;
+      flip_o        <= 2'b00;
+      for (int e = 0; e < Entries; e++) begin
+        if (hit[e]) flip_o <= (done_valid_i && done_rel_i == RelW'(e)) ? done_flip_i : flip_q[e];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Spacing query
+  // ===========================================================================
+
+  // Reservations made in the two query cycles are compared too, because they
+  // are not yet in the table snapshot taken by the first stage.
+  logic [Entries-1:0][CycleW-1:0] query_diff_q;
+  logic [Entries-1:0]             query_used_q;
+  logic [ CycleW-1:0]             query_time_q;
+  logic [ CycleW-1:0]             bypass_diff_q;
+  logic                           bypass_used_q;
+  logic                           query_valid_q;
+  logic [ CycleW-1:0]             late_diff;
+  logic                           late_clash;
+  logic                           table_clash;
+
+  function automatic logic clash(logic [CycleW-1:0] diff);
+    return (diff < RecordMax) || (diff > (~RecordMax + CycleW'(1)));
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_diff_q  <= '0;
+      query_used_q  <= '0;
+      query_time_q  <= '0;
+      bypass_diff_q <= '0;
+      bypass_used_q <= 1'b0;
+      query_valid_q <= 1'b0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        query_diff_q[e] <= query_time_i - due_q[e];
+      end
+      query_used_q  <= used_q;
+      query_time_q  <= query_time_i;
+      bypass_diff_q <= query_time_i - reserve_i.release_cycle;
+      bypass_used_q <= reserve_valid_i;
+      query_valid_q <= query_valid_i;
+    end
+  end
+
+  assign late_diff  = query_time_q - reserve_i.release_cycle;
+  assign late_clash = reserve_valid_i && clash(late_diff);
+
+  always_comb begin
+    table_clash = bypass_used_q && clash(bypass_diff_q);
+    for (int e = 0; e < Entries; e++) begin
+      if (query_used_q[e] && clash(query_diff_q[e])) table_clash = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) query_ok_o <= 1'b0;
+    else query_ok_o <= query_valid_q && !table_clash && !late_clash;
+  end
+
+  // ===========================================================================
+  // Record body memory
+  // ===========================================================================
+
+  logic                 body_re;
+  logic [BodyAddrW-1:0] body_raddr;
+  logic [    DataW-1:0] body_rdata;
+
+  sbq_ram_1r1w #(
+    .Depth(BodyDepth),
+    .Width(DataW)
+  ) u_body (
+    .clk_i  (clk_i),
+    .re_i   (body_re),
+    .raddr_i(body_raddr),
+    .rdata_o(body_rdata),
+    .we_i   (body_valid_i),
+    .waddr_i({body_rel_i, body_beat_i}),
+    .wdata_i(body_data_i)
+  );
+
+  // ===========================================================================
+  // Header and stamp beats
+  // ===========================================================================
+
+  function automatic logic [DataW-1:0] header_beat(epoch_t epoch);
+    logic [DataW-1:0] beat;
+    beat        = '0;
+    beat[14:0]  = epoch.round;
+    beat[15]    = epoch.final_epoch;
+    beat[19:16] = {1'b0, epoch.sections};
+    beat[24:20] = epoch.d;
+    beat[25]    = epoch.aborted;
+    beat[47:32] = epoch.epoch;
+    return beat;
+  endfunction
+
+  function automatic logic [DataW-1:0] stamp_beat(epoch_t epoch, logic [1:0] flip);
+    logic [DataW-1:0] beat;
+    beat        = '0;
+    beat[47:0]  = epoch.stamp;
+    beat[49:48] = flip;
+    return beat;
+  endfunction
+
+  // ===========================================================================
+  // Output buffer
+  // ===========================================================================
+
+  localparam int unsigned ObufDepth = 4;
+  localparam int unsigned ObufW     = $clog2(ObufDepth + 1);
+
+  typedef struct packed {
+    logic             user;
+    logic             last;
+    logic [RelW-1:0]  rel;
+    logic [DataW-1:0] data;
+  } obeat_t;
+
+  obeat_t [ObufDepth-1:0] obuf_q;
+  logic   [   ObufW-1:0]  ocount_q;
+  logic                   opush;
+  obeat_t                 opush_beat;
+  logic                   opop;
+
+  assign opop = (ocount_q != '0) && m_axis_tready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obuf_q   <= '0;
+      ocount_q <= '0;
+    end else begin
+      if (opop) begin
+        for (int k = 0; k < ObufDepth - 1; k++) obuf_q[k] <= obuf_q[k+1];
+      end
+      if (opush) obuf_q[ocount_q-ObufW'(opop)] <= opush_beat;
+      ocount_q <= ocount_q + ObufW'(opush) - ObufW'(opop);
+    end
+  end
+
+  assign m_axis_tvalid_o = ocount_q != '0;
+  assign m_axis_tdata_o  = obuf_q[0].data;
+  assign m_axis_tlast_o  = obuf_q[0].last;
+  assign m_axis_tuser_o  = obuf_q[0].user;
+
+  always_comb begin
+    retire = '0;
+    if (opop && obuf_q[0].last) retire[obuf_q[0].rel] = 1'b1;
+  end
+
+  // ===========================================================================
+  // Output order queue
+  // ===========================================================================
+
+  logic [Entries-1:0][RelW-1:0] order_q;
+  logic [   QueueW-1:0]         order_count_q;
+  logic                         order_push;
+  logic                         order_pop;
+
+  // ===========================================================================
+  // Beat generator
+  // ===========================================================================
+
+  // Header and stamp come from the table, body beats from memory one cycle
+  // after their read, so a body read is issued while the beat before it is
+  // pushed and the stream runs at one beat per cycle.
+  logic             gen_busy_q;
+  logic [ RelW-1:0] gen_rel_q;
+  logic [BeatW-1:0] gen_beat_q;
+  logic             read_q;
+  logic [ RelW-1:0] read_rel_q;
+  logic             read_last_q;
+  logic             gen_room;
+  logic             gen_issue;
+  logic             gen_is_last;
+  logic             start_due;
+  logic             start_late;
+  logic [ RelW-1:0] hit_rel;
+  logic             on_time_q;
+
+  always_comb begin
+    hit_rel = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (hit[e]) hit_rel = RelW'(e);
+    end
+  end
+
+  assign gen_room    = (ocount_q + ObufW'(read_q)) < ObufW'(ObufDepth - 1);
+  assign gen_issue   = gen_busy_q && gen_room;
+  assign gen_is_last = (gen_beat_q + BeatW'(1)) == beats_q[gen_rel_q];
+
+  // a due record starts in the cycle before its release when the stream is
+  // free, so its header is presented in the release cycle itself
+  assign start_due  = (|hit) && !gen_busy_q && !read_q && (ocount_q == '0) &&
+                      (order_count_q == '0);
+  assign start_late = !(|hit) && !gen_busy_q && !read_q && (order_count_q != '0);
+  assign order_push = fire_any_q && !on_time_q;
+  assign order_pop  = start_late;
+
+  assign body_re    = gen_issue && (gen_beat_q >= BeatW'(2));
+  assign body_raddr = {gen_rel_q, gen_beat_q};
+
+  always_comb begin
+    opush      = 1'b0;
+    opush_beat = '0;
+    if (start_due || start_late) begin
+      opush           = 1'b1;
+      opush_beat.user = 1'b1;
+      opush_beat.rel  = start_due ? hit_rel : order_q[0];
+      opush_beat.data = header_beat(epoch_q[opush_beat.rel]);
+    end else if (read_q) begin
+      opush           = 1'b1;
+      opush_beat.last = read_last_q;
+      opush_beat.rel  = read_rel_q;
+      opush_beat.data = body_rdata;
+    end else if (gen_issue && gen_beat_q == BeatW'(1)) begin
+      opush           = 1'b1;
+      opush_beat.last = gen_is_last;
+      opush_beat.rel  = gen_rel_q;
+      opush_beat.data = stamp_beat(epoch_q[gen_rel_q], flip_q[gen_rel_q]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_busy_q  <= 1'b0;
+      gen_rel_q   <= '0;
+      gen_beat_q  <= '0;
+      read_q      <= 1'b0;
+      read_rel_q  <= '0;
+      read_last_q <= 1'b0;
+      on_time_q   <= 1'b0;
+    end else begin
+      read_q    <= body_re;
+      on_time_q <= start_due;
+      if (body_re) begin
+        read_rel_q  <= gen_rel_q;
+        read_last_q <= gen_is_last;
+      end
+      if (start_due || start_late) begin
+        gen_busy_q <= 1'b1;
+        gen_rel_q  <= start_due ? hit_rel : order_q[0];
+        gen_beat_q <= BeatW'(1);
+      end else if (gen_issue) begin
+        gen_beat_q <= gen_beat_q + BeatW'(1);
+        if (gen_is_last) gen_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q       <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (order_pop) begin
+        for (int e = 0; e < Entries - 1; e++) order_q[e] <= order_q[e+1];
+      end
+      if (order_push) begin
+        order_q[order_count_q-QueueW'(order_pop)] <= fire_rel;
+      end
+      order_count_q <= order_count_q + QueueW'(order_push) - QueueW'(order_pop);
+    end
+  end
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  // late: the header is not taken in the release cycle itself
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_o       <= 1'b0;
+      incomplete_o <= 1'b0;
+      overlap_o    <= 1'b0;
+    end else begin
+      late_o       <= fire_any_q && !(on_time_q && m_axis_tready_i);
+      incomplete_o <= |(hit & ~done_q & ~(done_valid_i ? (Entries'(1) << done_rel_i) : '0));
+      overlap_o    <= $countones(hit) > 1;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_one_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(hit) <= 1)
+  else $error("two records due in one cycle");
+
+  a_reserve_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_valid_i |-> !used_q[reserve_i.rel])
+  else $error("reservation of a used entry");
+
+  a_complete_at_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !incomplete_o)
+  else $error("record released before its body was complete");
+
+  a_order_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count_q <= QueueW'(Entries))
+  else $error("output order queue overflow");
+
+  a_stream_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(m_axis_tdata_o))
+  else $error("commit beat changed while stalled");
+
+  a_body_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) body_valid_i |-> used_q[body_rel_i])
+  else $error("record body written to a free entry");
+`endif
+
+endmodule
