@@ -5,4 +5,11 @@
 
 // The package also carries constants of the specification that only the
 // testbench model and the software header use.
-lint_off -rule UNUSEDPARAM -file "*/sbq_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*sbq_pkg.sv"
+
+// Assertions are disabled through the asynchronous reset (disable iff), which
+// the linter reports as a synchronous use of the reset net.
+lint_off -rule SYNCASYNCNET
+
+// Field names such as far match words of the generated C++ model only.
+lint_off -rule SYMRSVDWORD

@@ -1,0 +1,250 @@
+// =============================================================================
+// sbq_ram_1r1w.sv : one-read one-write RAM wrapper with macro mapping
+// =============================================================================
+
+module sbq_ram_1r1w #(
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = sbq_pkg::sbq_clog2(Depth)
+) (
+    input  logic             clk_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i
+);
+
+  // ===========================================================================
+  // Macro choice
+  // ===========================================================================
+
+  // ASAP7 fakeregfile shapes: words, bits, footprint in um^2 with a 2 um halo
+  localparam int unsigned NumShapes = 3;
+  localparam int unsigned ShapeDepth[NumShapes] = '{32, 64, 128};
+  localparam int unsigned ShapeWidth[NumShapes] = '{46, 64, 64};
+  localparam int unsigned ShapeArea[NumShapes] = '{210, 396, 465};
+
+  // Narrow words are folded into wide macro words, 2^fold words each. The bit
+  // write mask of the macro writes one lane and leaves the others alone.
+  localparam int unsigned MaxFold = 6;
+
+  localparam int unsigned FlopMaxBits = 4096;
+
+  function automatic int unsigned tiles(int unsigned tile_depth, int unsigned tile_width,
+                                        int unsigned fold);
+    int unsigned words;
+    int unsigned bits;
+    words = (Depth + (1 << fold) - 1) >> fold;
+    bits  = Width << fold;
+    return ((words + tile_depth - 1) / tile_depth) * ((bits + tile_width - 1) / tile_width);
+  endfunction
+
+  // smallest total footprint, first shape and least fold on a tie
+  function automatic int unsigned best_choice();
+    int unsigned best = 0;
+    int unsigned best_cost = tiles(ShapeDepth[0], ShapeWidth[0], 0) * ShapeArea[0];
+    for (int unsigned shape = 0; shape < NumShapes; shape++) begin
+      for (int unsigned fold = 0; fold <= MaxFold; fold++) begin
+        int unsigned cost;
+        cost = tiles(ShapeDepth[shape], ShapeWidth[shape], fold) * ShapeArea[shape];
+        if (cost < best_cost) begin
+          best      = shape * (MaxFold + 1) + fold;
+          best_cost = cost;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  // macros in synthesis only, behavioral array in simulation
+`ifdef SYNTHESIS
+  localparam bit MacroFlow = 1'b1;
+`else
+  localparam bit MacroFlow = 1'b0;
+`endif
+  localparam bit UseMacro = MacroFlow && Depth * Width > FlopMaxBits;
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  if (!UseMacro) begin : g_flops
+
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) mem_q[waddr_i] <= wdata_i;
+    end
+
+    // same-address read and write: the read returns the old word
+    always_ff @(posedge clk_i) begin
+      if (re_i) rdata_o <= mem_q[raddr_i];
+    end
+
+  end else begin : g_macro
+`ifdef SYNTHESIS
+    localparam int unsigned Choice = best_choice();
+    localparam int unsigned Shape = Choice / (MaxFold + 1);
+    localparam int unsigned Fold = Choice % (MaxFold + 1);
+    localparam int unsigned Lanes = 1 << Fold;
+    localparam int unsigned LaneW = sbq_pkg::sbq_clog2(Lanes);
+    localparam int unsigned TileDepth = ShapeDepth[Shape];
+    localparam int unsigned TileWidth = ShapeWidth[Shape];
+    localparam int unsigned TileAddrW = $clog2(TileDepth);
+    localparam int unsigned Words = (Depth + Lanes - 1) / Lanes;
+    localparam int unsigned Rows = (Words + TileDepth - 1) / TileDepth;
+    localparam int unsigned Cols = (Width * Lanes + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowW = sbq_pkg::sbq_clog2(Rows);
+    localparam int unsigned WideW = Cols * TileWidth;
+
+    logic [AddrW-1:0] write_word;
+    logic [AddrW-1:0] read_word;
+    logic [ RowW-1:0] write_row;
+    logic [ RowW-1:0] read_row;
+    logic [ RowW-1:0] read_row_q;
+    logic [LaneW-1:0] read_lane_q;
+    logic             read_q;
+    logic [WideW-1:0] wdata_wide;
+    logic [WideW-1:0] wmask_wide;
+    logic [WideW-1:0] rdata_rows  [Rows];
+    logic [WideW-1:0] rdata_wide;
+    logic [Width-1:0] rdata_lane;
+    logic [Width-1:0] hold_q;
+
+    assign write_word = waddr_i >> Fold;
+    assign read_word  = raddr_i >> Fold;
+
+    if (Rows > 1) begin : g_row_select
+      assign write_row = RowW'(write_word >> TileAddrW);
+      assign read_row  = RowW'(read_word >> TileAddrW);
+    end else begin : g_one_row
+      assign write_row = '0;
+      assign read_row  = '0;
+    end
+
+    // write data copied into every lane, mask on the addressed lane
+    always_comb begin
+      wdata_wide = '0;
+      wmask_wide = '0;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        wdata_wide[lane*Width+:Width] = wdata_i;
+        if (Fold == 0 || 32'(waddr_i[LaneW-1:0]) == lane) begin
+          wmask_wide[lane*Width+:Width] = '1;
+        end
+      end
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic tile_we;
+      logic tile_re;
+
+      assign tile_we = we_i && (write_row == RowW'(r));
+      assign tile_re = re_i && (read_row == RowW'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        logic [TileAddrW-1:0] tile_waddr;
+        logic [TileAddrW-1:0] tile_raddr;
+        logic [TileWidth-1:0] tile_wdata;
+        logic [TileWidth-1:0] tile_wmask;
+        logic [TileWidth-1:0] tile_rdata;
+
+        assign tile_waddr = TileAddrW'(write_word);
+        assign tile_raddr = TileAddrW'(read_word);
+        assign tile_wdata = wdata_wide[c*TileWidth+:TileWidth];
+        assign tile_wmask = wmask_wide[c*TileWidth+:TileWidth];
+        assign rdata_rows[r][c*TileWidth+:TileWidth] = tile_rdata;
+
+        case (Shape)
+          0: begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (tile_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in (tile_wmask),
+                .rclk     (clk_i),
+                .ren_in   (tile_re),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (tile_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in (tile_wmask),
+                .rclk     (clk_i),
+                .ren_in   (tile_re),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+          default:
+          begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (tile_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in (tile_wmask),
+                .rclk     (clk_i),
+                .ren_in   (tile_re),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata)
+            );
+          end
+        endcase
+      end
+    end
+
+    // Read row, lane and hold. A macro output is only defined after a read,
+    // so the last read word is kept in flops to give the same hold as the
+    // array.
+    always_ff @(posedge clk_i) begin
+      read_q <= re_i;
+      if (re_i) begin
+        read_row_q  <= read_row;
+        read_lane_q <= LaneW'(raddr_i);
+      end
+      hold_q <= rdata_o;
+    end
+
+    assign rdata_wide = rdata_rows[read_row_q];
+
+    if (Fold == 0) begin : g_no_fold
+      assign rdata_lane = rdata_wide[Width-1:0];
+    end else begin : g_fold
+      assign rdata_lane = rdata_wide[read_lane_q*Width+:Width];
+    end
+
+    assign rdata_o = read_q ? rdata_lane : hold_q;
+`endif
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The simulator's random initial state can show a clock edge at time zero,
+  // before any reset has cleared the logic driving the ports, so the checks
+  // start at the first falling edge.
+  /* verilator lint_off PROCASSINIT */
+  bit checks_on = 1'b0;
+  always @(negedge clk_i) checks_on <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
+  // address range, also past a non-power-of-two depth
+  raddr_in_range :
+  assert property (@(posedge clk_i) disable iff (!checks_on) re_i |-> 32'(raddr_i) < Depth)
+  else $error("sbq_ram_1r1w: read address %0d outside depth %0d", raddr_i, Depth);
+
+  waddr_in_range :
+  assert property (@(posedge clk_i) disable iff (!checks_on) we_i |-> 32'(waddr_i) < Depth)
+  else $error("sbq_ram_1r1w: write address %0d outside depth %0d", waddr_i, Depth);
+`endif
+
+endmodule

@@ -1,0 +1,243 @@
+// =============================================================================
+// sbq_ram_1rw.sv : single-port RAM wrapper with macro mapping
+// =============================================================================
+
+module sbq_ram_1rw #(
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = sbq_pkg::sbq_clog2(Depth)
+) (
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
+);
+
+  // ===========================================================================
+  // Macro choice
+  // ===========================================================================
+
+  // ASAP7 fakeram7 shapes: words, bits, footprint in um^2 with a 2 um halo
+  localparam int unsigned NumShapes = 9;
+  localparam int unsigned ShapeDepth[NumShapes] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
+  localparam int unsigned ShapeWidth[NumShapes] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
+  localparam int unsigned ShapeArea[NumShapes] = '{145, 171, 186, 1892, 530, 569, 595, 3278, 4151};
+
+  localparam int unsigned FlopMaxBits = 4096;
+
+  function automatic int unsigned tiles(int unsigned tile_depth, int unsigned tile_width);
+    return ((Depth + tile_depth - 1) / tile_depth) * ((Width + tile_width - 1) / tile_width);
+  endfunction
+
+  // smallest total footprint, first shape on a tie
+  function automatic int unsigned best_shape();
+    int unsigned best = 0;
+    int unsigned best_cost = tiles(ShapeDepth[0], ShapeWidth[0]) * ShapeArea[0];
+    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
+      int unsigned cost;
+      cost = tiles(ShapeDepth[shape], ShapeWidth[shape]) * ShapeArea[shape];
+      if (cost < best_cost) begin
+        best      = shape;
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
+  // macros in synthesis only, behavioral array in simulation
+`ifdef SYNTHESIS
+  localparam bit MacroFlow = 1'b1;
+`else
+  localparam bit MacroFlow = 1'b0;
+`endif
+  localparam bit UseMacro = MacroFlow && Depth * Width > FlopMaxBits;
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  if (!UseMacro) begin : g_flops
+
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) mem_q[addr_i] <= wdata_i;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) rdata_o <= mem_q[addr_i];
+    end
+
+  end else begin : g_macro
+`ifdef SYNTHESIS
+    localparam int unsigned Shape = best_shape();
+    localparam int unsigned TileDepth = ShapeDepth[Shape];
+    localparam int unsigned TileWidth = ShapeWidth[Shape];
+    localparam int unsigned TileAddrW = $clog2(TileDepth);
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowW = sbq_pkg::sbq_clog2(Rows);
+
+    logic [          RowW-1:0] row;
+    logic [          RowW-1:0] read_row_q;
+    logic                      read_q;
+    logic [Cols*TileWidth-1:0] wdata_wide;
+    logic [Cols*TileWidth-1:0] rdata_rows [Rows];
+    logic [Cols*TileWidth-1:0] rdata_wide;
+    logic [         Width-1:0] hold_q;
+
+    if (Rows > 1) begin : g_row_select
+      assign row = RowW'(addr_i >> TileAddrW);
+    end else begin : g_one_row
+      assign row = '0;
+    end
+
+    assign wdata_wide = (Cols * TileWidth)'(wdata_i);
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic tile_ce;
+
+      assign tile_ce = req_i && (row == RowW'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        logic [TileAddrW-1:0] tile_addr;
+        logic [TileWidth-1:0] tile_wdata;
+        logic [TileWidth-1:0] tile_rdata;
+
+        assign tile_addr = TileAddrW'(addr_i);
+        assign tile_wdata = wdata_wide[c*TileWidth+:TileWidth];
+        assign rdata_rows[r][c*TileWidth+:TileWidth] = tile_rdata;
+
+        case (Shape)
+          0: begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk   (clk_i),
+                .ce_in (tile_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          1: begin : g_64x25
+            fakeram7_64x25 u_macro (
+                .clk   (clk_i),
+                .ce_in (tile_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          2: begin : g_64x28
+            fakeram7_64x28 u_macro (
+                .clk   (clk_i),
+                .ce_in (tile_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          3: begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .clk   (clk_i),
+                .ce_in (tile_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          4: begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk   (clk_i),
+                .ce_in (tile_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          5: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk   (clk_i),
+                .ce_in (tile_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          6: begin : g_256x34
+            fakeram7_256x34 u_macro (
+                .clk   (clk_i),
+                .ce_in (tile_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          7: begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk   (clk_i),
+                .ce_in (tile_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+          default:
+          begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk   (clk_i),
+                .ce_in (tile_ce),
+                .we_in (we_i),
+                .addr_in(tile_addr),
+                .wd_in (tile_wdata),
+                .rd_out(tile_rdata)
+            );
+          end
+        endcase
+      end
+    end
+
+    // Read row and hold. A macro output is only defined after a read, so the
+    // last read word is kept in flops to give the same hold as the array.
+    always_ff @(posedge clk_i) begin
+      read_q <= req_i && !we_i;
+      if (req_i && !we_i) read_row_q <= row;
+      hold_q <= rdata_o;
+    end
+
+    assign rdata_wide = rdata_rows[read_row_q];
+    assign rdata_o = read_q ? rdata_wide[Width-1:0] : hold_q;
+`endif
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The simulator's random initial state can show a clock edge at time zero,
+  // before any reset has cleared the logic driving the ports, so the checks
+  // start at the first falling edge.
+  /* verilator lint_off PROCASSINIT */
+  bit checks_on = 1'b0;
+  always @(negedge clk_i) checks_on <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
+  // address range, also past a non-power-of-two depth
+  addr_in_range :
+  assert property (@(posedge clk_i) disable iff (!checks_on) req_i |-> 32'(addr_i) < Depth)
+  else $error("sbq_ram_1rw: address %0d outside depth %0d", addr_i, Depth);
+
+  we_known :
+  assert property (@(posedge clk_i) disable iff (!checks_on) req_i |-> !$isunknown(we_i));
+`endif
+
+endmodule
