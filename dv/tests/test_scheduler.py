@@ -1,0 +1,1282 @@
+# =============================================================================
+# test_scheduler.py : window scheduler unit tests and window-scheme model
+# =============================================================================
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import sbq_runner  # noqa: E402
+
+# =============================================================================
+# Specification constants
+# =============================================================================
+
+DOC = Path(__file__).resolve().parents[2] / "doc"
+
+
+def spec_constant(document, name):
+    """Value of a constant from a list-table row of the specification."""
+    lines = (DOC / document).read_text().splitlines()
+    for i, line in enumerate(lines):
+        if line.strip() == f"* - ``{name}``":
+            return int(lines[i + 1].strip().lstrip("- ").split()[0].replace(",", ""))
+    raise KeyError(name)
+
+
+TAIL = spec_constant("interface.rst", "Tail")
+DISPATCH_SLACK = spec_constant("interface.rst", "DispatchSlack")
+ABORT_CYCLES = spec_constant("interface.rst", "AbortCycles")
+COST_START = spec_constant("decoder.rst", "CostStart")
+COST_LOAD = spec_constant("decoder.rst", "CostLoad")
+COST_FINISH = spec_constant("decoder.rst", "CostFinish")
+NEED_BASE = COST_START + COST_FINISH + DISPATCH_SLACK
+WIN_ENTRIES = 16
+WIN_W = 4
+REL_ENTRIES = 8
+MASK32 = (1 << 32) - 1
+
+KIND_A, KIND_B, KIND_F = 0, 1, 2
+EVT_ROUND, EVT_CLOSING, EVT_ABORT = 0, 1, 2
+
+# flags bit order of win_flags_t, bit 0 first
+FLAG_OVERFLOW, FLAG_NOT_DECODED, FLAG_DUPLICATED = 1, 2, 4
+FLAG_VOTED, FLAG_MISMATCH, FLAG_ABORTED = 8, 16, 32
+
+
+def scaled(d):
+    """Round period, L and BUDGET of the scaled test rates."""
+    return 40 * (d + 1), 80 * d * (d + 1), 40 * d * (d + 1) - 280
+
+
+def popcount(value):
+    return bin(value).count("1")
+
+
+def signed32(value):
+    value &= MASK32
+    return value - (1 << 32) if value & (1 << 31) else value
+
+
+# =============================================================================
+# Window scheme model
+# =============================================================================
+
+
+class Window:
+    """One window of the scheme, as the specification defines it."""
+
+    def __init__(self, exp, basis, kind, k, lo, hi, commit_lo, commit_hi):
+        self.exp = exp
+        self.basis = basis
+        self.kind = kind
+        self.k = k
+        self.lo = lo                  # first layer (round ordinal)
+        self.hi = hi                  # last layer, inclusive
+        self.commit_lo = commit_lo
+        self.commit_hi = commit_hi
+        self.alone = False
+        self.epoch = None
+        self.section = None
+        self.deadline = None
+        self.defects = 0
+        self.lower_open = 0
+        self.upper_open = 0
+        self.lo_neighbour = None      # A window handing off into art_lo
+        self.hi_neighbour = None      # A window handing off into art_hi
+        # observed
+        self.win = None
+        self.launches = []
+        self.finals = 0
+        self.final_flags = 0
+        self.cross_lo = 0
+        self.cross_hi = 0
+        self.lo_target = None
+        self.hi_target = None
+
+    @property
+    def layers(self):
+        return self.hi - self.lo + 1
+
+    def key(self):
+        return (self.basis, self.kind, self.exp.index(self.commit_lo),
+                self.deadline)
+
+    def descriptor(self):
+        """Engine descriptor fields per window kind."""
+        n = self.layers
+        c, u = self.exp.c, self.exp.u
+        if self.kind == KIND_A:
+            base = 0 if self.k == 0 else u
+            return dict(layers=n, lower_open=self.lower_open, upper_open=1,
+                        space_lo=base, space_hi=base + c - 1,
+                        time_lo=base, time_hi=base + c,
+                        cross_lo_en=0 if self.k == 0 else 1,
+                        cross_lo_layer=base if self.k else 0,
+                        cross_hi_en=1, cross_hi_layer=base + c)
+        time_lo = 0 if self.alone else 1
+        time_hi = n if self.upper_open else n - 1
+        return dict(layers=n, lower_open=self.lower_open,
+                    upper_open=self.upper_open, space_lo=0, space_hi=n - 1,
+                    time_lo=time_lo, time_hi=time_hi, cross_lo_en=0,
+                    cross_lo_layer=0, cross_hi_en=0, cross_hi_layer=0)
+
+    def art(self):
+        lo = self.lo_neighbour.cross_hi if self.lo_neighbour else 0
+        hi = self.hi_neighbour.cross_lo if self.hi_neighbour else 0
+        return lo, hi
+
+    def need(self):
+        lo, hi = self.art()
+        return NEED_BASE + COST_LOAD * (self.defects + popcount(lo) + popcount(hi))
+
+    def name(self):
+        kind = "ABF"[self.kind]
+        return f"{kind}{self.k}{'XZ'[self.basis]}@exp{self.exp.ordinal}"
+
+
+class Experiment:
+    """Rounds of one experiment and the windows and epochs they imply."""
+
+    def __init__(self, ordinal, d, c, u, latency, budget, init_basis=0,
+                 readout_basis=0):
+        self.ordinal = ordinal
+        self.d, self.c, self.u = d, c, u
+        self.p = c + u
+        self.latency = latency
+        self.budget = budget
+        self.init_basis = init_basis
+        self.readout_basis = readout_basis
+        self.rounds = []              # dicts: index, slot, cycle, stamp, counts
+        self.end = None               # dict: kind, cycle, index, slot, counts
+        self._cache = None
+        self._objects = {}
+
+    def window(self, basis, kind, k, lo, hi, commit_lo, commit_hi):
+        """Window object of the scheme, kept across rebuilds."""
+        key = (basis, kind, k)
+        w = self._objects.get(key)
+        if w is None:
+            w = Window(self, basis, kind, k, lo, hi, commit_lo, commit_hi)
+            self._objects[key] = w
+        w.lo, w.hi, w.commit_lo, w.commit_hi = lo, hi, commit_lo, commit_hi
+        return w
+
+    def index(self, ordinal):
+        """Round index of a round ordinal: 0, then 1 .. 32767, then 1 again."""
+        if ordinal == 0:
+            return 0
+        return (ordinal - 1) % 32767 + 1
+
+    def add_round(self, rnd):
+        self.rounds.append(rnd)
+        self._cache = None
+
+    def finish(self, end):
+        self.end = end
+        self._cache = None
+
+    def count(self, ordinal, basis):
+        if ordinal < len(self.rounds):
+            return self.rounds[ordinal]["counts"][basis]
+        return self.end["counts"][basis]
+
+    def build(self):
+        if self._cache is not None:
+            return self._cache
+        p, c, u = self.p, self.c, self.u
+        n = len(self.rounds)
+        num_a = n // p
+        windows, epochs = [], []
+        a_win = {}
+        b_win = {}
+        for k in range(num_a):
+            close = self.rounds[(k + 1) * p - 1]
+            epochs.append(dict(epoch=k, cycle=close["cycle"],
+                               round=close["index"], stamp=close["stamp"],
+                               final=0, aborted=0,
+                               sections=2 if k == 0 else 4))
+            for b in (0, 1):
+                lo = 0 if k == 0 else k * p - u
+                w = self.window(b, KIND_A, k, lo, (k + 1) * p - 1,
+                                k * p, k * p + c - 1)
+                w.lower_open = 1 if k > 0 or b != self.init_basis else 0
+                w.upper_open = 1
+                w.epoch = k
+                w.section = 2 + b
+                w.deadline = (close["cycle"] + self.latency - TAIL -
+                              self.budget) & MASK32
+                a_win[(k, b)] = w
+                windows.append(w)
+        ended = self.end is not None
+        for k in range(num_a):
+            if k + 1 < num_a or ended:
+                for b in (0, 1):
+                    final = k + 1 == num_a
+                    readout = (ended and final and self.end["kind"] == "closing"
+                               and b == self.readout_basis)
+                    hi = (k + 1) * p - 1 if not final else n - 1 + readout
+                    w = self.window(b, KIND_F if final else KIND_B, k,
+                                    k * p + c, hi, k * p + c, hi)
+                    w.lower_open = 0
+                    w.upper_open = 0 if (not final or readout) else 1
+                    w.lo_neighbour = a_win[(k, b)]
+                    w.hi_neighbour = None if final else a_win[(k + 1, b)]
+                    b_win[(k, b)] = w
+                    windows.append(w)
+        if ended and num_a == 0:
+            for b in (0, 1):
+                readout = self.end["kind"] == "closing" and b == self.readout_basis
+                hi = n - 1 + readout
+                w = self.window(b, KIND_F, -1, 0, hi, 0, hi)
+                w.alone = True
+                w.lower_open = 1 if b != self.init_basis else 0
+                w.upper_open = 0 if readout else 1
+                windows.append(w)
+        if ended:
+            epochs.append(dict(epoch=num_a, cycle=self.end["cycle"],
+                               round=self.end["index"],
+                               stamp=self.end["stamp"], final=1,
+                               aborted=int(self.end["kind"] == "abort"),
+                               sections=2))
+        # epochs, deadlines and defect counts of the later windows
+        for w in windows:
+            if w.kind != KIND_A:
+                epoch = epochs[w.k + 1] if not w.alone else epochs[0]
+                w.epoch = epoch["epoch"]
+                w.section = w.basis
+                w.deadline = (epoch["cycle"] + self.latency - TAIL) & MASK32
+            w.defects = sum(self.count(r, w.basis) for r in range(w.lo, w.hi + 1))
+        for e in epochs:
+            e["release"] = (e["cycle"] + self.latency) & MASK32
+        self._cache = (windows, epochs)
+        return self._cache
+
+    def covers(self, ordinal):
+        """Cover count the ingest gives a round slot."""
+        return 1 if ordinal % self.p < self.c else 3
+
+
+# =============================================================================
+# Testbench
+# =============================================================================
+
+
+class Bench:
+    def __init__(self, dut, seed, engine_time=None):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.d_max = int(dut.DMax.value)
+        self.engines = int(dut.NumEngines.value)
+        self.ring = 7 * self.d_max
+        self.vpl = ((self.d_max + 1) ** 2 + 1) // 2
+        self.engine_time = engine_time or (lambda w, e: self.rng.randint(20, 90))
+        self.final_delay = lambda w: 2
+        self.rd_ready_prob = 0.8
+        self.errors = []
+        self.reset_models()
+
+    # -------------------------------------------------------------------------
+    # model state
+    # -------------------------------------------------------------------------
+
+    def reset_models(self):
+        self.tick = 0
+        self.now = 0
+        self.last_sent = None
+        self.experiments = []
+        self.events = []              # (earliest cycle, event dict, action)
+        self.slot_ptr = 0
+        self.covers = [[0] * self.ring for _ in range(2)]
+        self.rel_busy = {}            # rel id -> free cycle
+        self.eng = [dict(state="idle", win=None, result=None, aborted=False,
+                         scrub=0, hung=False, dispatched=None)
+                    for _ in range(self.engines)]
+        self.eng_en = (1 << self.engines) - 1
+        self.retired = 0
+        self.ready = (1 << self.engines) - 1
+        self.hang_next = set()
+        self.launched = {}            # win id -> Window
+        self.checker = {}             # win id -> copy record
+        self.finals = []              # (cycle, win id)
+        self.handoff = [dict(lo_ok=0, hi_ok=0, art_lo=0, art_hi=0, carry=0)
+                        for _ in range(WIN_ENTRIES)]
+        self.handoff_next = []        # updates applied next cycle
+        self.art_read = 0
+        self.written = {}
+        self.windows_seen = []
+        self.final_log = []
+        self.dispatch_log = []        # (cycle, window, copies)
+        self.drops = []
+        self.preempted = []
+        self.aborts = []
+        self.not_decoded = []
+        self.releases = []
+        self.epochs_seen = []
+        self.launch_count = 0
+        self.win_free = 0
+        self.pending_relaunch = set()
+
+    def error(self, text):
+        self.errors.append(f"cycle {self.now:#x}: {text}")
+        self.dut._log.error(text)
+
+    # -------------------------------------------------------------------------
+    # stimulus
+    # -------------------------------------------------------------------------
+
+    def experiment(self, d, c=None, u=None, latency=None, budget=None,
+                   init_basis=0, readout_basis=0):
+        period, lat, bud = scaled(d)
+        exp = Experiment(len(self.experiments), d, c or d, u or d,
+                         latency or lat, budget or bud, init_basis,
+                         readout_basis)
+        self.experiments.append(exp)
+        return exp
+
+    def counts(self, d, heavy=False):
+        s = (d * d - 1) // 2
+        top = s if heavy else 2
+        return [self.rng.randint(0, top), self.rng.randint(0, top)]
+
+    def add_rounds(self, exp, count, period, start=None, heavy=False):
+        """Queue count rounds of exp, one per period."""
+        at = start if start is not None else self.next_time(period)
+        for _ in range(count):
+            self.events.append(dict(at=at, kind=EVT_ROUND, exp=exp,
+                                    counts=self.counts(exp.d, heavy)))
+            at += period
+        return at
+
+    def add_end(self, exp, kind, at):
+        counts = [0, 0]
+        if kind == "closing":
+            counts[exp.readout_basis] = self.rng.randint(0, 3)
+        self.events.append(dict(at=at, kind=EVT_CLOSING if kind == "closing"
+                                else EVT_ABORT, exp=exp, counts=counts))
+
+    def next_time(self, gap):
+        if not self.events:
+            return self.tick + 4
+        return self.events[-1]["at"] + gap
+
+    # -------------------------------------------------------------------------
+    # per-cycle drive
+    # -------------------------------------------------------------------------
+
+    def put(self, name, value):
+        """Write an input only when it changes."""
+        if self.written.get(name) != value:
+            self.written[name] = value
+            getattr(self.dut, name).value = value
+
+    def drive(self):
+        # handoff updates registered last cycle
+        for update in self.handoff_next:
+            update()
+        self.handoff_next = []
+
+        # ingest event, held like the ingest holds a header
+        evt_valid = 0
+        if self.events and self.events[0]["at"] <= self.tick and self.can_send():
+            self.send(self.events.pop(0))
+            evt_valid = 1
+        self.put("evt_valid_i", evt_valid)
+
+        # engines
+        idle = result = 0
+        for e, eng in enumerate(self.eng):
+            if eng["state"] == "busy" and eng["result"] == self.tick:
+                result |= 1 << e
+            if eng["state"] == "idle":
+                idle |= 1 << e
+        self.put("idle_i", idle)
+        self.put("ready_i", self.ready)
+        self.put("result_valid_i", result)
+        self.result_now = result
+        self.put("eng_en_i", self.eng_en)
+        self.put("retired_i", self.retired)
+
+        # checker finals, one per cycle
+        final = None
+        if self.finals and self.finals[0][0] <= self.tick:
+            final = self.finals.pop(0)[1]
+        self.put("final_valid_i", int(final is not None))
+        if final is not None:
+            self.put("final_win_i", final)
+        self.final_now = final
+
+        # handoff masks and the registered read port
+        lo_ok = hi_ok = 0
+        for w, slot in enumerate(self.handoff):
+            lo_ok |= slot["lo_ok"] << w
+            hi_ok |= slot["hi_ok"] << w
+        self.put("lo_ok_i", lo_ok)
+        self.put("hi_ok_i", hi_ok)
+        slot = self.handoff[self.art_read]
+        self.put("art_lo_i", slot["art_lo"])
+        self.put("art_hi_i", slot["art_hi"])
+        self.put("carry_i", slot["carry"])
+
+        # round buffer and release timer
+        if self.rd_ready_prob >= 1.0:
+            self.rd_ready = [1, 1]
+        else:
+            self.rd_ready = [int(self.rng.random() < self.rd_ready_prob) for _ in range(2)]
+        self.put("rd_req_ready_i", self.rd_ready[0] | (self.rd_ready[1] << 1))
+        free = [r for r in range(REL_ENTRIES) if r not in self.rel_busy]
+        self.put("rel_free_i", int(bool(free)))
+        self.put("rel_free_id_i", free[0] if free else 0)
+
+    def can_send(self):
+        evt = self.events[0]
+        if not self.win_free:
+            return False
+        if len(self.rel_busy) >= REL_ENTRIES:
+            return False
+        slot = self.slot_ptr
+        if evt["kind"] != EVT_ABORT and any(self.covers[b][slot] for b in (0, 1)):
+            return False
+        return self.last_sent is None or self.tick - self.last_sent >= 2
+
+    def send(self, evt):
+        dut = self.dut
+        exp = evt["exp"]
+        self.last_sent = self.tick
+        stamp = self.rng.getrandbits(48)
+        if evt["kind"] == EVT_ROUND:
+            ordinal = len(exp.rounds)
+            rnd = dict(index=exp.index(ordinal), slot=self.slot_ptr,
+                       cycle=self.now, stamp=stamp,
+                       counts=evt["counts"])
+            exp.add_round(rnd)
+            for b in (0, 1):
+                self.covers[b][self.slot_ptr] += exp.covers(ordinal)
+            dut.evt_kind_i.value = EVT_ROUND
+            dut.evt_first_i.value = int(ordinal == 0)
+            dut.evt_round_i.value = rnd["index"]
+            dut.evt_slot_i.value = self.slot_ptr
+            self.slot_ptr = (self.slot_ptr + 1) % self.ring
+        elif evt["kind"] == EVT_CLOSING:
+            ordinal = len(exp.rounds)
+            end = dict(kind="closing", cycle=self.now,
+                       index=exp.index(ordinal), slot=self.slot_ptr,
+                       stamp=stamp, counts=evt["counts"])
+            exp.finish(end)
+            self.covers[exp.readout_basis][self.slot_ptr] += 1
+            dut.evt_kind_i.value = EVT_CLOSING
+            dut.evt_first_i.value = 0
+            dut.evt_round_i.value = end["index"]
+            dut.evt_slot_i.value = self.slot_ptr
+            self.slot_ptr = (self.slot_ptr + 1) % self.ring
+        else:
+            last = exp.rounds[-1]["index"]
+            end = dict(kind="abort", cycle=self.now, index=last,
+                       slot=self.slot_ptr, stamp=stamp, counts=[0, 0])
+            exp.finish(end)
+            dut.evt_kind_i.value = EVT_ABORT
+            dut.evt_first_i.value = 0
+            dut.evt_round_i.value = last
+            dut.evt_slot_i.value = self.slot_ptr
+        dut.evt_stamp_i.value = stamp
+        dut.evt_count_x_i.value = evt["counts"][0]
+        dut.evt_count_z_i.value = evt["counts"][1]
+        dut.xcfg_d_i.value = exp.d
+        dut.xcfg_c_i.value = exp.c
+        dut.xcfg_u_i.value = exp.u
+        dut.xcfg_latency_i.value = exp.latency
+        dut.xcfg_budget_i.value = exp.budget
+        dut.xcfg_init_basis_i.value = exp.init_basis
+        dut.xcfg_readout_basis_i.value = exp.readout_basis
+
+    # -------------------------------------------------------------------------
+    # per-cycle sample
+    # -------------------------------------------------------------------------
+
+    def sample(self):
+        dut = self.dut
+        status = int(dut.status_o.value)
+        n = self.engines
+        self.win_free = status & 1
+        if not (status >> 1) & 0xFF and not status >> (9 + WIN_W) and self.art_read == (status >> 9) & 15:
+            self.art_read = (status >> 9) & 15
+            self.on_results()
+            self.after_sample()
+            return
+        if status >> 1 & 1:
+            self.on_epoch()
+        if status >> 2 & 1:
+            self.on_launch()
+        dispatch = (status >> (9 + WIN_W)) & ((1 << n) - 1)
+        if dispatch:
+            self.on_dispatch(dispatch)
+        rd_valid = (status >> 7) & 3
+        for b in (0, 1):
+            if (rd_valid >> b) & 1 and self.rd_ready[b] and not dispatch:
+                self.error("round buffer request without a dispatch")
+        if status >> 3 & 1:
+            self.on_drop(int(dut.drop_engine_o.value), int(dut.drop_win_o.value))
+        aborts = (status >> (9 + WIN_W + n)) & ((1 << n) - 1)
+        if aborts:
+            self.on_abort(aborts)
+        self.on_results()
+        if status >> 4 & 1:
+            w = int(dut.clear_win_o.value)
+            self.handoff_next.append(lambda w=w: self.handoff[w].update(
+                lo_ok=0, hi_ok=0, art_lo=0, art_hi=0, carry=0))
+        if status >> 5 & 1:
+            self.on_release()
+        self.art_read = (status >> 9) & 15
+        self.after_sample()
+
+    def after_sample(self):
+        if self.final_now is not None:
+            self.on_final(self.final_now)
+        self.check_deadline_aborts()
+        # release timer frees entries after their record
+        if self.rel_busy:
+            for rel, until in list(self.rel_busy.items()):
+                if signed32(self.now - until) >= 0:
+                    del self.rel_busy[rel]
+
+    # -------------------------------------------------------------------------
+    # monitors
+    # -------------------------------------------------------------------------
+
+    def find_window(self, basis, kind, first_round, deadline):
+        for exp in reversed(self.experiments):
+            windows, _ = exp.build()
+            for w in windows:
+                if (w.basis == basis and w.kind == kind and
+                        exp.index(w.commit_lo) == first_round and
+                        w.deadline == deadline):
+                    return w
+        return None
+
+    def on_epoch(self):
+        dut = self.dut
+        got = dict(rel=int(dut.epoch_rel_o.value),
+                   release=int(dut.epoch_release_o.value),
+                   stamp=int(dut.epoch_stamp_o.value),
+                   round=int(dut.epoch_round_o.value),
+                   final=int(dut.epoch_final_o.value),
+                   aborted=int(dut.epoch_aborted_o.value),
+                   d=int(dut.epoch_d_o.value),
+                   epoch=int(dut.epoch_index_o.value),
+                   sections=int(dut.epoch_sections_o.value))
+        if got["rel"] in self.rel_busy:
+            self.error(f"release entry {got['rel']} allocated twice")
+        self.rel_busy[got["rel"]] = (got["release"] + 20) & MASK32
+        self.epochs_seen.append((self.now, got))
+
+    def check_epochs(self, exp):
+        _, epochs = exp.build()
+        seen = [g for _, g in self.epochs_seen if g.get("exp") is exp]
+        if len(seen) != len(epochs):
+            self.error(f"exp{exp.ordinal}: {len(seen)} epochs, model {len(epochs)}")
+        for got, want in zip(seen, epochs):
+            for field in ("release", "stamp", "round", "final", "aborted",
+                          "epoch", "sections"):
+                if got[field] != want[field]:
+                    self.error(f"exp{exp.ordinal} epoch {want['epoch']}: {field} "
+                               f"{got[field]} != {want[field]}")
+            if got["d"] != exp.d:
+                self.error(f"epoch d {got['d']} != {exp.d}")
+
+    def tag_epochs(self):
+        """Assign every observed epoch to its experiment by release cycle."""
+        for exp in self.experiments:
+            _, epochs = exp.build()
+            releases = {e["release"]: e for e in epochs}
+            for _, got in self.epochs_seen:
+                if "exp" not in got and got["release"] in releases:
+                    got["exp"] = exp
+                    releases[got["release"]]["rel"] = got["rel"]
+
+    def on_launch(self):
+        dut = self.dut
+        win = int(dut.ln_win_o.value)
+        basis = int(dut.ln_basis_o.value)
+        kind = int(dut.ln_kind_o.value)
+        first = int(dut.ln_first_round_o.value)
+        deadline = int(dut.ln_deadline_o.value)
+        copies = int(dut.ln_copies_o.value)
+        w = self.find_window(basis, kind, first, deadline)
+        if w is None:
+            self.error(f"launch of unknown window {win}: basis {basis} kind "
+                       f"{kind} first {first} deadline {deadline}")
+            return
+        exp = w.exp
+        self.launch_count += 1
+        if w.win is not None and w.win != win:
+            self.error(f"{w.name()} launched as {win}, was {w.win}")
+        w.win = win
+        w.launches.append((self.now, copies))
+        self.launched[win] = w
+        last = int(dut.ln_last_round_o.value)
+        if last != exp.index(w.commit_hi):
+            self.error(f"{w.name()} last round {last} != {exp.index(w.commit_hi)}")
+        if int(dut.ln_d_o.value) != exp.d:
+            self.error(f"{w.name()} distance {int(dut.ln_d_o.value)}")
+        if int(dut.ln_section_o.value) != w.section:
+            self.error(f"{w.name()} section {int(dut.ln_section_o.value)}")
+        # dependencies
+        slot = self.handoff[win]
+        if w.kind == KIND_B and not (slot["lo_ok"] and slot["hi_ok"]):
+            self.error(f"{w.name()} launched before both A results")
+        if w.kind == KIND_F and not w.alone and not slot["lo_ok"]:
+            self.error(f"{w.name()} launched before the A result")
+        carry = int(dut.ln_carry_o.value)
+        want_carry = 0
+        for a in (w.lo_neighbour, w.hi_neighbour):
+            if a is not None:
+                want_carry |= a.final_flags
+        if w.kind == KIND_F and exp.end and exp.end["kind"] == "abort":
+            want_carry |= FLAG_ABORTED
+        if carry != want_carry:
+            self.error(f"{w.name()} carry {carry:#x} != {want_carry:#x}")
+        if w.kind == KIND_A:
+            w.lo_target = (int(dut.ln_lo_target_o.value)
+                           if int(dut.ln_lo_target_en_o.value) else None)
+            w.hi_target = (int(dut.ln_hi_target_o.value)
+                           if int(dut.ln_hi_target_en_o.value) else None)
+            if (w.lo_target is None) != (w.k == 0):
+                self.error(f"{w.name()} lower target enable")
+        need = w.need()
+        room = signed32(deadline - self.now)
+        if copies == 0:
+            self.not_decoded.append((self.now, w))
+            hopeless = need > exp.budget
+            if not hopeless and room >= need + 24:
+                if os.environ.get("SBQ_DEBUG"):
+                    u = self.dut.u_scheduler
+                    self.dut._log.info(f"rtl need {int(u.need_q[win].value)} latest {int(u.latest_q[win].value):#x} deadline {deadline:#x} now {self.now:#x} defects {w.defects}")
+                self.error(f"{w.name()} not decoded with room {room} need {need}")
+        else:
+            limit = int(dut.ln_limit_o.value)
+            want = min(exp.budget, room)
+            if limit != want:
+                self.error(f"{w.name()} limit {limit} != {want}")
+            if limit < need or room < need:
+                self.error(f"{w.name()} dispatched with limit {limit} need {need}")
+        # checker copy record
+        rec = self.checker.get(win)
+        if rec is not None and not rec["relaunch"]:
+            self.error(f"window {win} launched while in flight")
+        self.pending_relaunch.discard(win)
+        self.checker[win] = dict(window=w, copies=set(
+            e for e in range(self.engines) if (copies >> e) & 1),
+            results={}, dropped=set(), relaunch=False,
+            primary=int(dut.ln_primary_o.value))
+        if copies == 0:
+            self.schedule_final(win)
+        self.windows_seen.append(w)
+
+    def on_dispatch(self, copies):
+        dut = self.dut
+        win = int(dut.dsp_win_o.value)
+        w = self.launched.get(win)
+        if w is None or not int(self.dut.launch_valid_o.value):
+            self.error("dispatch without launch")
+            return
+        self.dispatch_log.append((self.now, w, copies))
+        want = w.descriptor()
+        fields = dict(layers=dut.dsp_layers_o, lower_open=dut.dsp_lower_open_o,
+                      upper_open=dut.dsp_upper_open_o,
+                      space_lo=dut.dsp_space_lo_o, space_hi=dut.dsp_space_hi_o,
+                      time_lo=dut.dsp_time_lo_o, time_hi=dut.dsp_time_hi_o,
+                      cross_lo_en=dut.dsp_cross_lo_en_o,
+                      cross_lo_layer=dut.dsp_cross_lo_layer_o,
+                      cross_hi_en=dut.dsp_cross_hi_en_o,
+                      cross_hi_layer=dut.dsp_cross_hi_layer_o)
+        for name, handle in fields.items():
+            if int(handle.value) != want[name]:
+                self.error(f"{w.name()} {name} {int(handle.value)} != {want[name]}")
+        if (int(dut.dsp_d_o.value), int(dut.dsp_w_space_o.value),
+                int(dut.dsp_w_time_o.value)) != (w.exp.d, 2, 3):
+            self.error(f"{w.name()} distance or weights")
+        if int(dut.dsp_kind_o.value) != w.kind or int(dut.dsp_basis_o.value) != w.basis:
+            self.error(f"{w.name()} kind or basis")
+        art_lo, art_hi = w.art()
+        if int(dut.dsp_art_lo_o.value) != art_lo or int(dut.dsp_art_hi_o.value) != art_hi:
+            self.error(f"{w.name()} artificial masks")
+        if int(dut.dsp_limit_o.value) != int(dut.ln_limit_o.value):
+            self.error(f"{w.name()} limit differs from the launch")
+        if copies != int(dut.ln_copies_o.value):
+            self.error(f"{w.name()} copies differ from the launch")
+        b = w.basis
+        if not ((int(dut.rd_req_valid_o.value) >> b) & 1 and self.rd_ready[b]):
+            self.error(f"{w.name()} dispatched without its round-buffer read")
+        first = (int(dut.rd_first_o.value) >> (b * self.slot_w())) & ((1 << self.slot_w()) - 1)
+        count = (int(dut.rd_count_o.value) >> (b * self.layer_w())) & ((1 << self.layer_w()) - 1)
+        if first != w.exp.rounds[w.lo]["slot"] or count != w.layers:
+            self.error(f"{w.name()} read range {first}+{count}")
+        for e in range(self.engines):
+            if (copies >> e) & 1:
+                eng = self.eng[e]
+                if eng["state"] != "idle" or not (self.eng_en >> e) & 1 or (self.retired >> e) & 1:
+                    self.error(f"engine {e} not available for {w.name()}")
+                limit = int(dut.dsp_limit_o.value)
+                hang = e in self.hang_next
+                self.hang_next.discard(e)
+                run = None if hang else min(self.engine_time(w, e), limit)
+                eng.update(state="busy", win=win, window=w, aborted=False,
+                           result=None if run is None else self.tick + run,
+                           dispatched=self.tick)
+
+    def slot_w(self):
+        return max(1, (self.ring - 1).bit_length())
+
+    def layer_w(self):
+        return max(1, (3 * self.d_max + 1).bit_length())
+
+    def on_abort(self, aborts):
+        for e in range(self.engines):
+            if (aborts >> e) & 1:
+                eng = self.eng[e]
+                self.aborts.append((self.now, e, eng.get("window")))
+                if eng["state"] != "busy":
+                    continue
+                if eng["result"] is not None and eng["result"] <= self.tick:
+                    continue
+                delay = self.rng.randint(1, ABORT_CYCLES)
+                if eng["result"] is None or eng["result"] > self.tick + delay:
+                    eng["result"] = self.tick + delay
+                    eng["aborted"] = True
+
+    def on_drop(self, e, win):
+        self.drops.append((self.now, e, win))
+        rec = self.checker.get(win)
+        eng = self.eng[e]
+        if rec is None or eng["state"] != "busy" or eng["win"] != win:
+            self.error(f"drop of engine {e} window {win} not running")
+            return
+        if (self.result_now >> e) & 1:
+            self.error(f"drop of engine {e} in its result cycle")
+        if not (self.retired >> e) & 1:
+            self.check_preemption(e, win, rec)
+        rec["copies"].discard(e)
+        rec["dropped"].add(e)
+        if not rec["copies"] - set(rec["results"]):
+            if rec["results"]:
+                self.schedule_final(win)
+            else:
+                rec["relaunch"] = True
+                self.pending_relaunch.add(win)
+
+    def check_preemption(self, e, win, rec):
+        """A preempted copy is the newest extra copy of any window."""
+        live = {}
+        for x, eng in enumerate(self.eng):
+            r = self.checker.get(eng["win"]) if eng["state"] == "busy" else None
+            if r is not None and x in r["copies"] and x not in r["results"] and not eng["aborted"]:
+                live.setdefault(eng["win"], []).append(x)
+        if len(live.get(win, [])) < 2:
+            self.error(f"preemption of the last copy of window {win}: live {live} "
+                       f"engines {[(x['state'], x['win'], x['aborted'], x['result'], x['dispatched']) for x in self.eng]} "
+                       f"rec {rec['copies']} {rec['results']} {rec['dropped']} tick {self.tick}")
+            return
+        newest = max(self.eng[live[w][0]]["dispatched"] for w in live if len(live[w]) > 1)
+        if self.eng[e]["dispatched"] != newest:
+            self.error(f"preempted engine {e} is not the newest extra copy")
+        if e == rec["primary"]:
+            self.error(f"preempted the primary copy of window {win}")
+        self.preempted.append((self.now, rec["window"]))
+
+    def on_results(self):
+        for e, eng in enumerate(self.eng):
+            if eng["state"] == "busy" and eng["result"] == self.tick:
+                win = eng["win"]
+                rec = self.checker.get(win)
+                eng.update(state="scrub", scrub=self.tick + self.rng.randint(1, 4))
+                if rec is None or e in rec["dropped"]:
+                    continue
+                rec["results"][e] = eng["aborted"]
+                if not rec["copies"] - set(rec["results"]):
+                    self.schedule_final(win)
+            elif eng["state"] == "scrub" and eng["scrub"] <= self.tick:
+                eng["state"] = "idle"
+
+    def schedule_final(self, win):
+        at = self.tick + self.final_delay(self.checker[win]["window"])
+        self.finals.append((at, win))
+        self.finals.sort(key=lambda item: item[0])
+
+    def on_final(self, win):
+        rec = self.checker.pop(win, None)
+        if rec is None:
+            self.error(f"final of window {win} without launch")
+            return
+        w = rec["window"]
+        w.finals += 1
+        self.final_log.append((self.now, w))
+        if w.kind == KIND_A:
+            w.final_flags = self.rng.choice([0, 0, 0, FLAG_MISMATCH, FLAG_OVERFLOW])
+            w.cross_lo = self.crossing(w.exp.d) if w.k else 0
+            w.cross_hi = self.crossing(w.exp.d)
+
+            def handoff(w=w):
+                if w.lo_target is not None:
+                    slot = self.handoff[w.lo_target]
+                    slot.update(hi_ok=1, art_hi=w.cross_lo,
+                                carry=slot["carry"] | w.final_flags)
+                if w.hi_target is not None:
+                    slot = self.handoff[w.hi_target]
+                    slot.update(lo_ok=1, art_lo=w.cross_hi,
+                                carry=slot["carry"] | w.final_flags)
+            self.handoff_next.append(handoff)
+
+    def crossing(self, d):
+        """A few crossing corrections on plaquettes of a distance-d layer."""
+        half = (self.d_max + 1) // 2
+        mask = 0
+        for _ in range(self.rng.choice([0, 0, 1, 1, 2, 3])):
+            mask |= 1 << (self.rng.randint(0, d) * half + self.rng.randint(0, (d - 1) // 2))
+        return mask
+
+    def on_release(self):
+        dut = self.dut
+        b = int(dut.rel_basis_o.value)
+        first = int(dut.rel_first_o.value)
+        count = int(dut.rel_count_o.value)
+        self.releases.append((self.now, b, first, count))
+        for i in range(count):
+            slot = (first + i) % self.ring
+            self.covers[b][slot] -= 1
+            if self.covers[b][slot] < 0:
+                self.error(f"slot {slot} basis {b} released below zero")
+
+    def check_deadline_aborts(self):
+        for e, eng in enumerate(self.eng):
+            if eng["state"] == "busy" and not eng["aborted"]:
+                w = eng["window"]
+                if signed32(self.now - w.deadline) >= 1:
+                    self.error(f"engine {e} still running {w.name()} past its deadline")
+
+    # -------------------------------------------------------------------------
+    # end of test checks
+    # -------------------------------------------------------------------------
+
+    def check_all(self, drained=True):
+        self.tag_epochs()
+        for exp in self.experiments:
+            if exp.end is None and drained:
+                continue
+            self.check_epochs(exp)
+            windows, epochs = exp.build()
+            for w in windows:
+                if w.finals != 1:
+                    self.error(f"{w.name()} has {w.finals} final results")
+                if w.epoch is not None and "rel" in epochs[w.epoch]:
+                    pass
+            # handoff targets
+            for w in windows:
+                if w.kind != KIND_A or w.win is None:
+                    continue
+                for target, attr in ((w.lo_target, "lo"), (w.hi_target, "hi")):
+                    if target is None:
+                        continue
+                    b = [x for x in windows if x.kind != KIND_A and x.basis == w.basis and
+                         (x.lo_neighbour is w if attr == "hi" else x.hi_neighbour is w)]
+                    if b and b[0].win is not None and b[0].win != target:
+                        self.error(f"{w.name()} {attr} target {target} != {b[0].win}")
+        if drained:
+            for b in (0, 1):
+                if any(self.covers[b]):
+                    self.error(f"basis {b} ring covers left: {self.covers[b]}")
+        if self.errors:
+            raise AssertionError("\n".join(self.errors[:20]))
+
+
+# =============================================================================
+# Harness
+# =============================================================================
+
+
+async def start(dut, seed, engine_time=None):
+    bench = Bench(dut, seed, engine_time)
+    dut.rst_ni.value = 0
+    idle_inputs(dut)
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    await reset(bench)
+    return bench
+
+
+async def reset(bench, cycles=3):
+    dut = bench.dut
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    idle_inputs(dut)
+    for _ in range(cycles):
+        await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    bench.reset_models()
+    await ReadOnly()
+    bench.cycle_base = int(dut.cycle_o.value)
+
+
+def idle_inputs(dut):
+    for name in ("evt_valid_i", "evt_kind_i", "evt_first_i", "evt_round_i",
+                 "evt_slot_i", "evt_stamp_i", "evt_count_x_i", "evt_count_z_i",
+                 "xcfg_d_i", "xcfg_c_i", "xcfg_u_i", "xcfg_latency_i",
+                 "xcfg_budget_i", "xcfg_init_basis_i", "xcfg_readout_basis_i",
+                 "rd_req_ready_i", "rel_free_i", "rel_free_id_i", "idle_i",
+                 "ready_i", "result_valid_i", "final_valid_i", "final_win_i",
+                 "retired_i", "lo_ok_i", "hi_ok_i", "art_lo_i", "art_hi_i",
+                 "carry_i", "eng_en_i"):
+        getattr(dut, name).value = 0
+
+
+async def step(bench, cycles=1, hook=None):
+    for _ in range(cycles):
+        await FallingEdge(bench.dut.clk_i)
+        bench.tick += 1
+        bench.now = (bench.cycle_base + bench.tick) & MASK32
+        if hook:
+            hook(bench)
+        bench.drive()
+        await ReadOnly()
+        bench.sample()
+
+
+async def run_until_idle(bench, limit=60000, hook=None):
+    """Run until every event is sent and every window has its final."""
+    for _ in range(limit // 100):
+        await step(bench, 100, hook)
+        busy = bench.events or bench.checker or bench.finals or bench.pending_relaunch
+        open_windows = False
+        for exp in bench.experiments:
+            if exp.end is None:
+                continue
+            windows, _ = exp.build()
+            if any(w.finals == 0 for w in windows):
+                open_windows = True
+        if not busy and not open_windows:
+            await step(bench, 40, hook)
+            return
+    bench.error("bench did not drain")
+
+
+def partners(bench, epoch_windows):
+    """Partner sets per engine over the dispatches of the given windows."""
+    met = {e: set() for e in range(bench.engines)}
+    for _, w, copies in bench.dispatch_log:
+        if w not in epoch_windows:
+            continue
+        engines = [e for e in range(bench.engines) if (copies >> e) & 1]
+        for e in engines:
+            met[e].update(x for x in engines if x != e)
+    return met
+
+
+def no_not_decoded(bench):
+    for _, w in bench.not_decoded:
+        bench.error(f"{w.name()} released not decoded")
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+
+@cocotb.test()
+async def test_d3_end_to_end(dut):
+    """d = 3 experiment: windows, descriptors, epochs and ring releases."""
+    bench = await start(dut, 11)
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 22, period)
+    bench.add_end(exp, "closing", at)
+    await run_until_idle(bench)
+    no_not_decoded(bench)
+    windows, epochs = exp.build()
+    assert len(epochs) == 22 // exp.p + 1
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_closing_after_a_close(dut):
+    """Closing packet right after an A close: F waits for A_k."""
+    bench = await start(dut, 12, engine_time=lambda w, e: 150 if w.kind == KIND_A else 40)
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 2 * exp.p, period)
+    bench.add_end(exp, "closing", at - period + 4)
+    await run_until_idle(bench)
+    windows, _ = exp.build()
+    for f in (w for w in windows if w.kind == KIND_F):
+        a = f.lo_neighbour
+        a_final = max(c for c, x in bench.final_log if x is a)
+        f_launch = f.launches[0][0]
+        if signed32(f_launch - a_final) <= 0:
+            bench.error(f"{f.name()} launched before {a.name()} was final")
+    no_not_decoded(bench)
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_late_closing_takeover(dut):
+    """B_k pending long before the closing: F takes it over, ring empties."""
+    bench = await start(dut, 13)
+    period, _, _ = scaled(3)
+    for c, u in ((3, 3), (2, 1), (1, 2), (1, 1)):
+        exp = bench.experiment(3, c=c, u=u)
+        at = bench.add_rounds(exp, 2 * exp.p + c + 1, period)
+        bench.add_end(exp, "closing", at + 1500)
+        await run_until_idle(bench)
+    no_not_decoded(bench)
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_abort(dut):
+    """Aborts mid-period, right after an A close and before A_0."""
+    bench = await start(dut, 14)
+    period, _, _ = scaled(3)
+    for rounds, gap in ((9, 40), (12, 2), (4, 60)):
+        exp = bench.experiment(3, readout_basis=1, init_basis=1)
+        at = bench.add_rounds(exp, rounds, period)
+        bench.add_end(exp, "abort", at - period + gap)
+        await run_until_idle(bench)
+    no_not_decoded(bench)
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Two experiments back to back at different d and L."""
+    bench = await start(dut, 15)
+    first = bench.experiment(3)
+    period3, _, _ = scaled(3)
+    at = bench.add_rounds(first, 15, period3)
+    bench.add_end(first, "closing", at)
+    second = bench.experiment(5, c=5, u=3, readout_basis=1)
+    period5, _, _ = scaled(5)
+    at = bench.add_rounds(second, 20, period5, start=at + 6)
+    bench.add_end(second, "closing", at)
+    await run_until_idle(bench)
+    no_not_decoded(bench)
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_pairing(dut):
+    """Repeated A/B pattern: every engine meets two partners in two epochs."""
+    bench = await start(dut, 16, engine_time=lambda w, e: 60 if w.kind == KIND_A else 50)
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 8 * exp.p, period)
+    bench.add_end(exp, "closing", at)
+    await run_until_idle(bench)
+    no_not_decoded(bench)
+    windows, epochs = exp.build()
+    share = {2: 1, 3: None, 4: 2}.get(bench.engines)
+    for tick, w, copies in bench.dispatch_log:
+        if w.kind == KIND_A and share and popcount(copies) != share:
+            bench.error(f"{w.name()} ran on {popcount(copies)} copies")
+    if bench.engines >= 3:
+        for k in range(len(epochs) - 2):
+            group = [w for w in windows if w.epoch in (k, k + 1)]
+            met = partners(bench, group)
+            for e, others in met.items():
+                if len(others) < 2:
+                    bench.error(f"engine {e} met {sorted(others)} in epochs {k}, {k + 1}")
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_late_dispatch(dut):
+    """Engines disabled past an A deadline: the windows go out not decoded."""
+    bench = await start(dut, 17)
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 3 * exp.p, period)
+    bench.add_end(exp, "closing", at)
+    close_tick = {}
+
+    def hook(bench):
+        windows, _ = exp.build()
+        if len(exp.rounds) == 2 * exp.p and "t" not in close_tick:
+            close_tick["t"] = bench.tick
+        if "t" in close_tick:
+            bench.eng_en = 0 if bench.tick - close_tick["t"] < 700 else (1 << bench.engines) - 1
+
+    await run_until_idle(bench, hook=hook)
+    late = [w for _, w in bench.not_decoded]
+    assert any(w.kind == KIND_A and w.k == 1 for w in late), "A_1 not released not decoded"
+    for c, w, copies in bench.dispatch_log:
+        pass
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_preemption(dut):
+    """A ready window with no idle engine preempts the newest extra copy."""
+    bench = await start(dut, 18, engine_time=lambda w, e: 150 if w.kind == KIND_B else
+                        (20 if w.basis else 40))
+    bench.final_delay = lambda w: 60 if (w.kind == KIND_A and w.basis == 1) else 2
+    bench.rd_ready_prob = 1.0
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 3 * exp.p, period)
+    bench.add_end(exp, "closing", at)
+    await run_until_idle(bench)
+    no_not_decoded(bench)
+    assert bench.preempted, "no copy was preempted"
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_deadline_abort(dut):
+    """A hung copy is aborted in its deadline cycle and the window is final."""
+    bench = await start(dut, 19)
+    bench.hang_next = {0}
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 2 * exp.p, period)
+    bench.add_end(exp, "closing", at)
+    await run_until_idle(bench)
+    drops = {(c, e) for c, e, _ in bench.drops}
+    hung = [(c, w) for c, e, w in bench.aborts if e == 0 and (c, e) not in drops]
+    assert hung, "no deadline abort"
+    for c, w in hung:
+        if c != w.deadline:
+            bench.error(f"abort of {w.name()} at {c:#x}, deadline {w.deadline:#x}")
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_retire_in_flight(dut):
+    """An engine retired with two windows in flight: drop, requeue, relaunch."""
+    times = {0: None, 1: 20, 2: 190, 3: 190}
+    bench = await start(dut, 20, engine_time=lambda w, e: times.get(e) or 190)
+    bench.hang_next = {0}
+    exp = bench.experiment(3, c=1, u=1)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 10, period)
+    bench.add_end(exp, "closing", at)
+    state = {}
+
+    def hook(bench):
+        eng = bench.eng[1]
+        if "retired" in state or eng["state"] != "busy":
+            return
+        running = eng["window"]
+        rec = bench.checker.get(eng["win"])
+        others = [x for x in bench.checker.values() if 1 in x["results"] and
+                  x["window"] is not running]
+        if others and rec is not None and rec["copies"] == {1}:
+            state["retired"] = bench.tick
+            state["window"] = running
+            bench.retired |= 2
+
+    await run_until_idle(bench, hook=hook)
+    assert "retired" in state, "engine 1 never had two windows in flight"
+    assert any(e == 1 for _, e, _ in bench.drops), "running copy not withdrawn"
+    w = state["window"]
+    for c, x, copies in bench.dispatch_log:
+        if (copies >> 1) & 1 and c > bench.drops[0][0]:
+            bench.error(f"retired engine dispatched {x.name()}")
+    assert len(w.launches) == 2 and w.launches[1][1] != 0, f"{w.name()} not relaunched"
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_core_reset(dut):
+    """Core reset in mid-traffic, then a clean experiment."""
+    bench = await start(dut, 21)
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    bench.add_rounds(exp, 14, period)
+    await step(bench, 14 * period - 77)
+    await reset(bench, 5)
+    exp = bench.experiment(3, c=2, u=3)
+    at = bench.add_rounds(exp, 16, period)
+    bench.add_end(exp, "closing", at)
+    await run_until_idle(bench)
+    no_not_decoded(bench)
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random experiments, engine times, enables and back-pressure."""
+    bench = await start(dut, 22)
+    rng = random.Random(220)
+    bench.engine_time = lambda w, e: rng.choice([20, 60, 120, 400])
+    bench.final_delay = lambda w: rng.randint(1, 30)
+    bench.rd_ready_prob = 0.5
+    full = (1 << bench.engines) - 1
+
+    def hook(bench):
+        if rng.random() < 0.002:
+            bench.eng_en = rng.randint(1, full)
+        if rng.random() < 0.001:
+            bench.hang_next.add(rng.randrange(bench.engines))
+
+    for n in range(6):
+        d = rng.choice([3, 5])
+        period, latency, budget = scaled(d)
+        c, u = rng.randint(1, d), rng.randint(1, d)
+        exp = bench.experiment(d, c=c, u=u, init_basis=rng.randint(0, 1),
+                               readout_basis=rng.randint(0, 1))
+        rounds = rng.randint(1, 4 * exp.p)
+        at = bench.add_rounds(exp, rounds, period)
+        kind = rng.choice(["closing", "abort"]) if rounds > 1 else "closing"
+        bench.add_end(exp, kind, at + rng.choice([-period + 3, 0, 400]))
+    await run_until_idle(bench, limit=120000, hook=hook)
+    dut._log.info(f"launches {bench.launch_count} not decoded {len(bench.not_decoded)} "
+                  f"drops {len(bench.drops)} preempted {len(bench.preempted)} "
+                  f"aborts {len(bench.aborts)} releases {len(bench.releases)}")
+    bench.check_all()
+
+
+# =============================================================================
+# Builds
+# =============================================================================
+
+SOURCES = [
+    sbq_runner.RTL / "sbq_pkg.sv",
+    sbq_runner.RTL / "sbq_sched_edf.sv",
+    sbq_runner.RTL / "sbq_sched_pick.sv",
+    sbq_runner.RTL / "sbq_sched_engines.sv",
+    sbq_runner.RTL / "sbq_sched_windows.sv",
+    sbq_runner.RTL / "sbq_scheduler.sv",
+    sbq_runner.TB / "sbq_scheduler_tb.sv",
+]
+
+ALL_TESTS = None
+TWO_ENGINE_TESTS = [
+    "test_d3_end_to_end", "test_closing_after_a_close", "test_abort",
+    "test_preemption", "test_deadline_abort", "test_late_dispatch",
+    "test_pairing",
+    "test_random"]
+
+
+def build(name, engines, cycle_start, tests):
+    only = os.environ.get("SBQ_SCHEDULER_TESTS")
+    if only:
+        tests = only.split(",")
+    sbq_runner.run(
+        "sbq_scheduler_tb",
+        [str(s) for s in SOURCES],
+        "test_scheduler",
+        name,
+        parameters=dict(DMax=5, NumEngines=engines, CycleStart=cycle_start),
+        testcase=tests,
+    )
+
+
+def test_scheduler_e4():
+    build("scheduler_e4", 4, 0xFFFFF000, ALL_TESTS)
+
+
+def test_scheduler_e2():
+    build("scheduler_e2", 2, 0, TWO_ENGINE_TESTS)

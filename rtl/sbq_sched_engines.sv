@@ -1,0 +1,267 @@
+// =============================================================================
+// sbq_sched_engines.sv : engine copies, deadline aborts and withdrawals
+// =============================================================================
+
+module sbq_sched_engines
+  import sbq_pkg::*;
+#(
+    parameter  sbq_cfg_t    Cfg        = SbqCfgDefault,
+    localparam int unsigned NumEngines = Cfg.NUM_ENGINES,
+    localparam int unsigned Entries    = Cfg.WIN_ENTRIES,
+    localparam int unsigned WinW       = Cfg.WIN_W,
+    localparam int unsigned EngW       = Cfg.ENG_W
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic [    CycleW-1:0]      cycle_i,
+    // dispatch of one window
+    input  logic                       fire_i,
+    input  logic [NumEngines-1:0]      fire_copies_i,
+    input  logic [NumEngines-1:0][1:0] fire_rank_i,
+    input  logic [      WinW-1:0]      fire_win_i,
+    input  logic [    CycleW-1:0]      fire_deadline_i,
+    // engines
+    input  logic [NumEngines-1:0]      result_valid_i,
+    input  logic [NumEngines-1:0]      retired_i,
+    output logic [NumEngines-1:0]      running_o,
+    output logic [NumEngines-1:0]      abort_o,
+    // preemption request of the pick
+    input  logic                       preempt_i,
+    // withdrawn copies
+    output logic                       drop_valid_o,
+    output logic [      EngW-1:0]      drop_engine_o,
+    output logic [      WinW-1:0]      drop_win_o,
+    output logic                       requeue_o,
+    output logic [      WinW-1:0]      requeue_win_o
+);
+
+  // ===========================================================================
+  // Copy state per engine
+  // ===========================================================================
+
+  logic [NumEngines-1:0]                 running_q;
+  logic [NumEngines-1:0]                 dropped_q;
+  logic [NumEngines-1:0]                 abort_sent_q;
+  logic [NumEngines-1:0]                 deadline_hit_q;
+  logic [NumEngines-1:0]                 retired_q;
+  logic [NumEngines-1:0][      WinW-1:0] win_q;
+  logic [NumEngines-1:0][    CycleW-1:0] deadline_m1_q;
+  logic [NumEngines-1:0][NumEngines-1:0] younger_q;
+  logic [   Entries-1:0]                 has_result_q;
+
+  logic [NumEngines-1:0]                 live;
+  logic [NumEngines-1:0]                 deadline_abort;
+  logic [NumEngines-1:0]                 drop_onehot;
+  logic                                  drop_fire;
+
+  assign live           = running_q & ~dropped_q;
+  assign deadline_abort = live & deadline_hit_q & ~abort_sent_q;
+  assign running_o      = running_q;
+  assign abort_o        = deadline_abort | drop_onehot;
+
+  // ===========================================================================
+  // Victim for preemption
+  // ===========================================================================
+
+  // A victim is a live copy whose window has another live copy. Among them
+  // the newest dispatch loses, and within one dispatch the highest rank.
+  logic [NumEngines-1:0] shared;
+  logic [NumEngines-1:0] victim_cand;
+  logic [NumEngines-1:0] newest;
+  logic                  victim_valid_q;
+  logic [      EngW-1:0] victim_q;
+  logic                  freeing;
+
+  always_comb begin
+    shared = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      for (int j = 0; j < NumEngines; j++) begin
+        if (j != e && live[j] && win_q[j] == win_q[e]) begin
+          shared[e] = 1'b1;
+        end
+      end
+    end
+    victim_cand = live & shared & ~abort_sent_q;
+    for (int e = 0; e < NumEngines; e++) begin
+      newest[e] = victim_cand[e];
+      for (int j = 0; j < NumEngines; j++) begin
+        if (j != e && victim_cand[j] && !younger_q[e][j]) begin
+          newest[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign freeing = |(running_q & (dropped_q | abort_sent_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_valid_q <= 1'b0;
+      victim_q       <= '0;
+    end else begin
+      victim_valid_q <= |newest;
+      victim_q       <= '0;
+      for (int e = NumEngines - 1; e >= 0; e--) begin
+        if (newest[e]) begin
+          victim_q <= EngW'(e);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Withdrawal
+  // ===========================================================================
+
+  // Retired engines go first, then one preemption while nothing else is
+  // being freed. A copy whose result arrives in this cycle is never dropped,
+  // so the checker never sees a drop after the result it refers to.
+  logic [NumEngines-1:0] retire_cand;
+  logic [      EngW-1:0] retire_engine;
+  logic                  drop_request;
+  logic [      EngW-1:0] drop_engine;
+  logic [NumEngines-1:0] live_other;
+
+  assign retire_cand = live & retired_q;
+
+  always_comb begin
+    retire_engine = '0;
+    for (int e = NumEngines - 1; e >= 0; e--) begin
+      if (retire_cand[e]) begin
+        retire_engine = EngW'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    if (|retire_cand) begin
+      drop_request = 1'b1;
+      drop_engine  = retire_engine;
+    end else begin
+      drop_request = preempt_i && victim_valid_q && !freeing && live[victim_q] &&
+                     !abort_sent_q[victim_q];
+      drop_engine = victim_q;
+    end
+    drop_fire   = drop_request && !result_valid_i[drop_engine];
+    drop_onehot = '0;
+    if (drop_fire) begin
+      drop_onehot[drop_engine] = 1'b1;
+    end
+    live_other = '0;
+    for (int j = 0; j < NumEngines; j++) begin
+      live_other[j] = live[j] && (win_q[j] == win_q[drop_engine]) && (EngW'(j) != drop_engine);
+    end
+  end
+
+  assign drop_valid_o  = drop_fire;
+  assign drop_engine_o = drop_engine;
+  assign drop_win_o    = win_q[drop_engine];
+  assign requeue_o     = drop_fire && (live_other == '0) && !has_result_q[win_q[drop_engine]];
+  assign requeue_win_o = win_q[drop_engine];
+
+  // ===========================================================================
+  // State update
+  // ===========================================================================
+
+  logic [NumEngines-1:0][CycleW-1:0] past_deadline;
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      past_deadline[e] = cycle_i - deadline_m1_q[e];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q      <= '0;
+      dropped_q      <= '0;
+      abort_sent_q   <= '0;
+      deadline_hit_q <= '0;
+      retired_q      <= '0;
+      younger_q      <= '0;
+      has_result_q   <= '0;
+    end else begin
+      retired_q <= retired_i;
+
+      // results
+      for (int e = 0; e < NumEngines; e++) begin
+        if (result_valid_i[e] && running_q[e]) begin
+          running_q[e] <= 1'b0;
+          if (!dropped_q[e]) begin
+            has_result_q[win_q[e]] <= 1'b1;
+          end
+        end
+      end
+
+      // aborts and drops
+      abort_sent_q <= abort_sent_q | deadline_abort;
+      dropped_q    <= dropped_q | drop_onehot;
+
+      // deadline compare
+      for (int e = 0; e < NumEngines; e++) begin
+        deadline_hit_q[e] <= !past_deadline[e][CycleW-1];
+      end
+
+      // new copies
+      if (fire_i) begin
+        has_result_q[fire_win_i] <= 1'b0;
+        for (int e = 0; e < NumEngines; e++) begin
+          if (fire_copies_i[e]) begin
+            running_q[e]      <= 1'b1;
+            dropped_q[e]      <= 1'b0;
+            abort_sent_q[e]   <= 1'b0;
+            deadline_hit_q[e] <= 1'b0;
+          end
+          for (int j = 0; j < NumEngines; j++) begin
+            if (fire_copies_i[e] && fire_copies_i[j]) begin
+              younger_q[e][j] <= fire_rank_i[e] > fire_rank_i[j];
+            end else if (fire_copies_i[e]) begin
+              younger_q[e][j] <= 1'b1;
+            end else if (fire_copies_i[j]) begin
+              younger_q[e][j] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < NumEngines; e++) begin
+      if (fire_i && fire_copies_i[e]) begin
+        win_q[e]         <= fire_win_i;
+        deadline_m1_q[e] <= fire_deadline_i - 1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  for (genvar e = 0; e < NumEngines; e++) begin : gen_assert
+    a_fire_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fire_i && fire_copies_i[e] |-> !running_q[e]);
+
+    a_result_running :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i[e] |-> running_q[e]);
+
+    // a live copy past its deadline has been aborted
+    a_deadline_abort :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live[e] && $signed(
+        cycle_i - deadline_m1_q[e]
+    ) >= 2 && !$past(
+        fire_i && fire_copies_i[e]
+    ) |-> abort_sent_q[e]);
+  end
+
+  a_drop_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop_valid_o |-> live[drop_engine_o] && !result_valid_i[drop_engine_o]);
+
+  a_drop_retired_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |retire_cand && !(|(retire_cand & result_valid_i)) |-> drop_valid_o);
+
+endmodule

@@ -1,0 +1,204 @@
+// =============================================================================
+// sbq_sched_pick.sv : earliest-deadline pick and engine allocation
+// =============================================================================
+
+module sbq_sched_pick
+  import sbq_pkg::*;
+#(
+    parameter  sbq_cfg_t    Cfg        = SbqCfgDefault,
+    localparam int unsigned NumEngines = Cfg.NUM_ENGINES,
+    localparam int unsigned Entries    = Cfg.WIN_ENTRIES,
+    localparam int unsigned WinW       = Cfg.WIN_W,
+    localparam int unsigned EngW       = Cfg.ENG_W
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              start_i,
+    input  logic [   Entries-1:0]             cand_i,
+    input  logic [   Entries-1:0][CycleW-1:0] deadline_i,
+    input  logic [   Entries-1:0]             basis_z_i,
+    input  logic [   Entries-1:0][  EngW-1:0] first_engine_i,
+    input  logic [    CycleW-1:0]             cycle_i,
+    input  logic [NumEngines-1:0]             avail_i,
+    output logic                              done_o,
+    output logic                              found_o,
+    output logic [      WinW-1:0]             win_o,
+    output logic                              no_engine_o,
+    output logic [NumEngines-1:0]             copies_o,
+    output logic [      EngW-1:0]             primary_o,
+    output logic [NumEngines-1:0][       1:0] rank_o
+);
+
+  // deadline distance in cycles, then the basis as tie-break (X first)
+  localparam int unsigned DistanceW = LatencyW + 1;
+  localparam int unsigned KeyW = DistanceW + 1;
+  localparam int unsigned CountW = $clog2(Entries + 1);
+  localparam int unsigned EngCountW = $clog2(NumEngines + 1);
+  localparam int unsigned MaxCopies = 3;
+
+  // ===========================================================================
+  // Keys
+  // ===========================================================================
+
+  // Candidates are never past their deadline, so the distance is positive and
+  // below L. Anything wider saturates instead of wrapping.
+  logic [Entries-1:0][KeyW-1:0] key;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      logic [CycleW-1:0] distance;
+      distance = deadline_i[e] - cycle_i;
+      if (distance[CycleW-1:DistanceW] != '0) begin
+        key[e] = {{DistanceW{1'b1}}, basis_z_i[e]};
+      end else begin
+        key[e] = {distance[DistanceW-1:0], basis_z_i[e]};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Tree
+  // ===========================================================================
+
+  logic            tree_done;
+  logic            tree_found;
+  logic [WinW-1:0] tree_index;
+
+  sbq_sched_edf #(
+      .Entries(Entries),
+      .KeyW   (KeyW)
+  ) u_edf (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(start_i),
+      .valid_i(cand_i),
+      .key_i  (key),
+      .done_o (tree_done),
+      .found_o(tree_found),
+      .index_o(tree_index)
+  );
+
+  // ===========================================================================
+  // Snapshot of counts and engines
+  // ===========================================================================
+
+  logic [    CountW-1:0] ready_count_q;
+  logic [ EngCountW-1:0] free_count_q;
+  logic [NumEngines-1:0] avail_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      ready_count_q <= CountW'($countones(cand_i));
+      free_count_q  <= EngCountW'($countones(avail_i));
+      avail_q       <= avail_i;
+    end
+  end
+
+  // ===========================================================================
+  // Copies
+  // ===========================================================================
+
+  // Idle engines are shared evenly among the ready windows, up to three each,
+  // and the earliest window takes the remainder. The share is found by
+  // comparison because the counts are small.
+  logic [1:0] copies_count;
+
+  always_comb begin
+    logic [CountW+1:0] ready_wide;
+    logic [CountW+1:0] free_wide;
+    logic [CountW+1:0] rest;
+    ready_wide = (CountW + 2)'(ready_count_q);
+    free_wide  = (CountW + 2)'(free_count_q);
+    if (free_wide >= 3 * ready_wide) begin
+      rest = (CountW + 2)'(MaxCopies);
+    end else if (free_wide >= 2 * ready_wide) begin
+      rest = free_wide - 2 * (ready_wide - 1);
+    end else if (free_wide >= ready_wide) begin
+      rest = free_wide - (ready_wide - 1);
+    end else begin
+      rest = 1;
+    end
+    copies_count = (rest > (CountW + 2)'(MaxCopies)) ? 2'(MaxCopies) : rest[1:0];
+  end
+
+  // ===========================================================================
+  // Engine choice
+  // ===========================================================================
+
+  // Free engines are taken in order from the window's first engine, so the
+  // pairing follows the epoch schedule set at window creation.
+  logic [      EngW-1:0]      first_engine;
+  logic [NumEngines-1:0]      rotated;
+  logic [NumEngines-1:0]      copies_d;
+  logic [      EngW-1:0]      primary_d;
+  logic [NumEngines-1:0][1:0] rank_d;
+
+  assign first_engine = first_engine_i[tree_index];
+  assign rotated      = NumEngines'((avail_q >> first_engine) |
+                                    (avail_q << (NumEngines - 32'(first_engine))));
+
+  always_comb begin
+    logic        [NumEngines-1:0] left;
+    int unsigned                  taken;
+    int unsigned                  engine;
+    copies_d  = '0;
+    primary_d = first_engine;
+    rank_d    = '0;
+    left      = rotated;
+    taken     = 0;
+    for (int position = 0; position < NumEngines; position++) begin
+      engine = 32'(first_engine) + 32'(position);
+      if (engine >= NumEngines) begin
+        engine = engine - NumEngines;
+      end
+      if (left[position] && taken < 32'(copies_count)) begin
+        copies_d[engine] = 1'b1;
+        rank_d[engine]   = 2'(taken);
+        if (taken == 0) begin
+          primary_d = EngW'(engine);
+        end
+        taken = taken + 1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Result register
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o <= 1'b0;
+    end else begin
+      done_o <= tree_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tree_done) begin
+      found_o     <= tree_found;
+      win_o       <= tree_index;
+      no_engine_o <= (free_count_q == '0);
+      copies_o    <= copies_d;
+      primary_o   <= primary_d;
+      rank_o      <= rank_d;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_copies_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> (copies_o & ~avail_q) == '0);
+
+  a_copies_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_o && found_o && !no_engine_o |->
+      $countones(
+      copies_o
+  ) >= 1 && $countones(
+      copies_o
+  ) <= MaxCopies);
+
+endmodule

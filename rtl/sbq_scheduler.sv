@@ -1,0 +1,889 @@
+// =============================================================================
+// sbq_scheduler.sv : window table, epochs and window dispatch
+// =============================================================================
+
+module sbq_scheduler
+  import sbq_pkg::*;
+#(
+    parameter sbq_cfg_t Cfg = SbqCfgDefault,
+    parameter type round_evt_t = logic,
+    parameter type dispatch_t = logic,
+    parameter type win_info_t = logic,
+    parameter type epoch_t = logic,
+    parameter type rb_rd_req_t = logic,
+    parameter type rb_range_t = logic,
+    localparam int unsigned NumEngines = Cfg.NUM_ENGINES,
+    localparam int unsigned Entries    = Cfg.WIN_ENTRIES
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // ingest
+    input  logic                        evt_valid_i,
+    input  round_evt_t                  evt_i,
+    output logic                        win_free_o,
+    // cycle counter
+    input  logic       [    CycleW-1:0] cycle_i,
+    // round buffer
+    output logic       [           1:0] rd_req_valid_o,
+    input  logic       [           1:0] rd_req_ready_i,
+    output rb_rd_req_t [           1:0] rd_req_o,
+    output logic                        rel_valid_o,
+    output rb_range_t                   rel_o,
+    // release timer
+    output logic                        epoch_valid_o,
+    output epoch_t                      epoch_o,
+    input  logic                        rel_free_i,
+    input  logic       [ Cfg.REL_W-1:0] rel_free_id_i,
+    // engines
+    output logic       [NumEngines-1:0] dispatch_valid_o,
+    output dispatch_t                   dispatch_o,
+    output logic       [NumEngines-1:0] abort_o,
+    input  logic       [NumEngines-1:0] idle_i,
+    input  logic       [NumEngines-1:0] ready_i,
+    input  logic       [NumEngines-1:0] result_valid_i,
+    // checker
+    output logic                        launch_valid_o,
+    output win_info_t                   launch_o,
+    output logic                        drop_valid_o,
+    output logic       [ Cfg.ENG_W-1:0] drop_engine_o,
+    output logic       [ Cfg.WIN_W-1:0] drop_win_o,
+    input  logic                        final_valid_i,
+    input  logic       [ Cfg.WIN_W-1:0] final_win_i,
+    input  logic       [NumEngines-1:0] retired_i,
+    // handoff
+    input  logic       [   Entries-1:0] lo_ok_i,
+    input  logic       [   Entries-1:0] hi_ok_i,
+    output logic       [ Cfg.WIN_W-1:0] art_win_o,
+    input  logic       [   Cfg.VPL-1:0] art_lo_i,
+    input  logic       [   Cfg.VPL-1:0] art_hi_i,
+    input  win_flags_t                  carry_i,
+    output logic                        clear_valid_o,
+    output logic       [ Cfg.WIN_W-1:0] clear_win_o,
+    // registers
+    input  logic       [NumEngines-1:0] eng_en_i,
+    output logic                        not_decoded_o
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned WinW = Cfg.WIN_W;
+  localparam int unsigned EngW = Cfg.ENG_W;
+  localparam int unsigned RelW = Cfg.REL_W;
+  localparam int unsigned SlotW = Cfg.SLOT_W;
+  localparam int unsigned LayerW = Cfg.LAYER_W;
+  localparam int unsigned DefectW = Cfg.DEFECT_W;
+  localparam int unsigned Vpl = Cfg.VPL;
+  localparam int unsigned NeedW = BudgetW + 1;
+  localparam int unsigned FreeCountW = $clog2(Entries + 1);
+  localparam int unsigned ChunkW = 32;
+  localparam int unsigned ArtBits = 2 * Vpl;
+  localparam int unsigned Chunks = (ArtBits + ChunkW - 1) / ChunkW;
+  localparam int unsigned ChunkCntW = $clog2(ChunkW + 1);
+  localparam int unsigned ArtCountW = $clog2(ArtBits + 1);
+  localparam int unsigned NeedBase = CostStart + CostFinish + DispatchSlack;
+  localparam int unsigned NewWindows = 4;
+
+  // Expiry looks this many cycles ahead, which covers the pick and issue
+  // stages, so a window taken by the pick can still go out within its limit.
+  localparam int unsigned Lookahead = 12;
+
+  // ===========================================================================
+  // Window table
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    EntFree     = 3'd0,
+    EntClear    = 3'd1,
+    EntWait     = 3'd2,
+    EntQualify  = 3'd3,
+    EntReady    = 3'd4,
+    EntPicked   = 3'd5,
+    EntLaunched = 3'd6,
+    EntRelease  = 3'd7
+  } entry_state_e;
+
+  typedef struct packed {
+    basis_e             basis;
+    win_kind_e          kind;
+    logic               alone;
+    logic               a_first;
+    logic               lower_open;
+    logic               upper_open;
+    logic [LayerW-1:0]  layers;
+    logic [SlotW-1:0]   first_slot;
+    logic [RoundW-1:0]  first_round;
+    logic [RoundW-1:0]  last_round;
+    xcfg_t              xcfg;
+    logic [DefectW-1:0] defects;
+    logic               has_epoch;
+    logic [RelW-1:0]    rel;
+    logic [1:0]         section;
+    logic [CycleW-1:0]  deadline;
+    logic               aborted;
+    logic               lo_target_en;
+    logic [WinW-1:0]    lo_target;
+    logic               hi_target_en;
+    logic [WinW-1:0]    hi_target;
+    logic [EngW-1:0]    first_engine;
+  } entry_t;
+
+  entry_state_e               state_q      [Entries];
+  entry_t                     entry_q      [Entries];
+  logic         [  NeedW-1:0] need_q       [Entries];
+  logic         [ CycleW-1:0] latest_q     [Entries];
+  win_flags_t                 carry_q      [Entries];
+  logic         [Entries-1:0] hopeless_q;
+  logic         [Entries-1:0] expired_q;
+
+  logic         [Entries-1:0] free_mask;
+  logic         [Entries-1:0] clear_mask;
+  logic         [Entries-1:0] wait_mask;
+  logic         [Entries-1:0] ready_mask;
+  logic         [Entries-1:0] release_mask;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      free_mask[w]    = state_q[w] == EntFree;
+      clear_mask[w]   = state_q[w] == EntClear;
+      wait_mask[w]    = state_q[w] == EntWait;
+      ready_mask[w]   = state_q[w] == EntReady;
+      release_mask[w] = state_q[w] == EntRelease;
+    end
+  end
+
+  function automatic logic [WinW-1:0] lowest(logic [Entries-1:0] mask);
+    lowest = '0;
+    for (int w = Entries - 1; w >= 0; w--) begin
+      if (mask[w]) lowest = WinW'(w);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Window creation
+  // ===========================================================================
+
+  logic                             evt_busy;
+  logic                             a_close;
+  logic                             is_end;
+  logic                             pending;
+  logic      [       1:0][WinW-1:0] pending_win;
+  logic      [       1:0][WinW-1:0] new_a_win;
+  logic      [       1:0][WinW-1:0] new_b_win;
+  entry_t    [       1:0]           rec_a;
+  entry_t    [       1:0]           rec_b;
+  entry_t    [       1:0]           rec_f;
+  logic      [  RelW-1:0]           pending_rel;
+  logic      [CycleW-1:0]           pending_deadline;
+  logic      [  EngW-1:0]           pending_first_engine;
+  logic                             phantom_valid;
+  rb_range_t                        phantom;
+  logic                             phantom_take;
+
+  sbq_sched_windows #(
+      .Cfg        (Cfg),
+      .round_evt_t(round_evt_t),
+      .epoch_t    (epoch_t),
+      .rb_range_t (rb_range_t),
+      .entry_t    (entry_t)
+  ) u_windows (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .evt_valid_i        (evt_valid_i),
+      .evt_i              (evt_i),
+      .free_i             (free_mask),
+      .eligible_i         (eng_en_i & ~retired_i),
+      .busy_o             (evt_busy),
+      .epoch_valid_o      (epoch_valid_o),
+      .epoch_o            (epoch_o),
+      .rel_free_i         (rel_free_i),
+      .rel_free_id_i      (rel_free_id_i),
+      .create_o           (a_close),
+      .new_a_win_o        (new_a_win),
+      .new_b_win_o        (new_b_win),
+      .rec_a_o            (rec_a),
+      .rec_b_o            (rec_b),
+      .pending_o          (pending),
+      .pending_win_o      (pending_win),
+      .pending_rel_o      (pending_rel),
+      .pending_deadline_o (pending_deadline),
+      .pending_first_eng_o(pending_first_engine),
+      .end_o              (is_end),
+      .rec_f_o            (rec_f),
+      .phantom_valid_o    (phantom_valid),
+      .phantom_o          (phantom),
+      .phantom_take_i     (phantom_take)
+  );
+
+  // ===========================================================================
+  // Release of round-buffer ranges
+  // ===========================================================================
+
+  logic            window_release;
+  logic [WinW-1:0] release_win;
+
+  assign release_win    = lowest(release_mask);
+  assign phantom_take   = phantom_valid;
+  assign window_release = !phantom_valid && |release_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_valid_o <= 1'b0;
+    end else begin
+      rel_valid_o <= phantom_valid || window_release;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phantom_valid) begin
+      rel_o <= phantom;
+    end else begin
+      rel_o       <= '0;
+      rel_o.basis <= entry_q[release_win].basis;
+      rel_o.first <= entry_q[release_win].first_slot;
+      rel_o.count <= entry_q[release_win].layers;
+    end
+  end
+
+  // ===========================================================================
+  // Handoff slot clear
+  // ===========================================================================
+
+  assign clear_valid_o = |clear_mask;
+  assign clear_win_o   = lowest(clear_mask);
+
+  // ===========================================================================
+  // Qualify pipeline
+  // ===========================================================================
+
+  // Once its dependencies are met, a window's artificial masks are read to
+  // count the entries of its load. The need and the latest dispatch cycle
+  // are then fixed for the life of the window.
+  logic [Entries-1:0] deps_met;
+  logic [Entries-1:0] qualify_mask;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      unique case (entry_q[w].kind)
+        WinA:    deps_met[w] = 1'b1;
+        WinB:    deps_met[w] = lo_ok_i[w] && hi_ok_i[w];
+        default: deps_met[w] = entry_q[w].alone || lo_ok_i[w];
+      endcase
+      qualify_mask[w] = wait_mask[w] && deps_met[w] && entry_q[w].has_epoch;
+    end
+  end
+
+  typedef struct packed {
+    logic            valid;
+    logic [WinW-1:0] win;
+    logic            art;
+  } qualify_stage_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [WinW-1:0] win;
+  } qualify_tail_t;
+
+  qualify_stage_t                             read_stage_q;
+  qualify_stage_t                             count_stage_q;
+  qualify_tail_t                              sum_stage_q;
+  qualify_tail_t                              need_stage_q;
+  qualify_tail_t                              done_stage_q;
+  logic           [Chunks-1:0][ChunkCntW-1:0] chunk_count_q;
+  win_flags_t                                 carry_sum_q;
+  win_flags_t                                 carry_need_q;
+  win_flags_t                                 carry_done_q;
+  logic           [ NeedW-1:0]                need_part_q;
+  logic           [ NeedW-1:0]                need_total_q;
+
+  logic                                       pick_port;
+  logic                                       read_go;
+  logic                                       read_load;
+  logic           [  WinW-1:0]                qualify_win;
+  logic                                       qualify_take;
+  logic           [CycleW-1:0]                latest_new;
+  logic                                       hopeless_new;
+  win_flags_t                                 carry_new;
+
+  // The pick owns the handoff read port in the cycle it reports a window.
+  assign read_go      = !read_stage_q.art || !pick_port;
+  assign read_load    = !read_stage_q.valid || read_go;
+  assign qualify_win  = lowest(qualify_mask);
+  assign qualify_take = read_load && |qualify_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_stage_q  <= '0;
+      count_stage_q <= '0;
+      sum_stage_q   <= '0;
+      need_stage_q  <= '0;
+      done_stage_q  <= '0;
+    end else begin
+      if (read_load) begin
+        read_stage_q.valid <= qualify_take;
+        read_stage_q.win   <= qualify_win;
+        read_stage_q.art   <= entry_q[qualify_win].kind != WinA && !entry_q[qualify_win].alone;
+      end
+      count_stage_q       <= read_stage_q;
+      count_stage_q.valid <= read_stage_q.valid && read_go;
+      sum_stage_q.valid   <= count_stage_q.valid;
+      sum_stage_q.win     <= count_stage_q.win;
+      need_stage_q        <= sum_stage_q;
+      done_stage_q        <= need_stage_q;
+    end
+  end
+
+  // mask popcount by chunk
+  logic [ArtBits-1:0] art_both;
+
+  assign art_both = {art_hi_i, art_lo_i};
+
+  logic [   Chunks-1:0][ChunkCntW-1:0] chunk_count;
+  logic [ArtCountW-1:0]                art_count;
+
+  always_comb begin
+    for (int k = 0; k < Chunks; k++) begin
+      logic [ChunkW-1:0] chunk;
+      chunk = '0;
+      for (int i = 0; i < ChunkW; i++) begin
+        if (k * ChunkW + i < ArtBits) chunk[i] = art_both[k*ChunkW+i];
+      end
+      chunk_count[k] = count_stage_q.art ? ChunkCntW'($countones(chunk)) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    chunk_count_q <= chunk_count;
+    carry_sum_q   <= count_stage_q.art ? carry_i : '0;
+  end
+
+  // chunk sum
+  always_comb begin
+    art_count = '0;
+    for (int k = 0; k < Chunks; k++) begin
+      art_count = art_count + ArtCountW'(chunk_count_q[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    need_part_q  <= NeedW'(NeedBase) + NeedW'(CostLoad) * NeedW'(art_count);
+    carry_need_q <= carry_sum_q;
+  end
+
+  // need of the load
+  always_ff @(posedge clk_i) begin
+    need_total_q <= need_part_q + NeedW'(CostLoad) * NeedW'(entry_q[need_stage_q.win].defects);
+    carry_done_q <= carry_need_q;
+  end
+
+  // latest dispatch cycle
+  always_comb begin
+    latest_new   = entry_q[done_stage_q.win].deadline - CycleW'(need_total_q);
+    hopeless_new = need_total_q > NeedW'(entry_q[done_stage_q.win].xcfg.budget);
+    carry_new    = carry_done_q;
+    if (entry_q[done_stage_q.win].aborted) begin
+      carry_new.aborted = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hopeless_q <= '0;
+    end else if (done_stage_q.valid) begin
+      hopeless_q[done_stage_q.win] <= hopeless_new;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_stage_q.valid) begin
+      need_q[done_stage_q.win]   <= need_total_q;
+      latest_q[done_stage_q.win] <= latest_new;
+      carry_q[done_stage_q.win]  <= carry_new;
+    end
+  end
+
+  // ===========================================================================
+  // Expiry and not-decoded release
+  // ===========================================================================
+
+  logic [CycleW-1:0] cycle_ahead_q;
+  logic [Entries-1:0][CycleW-1:0] room;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      room[w] = latest_q[w] - cycle_ahead_q;
+    end
+  end
+  logic            undecoded_launch;
+  logic [WinW-1:0] undecoded_win;
+  logic            fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_ahead_q <= '0;
+      expired_q     <= '0;
+    end else begin
+      cycle_ahead_q <= cycle_i + CycleW'(Lookahead);
+      for (int w = 0; w < Entries; w++) begin
+        expired_q[w] <= ready_mask[w] && (hopeless_q[w] || room[w][CycleW-1]);
+      end
+    end
+  end
+
+  assign undecoded_win    = lowest(expired_q & ready_mask);
+  assign undecoded_launch = |(expired_q & ready_mask) && !fire;
+
+  // ===========================================================================
+  // Pick
+  // ===========================================================================
+
+  logic                              pick_busy_q;
+  logic                              pick_start;
+  logic [   Entries-1:0]             pick_cand;
+  logic [   Entries-1:0][CycleW-1:0] pick_deadline;
+  logic [   Entries-1:0]             pick_basis_z;
+  logic [   Entries-1:0][  EngW-1:0] pick_first_engine;
+  logic [NumEngines-1:0]             running;
+  logic [NumEngines-1:0]             avail;
+  logic                              pick_done;
+  logic                              pick_found;
+  logic [      WinW-1:0]             pick_win;
+  logic                              pick_no_engine;
+  logic [NumEngines-1:0]             pick_copies;
+  logic [      EngW-1:0]             pick_primary;
+  logic [NumEngines-1:0][       1:0] pick_rank;
+  logic                              pick_valid;
+  logic                              pick_issue;
+  logic                              preempt;
+  logic                              issue_end;
+
+  // Windows that qualify together, such as the X and Z windows of one close,
+  // are taken into one snapshot so that they share the idle engines evenly.
+  logic                              qualify_busy;
+
+  always_comb begin
+    qualify_busy = |qualify_mask;
+    for (int w = 0; w < Entries; w++) begin
+      if (state_q[w] == EntQualify) qualify_busy = 1'b1;
+    end
+  end
+
+  assign avail      = eng_en_i & ~retired_i & ready_i & idle_i & ~running;
+  assign pick_cand  = ready_mask & ~expired_q;
+  assign pick_start = !pick_busy_q && |pick_cand && !qualify_busy;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      pick_deadline[w]     = entry_q[w].deadline;
+      pick_basis_z[w]      = entry_q[w].basis == BasisZ;
+      pick_first_engine[w] = entry_q[w].first_engine;
+    end
+  end
+
+  sbq_sched_pick #(
+      .Cfg(Cfg)
+  ) u_pick (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (pick_start),
+      .cand_i        (pick_cand),
+      .deadline_i    (pick_deadline),
+      .basis_z_i     (pick_basis_z),
+      .first_engine_i(pick_first_engine),
+      .cycle_i       (cycle_i),
+      .avail_i       (avail),
+      .done_o        (pick_done),
+      .found_o       (pick_found),
+      .win_o         (pick_win),
+      .no_engine_o   (pick_no_engine),
+      .copies_o      (pick_copies),
+      .primary_o     (pick_primary),
+      .rank_o        (pick_rank)
+  );
+
+  assign pick_valid = pick_done && pick_found && state_q[pick_win] == EntReady &&
+                      !expired_q[pick_win] && !hopeless_q[pick_win];
+  assign pick_issue = pick_valid && !pick_no_engine;
+  assign preempt = pick_valid && pick_no_engine;
+  assign pick_port = pick_done && pick_found;
+  assign art_win_o = pick_port ? pick_win : read_stage_q.win;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_busy_q <= 1'b0;
+    end else if (pick_start) begin
+      pick_busy_q <= 1'b1;
+    end else if ((pick_done && !pick_issue) || issue_end) begin
+      pick_busy_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Issue
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    IssIdle    = 2'd0,
+    IssCapture = 2'd1,
+    IssFire    = 2'd2
+  } issue_state_e;
+
+  issue_state_e                       issue_state_q;
+  logic         [      WinW-1:0]      issue_win_q;
+  logic         [NumEngines-1:0]      issue_copies_q;
+  logic         [      EngW-1:0]      issue_primary_q;
+  logic         [NumEngines-1:0][1:0] issue_rank_q;
+  logic                               issue_art_lo_q;
+  logic                               issue_art_hi_q;
+  logic         [     NeedW-1:0]      issue_need_q;
+  logic         [   BudgetW-1:0]      issue_budget_q;
+  logic         [    CycleW-1:0]      slack_q;
+  logic         [      CycleW:0]      margin_q;
+  logic         [   BudgetW-1:0]      limit_q;
+  dispatch_t                          dispatch_q;
+  logic                               issue_ok;
+  logic                               issue_cancel;
+  logic         [NumEngines-1:0]      avail_now;
+  basis_e                             issue_basis;
+  logic         [    CycleW-1:0]      slack_next;
+  logic         [   BudgetW-1:0]      limit_next;
+  logic         [      CycleW:0]      margin_next;
+
+  assign avail_now = eng_en_i & ~retired_i & ready_i & idle_i & ~running;
+  assign issue_basis = entry_q[issue_win_q].basis;
+  assign issue_ok     = issue_state_q == IssFire && !margin_q[CycleW] &&
+                        (issue_copies_q & ~avail_now) == '0;
+  assign issue_cancel = issue_state_q == IssFire && !issue_ok;
+  assign fire = issue_ok && rd_req_ready_i[issue_basis];
+  assign issue_end = fire || issue_cancel;
+
+  // The limit and the margin over the need follow the cycle while the round
+  // buffer port is busy, so the checks hold in the cycle of the dispatch.
+  always_comb begin
+    slack_next = slack_q - 1'b1;
+    if ($signed(slack_q) <= $signed({{(CycleW - BudgetW) {1'b0}}, issue_budget_q})) begin
+      limit_next = slack_q[BudgetW-1:0] - 1'b1;
+    end else begin
+      limit_next = issue_budget_q;
+    end
+    if (issue_state_q == IssCapture) begin
+      margin_next = {slack_q[CycleW-1], slack_q} + ~{{(CycleW + 1 - NeedW) {1'b0}}, issue_need_q};
+    end else begin
+      margin_next = margin_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_state_q <= IssIdle;
+    end else begin
+      unique case (issue_state_q)
+        IssIdle:    if (pick_issue) issue_state_q <= IssCapture;
+        IssCapture: issue_state_q <= IssFire;
+        default:    if (issue_end) issue_state_q <= IssIdle;
+      endcase
+    end
+  end
+
+  // waiver: the issue stage copies only some fields of the entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t              pick_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [LayerW-1:0] pick_base;
+
+  assign pick_entry = entry_q[pick_win];
+  assign pick_base  = pick_entry.a_first ? '0 : LayerW'(pick_entry.xcfg.u);
+
+  always_ff @(posedge clk_i) begin
+    if (pick_issue) begin
+      issue_win_q           <= pick_win;
+      issue_copies_q        <= pick_copies;
+      issue_primary_q       <= pick_primary;
+      issue_rank_q          <= pick_rank;
+      issue_art_lo_q        <= pick_entry.kind != WinA && !pick_entry.alone;
+      issue_art_hi_q        <= pick_entry.kind == WinB;
+      issue_need_q          <= need_q[pick_win];
+      issue_budget_q        <= pick_entry.xcfg.budget;
+      slack_q               <= pick_entry.deadline + ~cycle_i;
+
+      dispatch_q            <= '0;
+      dispatch_q.win        <= pick_win;
+      dispatch_q.basis      <= pick_entry.basis;
+      dispatch_q.kind       <= pick_entry.kind;
+      dispatch_q.d          <= pick_entry.xcfg.d;
+      dispatch_q.w_space    <= pick_entry.xcfg.w_space;
+      dispatch_q.w_time     <= pick_entry.xcfg.w_time;
+      dispatch_q.layers     <= pick_entry.layers;
+      dispatch_q.lower_open <= pick_entry.lower_open;
+      dispatch_q.upper_open <= pick_entry.upper_open;
+      if (pick_entry.kind == WinA) begin
+        dispatch_q.space_lo       <= pick_base;
+        dispatch_q.space_hi       <= pick_base + LayerW'(pick_entry.xcfg.c) - 1'b1;
+        dispatch_q.time_lo        <= pick_base;
+        dispatch_q.time_hi        <= pick_base + LayerW'(pick_entry.xcfg.c);
+        dispatch_q.cross_lo_en    <= !pick_entry.a_first;
+        dispatch_q.cross_lo_layer <= pick_base;
+        dispatch_q.cross_hi_en    <= 1'b1;
+        dispatch_q.cross_hi_layer <= pick_base + LayerW'(pick_entry.xcfg.c);
+      end else begin
+        dispatch_q.space_lo <= '0;
+        dispatch_q.space_hi <= pick_entry.layers - 1'b1;
+        dispatch_q.time_lo  <= pick_entry.alone ? '0 : LayerW'(1);
+        dispatch_q.time_hi  <= pick_entry.upper_open ? pick_entry.layers : pick_entry.layers - 1'b1;
+      end
+    end else if (issue_state_q != IssIdle) begin
+      slack_q <= slack_next;
+      limit_q <= limit_next;
+      if (issue_state_q == IssCapture) begin
+        dispatch_q.art_lo <= issue_art_lo_q ? art_lo_i : '0;
+        dispatch_q.art_hi <= issue_art_hi_q ? art_hi_i : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    margin_q <= margin_next;
+  end
+
+  always_comb begin
+    dispatch_o       = dispatch_q;
+    dispatch_o.limit = limit_q;
+  end
+
+  assign dispatch_valid_o = fire ? issue_copies_q : '0;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      rd_req_valid_o[b] = issue_ok && issue_basis == basis_e'(b);
+      rd_req_o[b]       = '0;
+      rd_req_o[b].basis = basis_e'(b);
+      rd_req_o[b].first = entry_q[issue_win_q].first_slot;
+      rd_req_o[b].count = entry_q[issue_win_q].layers;
+    end
+  end
+
+  // ===========================================================================
+  // Launch toward the checker
+  // ===========================================================================
+
+  always_comb begin
+    logic   [WinW-1:0] win;
+    // waiver: the launch carries only some fields of the entry
+    /* verilator lint_off UNUSEDSIGNAL */
+    entry_t            entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    win                   = fire ? issue_win_q : undecoded_win;
+    entry                 = entry_q[win];
+
+    launch_valid_o        = fire || undecoded_launch;
+    launch_o              = '0;
+    launch_o.win          = win;
+    launch_o.basis        = entry.basis;
+    launch_o.kind         = entry.kind;
+    launch_o.rel          = entry.rel;
+    launch_o.section      = entry.section;
+    launch_o.first_round  = entry.first_round;
+    launch_o.last_round   = entry.last_round;
+    launch_o.d            = entry.xcfg.d;
+    launch_o.deadline     = entry.deadline;
+    launch_o.carry        = carry_q[win];
+    launch_o.lo_target_en = entry.lo_target_en;
+    launch_o.lo_target    = entry.lo_target;
+    launch_o.hi_target_en = entry.hi_target_en;
+    launch_o.hi_target    = entry.hi_target;
+    if (fire) begin
+      launch_o.limit   = limit_q;
+      launch_o.copies  = issue_copies_q;
+      launch_o.primary = issue_primary_q;
+    end
+  end
+
+  assign not_decoded_o = undecoded_launch;
+
+  // ===========================================================================
+  // Engine copies
+  // ===========================================================================
+
+  logic            requeue;
+  logic [WinW-1:0] requeue_win;
+
+  sbq_sched_engines #(
+      .Cfg(Cfg)
+  ) u_engines (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cycle_i        (cycle_i),
+      .fire_i         (fire),
+      .fire_copies_i  (issue_copies_q),
+      .fire_rank_i    (issue_rank_q),
+      .fire_win_i     (issue_win_q),
+      .fire_deadline_i(entry_q[issue_win_q].deadline),
+      .result_valid_i (result_valid_i),
+      .retired_i      (retired_i),
+      .running_o      (running),
+      .abort_o        (abort_o),
+      .preempt_i      (preempt),
+      .drop_valid_o   (drop_valid_o),
+      .drop_engine_o  (drop_engine_o),
+      .drop_win_o     (drop_win_o),
+      .requeue_o      (requeue),
+      .requeue_win_o  (requeue_win)
+  );
+
+  // ===========================================================================
+  // Table update
+  // ===========================================================================
+
+  logic [Entries-1:0] create_wait;
+  logic [Entries-1:0] create_clear;
+
+  always_comb begin
+    create_wait  = '0;
+    create_clear = '0;
+    for (int b = 0; b < 2; b++) begin
+      if (a_close) begin
+        create_wait[new_a_win[b]]  = 1'b1;
+        create_clear[new_b_win[b]] = 1'b1;
+      end
+      if (is_end && !pending) begin
+        create_wait[new_a_win[b]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < Entries; w++) begin
+        state_q[w] <= EntFree;
+      end
+    end else begin
+      for (int w = 0; w < Entries; w++) begin
+        unique case (state_q[w])
+          EntFree: begin
+            if (create_wait[w]) state_q[w] <= EntWait;
+            else if (create_clear[w]) state_q[w] <= EntClear;
+          end
+          EntClear: begin
+            if (clear_win_o == WinW'(w)) state_q[w] <= EntWait;
+          end
+          EntWait: begin
+            if (qualify_take && qualify_win == WinW'(w)) state_q[w] <= EntQualify;
+          end
+          EntQualify: begin
+            if (done_stage_q.valid && done_stage_q.win == WinW'(w)) state_q[w] <= EntReady;
+          end
+          EntReady: begin
+            if (pick_issue && pick_win == WinW'(w)) state_q[w] <= EntPicked;
+            else if (undecoded_launch && undecoded_win == WinW'(w)) state_q[w] <= EntLaunched;
+          end
+          EntPicked: begin
+            if (fire) state_q[w] <= EntLaunched;
+            else if (issue_cancel) state_q[w] <= EntReady;
+          end
+          EntLaunched: begin
+            if (requeue && requeue_win == WinW'(w)) state_q[w] <= EntReady;
+            else if (final_valid_i && final_win_i == WinW'(w)) state_q[w] <= EntRelease;
+          end
+          default: begin
+            if (window_release && release_win == WinW'(w)) state_q[w] <= EntFree;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < 2; b++) begin
+      if (a_close) begin
+        entry_q[new_a_win[b]] <= rec_a[b];
+        entry_q[new_b_win[b]] <= rec_b[b];
+        if (pending) begin
+          entry_q[pending_win[b]].has_epoch    <= 1'b1;
+          entry_q[pending_win[b]].rel          <= pending_rel;
+          entry_q[pending_win[b]].section      <= 2'(b);
+          entry_q[pending_win[b]].deadline     <= pending_deadline;
+          entry_q[pending_win[b]].first_engine <= pending_first_engine;
+        end
+      end
+      if (is_end) begin
+        entry_q[pending?pending_win[b] : new_a_win[b]] <= rec_f[b];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Free entries toward ingest
+  // ===========================================================================
+
+  // Events still on their way to the table may take four entries each.
+  logic [FreeCountW+1:0] need_free;
+
+  assign need_free = (FreeCountW + 2)'(NewWindows) +
+                     (evt_busy ? (FreeCountW + 2)'(NewWindows) : '0) +
+                     (evt_valid_i ? (FreeCountW + 2)'(NewWindows) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_free_o <= 1'b0;
+    end else begin
+      win_free_o <= (FreeCountW + 2)'($countones(free_mask)) >= need_free;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_final_launched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    final_valid_i |-> state_q[final_win_i] == EntLaunched);
+
+  a_final_not_requeued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    final_valid_i && requeue |-> final_win_i != requeue_win);
+
+  a_requeue_launched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    requeue |-> state_q[requeue_win] == EntLaunched);
+
+  a_release_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_release |-> state_q[release_win] == EntRelease);
+
+  // B waits for both A neighbours, F for the lower one
+  a_b_after_both :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    launch_valid_o && entry_q[launch_o.win].kind == WinB |->
+      lo_ok_i[launch_o.win] && hi_ok_i[launch_o.win]);
+
+  a_f_after_lower :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    launch_valid_o && entry_q[launch_o.win].kind == WinF && !entry_q[launch_o.win].alone |->
+      lo_ok_i[launch_o.win]);
+
+  // dispatch inside the deadline with the specified limit
+  a_dispatch_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> $signed(
+      entry_q[issue_win_q].deadline - cycle_i
+  ) >= $signed(
+      {15'b0, issue_need_q}
+  ) && CycleW'(limit_q) == ((entry_q[issue_win_q].deadline - cycle_i < CycleW'(issue_budget_q)) ?
+                            entry_q[issue_win_q].deadline - cycle_i : CycleW'(issue_budget_q)) &&
+      NeedW'(limit_q) >= issue_need_q);
+
+  a_dispatch_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire |-> issue_copies_q != '0 && issue_copies_q[issue_primary_q]);
+
+  for (genvar e = 0; e < NumEngines; e++) begin : gen_engine_assert
+    a_dispatch_enabled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_valid_o[e] |-> eng_en_i[e] && !retired_i[e] && idle_i[e] && ready_i[e]);
+  end
+
+  a_rd_req_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |(rd_req_valid_o & ~rd_req_ready_i) && !issue_cancel |=> |rd_req_valid_o || issue_cancel);
+
+endmodule
