@@ -30,9 +30,9 @@ lint:
 	@for build in $(BUILDS); do \
 	  d=$${build%%:*}; n=$${build##*:}; \
 	  echo "lint D_MAX=$$d NUM_ENGINES=$$n"; \
-	  verilator --lint-only -Wall -Irtl $(LINT_CFG) -f $(FILELIST) \
+	  verilator --lint-only -Wall -Irtl $(LINT_CFG) -F $(FILELIST) \
 	    --top-module $(TOP) -GDMax=$$d -GNumEngines=$$n; \
-	  slang -q -Irtl -f $(FILELIST) --top $(TOP) \
+	  slang -q -Irtl -F $(FILELIST) --top $(TOP) \
 	    -G DMax=$$d -G NumEngines=$$n; \
 	done
 
@@ -47,14 +47,17 @@ test:
 # elaboration: no latch, loop, undriven or multiply driven net
 # -----------------------------------------------------------------------------
 
+# The behavioural RAM path is elaborated (SYNTHESIS undefined), because the
+# PDK macros have no Verilog model here. Assertions are left to simulation.
+
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for build in $(ELAB_BUILDS); do \
 	  d=$${build%%:*}; n=$${build##*:}; \
 	  echo "elab D_MAX=$$d NUM_ENGINES=$$n"; \
 	  yosys -q -l $(BUILD)/elab/elab_$${d}_$${n}.log -p " \
-	    read_slang -Irtl -f $(FILELIST) --top $(TOP) \
-	      -G DMax=$$d -G NumEngines=$$n; \
+	    read_slang -Irtl -F $(FILELIST) --top $(TOP) \
+	      -G DMax=$$d -G NumEngines=$$n -U SYNTHESIS --ignore-assertions; \
 	    hierarchy -check -top $(TOP); \
 	    proc; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \

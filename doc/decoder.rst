@@ -383,6 +383,30 @@ measurement correction. It enters no mask of the result other than the
 crossing masks, and it appears on the correction stream with its committed
 bit set, as does every corrected space edge in the commit range.
 
+Engine protocol
+===============
+
+An engine takes a window while ``idle_o`` is high: a one-cycle dispatch with the
+descriptor, then the defect stream (the real defects in ascending vertex order
+and one closing beat that carries no defect). Every copy of a window is
+dispatched in the same cycle and shares one stream. The engine answers with
+exactly one result pulse per dispatch, at most ``limit`` cycles after the
+dispatch, and drives one correction-stream entry per corrected edge.
+
+Engine memories are never cleared by a scan. Every entry carries a
+``TagW``-bit window tag, and an entry whose tag is not the current window's
+reads as its reset value. The tag advances by one per window. After every
+result, also an aborted one, the engine rewrites the next
+``ceil(D / ScrubDivisor)`` entries of every memory of depth ``D`` with the
+current tag, and it is idle again once that slice is done. Every entry is
+therefore rewritten within 31 windows and no tag can alias. After a core reset
+the engine rewrites every entry before ``ready_o`` rises, which takes at most
+``(LAYERS_MAX + 1) * VPL + 64`` cycles.
+
+An abort request stops the window at once: the engine delivers a result with
+the aborted bit within ``AbortCycles`` cycles, drops the rest of its defect
+stream without blocking the other copies, scrubs its slice and is idle again.
+
 Step costs
 ==========
 
@@ -403,7 +427,7 @@ dispatch.
      - 2
      - one defect-stream entry or one set artificial-mask bit
    * - ``CostPass``
-     - 16
+     - 24
      - turnaround of one growth pass and its fusion pass
    * - ``CostVisit``
      - 2
@@ -418,8 +442,8 @@ dispatch.
      - 4
      - one tree edge, leaf search and peel
    * - ``CostFinish``
-     - 32
-     - result delivery
+     - 48
+     - start of peeling and result delivery
 
 Worked example
 ==============
@@ -443,5 +467,5 @@ with the lower address. DL finds a flagged root and is skipped. DR unites the
 root ``(0, 2)`` (size 2) with ``(2, 2)``. ``odd`` is 0, so peeling follows.
 ``(0, 2)`` and ``(2, 2)`` are leaves without a defect. After them ``(1, 1)``
 is a leaf whose one edge is UL, which is corrected, so the data mask holds
-qubit ``(0, 0)``. The step count is 32 + 2 + (16 + 2) + 0 + (16 + 2) + 4 * 2
-+ 3 * 4 + 32 = 122.
+qubit ``(0, 0)``. The step count is 32 + 2 + (24 + 2) + 0 + (24 + 2) + 4 * 2
++ 3 * 4 + 48 = 154.

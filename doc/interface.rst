@@ -81,10 +81,13 @@ The constants of the specification are listed below. Every one is a
      - share of each engine memory rewritten after a window
    * - ``AbortCycles``
      - 16 cycles
-     - longest time from an abort request to an idle engine
+     - longest time from an abort request to the aborted result
    * - ``ResetFence``
      - 4 cycles
      - fence ahead of an internal reset
+   * - ``BudgetMin``
+     - 128 cycles
+     - least valid ``BUDGET``
 
 Ports
 =====
@@ -325,11 +328,16 @@ are not round 0 are dropped. The outcome of every error is listed below.
      - ``tlast``
      - end of experiment
 
+When a header matches several cases, a restart (index 0) is taken first, then a
+duplicate, then a gap. A round-0 header with the end flag set is dropped, after
+aborting a running experiment. A round-0 packet of the wrong length starts no
+experiment and counts as a dropped packet.
+
 An abort ends the experiment at the last good round. Its pending B windows
 become F windows with open upper boundaries, released ``L`` after the beat that
 revealed the abort with the abort flag. ``STATUS.abort`` is set. A configuration
 is valid when ``d`` is odd and ``3 <= d <= D_MAX``, ``1 <= C <= D_MAX``,
-``1 <= U <= D_MAX``, both weights are at least 1, ``BUDGET >= 256`` and
+``1 <= U <= D_MAX``, both weights are at least 1, ``BUDGET >= 128`` and
 ``L >= 2 * BUDGET + Tail``.
 
 Admission
@@ -475,10 +483,13 @@ Spacing
 
 Before accepting a beat that fixes a ``T_close``, ingest checks that the
 interval ``[T + L, T + L + R_MAX)`` for acceptance cycle ``T`` overlaps no
-pending release interval. The query is made ``SpacingLead`` cycles ahead, and
-``tready`` stays low in every cycle where the answer is negative. Pending
-releases lie at fixed future cycles, so the hold ends. Two release intervals
-never overlap.
+pending release interval. The query to the release timer is made
+``SpacingLead`` cycles ahead. The release timer learns of a release only when
+the scheduler allocates its entry, some cycles after ``T_close``, so ingest also
+keeps the releases it has fixed until they start (at most ``REL_ENTRIES``) and
+checks the interval against them. ``tready`` stays low in every cycle where
+either check fails or that list is full. Pending releases lie at fixed future
+cycles, so the hold ends. Two release intervals never overlap.
 
 Deadlines and limits
 --------------------

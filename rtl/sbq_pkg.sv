@@ -111,6 +111,7 @@ package sbq_pkg;
   localparam int unsigned ScrubDivisor  = 31;
   localparam int unsigned AbortCycles   = 16;
   localparam int unsigned ResetFence    = 4;
+  localparam int unsigned BudgetMin     = 128;
 
   // ===========================================================================
   // Engine step costs, in cycles
@@ -119,10 +120,10 @@ package sbq_pkg;
   localparam int unsigned CostStart  = 32;
   localparam int unsigned CostLoad   = 2;
   localparam int unsigned CostVisit  = 2;
-  localparam int unsigned CostPass   = 16;
+  localparam int unsigned CostPass   = 24;
   localparam int unsigned CostFuse   = 2;
   localparam int unsigned CostTree   = 4;
-  localparam int unsigned CostFinish = 32;
+  localparam int unsigned CostFinish = 48;
   localparam int unsigned VisitFanout = 6;
 
   // ===========================================================================

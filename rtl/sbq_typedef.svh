@@ -54,7 +54,6 @@
     logic [sbq_pkg::StampW-1:0]         stamp;                                 \
     logic [(CFG).PLAQ_W:0]              count_x;                               \
     logic [(CFG).PLAQ_W:0]              count_z;                               \
-    logic [(CFG).REL_W-1:0]             rel;                                   \
     sbq_pkg::xcfg_t                     xcfg;                                  \
   } round_evt_t;                                                               \
                                                                                \

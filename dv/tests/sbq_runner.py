@@ -64,3 +64,23 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
     )
     return results
+
+
+async def pre_reset(dut, clock="clk_i", resets=("rst_ni",)):
+    """Clear every flop before the first clock edge.
+
+    With random initial state a reset net may start low, and then driving it
+    low makes no edge, so the flops keep random values until the first clock
+    edge, where unreset logic such as a RAM wrapper already samples them. Each
+    reset is therefore raised and lowered once while the clock is held low.
+    Start the clock afterwards with start_high=False.
+    """
+    from cocotb.triggers import Timer
+
+    getattr(dut, clock).value = 0
+    for name in resets:
+        getattr(dut, name).value = 1
+    await Timer(1, unit="ps")
+    for name in resets:
+        getattr(dut, name).value = 0
+    await Timer(1, unit="ps")
