@@ -12,7 +12,10 @@ module sbq_frame #(
   input  logic                          rst_ni,
   // epochs as they are reserved
   input  logic                          reserve_valid_i,
+  // only the entry and its section count are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   input  epoch_t                        reserve_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   // final window results
   input  logic                          final_valid_i,
   output logic                          final_ready_o,
@@ -176,6 +179,9 @@ module sbq_frame #(
     stage_end = !row_valid;
   end
 
+  // The formatting functions read only the fields they place.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // logical support: column 0 for X, row 0 for Z
   function automatic logic support_parity(final_t result, logic [DistW-1:0] d);
     logic parity;
@@ -207,6 +213,8 @@ module sbq_frame #(
     beat[54:39] = result.info.limit;
     return beat;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -295,6 +295,9 @@ module sbq_release #(
   // Header and stamp beats
   // ===========================================================================
 
+  // The formatting functions read only the fields they place.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   function automatic logic [DataW-1:0] header_beat(epoch_t epoch);
     logic [DataW-1:0] beat;
     beat        = '0;
@@ -314,6 +317,8 @@ module sbq_release #(
     beat[49:48] = flip;
     return beat;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Output buffer

@@ -1,0 +1,155 @@
+# =============================================================================
+# constants.py : build configuration and package constants
+# =============================================================================
+
+import re
+from dataclasses import dataclass
+from pathlib import Path
+
+PKG_PATH = Path(__file__).resolve().parents[2] / "rtl" / "sbq_pkg.sv"
+
+
+def read_localparams(path=PKG_PATH):
+    """Integer localparams of the package, by name."""
+    values = {}
+    pattern = re.compile(
+        r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([0-9_]+)\s*;")
+    for match in pattern.finditer(Path(path).read_text()):
+        values[match.group(1)] = int(match.group(2).replace("_", ""))
+    return values
+
+
+PKG = read_localparams()
+
+# Specification constants
+TAIL = PKG["Tail"]
+SPACING_LEAD = PKG["SpacingLead"]
+DISPATCH_SLACK = PKG["DispatchSlack"]
+SCRUB_DIVISOR = PKG["ScrubDivisor"]
+ABORT_CYCLES = PKG["AbortCycles"]
+RESET_FENCE = PKG["ResetFence"]
+
+# Step costs
+COST_START = PKG["CostStart"]
+COST_LOAD = PKG["CostLoad"]
+COST_VISIT = PKG["CostVisit"]
+COST_PASS = PKG["CostPass"]
+COST_FUSE = PKG["CostFuse"]
+COST_TREE = PKG["CostTree"]
+COST_FINISH = PKG["CostFinish"]
+VISIT_FANOUT = PKG["VisitFanout"]
+
+# Interface field widths
+ROUND_W = PKG["RoundW"]
+STAMP_W = PKG["StampW"]
+STEP_W = PKG["StepW"]
+CHECK_W = PKG["CheckW"]
+BUDGET_W = PKG["BudgetW"]
+DATA_W = PKG["DataW"]
+
+# Directions and slots
+DIR_UL, DIR_UR, DIR_TD, DIR_TU, DIR_DL, DIR_DR = 1, 2, 3, 4, 5, 6
+SLOT_DL, SLOT_DR, SLOT_TD = 0, 1, 2
+BASIS_X, BASIS_Z = 0, 1
+KIND_A, KIND_B, KIND_F = 0, 1, 2
+
+
+def clog2(value):
+    """sbq_clog2: at least one bit."""
+    return 1 if value <= 1 else (value - 1).bit_length()
+
+
+def ceil64(bits):
+    return (bits + 63) // 64
+
+
+def record_beats(d):
+    dq_beats = ceil64(d * d)
+    s_beats = ceil64((d * d - 1) // 2)
+    return 2 + 2 * (1 + dq_beats) + 2 * (1 + dq_beats + 2 * s_beats)
+
+
+@dataclass(frozen=True)
+class Cfg:
+    """Mirror of sbq_pkg::sbq_cfg()."""
+    D_MAX: int
+    NUM_ENGINES: int = 4
+
+    @property
+    def S_MAX(self):
+        return (self.D_MAX * self.D_MAX - 1) // 2
+
+    @property
+    def HALF(self):
+        return (self.D_MAX + 1) // 2
+
+    @property
+    def VPL(self):
+        return ((self.D_MAX + 1) ** 2 + 1) // 2
+
+    @property
+    def LAYERS_MAX(self):
+        return 3 * self.D_MAX
+
+    @property
+    def RING_SLOTS(self):
+        return 7 * self.D_MAX
+
+    @property
+    def DQ_BITS(self):
+        return self.D_MAX * self.D_MAX
+
+    @property
+    def WIN_ENTRIES(self):
+        return 16
+
+    @property
+    def REL_ENTRIES(self):
+        return 8
+
+    @property
+    def R_MAX(self):
+        return record_beats(self.D_MAX)
+
+    @property
+    def ROW_W(self):
+        return clog2(self.D_MAX + 1)
+
+    @property
+    def COL_W(self):
+        return clog2(self.HALF)
+
+    @property
+    def PLAQ_W(self):
+        return clog2(self.VPL)
+
+    @property
+    def LAYER_W(self):
+        return clog2(self.LAYERS_MAX + 2)
+
+    @property
+    def VTX_W(self):
+        return clog2((self.LAYERS_MAX + 1) * self.VPL)
+
+    @property
+    def SLOT_W(self):
+        return clog2(self.RING_SLOTS)
+
+    @property
+    def ENG_W(self):
+        return clog2(self.NUM_ENGINES)
+
+    @property
+    def WIN_W(self):
+        return clog2(self.WIN_ENTRIES)
+
+    @property
+    def REL_W(self):
+        return clog2(self.REL_ENTRIES)
+
+    @property
+    def DEFECT_W(self):
+        return clog2(self.LAYERS_MAX * self.S_MAX + 1)
+
+    def field(self, name):
+        return getattr(self, name)
