@@ -89,8 +89,9 @@ The findings are listed below in the order they were raised.
        every epoch, so a stuck engine never meets a second partner.
      - high
      - A-phase pairing follows a schedule indexed by epoch. With two engines
-       mismatches retire nothing.
-     - scheduler pairing test (``test_scheduler.py``)
+       mismatches retire nothing. With exactly three engines the two partners
+       are met within three epochs, not two, which is listed as a known issue.
+     - scheduler pairing test (``test_scheduler.py``, four engines)
    * - R9
      - With two engines and heavy last windows, F is left about 975 cycles of
        budget.

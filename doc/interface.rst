@@ -502,6 +502,57 @@ least ``CostStart + CostLoad * entries + CostFinish + DispatchSlack``, where
 window that cannot be dispatched so before its deadline is released with the
 not-decoded flag and empty masks.
 
+Dispatch and copies
+-------------------
+
+A window is ready when its descriptor is complete: an A window at its close,
+a B window once both A neighbours' checked results are handed off, and an F
+window once the result of ``A_k`` is handed off. ``B_(k-1)`` gets its epoch,
+record section and deadline at the close of ``A_k``. Ready windows are taken
+in deadline order, X before Z and then the lower table entry on equal
+deadlines.
+
+The idle engines are shared evenly among the windows picked together, up to
+three copies each, and the earliest deadline takes the remainder. A ready
+window that finds no idle engine withdraws the newest extra copy of another
+window (never a last copy). The A windows of epoch ``k`` start their engine
+choice at an offset that moves by one enabled engine per epoch (two with eight
+engines). With four to eight enabled engines every engine so meets at least two
+different partners within any two consecutive epochs, and with three engines
+within three epochs, because two pairs among three engines always share one.
+
+A window is released not decoded when, with its dependencies met, the time to
+its deadline is less than its dispatch need plus 12 cycles of pick and issue
+latency, or at once when ``BUDGET`` is below its need. Its section carries a
+limit of 0. The F windows of an aborted experiment carry the abort flag.
+
+Duplicate checking
+------------------
+
+The checker waits until every copy of a window has delivered its result or
+has been withdrawn. A copy is usable when it finished without an abort and its
+engine is not retired. Two usable copies are compared on the growth-step
+count (error bit 0), the fusion checksum (bit 1) and the peel output, which is
+the peel signature and the delivered data and crossing masks (bit 2). Three
+usable copies are voted stage by stage, and an engine in the minority of any
+stage is outvoted. When a stage has three different values nobody is outvoted.
+
+Each engine keeps the set of partners it has mismatched and a count of lone
+strikes (outvoted, or its copy aborted at a deadline), which saturates at 2.
+Its strikes are the partners plus the lone count. The copy used is the one
+with the fewest strikes before the window, then the primary, then the lower
+engine, and never the copy of an engine retired by this window or earlier.
+With no usable copy the window is not decoded.
+
+An engine with two partners or two lone strikes is retired when at least
+three enabled engines that are not retired remain, so with two engines
+nothing is retired. At most one engine is retired per window. A retirement
+removes the engine from every partner set. Retirement state is kept until a
+core reset. The checker withdraws the pending copies of a retired engine, and
+the scheduler relaunches a window that is left with no copy. The flags of a
+final result are its own flags ORed with the flags carried from its A
+neighbours, and its masks are zero when it is not decoded.
+
 Scaled test rates
 -----------------
 
@@ -705,7 +756,7 @@ The map follows.
      - ``ENG_RETIRED``
      - RO
      - 0
-     - retired engines, kept by the core
+     - retired engines, kept by the core until a core reset
    * - 0x02C
      - ``ENG_READY``
      - RO
@@ -834,9 +885,13 @@ release are both synchronized to ``clk_i``. When the controller sees its pin
 low it first raises a fence for ``ResetFence`` cycles and then asserts the
 internal reset of its domain from a flop. After the pin rises, the internal
 reset is released from a flop and the fence ``ResetFence`` cycles later. The
-pin must stay low for at least 8 cycles. While a domain is fenced or in reset,
-signals from it into the other domain are held at their last value, or at
-their inactive value for events.
+pin must stay low for at least 8 cycles with the clock running. While a domain
+is fenced or in reset, signals from it into the other domain are held at their
+last value, or at their inactive value for events. The pins also close their
+ports directly (``s_axis_syn_tready``, ``m_axis_cmt_tvalid``,
+``flip_strobe_o``, ``pready_o`` and ``irq_o`` are low while their pin is low),
+because at power-up the controller's own state is defined only once its pin has
+been low for ``2 + ResetFence`` cycles.
 
 A core reset alone clears every window, record and engine, cuts a record in
 progress, holds ``s_axis_syn_tready`` and ``m_axis_cmt_tvalid`` low, and keeps
@@ -848,8 +903,9 @@ followed by another start beat before ``tlast``.
 
 An APB reset alone returns every register to its reset value and completes no
 APB transfer while it lasts (``pready_o`` low). A transfer whose setup or access
-phase has started waits through the reset and completes in the first cycle
-after the internal reset is released, against the reset values. The running experiment keeps
+phase has started waits through the reset and its fence, is seen as a setup
+phase in the first cycle after the fence and completes in the next cycle,
+against the reset values. The running experiment keeps
 its latched configuration, and retirement state, which lives in the core,
 is kept. A round 0 is not admitted while the register file is fenced or in
 reset.

@@ -2,6 +2,8 @@
 // sbq_fifo.sv : synchronous FIFO with registered flags
 // =============================================================================
 
+`include "sbq_assert.svh"
+
 module sbq_fifo #(
     parameter  int unsigned Depth  = 4,
     parameter  type         data_t = logic,
@@ -178,25 +180,27 @@ module sbq_fifo #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
   // The disable of an assertion is sampled on the clock in simulation
   /* verilator lint_off SYNCASYNCNET */
   push_not_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> 32'(count_q) < Depth);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) push |-> 32'(count_q) < Depth);
 
   pop_not_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) pop |-> count_q != '0);
 
   count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) 32'(count_q) <= Depth);
 
   full_flag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) full_q == (32'(count_q) == Depth));
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) full_q == (32'(count_q) == Depth));
 
   pop_valid_implies_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o |-> count_q != '0);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) pop_valid_o |-> count_q != '0);
 
   pop_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
       pop_valid_o && !pop_ready_i && !flush_i |=> pop_valid_o && $stable(
       pop_data_o
   ));

@@ -2,34 +2,36 @@
 // sbq_frame.sv : Pauli frame, logical flips and record sections
 // =============================================================================
 
+`include "sbq_assert.svh"
+
 module sbq_frame #(
-  parameter sbq_pkg::sbq_cfg_t Cfg     = sbq_pkg::SbqCfgDefault,
-  parameter type               final_t = logic,
-  parameter type               epoch_t = logic,
-  parameter int unsigned       BeatW   = 6
+    parameter sbq_pkg::sbq_cfg_t Cfg     = sbq_pkg::SbqCfgDefault,
+    parameter type               final_t = logic,
+    parameter type               epoch_t = logic,
+    parameter int unsigned       BeatW   = 6
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  // epochs as they are reserved
-  input  logic                          reserve_valid_i,
-  // only the entry and its section count are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  epoch_t                        reserve_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  // final window results
-  input  logic                          final_valid_i,
-  output logic                          final_ready_o,
-  input  final_t                        final_i,
-  // record body toward the release timer
-  output logic                          body_valid_o,
-  output logic [         Cfg.REL_W-1:0] body_rel_o,
-  output logic [             BeatW-1:0] body_beat_o,
-  output logic [    sbq_pkg::DataW-1:0] body_data_o,
-  output logic                          done_valid_o,
-  output logic [         Cfg.REL_W-1:0] done_rel_o,
-  output logic [                   1:0] done_flip_o,
-  // frame parity per basis, for status
-  output logic [                   1:0] frame_parity_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // epochs as they are reserved
+    input  logic                        reserve_valid_i,
+    // only the entry and its section count are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  epoch_t                      reserve_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // final window results
+    input  logic                        final_valid_i,
+    output logic                        final_ready_o,
+    input  final_t                      final_i,
+    // record body toward the release timer
+    output logic                        body_valid_o,
+    output logic   [     Cfg.REL_W-1:0] body_rel_o,
+    output logic   [         BeatW-1:0] body_beat_o,
+    output logic   [sbq_pkg::DataW-1:0] body_data_o,
+    output logic                        done_valid_o,
+    output logic   [     Cfg.REL_W-1:0] done_rel_o,
+    output logic   [               1:0] done_flip_o,
+    // frame parity per basis, for status
+    output logic   [               1:0] frame_parity_o
 );
 
   import sbq_pkg::*;
@@ -39,13 +41,13 @@ module sbq_frame #(
   // ===========================================================================
 
   localparam int unsigned Entries = Cfg.REL_ENTRIES;
-  localparam int unsigned RelW    = Cfg.REL_W;
-  localparam int unsigned DMax    = Cfg.D_MAX;
-  localparam int unsigned Half    = Cfg.HALF;
-  localparam int unsigned Vpl     = Cfg.VPL;
-  localparam int unsigned AccW    = 2 * DataW;
-  localparam int unsigned FillW   = $clog2(AccW + 1);
-  localparam int unsigned RowW    = $clog2(DMax + 2);
+  localparam int unsigned RelW = Cfg.REL_W;
+  localparam int unsigned DMax = Cfg.D_MAX;
+  localparam int unsigned Half = Cfg.HALF;
+  localparam int unsigned Vpl = Cfg.VPL;
+  localparam int unsigned AccW = 2 * DataW;
+  localparam int unsigned FillW = $clog2(AccW + 1);
+  localparam int unsigned RowW = $clog2(DMax + 2);
 
   // ===========================================================================
   // Section layout
@@ -77,9 +79,9 @@ module sbq_frame #(
     b_section = BeatW'(1) + mask_beats(d);
     a_section = b_section + BeatW'(2) * cross_beats(d);
     unique case (section)
-      2'd0:    return BeatW'(2);
-      2'd1:    return BeatW'(2) + b_section;
-      2'd2:    return (sections == 3'd4) ? BeatW'(2) + BeatW'(2) * b_section : BeatW'(2);
+      2'd0: return BeatW'(2);
+      2'd1: return BeatW'(2) + b_section;
+      2'd2: return (sections == 3'd4) ? BeatW'(2) + BeatW'(2) * b_section : BeatW'(2);
       default: begin
         return (sections == 3'd4) ? BeatW'(2) + BeatW'(2) * b_section + a_section
                                   : BeatW'(2) + a_section;
@@ -91,9 +93,9 @@ module sbq_frame #(
   // Epoch table
   // ===========================================================================
 
-  logic [Entries-1:0][2:0]       expect_q;
-  logic [Entries-1:0][2:0]       seen_q;
-  logic [Entries-1:0][1:0]       flip_q;
+  logic [Entries-1:0][2:0] expect_q;
+  logic [Entries-1:0][2:0] seen_q;
+  logic [Entries-1:0][1:0] flip_q;
 
   // ===========================================================================
   // Section packer
@@ -108,24 +110,24 @@ module sbq_frame #(
     PackDone
   } pack_state_e;
 
-  pack_state_e          state_q;
-  final_t               work_q;
-  logic [ BeatW-1:0]    beat_q;
-  logic [  RowW-1:0]    row_q;
-  logic [AccW-1:0]      acc_q;
-  logic [ FillW-1:0]    fill_q;
-  logic [ DistW-1:0]    d_q;
-  logic                 flip_bit_q;
+  pack_state_e             state_q;
+  final_t                  work_q;
+  logic        [BeatW-1:0] beat_q;
+  logic        [ RowW-1:0] row_q;
+  logic        [ AccW-1:0] acc_q;
+  logic        [FillW-1:0] fill_q;
+  logic        [DistW-1:0] d_q;
+  logic                    flip_bit_q;
 
-  logic [DMax-1:0]      row_bits;
-  logic [ FillW-1:0]    row_len;
-  logic                 row_valid;
-  logic [Vpl-1:0]       cross_vec;
-  logic [Half-1:0]      cross_row;
-  logic [ FillW-1:0]    cross_len;
-  logic [AccW-1:0]      acc_next;
-  logic [ FillW-1:0]    fill_next;
-  logic                 stage_end;
+  logic        [ DMax-1:0] row_bits;
+  logic        [FillW-1:0] row_len;
+  logic                    row_valid;
+  logic        [  Vpl-1:0] cross_vec;
+  logic        [ Half-1:0] cross_row;
+  logic        [FillW-1:0] cross_len;
+  logic        [ AccW-1:0] acc_next;
+  logic        [FillW-1:0] fill_next;
+  logic                    stage_end;
 
   assign final_ready_o = state_q == PackIdle;
 
@@ -196,8 +198,8 @@ module sbq_frame #(
   endfunction
 
   function automatic logic [DataW-1:0] section_header(final_t result);
-    logic [DataW-1:0] beat;
-    win_flags_t       flags;
+    logic       [DataW-1:0] beat;
+    win_flags_t             flags;
     flags       = result.flags;
     beat        = '0;
     beat[1:0]   = result.info.kind;
@@ -235,12 +237,13 @@ module sbq_frame #(
       unique case (state_q)
         PackIdle: begin
           if (final_valid_i) begin
-            work_q     <= final_i;
-            d_q        <= final_i.info.d;
+            work_q <= final_i;
+            d_q <= final_i.info.d;
             flip_bit_q <= support_parity(final_i, final_i.info.d);
-            beat_q     <= section_base(final_i.info.d, final_i.info.section,
-                                       expect_q[final_i.info.rel]);
-            state_q    <= PackHeader;
+            beat_q <= section_base(
+                final_i.info.d, final_i.info.section, expect_q[final_i.info.rel]
+            );
+            state_q <= PackHeader;
           end
         end
 
@@ -296,13 +299,13 @@ module sbq_frame #(
   // ===========================================================================
 
   logic            complete;
-  logic [1:0]      flip_next;
+  logic [     1:0] flip_next;
   logic [RelW-1:0] work_rel;
 
-  assign work_rel  = work_q.info.rel;
+  assign work_rel = work_q.info.rel;
   assign flip_next = flip_q[work_rel] ^ (work_q.info.basis == BasisX ? {1'b0, flip_bit_q}
                                                                        : {flip_bit_q, 1'b0});
-  assign complete  = (state_q == PackDone) && (seen_q[work_rel] + 3'd1 == expect_q[work_rel]);
+  assign complete = (state_q == PackDone) && (seen_q[work_rel] + 3'd1 == expect_q[work_rel]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,18 +361,22 @@ module sbq_frame #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
   a_final_handshake :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   final_valid_i && !final_ready_o |=> final_valid_i && $stable(final_i))
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   final_valid_i && !final_ready_o |=> final_valid_i && $stable(
+      final_i
+  ))
   else $error("final result changed while waiting");
 
   a_expected_epoch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
                    final_valid_i && final_ready_o |-> expect_q[final_i.info.rel] != '0)
   else $error("final result for an epoch that was not reserved");
 
   a_section_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
                    state_q == PackDone |-> seen_q[work_rel] < expect_q[work_rel])
   else $error("more sections than the epoch holds");
 `endif

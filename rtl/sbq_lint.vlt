@@ -13,3 +13,6 @@ lint_off -rule SYNCASYNCNET
 
 // Field names such as far match words of the generated C++ model only.
 lint_off -rule SYMRSVDWORD
+
+// The assertion guard starts from a declared value in simulation only.
+lint_off -rule PROCASSINIT -file "*" -match "*sbq_reset_seen*"

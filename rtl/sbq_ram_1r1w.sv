@@ -230,13 +230,21 @@ module sbq_ram_1r1w #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // The simulator's random initial state can show a clock edge at time zero,
-  // before any reset has cleared the logic driving the ports, so the checks
-  // start at the first falling edge.
+  // The wrapper sees no reset. The logic driving its ports holds the
+  // simulator's random initial state until a reset pin held low from power-up
+  // has passed its synchronous reset controller, so the checks start after
+  // 16 clock edges.
+  localparam int unsigned ArmEdges = 16;
+
   /* verilator lint_off PROCASSINIT */
-  bit checks_on = 1'b0;
-  always @(negedge clk_i) checks_on <= 1'b1;
+  int unsigned edges_seen = 0;
   /* verilator lint_on PROCASSINIT */
+  always @(posedge clk_i) begin
+    if (edges_seen < ArmEdges) edges_seen <= edges_seen + 1;
+  end
+
+  logic checks_on;
+  assign checks_on = edges_seen >= ArmEdges;
   // address range, also past a non-power-of-two depth
   raddr_in_range :
   assert property (@(posedge clk_i) disable iff (!checks_on) re_i |-> 32'(raddr_i) < Depth)

@@ -2,45 +2,47 @@
 // sbq_release.sv : release table, spacing check and commit stream
 // =============================================================================
 
+`include "sbq_assert.svh"
+
 module sbq_release #(
-  parameter sbq_pkg::sbq_cfg_t Cfg     = sbq_pkg::SbqCfgDefault,
-  parameter type               epoch_t = logic,
-  parameter int unsigned       BeatW   = 6
+    parameter sbq_pkg::sbq_cfg_t Cfg     = sbq_pkg::SbqCfgDefault,
+    parameter type               epoch_t = logic,
+    parameter int unsigned       BeatW   = 6
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  // cycle counter
-  output logic [      sbq_pkg::CycleW-1:0]     cycle_o,
-  // spacing query
-  input  logic                                 query_valid_i,
-  input  logic [      sbq_pkg::CycleW-1:0]     query_time_i,
-  output logic                                 query_ok_o,
-  // reservation
-  output logic                                 free_o,
-  output logic [             Cfg.REL_W-1:0]    free_id_o,
-  input  logic                                 reserve_valid_i,
-  input  epoch_t                               reserve_i,
-  // record body
-  input  logic                                 body_valid_i,
-  input  logic [             Cfg.REL_W-1:0]    body_rel_i,
-  input  logic [                 BeatW-1:0]    body_beat_i,
-  input  logic [       sbq_pkg::DataW-1:0]     body_data_i,
-  input  logic                                 done_valid_i,
-  input  logic [             Cfg.REL_W-1:0]    done_rel_i,
-  input  logic [                       1:0]    done_flip_i,
-  // commit stream
-  output logic                                 m_axis_tvalid_o,
-  input  logic                                 m_axis_tready_i,
-  output logic [       sbq_pkg::DataW-1:0]     m_axis_tdata_o,
-  output logic                                 m_axis_tlast_o,
-  output logic                                 m_axis_tuser_o,
-  // strobe
-  output logic                                 flip_strobe_o,
-  output logic [                       1:0]    flip_o,
-  // events
-  output logic                                 late_o,
-  output logic                                 incomplete_o,
-  output logic                                 overlap_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // cycle counter
+    output logic   [sbq_pkg::CycleW-1:0] cycle_o,
+    // spacing query
+    input  logic                         query_valid_i,
+    input  logic   [sbq_pkg::CycleW-1:0] query_time_i,
+    output logic                         query_ok_o,
+    // reservation
+    output logic                         free_o,
+    output logic   [      Cfg.REL_W-1:0] free_id_o,
+    input  logic                         reserve_valid_i,
+    input  epoch_t                       reserve_i,
+    // record body
+    input  logic                         body_valid_i,
+    input  logic   [      Cfg.REL_W-1:0] body_rel_i,
+    input  logic   [          BeatW-1:0] body_beat_i,
+    input  logic   [ sbq_pkg::DataW-1:0] body_data_i,
+    input  logic                         done_valid_i,
+    input  logic   [      Cfg.REL_W-1:0] done_rel_i,
+    input  logic   [                1:0] done_flip_i,
+    // commit stream
+    output logic                         m_axis_tvalid_o,
+    input  logic                         m_axis_tready_i,
+    output logic   [ sbq_pkg::DataW-1:0] m_axis_tdata_o,
+    output logic                         m_axis_tlast_o,
+    output logic                         m_axis_tuser_o,
+    // strobe
+    output logic                         flip_strobe_o,
+    output logic   [                1:0] flip_o,
+    // events
+    output logic                         late_o,
+    output logic                         incomplete_o,
+    output logic                         overlap_o
 );
 
   import sbq_pkg::*;
@@ -49,12 +51,12 @@ module sbq_release #(
   // Parameters
   // ===========================================================================
 
-  localparam int unsigned Entries   = Cfg.REL_ENTRIES;
-  localparam int unsigned RelW      = Cfg.REL_W;
+  localparam int unsigned Entries = Cfg.REL_ENTRIES;
+  localparam int unsigned RelW = Cfg.REL_W;
   localparam int unsigned BeatSlots = 1 << BeatW;
   localparam int unsigned BodyDepth = Entries * BeatSlots;
   localparam int unsigned BodyAddrW = $clog2(BodyDepth);
-  localparam int unsigned QueueW    = $clog2(Entries + 1);
+  localparam int unsigned QueueW = $clog2(Entries + 1);
 
   localparam logic [CycleW-1:0] RecordMax = CycleW'(Cfg.R_MAX);
 
@@ -111,15 +113,15 @@ module sbq_release #(
   logic   [Entries-1:0]             used_q;
   logic   [Entries-1:0]             done_q;
   logic   [Entries-1:0]             fired_q;
-  logic   [ Entries-1:0][CycleW-1:0] due_q;
+  logic   [Entries-1:0][CycleW-1:0] due_q;
   epoch_t [Entries-1:0]             epoch_q;
-  logic   [ Entries-1:0][BeatW-1:0] beats_q;
-  logic   [      Entries-1:0][1:0]  flip_q;
+  logic   [Entries-1:0][ BeatW-1:0] beats_q;
+  logic   [Entries-1:0][       1:0] flip_q;
 
   logic   [Entries-1:0]             hit;
   logic   [Entries-1:0]             fire_q;
   logic   [Entries-1:0]             retire;
-  logic   [     RelW-1:0]           fire_rel;
+  logic   [   RelW-1:0]             fire_rel;
   logic                             fire_any_q;
 
   // due next cycle, registered so the strobe lands on the due cycle itself
@@ -165,14 +167,15 @@ module sbq_release #(
         if (fire_q[e]) fired_q[e] <= 1'b1;
       end
       if (reserve_valid_i) begin
-        used_q[reserve_i.rel]  <= 1'b1;
-        done_q[reserve_i.rel]  <= 1'b0;
+        used_q[reserve_i.rel] <= 1'b1;
+        done_q[reserve_i.rel] <= 1'b0;
         fired_q[reserve_i.rel] <= 1'b0;
-        due_q[reserve_i.rel]   <= reserve_i.release_cycle;
+        due_q[reserve_i.rel] <= reserve_i.release_cycle;
         epoch_q[reserve_i.rel] <= reserve_i;
-        beats_q[reserve_i.rel] <= record_beats(reserve_i.d, reserve_i.sections,
-                                               reserve_i.final_epoch);
-        flip_q[reserve_i.rel]  <= 2'b00;
+        beats_q[reserve_i.rel] <= record_beats(
+            reserve_i.d, reserve_i.sections, reserve_i.final_epoch
+        );
+        flip_q[reserve_i.rel] <= 2'b00;
       end
       if (done_valid_i) begin
         done_q[done_rel_i] <= 1'b1;
@@ -279,16 +282,16 @@ module sbq_release #(
   logic [    DataW-1:0] body_rdata;
 
   sbq_ram_1r1w #(
-    .Depth(BodyDepth),
-    .Width(DataW)
+      .Depth(BodyDepth),
+      .Width(DataW)
   ) u_body (
-    .clk_i  (clk_i),
-    .re_i   (body_re),
-    .raddr_i(body_raddr),
-    .rdata_o(body_rdata),
-    .we_i   (body_valid_i),
-    .waddr_i({body_rel_i, body_beat_i}),
-    .wdata_i(body_data_i)
+      .clk_i  (clk_i),
+      .re_i   (body_re),
+      .raddr_i(body_raddr),
+      .rdata_o(body_rdata),
+      .we_i   (body_valid_i),
+      .waddr_i({body_rel_i, body_beat_i}),
+      .wdata_i(body_data_i)
   );
 
   // ===========================================================================
@@ -325,7 +328,7 @@ module sbq_release #(
   // ===========================================================================
 
   localparam int unsigned ObufDepth = 4;
-  localparam int unsigned ObufW     = $clog2(ObufDepth + 1);
+  localparam int unsigned ObufW = $clog2(ObufDepth + 1);
 
   typedef struct packed {
     logic             user;
@@ -335,7 +338,7 @@ module sbq_release #(
   } obeat_t;
 
   obeat_t [ObufDepth-1:0] obuf_q;
-  logic   [   ObufW-1:0]  ocount_q;
+  logic   [    ObufW-1:0] ocount_q;
   logic                   opush;
   obeat_t                 opush_beat;
   logic                   opop;
@@ -370,7 +373,7 @@ module sbq_release #(
   // ===========================================================================
 
   logic [Entries-1:0][RelW-1:0] order_q;
-  logic [   QueueW-1:0]         order_count_q;
+  logic [ QueueW-1:0]           order_count_q;
   logic                         order_push;
   logic                         order_pop;
 
@@ -381,19 +384,19 @@ module sbq_release #(
   // Header and stamp come from the table, body beats from memory one cycle
   // after their read, so a body read is issued while the beat before it is
   // pushed and the stream runs at one beat per cycle.
-  logic             gen_busy_q;
-  logic [ RelW-1:0] gen_rel_q;
-  logic [BeatW-1:0] gen_beat_q;
-  logic             read_q;
-  logic [ RelW-1:0] read_rel_q;
-  logic             read_last_q;
-  logic             gen_room;
-  logic             gen_issue;
-  logic             gen_is_last;
-  logic             start_due;
-  logic             start_late;
-  logic [ RelW-1:0] hit_rel;
-  logic             on_time_q;
+  logic                         gen_busy_q;
+  logic [   RelW-1:0]           gen_rel_q;
+  logic [  BeatW-1:0]           gen_beat_q;
+  logic                         read_q;
+  logic [   RelW-1:0]           read_rel_q;
+  logic                         read_last_q;
+  logic                         gen_room;
+  logic                         gen_issue;
+  logic                         gen_is_last;
+  logic                         start_due;
+  logic                         start_late;
+  logic [   RelW-1:0]           hit_rel;
+  logic                         on_time_q;
 
   always_comb begin
     hit_rel = '0;
@@ -402,19 +405,18 @@ module sbq_release #(
     end
   end
 
-  assign gen_room    = (ocount_q + ObufW'(read_q)) < ObufW'(ObufDepth - 1);
-  assign gen_issue   = gen_busy_q && gen_room;
+  assign gen_room = (ocount_q + ObufW'(read_q)) < ObufW'(ObufDepth - 1);
+  assign gen_issue = gen_busy_q && gen_room;
   assign gen_is_last = (gen_beat_q + BeatW'(1)) == beats_q[gen_rel_q];
 
   // a due record starts in the cycle before its release when the stream is
   // free, so its header is presented in the release cycle itself
-  assign start_due  = (|hit) && !gen_busy_q && !read_q && (ocount_q == '0) &&
-                      (order_count_q == '0);
+  assign start_due = (|hit) && !gen_busy_q && !read_q && (ocount_q == '0) && (order_count_q == '0);
   assign start_late = !(|hit) && !gen_busy_q && !read_q && (order_count_q != '0);
   assign order_push = fire_any_q && !on_time_q;
-  assign order_pop  = start_late;
+  assign order_pop = start_late;
 
-  assign body_re    = gen_issue && (gen_beat_q >= BeatW'(2));
+  assign body_re = gen_issue && (gen_beat_q >= BeatW'(2));
   assign body_raddr = {gen_rel_q, gen_beat_q};
 
   always_comb begin
@@ -502,29 +504,34 @@ module sbq_release #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
   a_one_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(hit) <= 1)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) $countones(hit) <= 1)
   else $error("two records due in one cycle");
 
   a_reserve_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_valid_i |-> !used_q[reserve_i.rel])
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   reserve_valid_i |-> !used_q[reserve_i.rel])
   else $error("reservation of a used entry");
 
   a_complete_at_release :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !incomplete_o)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) !incomplete_o)
   else $error("record released before its body was complete");
 
   a_order_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count_q <= QueueW'(Entries))
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_count_q <= QueueW'(Entries))
   else $error("output order queue overflow");
 
   a_stream_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(m_axis_tdata_o))
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
+      m_axis_tdata_o
+  ))
   else $error("commit beat changed while stalled");
 
   a_body_target :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) body_valid_i |-> used_q[body_rel_i])
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) body_valid_i |-> used_q[body_rel_i])
   else $error("record body written to a free entry");
 `endif
 

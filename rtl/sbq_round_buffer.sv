@@ -2,6 +2,8 @@
 // sbq_round_buffer.sv : per-basis rings of sparse defect lists
 // =============================================================================
 
+`include "sbq_assert.svh"
+
 module sbq_round_buffer #(
     parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
     parameter type rb_wr_t = logic,
@@ -199,6 +201,10 @@ module sbq_round_buffer #(
   // ===========================================================================
   // Defect lists and read ports
   // ===========================================================================
+
+`ifndef SYNTHESIS
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+`endif
 
   for (genvar b = 0; b < 2; b++) begin : g_basis
     // slot pick
@@ -420,36 +426,37 @@ module sbq_round_buffer #(
     /* verilator lint_off SYNCASYNCNET */
 
     request_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
         rd_req_valid_i[b] && !rd_req_ready_o[b] |=> rd_req_valid_i[b] && $stable(
         rd_req_i[b]
     ));
 
     beat_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
         rd_valid_o[b] && !rd_ready_i[b] |=> rd_valid_o[b] && $stable(
         rd_o[b]
     ));
 
     request_basis :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
         rd_req_valid_i[b] && rd_req_ready_o[b] |-> rd_req_i[b].basis == sbq_pkg::basis_e'(b));
 
     request_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
         rd_req_valid_i[b] && rd_req_ready_o[b] |->
         rd_req_i[b].count != '0 && 32'(rd_req_i[b].count) <= Slots &&
         32'(rd_req_i[b].first) < Slots);
 
     out_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> out_push_ready);
+    assert property (@(posedge clk_i) disable iff (!sbq_checking) read_q |-> out_push_ready);
 
     issue_nonempty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
         issue_valid_q && !issue_end_q |-> issue_count_q != '0);
 
     slot_full :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) append[b] |-> 32'(fill_q[b]) < SMax);
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                     append[b] |-> 32'(fill_q[b]) < SMax);
     /* verilator lint_on SYNCASYNCNET */
 `endif
   end
@@ -490,10 +497,10 @@ module sbq_round_buffer #(
   end
 
   write_not_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> 32'(used_q) < Slots);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) wr_valid_i |-> 32'(used_q) < Slots);
 
   write_ascending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
       wr_valid_i && !wr_i.close && have_last_q[wr_i.basis] |->
       PlaqW'(wr_i.plaq) > last_plaq_q[wr_i.basis]);
 
@@ -503,7 +510,7 @@ module sbq_round_buffer #(
     assign read_end = range_end(rd_req_i[b].first, rd_req_i[b].count);
 
     read_in_use :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
         rd_req_valid_i[b] && rd_req_ready_o[b] |->
         (range_mask(
         rd_req_i[b].first, read_end[SlotW-1:0], read_end[SlotW]
@@ -511,24 +518,24 @@ module sbq_round_buffer #(
   end
 
   release_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
       rel_valid_i |-> rel_i.count != '0 && 32'(rel_i.count) <= Slots &&
       32'(rel_i.first) < Slots);
 
   release_in_use :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (rel_hit & ~in_use) == '0);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) (rel_hit & ~in_use) == '0);
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot_assert
     release_no_underflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
         rel_hit[s] |-> cover_q[rel_basis_q][s] != '0);
   end
 
   used_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(used_q) <= Slots);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) 32'(used_q) <= Slots);
 
   head_after_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
       32'(head_q) == (32'(tail_q) + 32'(used_q) >= Slots ?
       32'(tail_q) + 32'(used_q) - Slots : 32'(tail_q) + 32'(used_q)));
   /* verilator lint_on SYNCASYNCNET */

@@ -2,6 +2,8 @@
 // sbq_sched_engines.sv : engine copies, deadline aborts and withdrawals
 // =============================================================================
 
+`include "sbq_assert.svh"
+
 module sbq_sched_engines
   import sbq_pkg::*;
 #(
@@ -239,17 +241,21 @@ module sbq_sched_engines
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
   for (genvar e = 0; e < NumEngines; e++) begin : gen_assert
     a_fire_idle :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
       fire_i && fire_copies_i[e] |-> !running_q[e]);
 
     a_result_running :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i[e] |-> running_q[e]);
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                     result_valid_i[e] |-> running_q[e]);
 
     // a live copy past its deadline has been aborted
     a_deadline_abort :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) live[e] && $signed(
+    assert property (@(posedge clk_i) disable iff (!sbq_checking) live[e] && $signed(
         cycle_i - deadline_m1_q[e]
     ) >= 2 && !$past(
         fire_i && fire_copies_i[e]
@@ -257,11 +263,12 @@ module sbq_sched_engines
   end
 
   a_drop_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     drop_valid_o |-> live[drop_engine_o] && !result_valid_i[drop_engine_o]);
 
   a_drop_retired_served :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     |retire_cand && !(|(retire_cand & result_valid_i)) |-> drop_valid_o);
+`endif
 
 endmodule

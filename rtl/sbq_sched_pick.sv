@@ -2,6 +2,8 @@
 // sbq_sched_pick.sv : earliest-deadline pick and engine allocation
 // =============================================================================
 
+`include "sbq_assert.svh"
+
 module sbq_sched_pick
   import sbq_pkg::*;
 #(
@@ -189,16 +191,21 @@ module sbq_sched_pick
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
   a_copies_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> (copies_o & ~avail_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   done_o |-> (copies_o & ~avail_q) == '0);
 
   a_copies_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     done_o && found_o && !no_engine_o |->
       $countones(
       copies_o
   ) >= 1 && $countones(
       copies_o
   ) <= MaxCopies);
+`endif
 
 endmodule

@@ -2,6 +2,8 @@
 // sbq_sched_windows.sv : A, B and F window creation and epochs
 // =============================================================================
 
+`include "sbq_assert.svh"
+
 module sbq_sched_windows
   import sbq_pkg::*;
 #(
@@ -493,28 +495,32 @@ module sbq_sched_windows
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
   a_room_for_windows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) a_close |-> $countones(
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) a_close |-> $countones(
       free_i
   ) >= NewWindows);
 
   a_room_for_f :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) is_end && !pending_q |-> $countones(
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) is_end && !pending_q |-> $countones(
       free_i
   ) >= 2);
 
   a_phantom_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) is_end |-> phantom_valid_q == '0);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) is_end |-> phantom_valid_q == '0);
 
   a_epoch_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_valid_o |-> rel_free_i);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) epoch_valid_o |-> rel_free_i);
 
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) is_first |-> !exp_active_q);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) is_first |-> !exp_active_q);
 
   a_closing_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     is_end && is_closing |->
       evt_q.slot == ((last_slot_q == SlotW'(Cfg.RING_SLOTS - 1)) ? '0 : last_slot_q + 1'b1));
+`endif
 
 endmodule

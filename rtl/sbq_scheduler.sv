@@ -2,6 +2,8 @@
 // sbq_scheduler.sv : window table, epochs and window dispatch
 // =============================================================================
 
+`include "sbq_assert.svh"
+
 module sbq_scheduler
   import sbq_pkg::*;
 #(
@@ -835,36 +837,39 @@ module sbq_scheduler
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
   a_final_launched :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     final_valid_i |-> state_q[final_win_i] == EntLaunched);
 
   a_final_not_requeued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     final_valid_i && requeue |-> final_win_i != requeue_win);
 
   a_requeue_launched :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     requeue |-> state_q[requeue_win] == EntLaunched);
 
   a_release_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     window_release |-> state_q[release_win] == EntRelease);
 
   // B waits for both A neighbours, F for the lower one
   a_b_after_both :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     launch_valid_o && entry_q[launch_o.win].kind == WinB |->
       lo_ok_i[launch_o.win] && hi_ok_i[launch_o.win]);
 
   a_f_after_lower :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     launch_valid_o && entry_q[launch_o.win].kind == WinF && !entry_q[launch_o.win].alone |->
       lo_ok_i[launch_o.win]);
 
   // dispatch inside the deadline with the specified limit
   a_dispatch_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fire |-> $signed(
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) fire |-> $signed(
       entry_q[issue_win_q].deadline - cycle_i
   ) >= $signed(
       {15'b0, issue_need_q}
@@ -873,17 +878,18 @@ module sbq_scheduler
       NeedW'(limit_q) >= issue_need_q);
 
   a_dispatch_copies :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     fire |-> issue_copies_q != '0 && issue_copies_q[issue_primary_q]);
 
   for (genvar e = 0; e < NumEngines; e++) begin : gen_engine_assert
     a_dispatch_enabled :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
       dispatch_valid_o[e] |-> eng_en_i[e] && !retired_i[e] && idle_i[e] && ready_i[e]);
   end
 
   a_rd_req_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
     |(rd_req_valid_o & ~rd_req_ready_i) && !issue_cancel |=> |rd_req_valid_o || issue_cancel);
+`endif
 
 endmodule

@@ -66,21 +66,34 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     return results
 
 
-async def pre_reset(dut, clock="clk_i", resets=("rst_ni",)):
+async def pre_reset(dut, clock="clk_i", resets=("rst_ni",), controllers=()):
     """Clear every flop before the first clock edge.
 
     With random initial state a reset net may start low, and then driving it
     low makes no edge, so the flops keep random values until the first clock
     edge, where unreset logic such as a RAM wrapper already samples them. Each
     reset is therefore raised and lowered once while the clock is held low.
-    Start the clock afterwards with start_high=False.
+
+    A design with synchronous reset controllers (controllers: their instance
+    names) starts as if its pins had been low for many cycles before the clock
+    began: each controller is set to the reset state, and its output falls once
+    so the flops of its domain are cleared. Start the clock afterwards with
+    start_high=False.
     """
     from cocotb.triggers import Timer
 
     getattr(dut, clock).value = 0
     for name in resets:
         getattr(dut, name).value = 1
+    for name in controllers:
+        unit = getattr(dut, name)
+        unit.sync_q.value = 0
+        unit.fence_q.value = 1
+        unit.count_q.value = 0
+        unit.reset_q.value = 1
     await Timer(1, unit="ps")
     for name in resets:
         getattr(dut, name).value = 0
+    for name in controllers:
+        getattr(dut, name).reset_q.value = 0
     await Timer(1, unit="ps")

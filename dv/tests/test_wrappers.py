@@ -243,6 +243,9 @@ async def ram_1r1w_random(dut):
 async def ram_1rw_edge_address(dut):
     """A request one past the last word must fire the range assertion."""
     await start(dut)
+    # the wrapper checks start 16 edges after time zero
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
     dut.sp_req_i.value = 1
     dut.sp_we_i.value = 0
     dut.sp_addr_i.value = RAM_DEPTH - 1
@@ -256,6 +259,9 @@ async def ram_1rw_edge_address(dut):
 async def ram_1r1w_edge_read(dut):
     """A read one past the last word must fire the range assertion."""
     await start(dut)
+    # the wrapper checks start 16 edges after time zero
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
     dut.dp_re_i.value = 1
     dut.dp_raddr_i.value = RAM_DEPTH
     for _ in range(3):
@@ -266,6 +272,9 @@ async def ram_1r1w_edge_read(dut):
 async def ram_1r1w_edge_write(dut):
     """A write one past the last word must fire the range assertion."""
     await start(dut)
+    # the wrapper checks start 16 edges after time zero
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
     dut.dp_we_i.value = 1
     dut.dp_waddr_i.value = RAM_DEPTH
     for _ in range(3):

@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw_mutants.py : draws mutant lines and faults into the table
+# =============================================================================
+"""Draw one-line RTL faults.
+
+Candidate lines of the listed units are split into control and data lines;
+each group is shuffled once with GNU shuf on a fixed random source and the
+first lines whose text admits an operator of the fixed list are taken. New
+draws only append rows: lines already in the table are skipped.
+"""
+
+import argparse
+import csv
+import re
+import subprocess
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+# operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("<=", "<"),
+    (">=", ">"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    ("&&", "||"),
+    ("||", "&&"),
+    ("+ 1", "- 1"),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " | "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|count|ptr|busy|idle|done|last|full|empty|"
+    r"head|tail|free|hold|start|abort|fire|pending|used)\w*", re.IGNORECASE)
+
+SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|"
+                  r"input|output|logic|function|endfunction|return|assert|a_\w+|else \$|"
+                  r"\$error|end|begin|default|always|assign\s+\w+\s*=\s*'0)")
+
+
+def candidates(path):
+    """Lines of a file that may carry a fault, with their operator."""
+    rows = []
+    in_assert = False
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        stripped = text.strip()
+        if "`ifndef SYNTHESIS" in stripped:
+            in_assert = True
+        if in_assert:
+            if "`endif" in stripped:
+                in_assert = False
+            continue
+        if not stripped or SKIP.match(stripped) or "<=" not in text and "=" not in text \
+                and "if" not in text:
+            continue
+        if "<=" in text and text.count("<=") == 1 and re.search(r"\w+(\[[^]]*\])*\s*<=", text) \
+                and not re.search(r"\bif\b", text):
+            # nonblocking assignment: only the right-hand side is mutated
+            lhs, rhs = text.split("<=", 1)
+            for old, new in OPERATORS:
+                if old in rhs and old not in ("<=",):
+                    rows.append((number, text, lhs + "<=" + rhs.replace(old, new, 1)))
+                    break
+            continue
+        for old, new in OPERATORS:
+            if old in text:
+                rows.append((number, text, text.replace(old, new, 1)))
+                break
+    return rows
+
+
+def shuffled(items, seed):
+    """Order items with shuf on a fixed random source."""
+    source = ROOT / "build" / "mutants" / f"random_{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((f"sbq-mutants-{seed}\n" * 4096).encode())
+    keys = "\n".join(str(k) for k in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=keys,
+                         capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(k)] for k in out]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--units", required=True,
+                        help="unit=test pairs, e.g. sbq_ingest=dv/tests/test_ingest.py")
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--seed", default="1")
+    args = parser.parse_args()
+
+    table = ROOT / args.table
+    existing = []
+    if table.exists():
+        with table.open() as handle:
+            existing = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in existing}
+
+    units = dict(pair.split("=", 1) for pair in args.units.split(","))
+    control, data = [], []
+    for unit, test in units.items():
+        for path in sorted((ROOT / "rtl").glob(f"{unit}*.sv")):
+            rel = str(path.relative_to(ROOT))
+            for number, old, new in candidates(path):
+                if (rel, str(number)) in taken:
+                    continue
+                entry = (rel, number, old, new, test)
+                (control if CONTROL_WORDS.search(old) else data).append(entry)
+
+    half = args.count // 2
+    picked = [("control", e) for e in shuffled(control, args.seed)[:args.count - half]]
+    picked += [("data", e) for e in shuffled(data, args.seed)[:half]]
+
+    fields = ["id", "file", "line", "kind", "old", "new", "test"]
+    start = len(existing)
+    with table.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t",
+                                lineterminator="\n")
+        writer.writeheader()
+        for row in existing:
+            writer.writerow(row)
+        for index, (kind, (rel, number, old, new, test)) in enumerate(picked, start=start + 1):
+            writer.writerow({"id": f"M{index:02d}", "file": rel, "line": number, "kind": kind,
+                             "old": old.strip(), "new": new.strip(), "test": test})
+
+
+if __name__ == "__main__":
+    main()

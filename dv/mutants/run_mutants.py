@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : applies each mutant to a copy and runs its test
+# =============================================================================
+"""Run the mutant table.
+
+Each row is applied to a copy of rtl/ and dv/ under build/mutants/<id> and its
+test is run there. A mutant is killed when the test fails after a successful
+build. A build error or a wall-clock time-out is no kill. Rows of units listed
+in the pending file have not joined the run yet and are reported as pending.
+"""
+
+import argparse
+import csv
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+WORK = ROOT / "build" / "mutants"
+TIMEOUT = 900
+
+
+def load(path):
+    with path.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def apply(row, copy):
+    """Write the mutated file into the copy; False when the line is gone."""
+    target = copy / row["file"]
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if not (0 <= index < len(lines)) or lines[index].strip() != row["old"]:
+        matches = [k for k, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines))
+    return True
+
+
+def run_one(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, copy / folder,
+                        ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+    if not apply(row, copy):
+        return row["id"], "line gone", ""
+    log = copy / "test.log"
+    try:
+        result = subprocess.run(
+            [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+             row["test"]],
+            cwd=copy, capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row["id"], "survived (time-out)", ""
+    output = result.stdout + result.stderr
+    log.write_text(output)
+    if result.returncode == 0:
+        return row["id"], "survived", ""
+    # the runner names the simulation command only once the build succeeded
+    if "+verilator+rand+reset" not in output:
+        return row["id"], "no build", ""
+    return row["id"], "killed", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--pending", default="dv/mutants/pending_units.txt")
+    parser.add_argument("--jobs", type=int, default=8)
+    args = parser.parse_args()
+
+    rows = load(ROOT / args.table)
+    pending = set()
+    pending_file = ROOT / args.pending
+    if pending_file.exists():
+        for line in pending_file.read_text().splitlines():
+            name = line.split("#")[0].strip()
+            if name:
+                pending.add(name)
+    waived = {}
+    waiver_file = ROOT / "dv" / "mutants" / "waived.tsv"
+    if waiver_file.exists():
+        for row in load(waiver_file):
+            waived[row["id"]] = row["reason"]
+
+    def is_pending(row):
+        stem = Path(row["file"]).stem
+        return any(stem.startswith(name) for name in pending)
+
+    active = [row for row in rows if not is_pending(row)]
+    waiting = [row for row in rows if is_pending(row)]
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = dict((i, s) for i, s, _ in pool.map(run_one, active))
+
+    killed = survived = failed = 0
+    for row in rows:
+        status = outcomes.get(row["id"], "pending")
+        if row["id"] in waived and status.startswith("survived"):
+            status = "waived: " + waived[row["id"]]
+        print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['kind']}\t{status}")
+        if status == "killed":
+            killed += 1
+        elif status.startswith("survived"):
+            survived += 1
+        elif status in ("no build", "line gone"):
+            failed += 1
+    print(f"mutants: {killed} killed, {survived} survived, {failed} not run "
+          f"(no build or line gone), {len(waiting)} pending")
+    if survived or failed:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

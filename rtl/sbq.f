@@ -1,0 +1,28 @@
+// =============================================================================
+// sbq.f : source list of the whole block
+// =============================================================================
+sbq_pkg.sv
+sbq_checker.sv
+sbq_checker_verdict.sv
+sbq_engine.sv
+sbq_fifo.sv
+sbq_frame.sv
+sbq_fuse.sv
+sbq_grow.sv
+sbq_handoff.sv
+sbq_ingest.sv
+sbq_ingest_unpack.sv
+sbq_nbr.sv
+sbq_peel.sv
+sbq_ram_1r1w.sv
+sbq_ram_1rw.sv
+sbq_regs.sv
+sbq_release.sv
+sbq_round_buffer.sv
+sbq_rst_sync.sv
+sbq_sched_edf.sv
+sbq_sched_engines.sv
+sbq_sched_pick.sv
+sbq_sched_windows.sv
+sbq_scheduler.sv
+sbq_top.sv
