@@ -551,7 +551,9 @@ removes the engine from every partner set. Retirement state is kept until a
 core reset. The checker withdraws the pending copies of a retired engine, and
 the scheduler relaunches a window that is left with no copy. The flags of a
 final result are its own flags ORed with the flags carried from its A
-neighbours, and its masks are zero when it is not decoded.
+neighbours (overflow, not decoded and mismatch), and its masks are zero when it
+is not decoded. A window run on three copies is flagged both duplicated and
+voted.
 
 Scaled test rates
 -----------------
@@ -792,7 +794,7 @@ The map follows.
      - ``CNT_DUPLICATED``
      - RO
      - 0
-     - counter 1: windows run on two copies
+     - counter 1: windows run on two or more copies
    * - 0x048
      - ``CNT_VOTED``
      - RO

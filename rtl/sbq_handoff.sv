@@ -89,6 +89,17 @@ module sbq_handoff #(
   logic                [Entries-1:0] cleared;
   logic                [Entries-1:0] lo_here;
   logic                [Entries-1:0] hi_here;
+  // Only flags about the quality of the crossing masks travel to the
+  // neighbours; how the A window was run stays with its own section.
+  sbq_pkg::win_flags_t               carried;
+
+  always_comb begin
+    carried             = '0;
+    carried.overflow    = final_i.flags.overflow;
+    carried.not_decoded = final_i.flags.not_decoded;
+    carried.mismatch    = final_i.flags.mismatch;
+  end
+
   sbq_pkg::win_flags_t               carry_d [Entries];
 
   // A clear and a write of one entry in one cycle keep the write.
@@ -98,7 +109,7 @@ module sbq_handoff #(
       lo_here[w] = write_lo && (final_i.info.hi_target == WinW'(w));
       hi_here[w] = write_hi && (final_i.info.lo_target == WinW'(w));
       carry_d[w] = cleared[w] ? '0 : carry_q[w];
-      if (lo_here[w] || hi_here[w]) carry_d[w] = carry_d[w] | final_i.flags;
+      if (lo_here[w] || hi_here[w]) carry_d[w] = carry_d[w] | carried;
     end
   end
 

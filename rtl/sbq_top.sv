@@ -144,10 +144,12 @@ module sbq_top #(
 
   // Configuration into the core is held while the register domain is fenced
   // or in reset, so the core never samples a register that is being reset.
+  // The enables leave reset all set, so the scrub hold after a core reset
+  // waits for every engine until the register value is loaded.
   always_ff @(posedge clk_i or negedge core_rst_n) begin
     if (!core_rst_n) begin
       xcfg_core_q   <= '0;
-      eng_en_core_q <= '0;
+      eng_en_core_q <= '1;
     end else if (!apb_fence) begin
       xcfg_core_q   <= xcfg_apb;
       eng_en_core_q <= eng_en_apb;

@@ -15,7 +15,7 @@ from .unionfind import decode
 from .windows import plan
 
 ROUND_MASK = (1 << ROUND_W) - 1
-BUDGET_MIN = 256
+BUDGET_MIN = 128
 
 
 # =============================================================================

@@ -17,6 +17,10 @@ from test_checker import FLAG, KIND_A, KIND_B, KIND_F, WIN_ENTRIES, Layout
 # =============================================================================
 
 
+# flags that travel to the neighbours: overflow, not decoded, mismatch
+CARRIED = FLAG["overflow"] | FLAG["not_decoded"] | FLAG["mismatch"]
+
+
 class HandoffModel:
     """Per window entry: the two artificial masks, their arrival flags and
     the flags carried from the A neighbours."""
@@ -46,13 +50,13 @@ class HandoffModel:
                 assert not self.lo_ok[target], "lower mask written twice"
                 self.art_lo[target] = final["cross_hi"]
                 self.lo_ok[target] = 1
-                self.carry[target] |= final["flags"]
+                self.carry[target] |= final["flags"] & CARRIED
             if info["lo_target_en"]:
                 target = info["lo_target"]
                 assert not self.hi_ok[target], "upper mask written twice"
                 self.art_hi[target] = final["cross_lo"]
                 self.hi_ok[target] = 1
-                self.carry[target] |= final["flags"]
+                self.carry[target] |= final["flags"] & CARRIED
 
     @staticmethod
     def ok_word(bits):
@@ -204,7 +208,7 @@ async def test_clear_and_write_same_cycle(dut):
     """A clear and a write of one entry in one cycle keep the write; a
     later clear removes masks and flags of the earlier window."""
     bench = await new_bench(dut, seed=3)
-    final = bench.final(4, KIND_A, lo=6, flags=FLAG["voted"])
+    final = bench.final(4, KIND_A, lo=6, flags=FLAG["mismatch"])
     await bench.step(clear=6, final=final)
     await bench.step(read_win=6)
     assert int(dut.hi_ok_o.value) == 1 << 6

@@ -1,0 +1,793 @@
+# =============================================================================
+# test_top.py : whole-decoder tests against the reference model
+# =============================================================================
+
+import copy
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import sbq_runner  # noqa: E402
+from sbq_env import (  # noqa: E402
+    ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Bench, Packet, generate,
+    packets_of, run_experiments, scaled_cfg, base_seed)
+from model.constants import (  # noqa: E402
+    BASIS_X, BASIS_Z, COST_FINISH, COST_START, DISPATCH_SLACK, KIND_A, KIND_F,
+    RESET_FENCE)
+from model.experiment import (  # noqa: E402
+    XCfg, inject_measurement_error, inject_random_errors, scaled_rates)
+from model.geometry import Geometry  # noqa: E402
+from model.noise import detection_layers  # noqa: E402
+from model.windows import decode_all, plan  # noqa: E402
+
+D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
+ENGINES = int(os.environ.get("SBQ_ENGINES", "4"))
+
+
+def distances(*wanted):
+    return [d for d in wanted if d <= D_MAX]
+
+
+async def new_bench(dut, name, salt):
+    seed = base_seed(1) * 1000 + salt
+    bench = await Bench.create(dut, seed, name)
+    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
+                   ENGINES)
+    return bench
+
+
+def central_plaquette(d, basis):
+    geo = Geometry(d, d, basis)
+    return min(geo.plaquettes,
+               key=lambda ij: (ij[0] - d / 2) ** 2 + (ij[1] - d / 2) ** 2)
+
+
+def time_chain(exp, basis, first, last):
+    """Measurement errors on the central plaquette in rounds first .. last,
+    leaving defects at first and last + 1."""
+    i, j = central_plaquette(exp.d, basis)
+    for rnd in range(first, last + 1):
+        inject_measurement_error(exp, rnd, basis, i, j)
+
+
+def crossing_chain(exp, xcfg, window, boundary):
+    """Adds, per basis, the longest measurement-error chain through the
+    time edge owned by layer `boundary` that the model decodes as a
+    correction of that edge, so the upper crossing mask of `window` (an A
+    window name without basis) is set."""
+    for basis in (BASIS_X, BASIS_Z):
+        for first, last in ((boundary - 2, boundary),
+                            (boundary - 1, boundary),
+                            (boundary - 1, boundary - 1)):
+            trial = copy.deepcopy(exp)
+            time_chain(trial, basis, first, last)
+            windows = offline(trial, xcfg)
+            if windows[f"{window}{'XZ'[basis]}"].result.cross_hi:
+                time_chain(exp, basis, first, last)
+                break
+        else:
+            raise AssertionError("stimulus: no chain crosses the boundary")
+
+
+def offline(exp, xcfg):
+    """Every window of an experiment decoded at the full BUDGET."""
+    layers = detection_layers(xcfg.d, exp.packets, xcfg.init_basis,
+                              xcfg.readout_basis, D_MAX)
+    windows = plan(xcfg.d, xcfg.c, xcfg.u, exp.rounds, xcfg.init_basis,
+                   xcfg.readout_basis, True, xcfg.w_space, xcfg.w_time,
+                   xcfg.budget)
+    return {w.name: w for w in decode_all(windows, layers, D_MAX)}
+
+
+def sections_seen(bench):
+    """(epoch close, section) pairs of every record checked so far."""
+    out = []
+    for ec, rec, _ in bench.sb.checked:
+        for sec in rec.sections:
+            out.append((ec, sec))
+    return out
+
+
+# =============================================================================
+# End to end
+# =============================================================================
+
+@cocotb.test()
+async def test_d3_end_to_end(dut):
+    """d = 3 at the scaled rate, every basis combination, noisy."""
+    bench = await new_bench(dut, "test_d3_end_to_end", 1)
+    bench.sb.full_limit = True
+    items = []
+    for n, (init, readout) in enumerate(((BASIS_X, BASIS_X),
+                                         (BASIS_Z, BASIS_Z),
+                                         (BASIS_X, BASIS_Z))):
+        xcfg = scaled_cfg(3, init_basis=init, readout_basis=readout)
+        rounds = 13 + 3 * n
+        items.append((xcfg, generate(3, rounds, 0.02, seed=bench.seed + n,
+                                     init_basis=init,
+                                     readout_basis=readout)))
+    await run_experiments(bench, items)
+    await bench.check_counters()
+    assert bench.sb.tally["experiments"] == 3
+    assert bench.sb.residual_checked >= 2
+
+
+@cocotb.test()
+async def test_scaled_d5_d7(dut):
+    """d = 5 and 7 with rounds back to back at the scaled round period,
+    L and BUDGET programmed before round 0."""
+    bench = await new_bench(dut, "test_scaled_d5_d7", 2)
+    bench.sb.full_limit = True
+    items = []
+    for n, d in enumerate(distances(5, 7)):
+        xcfg = scaled_cfg(d)
+        rounds = 3 * 2 * d + 2 + n
+        items.append((xcfg, generate(d, rounds, 0.01,
+                                     seed=bench.seed + n)))
+    await run_experiments(bench, items, gap=0.3)
+    await bench.check_counters()
+    assert bench.sb.tally["experiments"] == len(items)
+
+
+@cocotb.test()
+async def test_empty_window(dut):
+    """No defects at all: every window is empty and still released on its
+    cycle, including an F window alone."""
+    bench = await new_bench(dut, "test_empty_window", 3)
+    bench.sb.full_limit = True
+    items = []
+    for n, (d, rounds) in enumerate(((3, 14), (3, 4), (5, 12))):
+        if d > D_MAX:
+            continue
+        items.append((scaled_cfg(d), generate(d, rounds, 0.0,
+                                              seed=bench.seed + n)))
+    await run_experiments(bench, items)
+    for ec, sec in sections_seen(bench):
+        if sec.data_mask or sec.cross_lo or sec.cross_hi:
+            bench.fail(f"{ec.name}: correction in a window with no defect")
+    await bench.check_counters()
+
+
+# =============================================================================
+# Window boundaries
+# =============================================================================
+
+@cocotb.test()
+async def test_chain_across_ab(dut):
+    """A measurement-error chain across the upper commit boundary of A_1,
+    so its upper crossing mask feeds B_1, in both bases."""
+    bench = await new_bench(dut, "test_chain_across_ab", 4)
+    bench.sb.full_limit = True
+    items = []
+    for n, d in enumerate(distances(3, 5)):
+        xcfg = scaled_cfg(d)
+        period = 2 * d
+        rounds = 3 * period + 1
+        exp = generate(d, rounds, 0.0, seed=bench.seed + n)
+        crossing_chain(exp, xcfg, "A_1", period + d)
+        items.append((xcfg, exp))
+    await run_experiments(bench, items)
+    crossed = [sec for ec, sec in sections_seen(bench)
+               if sec.kind == KIND_A and sec.cross_hi]
+    if len(crossed) < 2 * len(items):
+        bench.fail(f"only {len(crossed)} A sections carry an upper "
+                   "crossing")
+    await bench.check_counters()
+
+
+@cocotb.test()
+async def test_closing_after_a(dut):
+    """Closing packet right after an A window closes, with a chain crossing
+    into F: one round period later, and in the very next cycles, where the
+    release spacing rule must hold the closing beat."""
+    bench = await new_bench(dut, "test_closing_after_a", 5)
+    bench.sb.full_limit = True
+    for n, d in enumerate(distances(3, 5)):
+        for tight in (False, True):
+            xcfg = scaled_cfg(d)
+            period = 2 * d
+            rounds = 2 * period
+            exp = generate(d, rounds, 0.0, seed=bench.seed + 2 * n + tight)
+            crossing_chain(exp, xcfg, "A_1", period + d)
+            await bench.configure(xcfg)
+            packets = bench.send_experiment(exp, xcfg)
+            if tight:
+                # closing packet straight after the last round
+                packets[-1].at = packets[-2].at + len(packets[-2].beats)
+            await bench.drain()
+            if tight:
+                closes = bench.sb.checked[-2][0].t_close, \
+                    bench.sb.checked[-1][0].t_close
+                bench.log.info("A close %d, F close %d", *closes)
+                if closes[1] - closes[0] < bench.cfg.R_MAX:
+                    bench.fail("release intervals of A_1 and F overlap")
+    finals = [rec for ec, rec, _ in bench.sb.checked if ec.final]
+    for rec in finals:
+        if any(sec.kind != KIND_F for sec in rec.sections):
+            bench.fail("final record without F sections")
+    await bench.check_counters()
+
+
+@cocotb.test()
+async def test_commit_once(dut):
+    """Unusual C and U and experiment lengths at every phase of the window
+    scheme: across records every round is committed exactly once."""
+    bench = await new_bench(dut, "test_commit_once", 6)
+    bench.sb.full_limit = True
+    items = []
+    shapes = [(3, 1, 2), (3, 3, 1), (5, 2, 5), (5, 5, 3), (7, 4, 6)]
+    for n, (d, c, u) in enumerate(shapes):
+        if d > D_MAX:
+            continue
+        period = c + u
+        rounds = 2 * period + bench.rng.randrange(period + 1) + 1
+        xcfg = scaled_cfg(d, c=c, u=u, init_basis=n & 1,
+                          readout_basis=(n >> 1) & 1)
+        items.append((xcfg, generate(d, rounds, 0.01, seed=bench.seed + n,
+                                     init_basis=n & 1,
+                                     readout_basis=(n >> 1) & 1)))
+    await run_experiments(bench, items)
+    assert bench.sb.tally["experiments"] == len(items)
+    await bench.check_counters()
+
+
+# =============================================================================
+# Back to back
+# =============================================================================
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Experiments back to back at different distances and L, longer in
+    total than several turns of the round ring. A larger L followed by a
+    smaller one makes releases of two experiments interleave."""
+    bench = await new_bench(dut, "test_back_to_back", 7)
+    plan_items = [(7, 1.0, 23), (3, 1.0, 13), (5, 1.5, 25), (3, 2.0, 19),
+                  (7, 1.0, 29), (3, 1.0, 17), (5, 1.0, 21), (3, 1.25, 26),
+                  (5, 1.0, 31), (3, 1.0, 20)]
+    items = []
+    total = 0
+    for n, (d, scale, rounds) in enumerate(plan_items):
+        if d > D_MAX:
+            d = 3
+        _, latency, _ = scaled_rates(d)
+        xcfg = scaled_cfg(d, latency=int(latency * scale) | 1)
+        items.append((xcfg, generate(d, rounds, 0.01, seed=bench.seed + n)))
+        total += rounds + 1
+    wraps = total / bench.cfg.RING_SLOTS
+    bench.log.info("%d rounds, %.1f turns of the round ring", total, wraps)
+    assert wraps >= 3
+    await run_experiments(bench, items)
+    assert bench.sb.tally["experiments"] == len(items)
+    await bench.check_counters()
+
+
+# =============================================================================
+# Duplication
+# =============================================================================
+
+@cocotb.test()
+async def test_duplicated_d11(dut):
+    """d = 11 at the real rate and 0.1 % noise: at least half of the windows
+    run on more than one engine, as the counters show."""
+    bench = await new_bench(dut, "test_duplicated_d11", 8)
+    bench.sb.full_limit = True
+    xcfg = XCfg()
+    exp = generate(11, 2 * 22 + 3, 0.001, seed=bench.seed)
+    await bench.configure(xcfg)
+    bench.send_experiment(exp, xcfg, period=480, gap=0.2)
+    await bench.drain()
+    got = await bench.check_counters()
+    windows = got["CNT_WINDOWS"]
+    copies = got["CNT_DUPLICATED"] + got["CNT_VOTED"]
+    bench.log.info("windows %d, duplicated %d, voted %d", windows,
+                   got["CNT_DUPLICATED"], got["CNT_VOTED"])
+    if windows != 8 or 2 * copies < windows:
+        bench.fail(f"{copies} of {windows} windows ran on two or more "
+                   "engines, expected at least half of 8")
+
+
+# =============================================================================
+# Back-pressure
+# =============================================================================
+
+@cocotb.test()
+async def test_commit_backpressure(dut):
+    """Random and long tready stalls on the commit stream: records leave
+    late but in order, the late counter counts them, strobes stay on time."""
+    bench = await new_bench(dut, "test_commit_backpressure", 9)
+    bench.sb.full_limit = True
+    d = 5 if D_MAX >= 5 else 3
+    xcfg = scaled_cfg(d)
+    exp = generate(d, 6 * 2 * d + 3, 0.02, seed=bench.seed)
+    await bench.configure(xcfg)
+    bench.sink.ready_prob = 0.4
+    packets = bench.send_experiment(exp, xcfg)
+    # one stall across three releases
+    period = scaled_rates(d)[0]
+    first_release = packets[2 * d - 1].at + xcfg.latency
+    span = 3 * 2 * d * period
+    bench.sink.stalls.append((first_release + 2 * d * period - 5,
+                              first_release + 2 * d * period + span))
+    await bench.drain()
+    late = bench.sb.tally["late"]
+    if late < 4:
+        bench.fail(f"only {late} records were late")
+    bench.sink.ready_prob = 1.0
+    await bench.check_counters()
+
+
+# =============================================================================
+# Errors
+# =============================================================================
+
+def retag(packets):
+    for packet in packets:
+        packet.tag.clean = False
+    return packets
+
+
+def set_index(packet, index):
+    packet.beats[0] = (packet.beats[0] & ~0x7FFF) | index
+
+
+@cocotb.test()
+async def test_abort(dut):
+    """Aborts in mid-experiment: round gap, duplicate index, early and
+    missing tlast, and a round 0 during an experiment. Each aborted
+    experiment leaves an F record with the abort flag; packets after an
+    abort are dropped until round 0. A rejected configuration starts no
+    experiment."""
+    bench = await new_bench(dut, "test_abort", 10)
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+
+    def experiment(n, rounds=16):
+        exp = generate(d, rounds, 0.02, seed=bench.seed + n)
+        return retag(packets_of(exp, period, label=f"exp{n}"))
+
+    # gap at round 14, two dropped packets
+    packets = experiment(0)
+    set_index(packets[14], 16)
+    bench.send(packets[:17])
+    # duplicate index at round 8
+    packets = experiment(1)
+    set_index(packets[8], 7)
+    bench.send(packets[:10], start=bench.syn.queue[-1].at + period)
+    # early tlast: round 9 cut to its header
+    packets = experiment(2)
+    packets[9] = Packet(packets[9].beats[:1], at=packets[9].at,
+                        tag=packets[9].tag, label="early tlast")
+    bench.send(packets[:11], start=bench.syn.queue[-1].at + period)
+    # missing tlast: round 6 one beat too long
+    packets = experiment(3)
+    packets[6].beats.append(0x5555)
+    bench.send(packets[:9], start=bench.syn.queue[-1].at + period)
+    # round 0 during an experiment, then that experiment closes normally
+    packets = experiment(4, rounds=8)
+    restart = experiment(5, rounds=13)
+    bench.send(packets[:5] + restart,
+               start=bench.syn.queue[-1].at + period)
+    for n, packet in enumerate(restart):
+        packet.at = packets[4].at + (n + 1) * period
+    await bench.drain()
+    aborts = [ec for ec, _, _ in bench.sb.checked if ec.abort]
+    reasons = sorted(ec.run.abort_reason for ec in aborts)
+    bench.log.info("aborts: %s", reasons)
+    if len(aborts) != 5:
+        bench.fail(f"{len(aborts)} abort records, expected 5: {reasons}")
+    await bench.check_counters()
+    status = await bench.read("STATUS")
+    if not (status >> STATUS_BIT["drop"]) & 1:
+        bench.fail("STATUS.drop clear after dropped packets")
+
+    # rejected configuration, then a good experiment
+    await bench.configure(scaled_cfg(d, budget=100))
+    bench.send(experiment(6, rounds=7))
+    await bench.drain()
+    status = await bench.read("STATUS")
+    if not (status >> STATUS_BIT["reject"]) & 1:
+        bench.fail("STATUS.reject clear after a rejected round 0")
+    await bench.configure(xcfg)
+    bench.send_experiment(generate(d, 9, 0.02, seed=bench.seed + 7), xcfg)
+    await bench.drain()
+    assert bench.sb.tally["experiments"] == 7
+
+
+# =============================================================================
+# Resets
+# =============================================================================
+
+@cocotb.test()
+async def test_core_reset(dut):
+    """Core reset alone while a record is being sent and a packet is half
+    accepted. Registers stay, an access in the first cycle after the reset
+    completes, the packet tail offered after it starts no experiment, the
+    stream stays held until the engines have scrubbed, and a new experiment
+    is decoded exactly."""
+    bench = await new_bench(dut, "test_core_reset", 11)
+    d = 5 if D_MAX >= 5 else 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    exp = generate(d, 8 * d, 0.02, seed=bench.seed)
+    packets = retag(packets_of(exp, period))
+    bench.send(packets[:2 * d])
+    while not bench.sb.queue:
+        await bench.run_cycles(32)
+    release = bench.sb.queue[0].release
+
+    # rounds up to the release, then a header whose tail waits
+    last = 2 * d + (release - bench.cycle) // period
+    more = packets[2 * d:last]
+    start = packets[2 * d - 1].at + period
+    for n, packet in enumerate(more):
+        packet.at = start + n * period
+    bench.send(more, start=0)
+    victim = packets[last]
+    head = Packet(victim.beats[:1], lasts=[0], at=release + 4,
+                  tag=victim.tag, label="head")
+    tail_beats = [b & ~0xFFFF for b in victim.beats[1:]]
+    bench.send([head], start=0)
+    bench.sink.stalls.append((release + 3, release + 200))
+    fall = release + 12
+    bench.pulse_reset("core", fall, 16)
+    rise = fall + 16
+    await bench.wait_cycle(fall - 1)
+    if bench.sink.record is None or not bench.sink.record.beats:
+        bench.fail("stimulus: no record in progress at the reset")
+    if len(head.accepted) != 1:
+        bench.fail("stimulus: packet head not accepted before the reset")
+
+    # first cycle after the reset: an access, the tail and the next round 0
+    read_id = bench.apb_submit(REG["ID"], at=rise)
+    read_dist = bench.apb_submit(REG["DIST"], at=rise)
+    tail = Packet(tail_beats, at=rise, tag=victim.tag, label="tail")
+    bench.send([tail], start=0)
+    fresh = generate(d, 3 * d + 1, 0.02, seed=bench.seed + 1)
+    bench.send_experiment(fresh, xcfg, start=rise + 1)
+    await bench.wait_cycle(rise + 1)
+    await read_id.event.wait()
+    await read_dist.event.wait()
+    if read_id.rdata != ID_VALUE or read_dist.rdata != d:
+        bench.fail(f"registers after a core reset: ID 0x{read_id.rdata:x}, "
+                   f"DIST {read_dist.rdata}")
+    busy = await bench.scrub_watch()
+    await bench.drain()
+    first = tail.accepted[0] if tail.accepted else None
+    if first is not None and busy is not None and first <= busy:
+        bench.fail(f"beat admitted in cycle {first} while ENG_READY still "
+                   f"showed a scrubbing engine in cycle {busy}")
+    if first is None or first > rise + bench.scrub_max + 32:
+        bench.fail(f"first beat after the reset accepted in cycle {first}, "
+                   f"reset rose in {rise}, scrub bound {bench.scrub_max}")
+    if bench.sb.tally["experiments"] != 1:
+        bench.fail("the packet tail or the cut experiment left a record")
+    ready = await bench.read("ENG_READY")
+    if ready != (1 << ENGINES) - 1:
+        bench.fail(f"ENG_READY 0x{ready:x} after the scrub")
+
+
+@cocotb.test()
+async def test_apb_reset(dut):
+    """APB reset alone in mid-traffic: records of the running experiment are
+    exact, registers return to reset values, an access in the first cycle
+    after the reset completes, and a round 0 offered during the reset waits
+    for it and latches the reset values."""
+    bench = await new_bench(dut, "test_apb_reset", 12)
+    d = 5 if D_MAX >= 5 else 3
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    exp = generate(d, 5 * d + 2, 0.02, seed=bench.seed)
+    packets = bench.send_experiment(exp, xcfg)
+    fall = packets[2 * d].at + 1
+    caught = bench.apb_submit(REG["ID"], at=fall - 1)
+    bench.pulse_reset("apb", fall, 12)
+    rise = fall + 12
+    await bench.wait_cycle(rise - 1)
+    first = bench.apb_submit(REG["DIST"], at=rise)
+    await first.event.wait()
+    if caught.rdata != ID_VALUE:
+        bench.fail(f"ID read across the APB reset returned "
+                   f"0x{caught.rdata:x} (pin fell in cycle {fall}, setup in "
+                   f"{caught.setup_cycle}, completed in {caught.done_cycle})")
+    default_d = min(11, D_MAX)
+    if first.rdata != default_d:
+        bench.fail(f"DIST reads {first.rdata} in the first access after an "
+                   f"APB reset, expected {default_d} (pin rose in cycle "
+                   f"{rise}, setup in {first.setup_cycle}, completed in "
+                   f"{first.done_cycle})")
+    for name, value in (("LATENCY", 10_560), ("BUDGET", 5_000),
+                        ("WINDOW", default_d | (default_d << 8))):
+        got = await bench.read(name)
+        if got != value:
+            bench.fail(f"{name} reads {got} after an APB reset")
+
+    # round 0 offered while the register file is in reset
+    while bench.syn.busy():
+        await bench.run_cycles(32)
+    fall = bench.cycle + 8
+    bench.pulse_reset("apb", fall, 16)
+    rise = fall + 16
+    latched = XCfg(d=default_d, c=default_d, u=default_d)
+    second = generate(default_d, 3, 0.005, seed=bench.seed + 1)
+    packets = bench.send_experiment(second, latched,
+                                    start=fall + RESET_GRACE, period=480)
+    await bench.drain()
+    runs = bench.stream.runs
+    if len(runs) != 2 or runs[1].xcfg != latched:
+        bench.fail("second experiment did not latch the reset values")
+    header = packets[0].accepted[0]
+    if header <= rise + RESET_FENCE:
+        bench.fail(f"round 0 accepted in cycle {header}, the APB reset pin "
+                   f"rose in {rise}")
+
+
+@cocotb.test()
+async def test_reset_first_cycle(dut):
+    """Round 0 offered in the first cycle after a core reset on a large
+    build: the stream is held until every engine has scrubbed and the first
+    windows still get their full budget."""
+    bench = await new_bench(dut, "test_reset_first_cycle", 13)
+    bench.sb.full_limit = True
+    xcfg = scaled_cfg(3)
+    await bench.configure(xcfg)
+    fall = bench.cycle + 4
+    bench.pulse_reset("core", fall, 10)
+    rise = fall + 10
+    exp = generate(3, 14, 0.02, seed=bench.seed)
+    packets = bench.send_experiment(exp, xcfg, start=rise)
+    read = bench.apb_submit(REG["BUDGET"], at=rise)
+    await read.event.wait()
+    if read.rdata != xcfg.budget:
+        bench.fail(f"BUDGET reads {read.rdata} after a core reset")
+    busy = await bench.scrub_watch()
+    first = packets[0].accepted[0] if packets[0].accepted else None
+    if first is not None and busy is not None and first <= busy:
+        bench.fail(f"round 0 admitted in cycle {first}, {first - rise} "
+                   f"cycles after the reset, while ENG_READY still showed a "
+                   f"scrubbing engine in cycle {busy}")
+    await bench.drain()
+    first = packets[0].accepted[0]
+    bench.log.info("round 0 accepted %d cycles after the reset",
+                   first - rise)
+    if first > rise + bench.scrub_max + 32:
+        bench.fail(f"round 0 held {first - rise} cycles, scrub bound "
+                   f"{bench.scrub_max}")
+    await bench.check_counters()
+
+
+# =============================================================================
+# Engine pool
+# =============================================================================
+
+@cocotb.test()
+async def test_retire_timing(dut):
+    """Software retirement of an engine while the A windows of an epoch run:
+    every record still leaves exactly L after its close, and the retired
+    engine is reported."""
+    bench = await new_bench(dut, "test_retire_timing", 15)
+    d = 5 if D_MAX >= 5 else 3
+    xcfg = scaled_cfg(d)
+    exp = generate(d, 4 * 2 * d + 3, 0.02, seed=bench.seed)
+    await bench.configure(xcfg)
+    bench.send_experiment(exp, xcfg)
+    while len(bench.sb.queue) < 2:
+        await bench.run_cycles(32)
+    victim = ENGINES - 1
+    await bench.wait_cycle(bench.sb.queue[-1].ec.t_close + 24)
+    await bench.write("ENG_RETIRE", 1 << victim)
+    await bench.drain()
+    retired = await bench.read("ENG_RETIRED")
+    if retired != 1 << victim:
+        bench.fail(f"ENG_RETIRED 0x{retired:x}, expected engine {victim}")
+    status = await bench.read("STATUS")
+    if not (status >> STATUS_BIT["retired"]) & 1:
+        bench.fail("STATUS.retired clear after a retirement")
+    await bench.check_counters()
+
+
+@cocotb.test()
+async def test_two_engine_heavy_end(dut):
+    """Heavy last windows on few engines, with the closing packet one round
+    after the last A close and straight after it: F runs with whatever limit
+    is left, is released on time, and matches the model at that limit."""
+    bench = await new_bench(dut, "test_two_engine_heavy_end", 16)
+    bench.sb.allow_not_decoded = True
+    d = 3
+    xcfg = scaled_cfg(d)
+    for tight in (False, True):
+        exp = generate(d, 4 * d, 0.06, seed=bench.seed + tight)
+        await bench.configure(xcfg)
+        packets = bench.send_experiment(exp, xcfg)
+        if tight:
+            packets[-1].at = packets[-2].at + len(packets[-2].beats)
+        await bench.drain()
+    limits = [sec.limit for ec, sec in sections_seen(bench)
+              if sec.kind == KIND_F]
+    bench.log.info("F limits %s", limits)
+    await bench.check_counters()
+
+
+# =============================================================================
+# Overflow
+# =============================================================================
+
+@cocotb.test()
+async def test_overflow_then_light(dut):
+    """A small BUDGET and a burst of errors in the commit region of A_1:
+    A_1 overflows and is released on time, and the light B_1 next to it,
+    which takes its crossing masks, is checked bit for bit."""
+    bench = await new_bench(dut, "test_overflow_then_light", 14)
+    bench.sb.full_limit = True
+    d = 5 if D_MAX >= 5 else 3
+    xcfg = scaled_cfg(d, budget=256)
+    period = 2 * d
+    chosen = None
+    for attempt in range(40):
+        exp = generate(d, 3 * period + 1, 0.0, seed=bench.seed + attempt)
+        rng = np.random.default_rng(bench.seed + attempt)
+        inject_random_errors(exp, rng, period + 1, period + d - 1, 0.06,
+                             0.04)
+        time_chain(exp, BASIS_X, period + d - 1, period + d - 1)
+        windows = offline(exp, xcfg)
+        heavy = [w for w in windows.values()
+                 if w.name.startswith("A_1") and w.result.overflow]
+        light = [w for w in windows.values()
+                 if w.name.startswith("B_1") and not w.result.overflow]
+        entries = max(w.desc.entries(w.defects) for w in windows.values())
+        if heavy and len(light) == 2 and (COST_START + COST_FINISH + DISPATCH_SLACK
+                                            + 2 * entries) <= 256:
+            chosen = exp
+            break
+    assert chosen is not None, "stimulus: no seed overflows A_1"
+    await bench.configure(xcfg)
+    bench.send_experiment(chosen, xcfg)
+    await bench.drain()
+    runs = {case.name: case for ec, _, pred in bench.sb.checked
+            for case in pred.windows}
+    over = [name for name, case in runs.items()
+            if not case.not_decoded and case.result.overflow]
+    if not any(name.startswith("A_1") for name in over):
+        bench.fail(f"no A_1 window overflowed: {over}")
+    for name in ("B_1X", "B_1Z"):
+        case = runs.get(name)
+        if case is None or case.not_decoded or case.result.overflow:
+            bench.fail(f"{name} was not a light window")
+    await bench.check_counters()
+
+
+# =============================================================================
+# Stream prediction, without simulation
+# =============================================================================
+
+def feed(stream, packets, xcfg, cycle=0):
+    events = []
+    for packet in packets:
+        for n, beat in enumerate(packet):
+            cycle += 1
+            events += stream.beat(beat, int(n == len(packet) - 1), cycle,
+                                  lambda: xcfg)
+        cycle += 50
+    return events
+
+
+@pytest.mark.parametrize("shape", [(3, 3, 3, 20, 0, 0), (5, 5, 5, 33, 1, 1),
+                                   (5, 2, 5, 30, 0, 1), (7, 4, 6, 40, 1, 0),
+                                   (3, 1, 2, 11, 0, 0)])
+def test_stream_prediction(shape):
+    """Epoch closes and full-budget records from the beat-level predictor
+    agree with the model's window scheme decoded in one go."""
+    from model.experiment import StreamModel, predict_record
+    from model.record import section_from_window
+    from model.windows import epochs
+    d, c, u, rounds, init, readout = shape
+    xcfg = scaled_cfg(d, c=c, u=u, init_basis=init, readout_basis=readout)
+    exp = generate(d, rounds, 0.02, seed=5, init_basis=init,
+                   readout_basis=readout)
+    events = feed(StreamModel(11), exp.packets, xcfg)
+    closes = [e.close for e in events if e.kind == "epoch"]
+    layers = detection_layers(d, exp.packets, init, readout, 11)
+    windows = decode_all(plan(d, c, u, rounds, init, readout, True, 2, 2,
+                              xcfg.budget), layers, 11)
+    per_epoch = epochs(windows)
+    assert [ec.epoch for ec in closes] == list(per_epoch)
+    assert closes[-1].final and closes[-1].round_index == rounds
+    for ec in closes:
+        got = predict_record(ec, 11).record.sections
+        want = [section_from_window(w, 11) for w in per_epoch[ec.epoch]]
+        assert len(got) == ec.sections == len(want)
+        for a, b in zip(got, want):
+            assert (a.kind, a.basis, a.first, a.last, a.flags, a.data_mask,
+                    a.cross_lo, a.cross_hi) == (
+                b.kind, b.basis, b.first, b.last, b.flags, b.data_mask,
+                b.cross_lo, b.cross_hi)
+
+
+def test_stream_errors():
+    """Gap, restart and a packet tail after a core reset, as ingest parses
+    them."""
+    from model.experiment import StreamModel, predict_record
+    xcfg = scaled_cfg(3)
+    packets = [list(p) for p in generate(3, 16, 0.02, seed=3).packets]
+    packets[14][0] = (packets[14][0] & ~0x7FFF) | 16
+    stream = StreamModel(11)
+    events = feed(stream, packets[:17], xcfg)
+    kinds = [e.kind for e in events]
+    assert kinds == ["start", "epoch", "epoch", "abort", "epoch", "drop",
+                     "drop"]
+    ec = events[4].close
+    assert ec.final and ec.abort and ec.round_index == 13
+    rec = predict_record(ec, 11).record
+    assert [(s.kind, s.first, s.last) for s in rec.sections] == \
+        [(KIND_F, 9, 13)] * 2
+    fresh = generate(3, 5, 0.02, seed=4).packets
+    events = feed(stream, fresh[:3] + fresh, xcfg)
+    assert [e.kind for e in events] == ["start", "abort", "epoch", "start",
+                                        "epoch"]
+    stream.reset()
+    events = stream.beat(fresh[2][1] & ~0xFFFF, 1, 0, lambda: xcfg)
+    assert [e.kind for e in events] == ["length"]
+
+
+# =============================================================================
+# Builds
+# =============================================================================
+
+TOP_TESTS = {
+    "default": ["test_d3_end_to_end", "test_duplicated_d11",
+                "test_core_reset"],
+    "dmax3_e2": ["test_d3_end_to_end", "test_chain_across_ab",
+                 "test_closing_after_a", "test_back_to_back",
+                 "test_empty_window", "test_abort", "test_core_reset",
+                 "test_two_engine_heavy_end"],
+    "dmax5": ["test_scaled_d5_d7", "test_chain_across_ab",
+              "test_closing_after_a", "test_overflow_then_light",
+              "test_commit_once", "test_apb_reset", "test_retire_timing"],
+    "dmax7": ["test_scaled_d5_d7", "test_back_to_back",
+              "test_commit_backpressure"],
+    "dmax17": ["test_reset_first_cycle"],
+}
+
+
+def run_build(build, d_max, engines):
+    wanted = os.environ.get("SBQ_TESTCASE")
+    tests = TOP_TESTS[build]
+    if wanted:
+        tests = [t for t in tests if t in wanted.split(",")]
+        if not tests:
+            pytest.skip(f"none of {wanted} runs on this build")
+    sbq_runner.run(
+        "sbq_top", sbq_runner.read_filelist("sbq.f"), "test_top",
+        f"top_{build}", parameters={"DMax": d_max, "NumEngines": engines},
+        testcase=tests, seed=base_seed(1),
+        extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
+                   "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
+
+
+def test_top_default():
+    run_build("default", 11, 4)
+
+
+def test_top_dmax3_e2():
+    run_build("dmax3_e2", 3, 2)
+
+
+def test_top_dmax5():
+    run_build("dmax5", 5, 4)
+
+
+def test_top_dmax7():
+    run_build("dmax7", 7, 4)
+
+
+def test_top_dmax17():
+    run_build("dmax17", 17, 4)
