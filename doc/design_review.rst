@@ -32,15 +32,16 @@ The findings are listed below in the order they were raised.
      - high
      - F becomes ready only after the checked result of ``A_k`` is handed
        off, like a B window.
-     - not built yet: top-level test with a closing packet right after an A
-       close and a chain crossing into F
+     - ``test_top.py::test_closing_after_a``;
+       ``test_scheduler.py::test_closing_after_a_close``
    * - R2
      - An experiment ends while ``B_1`` waits for ``A_2``, which never comes.
        Its round slots are never freed and a later experiment stalls.
      - high
      - F takes over the pending ``B_k`` with its table entry, handoff slot
        and dependency on ``A_k``. Every created window reaches a final result.
-     - not built yet: top-level back-to-back experiments wrapping the ring
+     - ``test_top.py::test_back_to_back``;
+       ``test_scheduler.py::test_late_closing_takeover``
    * - R3
      - At d = 3 with rounds back to back, two records are due 2 cycles apart
        and the second leaves late. The same happens between experiments when
@@ -49,8 +50,9 @@ The findings are listed below in the order they were raised.
      - Ingest holds ``tready`` before a beat that fixes a release cycle whose
        interval would overlap a pending one. Overlap is asserted never to
        happen.
-     - ingest spacing-hold test (``test_ingest.py``); top-level exact-L
-       check not built yet
+     - ``test_ingest.py::test_admission_holds``;
+       ``test_record.py::spacing_query``; exact-L check of every record in
+       ``test_top.py``
    * - R4
      - An overflow A window loses a crossing bit, and the model, which has no
        cycle timing, predicts a different mask for the light B window next to
@@ -59,7 +61,8 @@ The findings are listed below in the order they were raised.
      - The work counter counts algorithm steps with fixed costs, so the model
        predicts overflow exactly. A cycle backstop guards the hard limit and
        must never fire.
-     - engine overflow tests (``test_engine.py``)
+     - ``test_engine.py::test_overflow_prediction``;
+       ``test_top.py::test_overflow_then_light``
    * - R5
      - A stuck engine is retired but its own result is still used, and its
        crossing masks reach a B window that two healthy engines agree on.
@@ -67,23 +70,25 @@ The findings are listed below in the order they were raised.
      - On a two-copy mismatch the copy of the engine with fewer strikes is
        used, never a retired engine's copy. Flags of an A window carry into
        its B or F neighbours.
-     - checker stuck-engine test (``test_checker.py``)
+     - ``test_checker.py::test_stuck_engine``,
+       ``test_random_stuck_engine``
    * - R6
      - A core reset in mid-record joins stale beats to the next record, and a
        packet tail after the reset is parsed as a round-0 header.
      - high
      - ``tuser[0]`` marks the first beat of a record. An experiment starts
        only on a round-0 packet that passes its length check.
-     - ingest packet-tail-after-reset test (``test_ingest.py``); record side
-       not built yet
+     - ``test_ingest.py::test_reset_tail``;
+       ``test_record.py::reset_mid_record``; ``test_top.py::test_core_reset``
    * - R7
      - On the ``D_MAX`` = 17 build the initial scrub after a core reset
        outlasts the first window's deadline.
      - high
      - ``s_axis_syn_tready`` stays low after a core reset until every
        enabled engine has scrubbed.
-     - ingest scrub-hold test (``test_ingest.py``); engine reset test
-       (``test_engine.py``)
+     - ``test_ingest.py::test_admission_holds``;
+       ``test_engine.py::test_reset_mid_window``;
+       ``test_top.py::test_reset_first_cycle`` on the ``D_MAX`` = 17 build
    * - R8
      - With four engines the B windows reuse the pairs of their A windows
        every epoch, so a stuck engine never meets a second partner.
@@ -91,7 +96,7 @@ The findings are listed below in the order they were raised.
      - A-phase pairing follows a schedule indexed by epoch. With two engines
        mismatches retire nothing. With exactly three engines the two partners
        are met within three epochs, not two, which is listed as a known issue.
-     - scheduler pairing test (``test_scheduler.py``, four engines)
+     - ``test_scheduler.py::test_pairing`` (four engines)
    * - R9
      - With two engines and heavy last windows, F is left about 975 cycles of
        budget.
@@ -99,27 +104,28 @@ The findings are listed below in the order they were raised.
      - Replaced by R13: F runs with ``min(BUDGET, deadline - now)`` and is
        flagged overflow when it reaches it. No hold depends on the engine
        count.
-     - not built yet: two-engine end-of-experiment test
+     - ``test_top.py::test_two_engine_heavy_end``
    * - R10
      - A defect in the top layer of a full-size window owns a time edge in
        the virtual layer, outside a memory sized for ``LAYERS_MAX`` layers.
      - high
      - Edge memories hold ``LAYERS_MAX + 1`` layers. The RAM wrappers assert
        the address range.
-     - engine top-layer test (``test_engine.py``)
+     - ``test_engine.py::test_top_layer_full_window``;
+       ``test_wrappers.py::test_address_range_assertion``
    * - R11
      - The 15-bit round index wraps to 0 after 32,767 rounds, which reads as
        a new experiment and aborts a healthy one.
      - high
      - Index 0 is reserved for the start of an experiment. The index after
        32,767 is 1.
-     - ingest wrap test (``test_ingest.py``)
+     - ``test_ingest.py::test_index_wrap``
    * - R12
      - Strikes left by a retired engine stay in the histories of its
        partners, so one later soft error retires two healthy engines at once.
      - high
      - Retiring an engine removes every strike against it.
-     - checker retirement-history test (``test_checker.py``)
+     - ``test_checker.py::test_strikes_removed_on_retirement``
    * - R13
      - With one of four engines retired, ingest held the closing packet for
        about 5,000 cycles, so the final record left that much later than the
@@ -127,7 +133,7 @@ The findings are listed below in the order they were raised.
      - high
      - The hold on the engine count is removed. F is dispatched by deadline
        with the usual limit and flagged overflow if it reaches it.
-     - not built yet: retirement timing test at the top level
+     - ``test_top.py::test_retire_timing``
    * - R14
      - After a fusion pass leaves room for one more growth pass by the old
        per-pass rule, the pass itself overruns the deadline, so every copy is
@@ -135,7 +141,8 @@ The findings are listed below in the order they were raised.
      - high
      - The reservation is checked before every frontier vertex and holds the
        worst case of that visit, the pending fusions and the peeling.
-     - engine overflow tests (``test_engine.py``)
+     - ``test_model.py::test_overflow_mid_pass_peels_even_and_flagged``;
+       ``test_engine.py::test_overflow_prediction``
    * - R15
      - A reset pin falling just before the edge that latches the
        configuration at round 0 makes the running core sample register
@@ -143,12 +150,14 @@ The findings are listed below in the order they were raised.
      - medium
      - Reset assertion is synchronized as well. A fence holds the signals
        into the surviving domain before the internal reset asserts.
-     - reset controller test (``test_wrappers.py``); ingest fence test
-       (``test_ingest.py``)
+     - ``test_wrappers.py::test_wrappers`` (reset controller sequence);
+       ``test_ingest.py::test_admission_holds`` (fence at round 0);
+       ``test_top.py::test_apb_reset``
    * - R16
      - A stuck bit in an engine's result masks after the peel signature is
        formed passes the duplicate check, so the faulty engine is never
        retired.
      - high
      - The checker compares the delivered data and crossing masks directly.
-     - checker stuck-mask test (``test_checker.py``)
+     - ``test_checker.py::test_stuck_engine`` (stuck data-mask bit with an
+       equal peel signature)

@@ -559,9 +559,10 @@ Scaled test rates
 -----------------
 
 Tests at ``d`` = 3, 5 and 7 send rounds back to back at the scaled round
-period ``40 * (d + 1)`` cycles, with ``L = 80 * d * (d + 1)`` and
-``BUDGET = 40 * d * (d + 1) - 280``. At ``d = 11`` these give the real round
-period of 480 cycles, ``L = 10,560`` and ``BUDGET = 5,000``.
+period ``T = 40 * max(d + 1, 6)`` cycles, with ``L = 2 * d * T`` (one epoch of
+``2d`` rounds) and ``BUDGET = d * T - 280``. At ``d = 11`` these give the real
+round period of 480 cycles, ``L = 10,560`` and ``BUDGET = 5,000``. The floor of
+6 keeps the fixed step costs of a window well inside the budget at ``d = 3``.
 
 .. list-table:: Scaled rates
    :header-rows: 1
@@ -571,9 +572,9 @@ period of 480 cycles, ``L = 10,560`` and ``BUDGET = 5,000``.
      - L
      - BUDGET
    * - 3
-     - 160
-     - 960
-     - 200
+     - 240
+     - 1,440
+     - 440
    * - 5
      - 240
      - 2,400

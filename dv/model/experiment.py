@@ -49,7 +49,8 @@ class XCfg:
 
 def scaled_rates(d):
     """Round period, L and BUDGET of the scaled test rates."""
-    return 40 * (d + 1), 80 * d * (d + 1), 40 * d * (d + 1) - 280
+    period = 40 * max(d + 1, 6)
+    return period, 2 * d * period, d * period - 280
 
 
 def packet_beats(d, closing=False):

@@ -76,11 +76,16 @@ async def pre_reset(dut, clock="clk_i", resets=("rst_ni",), controllers=()):
 
     A design with synchronous reset controllers (controllers: their instance
     names) starts as if its pins had been low for many cycles before the clock
-    began: each controller is set to the reset state, and its output falls once
-    so the flops of its domain are cleared. Start the clock afterwards with
-    start_high=False.
+    began: at time zero each controller is set to the reset state, and its
+    output falls once so the flops of its domain are cleared. Later tests of
+    the same simulation find the controllers in a defined state and only drive
+    the pins. Start the clock afterwards with start_high=False.
     """
     from cocotb.triggers import Timer
+    from cocotb.utils import get_sim_time
+
+    if get_sim_time(unit="ps") > 0:
+        controllers = ()
 
     getattr(dut, clock).value = 0
     for name in resets:

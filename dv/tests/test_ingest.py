@@ -60,8 +60,9 @@ def closing_payload_beats(d):
 
 
 def scaled_config(d, init="X", readout="X", c=None, u=None):
-    latency = 80 * d * (d + 1)
-    budget = 40 * d * (d + 1) - 280
+    period = 40 * max(d + 1, 6)
+    latency = 2 * d * period
+    budget = d * period - 280
     return dict(d=d, c=c or d, u=u or d, ws=2, wt=2, L=latency, B=budget,
                 init=init, ro=readout)
 

@@ -52,7 +52,8 @@ FLAG_VOTED, FLAG_MISMATCH, FLAG_ABORTED = 8, 16, 32
 
 def scaled(d):
     """Round period, L and BUDGET of the scaled test rates."""
-    return 40 * (d + 1), 80 * d * (d + 1), 40 * d * (d + 1) - 280
+    period = 40 * max(d + 1, 6)
+    return period, 2 * d * period, d * period - 280
 
 
 def popcount(value):
@@ -1124,7 +1125,9 @@ async def test_preemption(dut):
     bench.final_delay = lambda w: 60 if (w.kind == KIND_A and w.basis == 1) else 2
     bench.rd_ready_prob = 1.0
     exp = bench.experiment(3)
-    period, _, _ = scaled(3)
+    # rounds closer than the scaled period so that B copies still run when
+    # the next A windows become ready
+    period = 160
     at = bench.add_rounds(exp, 3 * exp.p, period)
     bench.add_end(exp, "closing", at)
     await run_until_idle(bench)
