@@ -213,6 +213,30 @@ package sbq_pkg;
   } ingest_evt_t;
 
   // ===========================================================================
+  // Commit record layout at a run-time distance
+  // ===========================================================================
+
+  // beats of a data-qubit mask, ceil(d^2 / 64)
+  function automatic logic [7:0] record_mask_beats(logic [DistW-1:0] d);
+    unique case (d)
+      5'd3, 5'd5, 5'd7: return 8'd1;
+      5'd9, 5'd11:      return 8'd2;
+      5'd13:            return 8'd3;
+      5'd15:            return 8'd4;
+      default:          return 8'd5;
+    endcase
+  endfunction
+
+  // beats of a crossing mask, ceil(S / 64)
+  function automatic logic [7:0] record_cross_beats(logic [DistW-1:0] d);
+    unique case (d)
+      5'd3, 5'd5, 5'd7, 5'd9, 5'd11: return 8'd1;
+      5'd13, 5'd15:                  return 8'd2;
+      default:                       return 8'd3;
+    endcase
+  endfunction
+
+  // ===========================================================================
   // Register file event positions
   // ===========================================================================
 

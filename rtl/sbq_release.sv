@@ -65,21 +65,11 @@ module sbq_release #(
   // ===========================================================================
 
   function automatic logic [BeatW-1:0] mask_beats(logic [DistW-1:0] d);
-    unique case (d)
-      5'd3, 5'd5, 5'd7: return BeatW'(1);
-      5'd9, 5'd11:      return BeatW'(2);
-      5'd13:            return BeatW'(3);
-      5'd15:            return BeatW'(4);
-      default:          return BeatW'(5);
-    endcase
+    return BeatW'(record_mask_beats(d));
   endfunction
 
   function automatic logic [BeatW-1:0] cross_beats(logic [DistW-1:0] d);
-    unique case (d)
-      5'd3, 5'd5, 5'd7, 5'd9, 5'd11: return BeatW'(1);
-      5'd13, 5'd15:                  return BeatW'(2);
-      default:                       return BeatW'(3);
-    endcase
+    return BeatW'(record_cross_beats(d));
   endfunction
 
   function automatic logic [BeatW-1:0] record_beats(logic [DistW-1:0] d, logic [2:0] sections,
