@@ -47,8 +47,36 @@ SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodu
                   r"\$error|end|begin|default|always|assign\s+\w+\s*=\s*'0)")
 
 
+def mutate(text):
+    """First operator of the list that applies, kept off the assignment."""
+    # split off a nonblocking or continuous assignment target
+    match = re.match(r"^(.*?\b(?:assign\s+)?[\w.\[\]:'+ -]+?\s*(?:<=|=)(?!=))(.*)$", text)
+    head, body = ("", text)
+    if match and not re.match(r"^\s*(if|else if)\b", text):
+        head, body = match.group(1), match.group(2)
+    elif re.match(r"^\s*(if|else if)\s*\(", text):
+        # condition first, then the statement behind it
+        depth = 0
+        for index, char in enumerate(text):
+            if char == "(":
+                depth += 1
+            elif char == ")":
+                depth -= 1
+                if depth == 0:
+                    head, body = "", text[:index + 1]
+                    tail = text[index + 1:]
+                    for old, new in OPERATORS:
+                        if old in body:
+                            return body.replace(old, new, 1) + tail
+                    return None
+    for old, new in OPERATORS:
+        if old in body:
+            return head + body.replace(old, new, 1)
+    return None
+
+
 def candidates(path):
-    """Lines of a file that may carry a fault, with their operator."""
+    """Lines of a file that may carry a fault, with their mutated text."""
     rows = []
     in_assert = False
     for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -59,22 +87,12 @@ def candidates(path):
             if "`endif" in stripped:
                 in_assert = False
             continue
-        if not stripped or SKIP.match(stripped) or "<=" not in text and "=" not in text \
-                and "if" not in text:
+        if not stripped or SKIP.match(stripped) or "rst_ni" in stripped \
+                or stripped.startswith("for ") or stripped.startswith("for("):
             continue
-        if "<=" in text and text.count("<=") == 1 and re.search(r"\w+(\[[^]]*\])*\s*<=", text) \
-                and not re.search(r"\bif\b", text):
-            # nonblocking assignment: only the right-hand side is mutated
-            lhs, rhs = text.split("<=", 1)
-            for old, new in OPERATORS:
-                if old in rhs and old not in ("<=",):
-                    rows.append((number, text, lhs + "<=" + rhs.replace(old, new, 1)))
-                    break
-            continue
-        for old, new in OPERATORS:
-            if old in text:
-                rows.append((number, text, text.replace(old, new, 1)))
-                break
+        new = mutate(text)
+        if new is not None and new != text:
+            rows.append((number, text, new))
     return rows
 
 
