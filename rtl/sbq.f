@@ -5,10 +5,14 @@ sbq_pkg.sv
 sbq_checker.sv
 sbq_checker_verdict.sv
 sbq_engine.sv
+sbq_engine_corr.sv
 sbq_fifo.sv
 sbq_frame.sv
 sbq_fuse.sv
 sbq_grow.sv
+sbq_grow_eval.sv
+sbq_grow_feed.sv
+sbq_grow_front.sv
 sbq_handoff.sv
 sbq_ingest.sv
 sbq_ingest_unpack.sv

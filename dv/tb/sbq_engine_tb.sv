@@ -1,0 +1,88 @@
+// =============================================================================
+// sbq_engine_tb.sv : decoding engine test wrapper
+// =============================================================================
+
+`include "sbq_typedef.svh"
+
+module sbq_engine_tb #(
+    parameter  int unsigned       DMax       = 11,
+    parameter  int unsigned       NumEngines = 4,
+    localparam sbq_pkg::sbq_cfg_t Cfg        = sbq_pkg::sbq_cfg(DMax, NumEngines),
+    localparam int unsigned       LayerW     = Cfg.LAYER_W,
+    localparam int unsigned       VtxW       = Cfg.LAYER_W + Cfg.ROW_W + Cfg.COL_W,
+    localparam int unsigned       DispatchW  = Cfg.WIN_W + 7 * LayerW + 2 * Cfg.VPL + 36,
+    localparam int unsigned       DefectW    = 1 + VtxW,
+    localparam int unsigned       ResultW    = Cfg.WIN_W + 99 + Cfg.DQ_BITS + 2 * Cfg.VPL,
+    localparam int unsigned       CorrW      = VtxW + 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic ready_o,
+    output logic idle_o,
+
+    input logic                 dispatch_valid_i,
+    input logic [DispatchW-1:0] dispatch_i,
+
+    input  logic               defect_valid_i,
+    output logic               defect_ready_o,
+    input  logic [DefectW-1:0] defect_i,
+
+    input logic abort_i,
+
+    output logic               result_valid_o,
+    output logic [ResultW-1:0] result_o,
+
+    output logic             corr_valid_o,
+    output logic [CorrW-1:0] corr_o
+);
+
+  `SBQ_TYPEDEF_ALL(Cfg)
+
+  dispatch_t   dispatch;
+  defect_t     defect;
+  result_t     result;
+  correction_t corr;
+
+  assign dispatch = dispatch_t'(dispatch_i);
+  assign defect   = defect_t'(defect_i);
+  assign result_o = ResultW'(result);
+  assign corr_o   = CorrW'(corr);
+
+  sbq_engine #(
+      .Cfg         (Cfg),
+      .dispatch_t  (dispatch_t),
+      .defect_t    (defect_t),
+      .result_t    (result_t),
+      .correction_t(correction_t)
+  ) u_engine (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ready_o         (ready_o),
+      .idle_o          (idle_o),
+      .dispatch_valid_i(dispatch_valid_i),
+      .dispatch_i      (dispatch),
+      .defect_valid_i  (defect_valid_i),
+      .defect_ready_o  (defect_ready_o),
+      .defect_i        (defect),
+      .abort_i         (abort_i),
+      .result_valid_o  (result_valid_o),
+      .result_o        (result),
+      .corr_valid_o    (corr_valid_o),
+      .corr_o          (corr)
+  );
+
+  // port widths follow the structs of the build
+  if ($bits(
+          dispatch_t
+      ) != DispatchW || $bits(
+          defect_t
+      ) != DefectW || $bits(
+          result_t
+      ) != ResultW || $bits(
+          correction_t
+      ) != CorrW) begin : g_width_check
+    $error("sbq_engine_tb: port widths differ from the struct widths");
+  end
+
+endmodule

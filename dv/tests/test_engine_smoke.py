@@ -1,0 +1,319 @@
+# =============================================================================
+# test_engine_smoke.py : engine step costs, abort and shared stream
+# =============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.triggers import ReadOnly, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import sbq_runner  # noqa: E402
+from model.constants import (ABORT_CYCLES, COST_FINISH, COST_FUSE,  # noqa: E402
+                             COST_LOAD, COST_PASS, COST_START, COST_TREE,
+                             COST_VISIT, SCRUB_DIVISOR)
+from model.unionfind import decode  # noqa: E402
+import test_engine as bench_lib  # noqa: E402
+
+D_MAX = bench_lib.D_MAX
+CFG = bench_lib.CFG
+
+# engine states, as encoded in sbq_engine
+ST_IDLE, ST_START, ST_LOAD, ST_DECIDE, ST_PASS, ST_FUSE_WAIT, ST_PEEL = (
+    1, 2, 3, 4, 5, 6, 7)
+ST_FINISH = 8
+
+SCRUB_CHUNK = -(-(CFG.LAYERS_MAX + 1) * CFG.VPL // SCRUB_DIVISOR)
+
+
+# =============================================================================
+# Phase monitor
+# =============================================================================
+
+class PhaseMonitor:
+    """Splits the cycles of a window into load, growth passes and peeling.
+
+    Every sample is the state the engine is in for one cycle. A pass runs
+    from its decision cycle to the next decision, and its visit and fusion
+    counts are read from the engine when it is decided on. The cycles in
+    which the frontier is walked are counted apart from the fusion tail."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.running = False
+        self.reset()
+
+    def reset(self):
+        self.load = 0
+        self.passes = []
+        self.peel = 0
+        self.trees = 0
+        self.pass_cycles = None
+        self.walk_cycles = None
+
+    async def run(self):
+        engine = self.dut.u_engine
+        previous = ST_IDLE
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            await ReadOnly()
+            state = int(engine.state_q.value)
+            if self.running:
+                if state in (ST_START, ST_LOAD):
+                    self.load += 1
+                elif state == ST_DECIDE:
+                    if previous == ST_FUSE_WAIT:
+                        self.passes.append((
+                            self.pass_cycles, self.walk_cycles,
+                            int(engine.pass_visits.value),
+                            int(engine.pass_fusions.value)))
+                    self.pass_cycles = 1
+                    self.walk_cycles = 1
+                    self.peel = 1
+                elif state in (ST_PASS, ST_FUSE_WAIT):
+                    self.pass_cycles += 1
+                    self.walk_cycles += int(engine.u_grow.growing_q.value)
+                elif state in (ST_PEEL, ST_FINISH):
+                    self.peel += 1
+                    self.trees = int(engine.tree_count_q.value)
+            previous = state
+
+
+async def measured(bench, monitor, rng, desc, defects):
+    monitor.reset()
+    monitor.running = True
+    seen, corr = await bench.run_window(desc, defects, rng, gap=0.0, settle=1)
+    monitor.running = False
+    bench.compare("measure", desc, defects, seen, corr)
+    return seen
+
+
+def fit(rows, cycles):
+    return np.linalg.lstsq(np.array(rows, float), np.array(cycles, float),
+                           rcond=None)[0]
+
+
+# =============================================================================
+# Step costs
+# =============================================================================
+
+@cocotb.test()
+async def test_step_costs(dut):
+    """Cycles of every step kind against its cost, per distance."""
+    bench, rng = await bench_lib.new_bench(dut, 77)
+    monitor = PhaseMonitor(dut)
+    cocotb.start_soon(monitor.run())
+    windows = int(os.environ.get("SBQ_SMOKE_WINDOWS", "10"))
+
+    # one lone defect in the bulk saturates six edges in one visit
+    d = min(5, D_MAX)
+    desc, _ = bench_lib.synthetic_window(rng, "A", d, 0.0)
+    desc = desc.replace(w_space=2, w_time=2, limit=5000)
+    geo = bench_lib.Geometry(d, D_MAX, desc.basis)
+    bulk = geo.plaq_p[len(geo.plaq_p) // 2]
+    await measured(bench, monitor, rng, desc, [(desc.layers // 2, bulk)])
+    assert sum(f for _, _, _, f in monitor.passes) >= 6
+
+    problems = []
+    for d in [x for x in (5, 7, 11, 17) if x <= D_MAX]:
+        walk_rows, walk_cycles, tail_rows, tail_cycles = [], [], [], []
+        peel_rows, peel_cycles = [], []
+        worst_turn = worst_finish = worst_load = -10**9
+        worst_walk = worst_tail = worst_stop = -10**9
+        for n in range(windows):
+            rate = float(rng.choice([0.002, 0.005, 0.01, 0.02, 0.05]))
+            kind = "ABF"[n % 3]
+            desc, defects = bench_lib.synthetic_window(rng, kind, d, rate)
+            desc = desc.replace(w_space=int(rng.choice([1, 2, 3])),
+                                w_time=int(rng.choice([1, 2, 3])))
+            # every fourth window stops growth by its work limit
+            full = decode(desc, defects, D_MAX)
+            low = bench_lib.least_limit(desc, defects)
+            if n % 4 == 3 and full.steps > low + 8:
+                desc = desc.replace(limit=int(rng.integers(low, full.steps)))
+            seen = await measured(bench, monitor, rng, desc, defects)
+            model = decode(desc, defects, D_MAX)
+            worst_load = max(worst_load, monitor.load - COST_LOAD
+                             * model.counts.loads)
+            for index, (cycles, walk, visits, fusions) in \
+                    enumerate(monitor.passes):
+                stopped = model.overflow and index == len(monitor.passes) - 1
+                turn = cycles - COST_VISIT * visits - COST_FUSE * fusions
+                if stopped:
+                    worst_stop = max(worst_stop, turn)
+                    continue
+                walk_rows.append([1, visits])
+                walk_cycles.append(walk)
+                tail_rows.append([1, fusions])
+                tail_cycles.append(cycles - walk)
+                worst_walk = max(worst_walk, walk - COST_VISIT * visits)
+                worst_tail = max(worst_tail, cycles - walk - COST_FUSE * fusions)
+                worst_turn = max(worst_turn, cycles - COST_VISIT * visits
+                                 - COST_FUSE * fusions)
+            peel_rows.append([1, monitor.trees])
+            peel_cycles.append(monitor.peel)
+            # the result register adds one cycle to the peel phase
+            worst_finish = max(worst_finish, monitor.peel + 1
+                               - COST_TREE * monitor.trees)
+            if seen["cycles"] > model.steps:
+                problems.append(f"d={d} window {n}: {seen['cycles']} cycles "
+                                f"> {model.steps} steps")
+        walk_start, visit = fit(walk_rows, walk_cycles)
+        tail_start, fuse = fit(tail_rows, tail_cycles)
+        start, tree = fit(peel_rows, peel_cycles)
+        dut._log.info(
+            "d=%d: %d passes, %d visits, %d fusions, %d tree edges; fit per "
+            "visit %.2f (walk start %.1f), per fusion %.2f (tail %.1f), per "
+            "tree edge %.2f (peel start %.1f); worst pass turnaround %d "
+            "(CostPass %d), worst walk fill %d, worst fusion tail %d, worst "
+            "pass stopped by the limit %d; worst "
+            "start and load %d (CostStart %d), worst peel start and result %d "
+            "(CostFinish %d)", d, len(walk_rows),
+            sum(r[1] for r in walk_rows), sum(r[1] for r in tail_rows),
+            sum(r[1] for r in peel_rows), visit, walk_start, fuse, tail_start,
+            tree, start,
+            worst_turn, COST_PASS, worst_walk, worst_tail, worst_stop, worst_load, COST_START, worst_finish,
+            COST_FINISH)
+        if max(worst_turn, worst_stop) > COST_PASS:
+            problems.append(f"d={d}: pass turnaround {worst_turn}")
+        if worst_load > COST_START:
+            problems.append(f"d={d}: start and load {worst_load}")
+        if worst_finish > COST_FINISH:
+            problems.append(f"d={d}: peel start and result {worst_finish}")
+        # every pass walks its frontier at two cycles per vertex after a
+        # fixed fill, and fuses at two cycles per entry or better
+        if worst_walk + max(worst_tail, 0) > COST_PASS:
+            problems.append(f"d={d}: walk fill {worst_walk}, tail {worst_tail}")
+    assert not problems, "; ".join(problems)
+    bench.finish()
+
+
+# =============================================================================
+# Abort in every phase
+# =============================================================================
+
+async def aborted_window(bench, rng, desc, defects, phase, delay):
+    """Dispatch, stream every beat, and abort `delay` cycles into `phase`.
+
+    The source keeps streaming after the abort, as the other copies of a
+    window would take it, so the engine must keep taking the beats. Returns
+    a list of problems."""
+    dut = bench.dut
+    engine = dut.u_engine
+    for _ in range(bench_lib.SCRUB_MAX):
+        if int(dut.idle_o.value):
+            break
+        await bench.tick()
+    bench.drive(dut.dispatch_valid_i, 1)
+    bench.drive(dut.dispatch_i, bench.dispatch_word(desc))
+    await bench.tick()
+    bench.drive(dut.dispatch_valid_i, 0)
+    beats = bench.defect_beats(defects)
+    index = 0
+    in_phase = 0
+    abort_cycle = result_cycle = idle_cycle = None
+    stream_end = None
+    problems = []
+    while True:
+        if index < len(beats):
+            bench.drive(dut.defect_valid_i, 1)
+            bench.drive(dut.defect_i, beats[index])
+        else:
+            bench.drive(dut.defect_valid_i, 0)
+        fire = abort_cycle is None and in_phase >= delay
+        bench.drive(dut.abort_i, int(fire))
+        await bench.tick()
+        if fire:
+            abort_cycle = bench.cycle
+            left = len(beats) - index
+        if index < len(beats) and int(dut.defect_ready_o.value):
+            index += 1
+            if index == len(beats):
+                stream_end = bench.cycle
+        if int(engine.state_q.value) in phase:
+            in_phase += 1
+        if int(dut.result_valid_o.value):
+            if result_cycle is not None:
+                problems.append("second result")
+            result_cycle = bench.cycle
+            result = bench.result_t.unpack(dut.result_o.value.to_unsigned())
+            if abort_cycle is not None and result_cycle > abort_cycle and \
+                    not result["aborted"]:
+                problems.append("result without the aborted flag")
+        if (result_cycle is not None and idle_cycle is None
+                and int(dut.idle_o.value)):
+            idle_cycle = bench.cycle
+        if idle_cycle is not None and index == len(beats):
+            break
+        if bench.cycle > 200000:
+            problems.append("no idle engine")
+            break
+    bench.drive(dut.abort_i, 0)
+    bench.drive(dut.defect_valid_i, 0)
+    await bench.tick()
+    if abort_cycle is None or result_cycle <= abort_cycle:
+        return problems, False
+    if result_cycle - abort_cycle > ABORT_CYCLES:
+        problems.append(f"aborted result {result_cycle - abort_cycle} cycles "
+                        "after the abort")
+    if idle_cycle - abort_cycle > ABORT_CYCLES + SCRUB_CHUNK + 8:
+        problems.append(f"idle {idle_cycle - abort_cycle} cycles after the "
+                        "abort")
+    # the rest of the stream goes at one beat per cycle
+    if stream_end is not None and abort_cycle < stream_end:
+        if stream_end - abort_cycle > left + 1:
+            problems.append("the aborted engine held the stream")
+    return problems, True
+
+
+@cocotb.test()
+async def test_abort_phases(dut):
+    """Abort in load, growth, fusion and peeling, then a checked window."""
+    bench, rng = await bench_lib.new_bench(dut, 78)
+    d = D_MAX if D_MAX <= 11 else 11
+    phases = [("load", (ST_START, ST_LOAD)), ("growth", (ST_PASS,)),
+              ("fusion", (ST_FUSE_WAIT,)), ("peeling", (ST_PEEL,)),
+              ("peel end", (ST_PEEL, ST_FINISH))]
+    hits = 0
+    for name, phase in phases:
+        for _ in range(3):
+            desc, defects = bench_lib.synthetic_window(rng, "A", d, 0.03)
+            delay = int(rng.integers(0, 4 if name == "peel end" else 12))
+            problems, hit = await aborted_window(bench, rng, desc, defects,
+                                                 phase, delay)
+            hits += hit
+            if problems:
+                bench.report(f"abort in {name} after {delay}", desc, defects,
+                             decode(desc, defects, D_MAX),
+                             {k: 0 for k in bench_lib.RESULT_FIELDS
+                              + ("cycles",)}, [], problems)
+            desc2, defects2 = bench_lib.synthetic_window(rng, "B", d, 0.01)
+            await bench_lib.check_window(bench, rng, f"after abort in {name}",
+                                         desc2, defects2)
+    assert hits >= 10
+    bench.finish()
+
+
+# =============================================================================
+# Builds
+# =============================================================================
+
+# The largest build measures every distance; the engine bench covers the rest.
+@pytest.mark.parametrize("d_max", [17])
+def test_engine_smoke(d_max):
+    build = f"engine_smoke_d{d_max}"
+    dump = sbq_runner.BUILD / build / "engine_failures.jsonl"
+    if dump.exists():
+        dump.unlink()
+    sbq_runner.run(
+        "sbq_engine_tb", bench_lib.engine_sources(), "test_engine_smoke",
+        build, parameters={"DMax": d_max, "NumEngines": 4},
+        extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": "4",
+                   "SBQ_SEED": "1", "SBQ_WINDOWS": "4",
+                   "SBQ_SMOKE_WINDOWS": "10",
+                   "SBQ_FAILURE_DUMP": str(dump)})

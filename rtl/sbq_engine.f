@@ -1,0 +1,15 @@
+// =============================================================================
+// sbq_engine.f : source list of one decoding engine
+// =============================================================================
+sbq_pkg.sv
+sbq_ram_1r1w.sv
+sbq_fifo.sv
+sbq_nbr.sv
+sbq_grow_front.sv
+sbq_grow_eval.sv
+sbq_grow_feed.sv
+sbq_grow.sv
+sbq_fuse.sv
+sbq_peel.sv
+sbq_engine_corr.sv
+sbq_engine.sv

@@ -1,0 +1,811 @@
+// =============================================================================
+// sbq_engine.sv : union-find decoding engine with loader and result
+// =============================================================================
+
+`include "sbq_assert.svh"
+
+module sbq_engine #(
+    parameter sbq_pkg::sbq_cfg_t Cfg          = sbq_pkg::SbqCfgDefault,
+    parameter type               dispatch_t   = logic,
+    parameter type               defect_t     = logic,
+    parameter type               result_t     = logic,
+    parameter type               correction_t = logic
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic ready_o,
+    output logic idle_o,
+
+    input logic      dispatch_valid_i,
+    input dispatch_t dispatch_i,
+
+    input  logic    defect_valid_i,
+    output logic    defect_ready_o,
+    input  defect_t defect_i,
+
+    input logic abort_i,
+
+    output logic    result_valid_o,
+    output result_t result_o,
+
+    output logic        corr_valid_o,
+    output correction_t corr_o
+);
+
+  import sbq_pkg::*;
+
+  // ===========================================================================
+  // Sizes and local types
+  // ===========================================================================
+
+  localparam int unsigned LayerW = Cfg.LAYER_W;
+  localparam int unsigned RowW = Cfg.ROW_W;
+  localparam int unsigned ColW = Cfg.COL_W;
+  localparam int unsigned Half = Cfg.HALF;
+  localparam int unsigned Vpl = Cfg.VPL;
+  localparam int unsigned Rows = Cfg.D_MAX + 1;
+  localparam int unsigned DMax = Cfg.D_MAX;
+  localparam int unsigned AccW = 24;
+  localparam int unsigned CycW = BudgetW + 1;
+  localparam int unsigned OddW = Cfg.DEFECT_W;
+  localparam int unsigned FusW = Cfg.DEFECT_W + 3;
+  localparam int unsigned TreeW = Cfg.DEFECT_W + 3;
+  localparam int unsigned PopW = sbq_clog2(2 * Vpl + 1);
+  localparam int unsigned RowIdxW = sbq_clog2(Rows + 1);
+
+  // memory scrub
+  localparam int unsigned ScrubDepth = (Cfg.LAYERS_MAX + 1) * Vpl;
+  localparam int unsigned ScrubChunk = (ScrubDepth + ScrubDivisor - 1) / ScrubDivisor;
+  localparam int unsigned ChunkW = sbq_clog2(2 * ScrubChunk + 1);
+  localparam int unsigned LapW = sbq_clog2(ScrubDivisor + 2);
+
+  typedef struct packed {
+    logic [RowW-1:0] i;
+    logic [ColW-1:0] jh;
+  } plaq_t;
+
+  typedef struct packed {
+    logic [LayerW-1:0] layer;
+    plaq_t             plaq;
+  } vtx_t;
+
+  // field names fixed by the fusion and peeling interfaces
+  // verilator lint_off SYMRSVDWORD
+  typedef struct packed {
+    vtx_t          x;
+    sbq_pkg::dir_e dir;
+    vtx_t          far;
+    logic          far_boundary;
+  } fuse_edge_t;
+  // verilator lint_on SYMRSVDWORD
+
+  typedef enum logic [3:0] {
+    StScrubAll = 4'd0,
+    StIdle     = 4'd1,
+    StStart    = 4'd2,
+    StLoad     = 4'd3,
+    StDecide   = 4'd4,
+    StPass     = 4'd5,
+    StFuseWait = 4'd6,
+    StPeel     = 4'd7,
+    StFinish   = 4'd8,
+    StDrain    = 4'd9,
+    StScrub    = 4'd10
+  } state_e;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  state_e                state_q;
+  dispatch_t             desc_q;
+  dispatch_t             desc_in;
+  logic      [ TagW-1:0] tag_q;
+  logic                  clear_q;
+  logic      [ AccW-1:0] used_q;
+  logic      [TreeW-1:0] tree_count_q;
+  logic      [ CycW-1:0] cycles_q;
+  logic                  overflow_q;
+  logic                  stream_open_q;
+  logic                  result_sent_q;
+  logic                  aborted_q;
+  logic      [ OddW-1:0] defects_q;
+  logic                  dispatch;
+  logic                  running;
+  logic                  backstop_fire;
+  logic                  abort_fire;
+
+  assign desc_in = dispatch_i;
+  assign dispatch = dispatch_valid_i && state_q == StIdle;
+  assign running  = !result_sent_q && (state_q inside {StStart, StLoad, StDecide, StPass,
+                                                       StFuseWait, StPeel, StFinish});
+
+  // ===========================================================================
+  // Defect stream buffer
+  // ===========================================================================
+
+  localparam int unsigned BufDepth = 2;
+
+  defect_t [BufDepth-1:0] buf_q;
+  logic    [         1:0] buf_count_q;
+  logic                   buf_head_q;
+  logic                   buf_tail_q;
+  logic                   buf_push;
+  logic                   buf_pop;
+  defect_t                head;
+
+  // After an abort the rest of a shared stream is taken and dropped, also
+  // once the engine is idle again, so that the other copies never wait on it.
+  assign defect_ready_o = (state_q == StLoad) ? buf_count_q < 2'(BufDepth) :
+      stream_open_q && aborted_q;
+  assign buf_push = defect_valid_i && defect_ready_o && state_q == StLoad;
+  assign head = buf_q[buf_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_count_q <= '0;
+      buf_head_q  <= 1'b0;
+      buf_tail_q  <= 1'b0;
+    end else if (dispatch) begin
+      buf_count_q <= '0;
+      buf_head_q  <= 1'b0;
+      buf_tail_q  <= 1'b0;
+    end else begin
+      if (buf_push) buf_tail_q <= !buf_tail_q;
+      if (buf_pop) buf_head_q <= !buf_head_q;
+      buf_count_q <= buf_count_q + 2'(buf_push) - 2'(buf_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buf_push) buf_q[buf_tail_q] <= defect_i;
+  end
+
+  // ===========================================================================
+  // Artificial defect masks
+  // ===========================================================================
+
+  logic [    Vpl-1:0] art_lo_q;
+  logic [    Vpl-1:0] art_hi_q;
+  logic [   PopW-1:0] art_pop_q;
+  logic [RowIdxW-1:0] pop_row_q;
+  logic               pop_done;
+
+  assign pop_done = pop_row_q == RowIdxW'(Rows);
+
+  // lowest set bit of a mask as a vertex position
+  function automatic plaq_t first_plaq(logic [Vpl-1:0] mask);
+    logic [Rows-1:0] row_any;
+    logic [RowW-1:0] row;
+    logic [Half-1:0] bits;
+    logic [ColW-1:0] col;
+    row = '0;
+    col = '0;
+    for (int unsigned r = 0; r < Rows; r++) row_any[r] = mask[r*Half+:Half] != '0;
+    for (int r = Rows - 1; r >= 0; r--) if (row_any[r]) row = RowW'(r);
+    bits = mask[row*Half+:Half];
+    for (int c = Half - 1; c >= 0; c--) if (bits[c]) col = ColW'(c);
+    return '{i: row, jh: col};
+  endfunction
+
+  function automatic logic [Vpl-1:0] plaq_bit(plaq_t plaq);
+    logic [Vpl-1:0] bits;
+    bits = '0;
+    bits[32'(plaq.i)*Half+32'(plaq.jh)] = 1'b1;
+    return bits;
+  endfunction
+
+  function automatic logic [PopW-1:0] row_ones(logic [Half-1:0] bits);
+    logic [PopW-1:0] total;
+    total = '0;
+    for (int unsigned c = 0; c < Half; c++) total += PopW'(bits[c]);
+    return total;
+  endfunction
+
+  // ===========================================================================
+  // Loader: stream XOR masks, ascending
+  // ===========================================================================
+
+  logic load_valid;
+  vtx_t load_vtx;
+  logic art_valid;
+  vtx_t art_vtx;
+  logic art_from_lo;
+  logic head_valid;
+  logic head_last;
+  logic take_art;
+  logic take_head;
+  logic load_end;
+  vtx_t head_vtx;
+
+  always_comb begin
+    art_valid   = (art_lo_q != '0) || (art_hi_q != '0);
+    art_from_lo = art_lo_q != '0;
+    art_vtx     = '0;
+    if (art_from_lo) begin
+      art_vtx.plaq = first_plaq(art_lo_q);
+    end else begin
+      art_vtx.plaq  = first_plaq(art_hi_q);
+      art_vtx.layer = desc_q.layers - LayerW'(1);
+    end
+
+    head_valid = state_q == StLoad && pop_done && buf_count_q != '0;
+    head_last  = head.last;
+    head_vtx   = '{layer: head.layer, plaq: head.plaq};
+
+    take_art   = 1'b0;
+    take_head  = 1'b0;
+    load_end   = 1'b0;
+    load_valid = 1'b0;
+    load_vtx   = head_vtx;
+    if (head_valid) begin
+      if (head_last) begin
+        if (art_valid) begin
+          take_art   = 1'b1;
+          load_valid = 1'b1;
+          load_vtx   = art_vtx;
+        end else begin
+          take_head = 1'b1;
+          load_end  = 1'b1;
+        end
+      end else if (art_valid && art_vtx < head_vtx) begin
+        take_art   = 1'b1;
+        load_valid = 1'b1;
+        load_vtx   = art_vtx;
+      end else if (art_valid && art_vtx == head_vtx) begin
+        take_art  = 1'b1;
+        take_head = 1'b1;
+      end else begin
+        take_head  = 1'b1;
+        load_valid = 1'b1;
+      end
+    end
+  end
+
+  assign buf_pop = take_head || state_q != StLoad && buf_count_q != '0;
+
+  // ===========================================================================
+  // Units
+  // ===========================================================================
+
+  logic                          pass_start;
+  logic       [        AccW-1:0] pass_base;
+  logic                          pass_done;
+  logic       [        OddW-1:0] pass_visits;
+  logic       [        FusW-1:0] pass_fusions;
+  logic                          pass_overflow;
+  logic                          front_empty;
+  logic       [       StepW-1:0] grow_count;
+  logic                          grow_busy;
+
+  logic                          scrub_valid;
+  vtx_t                          scrub_vtx;
+  logic       [   Cfg.VTX_W-1:0] scrub_addr;
+
+  logic                          grow_find_valid;
+  logic                          grow_find_ready;
+  vtx_t                          grow_find_vtx;
+  logic                          peel_find_valid;
+  logic                          peel_find_ready;
+  vtx_t                          peel_find_vtx;
+  logic                          find_valid;
+  logic                          find_ready;
+  vtx_t                          find_vtx;
+  logic                          find_rsp_valid;
+  vtx_t                          find_rsp_root;
+  logic                          find_rsp_parity;
+  logic                          find_rsp_flag;
+  logic                          find_to_peel_q;
+
+  logic                          fuse_valid;
+  logic                          fuse_ready;
+  fuse_edge_t                    fuse_edge;
+  logic                          fuse_idle;
+  logic                          tree_valid;
+  fuse_edge_t                    tree_edge;
+  logic       [        OddW-1:0] odd;
+  logic       [      CheckW-1:0] fuse_check;
+
+  logic                          peel_start;
+  logic                          peel_done;
+  logic       [Cfg.DEFECT_W-1:0] peel_tree_count;
+  logic                          peel_corr_valid;
+  fuse_edge_t                    peel_corr_edge;
+
+  sbq_grow #(
+      .Cfg        (Cfg),
+      .vtx_t      (vtx_t),
+      .fuse_edge_t(fuse_edge_t),
+      .AccW       (AccW)
+  ) u_grow (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_q),
+      .tag_i            (tag_q),
+      .d_i              (desc_q.d),
+      .basis_i          (desc_q.basis),
+      .layers_i         (desc_q.layers),
+      .lower_open_i     (desc_q.lower_open),
+      .upper_open_i     (desc_q.upper_open),
+      .w_space_i        (desc_q.w_space),
+      .w_time_i         (desc_q.w_time),
+      .limit_i          (desc_q.limit),
+      .scrub_valid_i    (scrub_valid),
+      .scrub_vtx_i      (scrub_vtx),
+      .load_valid_i     (load_valid),
+      .load_vtx_i       (load_vtx),
+      .pass_start_i     (pass_start),
+      .pass_base_i      (pass_base),
+      .pass_done_o      (pass_done),
+      .pass_visits_o    (pass_visits),
+      .pass_fusions_o   (pass_fusions),
+      .pass_overflow_o  (pass_overflow),
+      .front_empty_o    (front_empty),
+      .grow_count_o     (grow_count),
+      .busy_o           (grow_busy),
+      .find_valid_o     (grow_find_valid),
+      .find_ready_i     (grow_find_ready),
+      .find_vtx_o       (grow_find_vtx),
+      .find_rsp_valid_i (find_rsp_valid && !find_to_peel_q),
+      .find_rsp_parity_i(find_rsp_parity),
+      .find_rsp_flag_i  (find_rsp_flag),
+      .fuse_valid_o     (fuse_valid),
+      .fuse_ready_i     (fuse_ready),
+      .fuse_edge_o      (fuse_edge)
+  );
+
+  // one lookup port, owned by growth or by peeling
+  assign find_valid      = find_to_peel_q ? peel_find_valid : grow_find_valid;
+  assign find_vtx        = find_to_peel_q ? peel_find_vtx : grow_find_vtx;
+  assign grow_find_ready = find_ready && !find_to_peel_q;
+  assign peel_find_ready = find_ready && find_to_peel_q;
+
+  sbq_fuse #(
+      .Cfg        (Cfg),
+      .vtx_t      (vtx_t),
+      .fuse_edge_t(fuse_edge_t)
+  ) u_fuse (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_q),
+      .tag_i            (tag_q),
+      .scrub_valid_i    (scrub_valid),
+      .scrub_addr_i     (scrub_addr),
+      .init_valid_i     (load_valid),
+      .init_vtx_i       (load_vtx),
+      .find_valid_i     (find_valid),
+      .find_ready_o     (find_ready),
+      .find_vtx_i       (find_vtx),
+      .find_rsp_valid_o (find_rsp_valid),
+      .find_rsp_root_o  (find_rsp_root),
+      .find_rsp_parity_o(find_rsp_parity),
+      .find_rsp_flag_o  (find_rsp_flag),
+      .fuse_valid_i     (fuse_valid),
+      .fuse_ready_o     (fuse_ready),
+      .fuse_edge_i      (fuse_edge),
+      .fuse_idle_o      (fuse_idle),
+      .tree_valid_o     (tree_valid),
+      .tree_edge_o      (tree_edge),
+      .odd_o            (odd),
+      .fuse_check_o     (fuse_check)
+  );
+
+  sbq_peel #(
+      .Cfg         (Cfg),
+      .vtx_t       (vtx_t),
+      .fuse_edge_t (fuse_edge_t),
+      .correction_t(correction_t)
+  ) u_peel (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_q),
+      .tag_i             (tag_q),
+      .scrub_valid_i     (scrub_valid),
+      .scrub_addr_i      (scrub_addr),
+      .d_i               (desc_q.d),
+      .basis_i           (desc_q.basis),
+      .layers_i          (desc_q.layers),
+      .lower_open_i      (desc_q.lower_open),
+      .upper_open_i      (desc_q.upper_open),
+      .init_valid_i      (load_valid),
+      .init_vtx_i        (load_vtx),
+      .tree_valid_i      (tree_valid),
+      .tree_edge_i       (tree_edge),
+      .tree_count_o      (peel_tree_count),
+      .start_i           (peel_start),
+      .done_o            (peel_done),
+      .pfind_valid_o     (peel_find_valid),
+      .pfind_ready_i     (peel_find_ready),
+      .pfind_vtx_o       (peel_find_vtx),
+      .pfind_rsp_valid_i (find_rsp_valid && find_to_peel_q),
+      .pfind_rsp_parity_i(find_rsp_parity),
+      .pfind_rsp_flag_i  (find_rsp_flag),
+      .corr_valid_o      (peel_corr_valid),
+      .corr_edge_o       (peel_corr_edge)
+  );
+
+  logic unused_units;
+  assign unused_units = ^{find_rsp_root, peel_tree_count};
+
+  // ===========================================================================
+  // Corrections: owner, slot, masks and signature
+  // ===========================================================================
+
+  logic                   corr_busy;
+  logic [Cfg.DQ_BITS-1:0] data_mask;
+  logic [        Vpl-1:0] cross_lo;
+  logic [        Vpl-1:0] cross_hi;
+  logic [     CheckW-1:0] peel_sig;
+
+  sbq_engine_corr #(
+      .Cfg         (Cfg),
+      .vtx_t       (vtx_t),
+      .fuse_edge_t (fuse_edge_t),
+      .dispatch_t  (dispatch_t),
+      .correction_t(correction_t)
+  ) u_corr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (dispatch),
+      .desc_i      (desc_q),
+      .edge_valid_i(peel_corr_valid && !result_sent_q && state_q == StPeel),
+      .edge_i      (peel_corr_edge),
+      .corr_valid_o(corr_valid_o),
+      .corr_o      (corr_o),
+      .busy_o      (corr_busy),
+      .data_mask_o (data_mask),
+      .cross_lo_o  (cross_lo),
+      .cross_hi_o  (cross_hi),
+      .peel_sig_o  (peel_sig)
+  );
+
+  // ===========================================================================
+  // Scrub pointer
+  // ===========================================================================
+
+  logic [   LayerW-1:0] scrub_layer_q;
+  logic [     RowW-1:0] scrub_row_q;
+  logic [     ColW-1:0] scrub_col_q;
+  logic [Cfg.VTX_W-1:0] scrub_lin_q;
+  logic [   ChunkW-1:0] scrub_left_q;
+  logic                 scrub_wrap;
+  logic [     LapW-1:0] laps_q;
+
+  assign scrub_valid = state_q == StScrubAll || state_q == StScrub;
+  assign scrub_vtx = '{layer: scrub_layer_q, plaq: '{i: scrub_row_q, jh: scrub_col_q}};
+  assign scrub_addr = scrub_lin_q;
+  assign scrub_wrap  = scrub_layer_q == LayerW'(Cfg.LAYERS_MAX) &&
+      scrub_row_q == RowW'(DMax) && scrub_col_q == ColW'(Half - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_layer_q <= '0;
+      scrub_row_q   <= '0;
+      scrub_col_q   <= '0;
+      scrub_lin_q   <= '0;
+    end else if (scrub_valid) begin
+      if (scrub_wrap) begin
+        scrub_layer_q <= '0;
+        scrub_row_q   <= '0;
+        scrub_col_q   <= '0;
+        scrub_lin_q   <= '0;
+      end else begin
+        scrub_lin_q <= scrub_lin_q + Cfg.VTX_W'(1);
+        if (scrub_col_q == ColW'(Half - 1)) begin
+          scrub_col_q <= '0;
+          if (scrub_row_q == RowW'(DMax)) begin
+            scrub_row_q   <= '0;
+            scrub_layer_q <= scrub_layer_q + LayerW'(1);
+          end else begin
+            scrub_row_q <= scrub_row_q + RowW'(1);
+          end
+        end else begin
+          scrub_col_q <= scrub_col_q + ColW'(1);
+        end
+      end
+    end
+  end
+
+  // windows since the pointer last wrapped, for the alias check
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      laps_q <= '0;
+    end else if (scrub_valid && scrub_wrap) begin
+      laps_q <= '0;
+    end else if (dispatch) begin
+      laps_q <= laps_q + LapW'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+
+  logic [AccW-1:0] pass_cost;
+  logic            decide_grow;
+  logic            first_pass_q;
+  logic            peel_idle_q;
+
+  assign abort_fire = abort_i && running;
+  assign backstop_fire = running && !abort_i && cycles_q == CycW'(desc_q.limit);
+  assign pass_base = used_q + AccW'(tree_count_q) * AccW'(CostTree) + AccW'(CostFinish);
+  assign pass_cost     = ((pass_visits != '0) ? AccW'(CostPass) : '0) +
+      AccW'(pass_visits) * AccW'(CostVisit) + AccW'(pass_fusions) * AccW'(CostFuse);
+
+  assign pass_start = state_q == StDecide && decide_grow;
+  assign peel_start = state_q == StDecide && !decide_grow;
+
+  // growth goes on while an odd cluster and a frontier remain
+  assign decide_grow = !overflow_q && !front_empty && (first_pass_q ? defects_q != '0 : odd != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= StScrubAll;
+      desc_q         <= '0;
+      tag_q          <= '0;
+      clear_q        <= 1'b0;
+      used_q         <= '0;
+      tree_count_q   <= '0;
+      cycles_q       <= '0;
+      overflow_q     <= 1'b0;
+      stream_open_q  <= 1'b0;
+      result_sent_q  <= 1'b0;
+      aborted_q      <= 1'b0;
+      defects_q      <= '0;
+      art_lo_q       <= '0;
+      art_hi_q       <= '0;
+      art_pop_q      <= '0;
+      pop_row_q      <= '0;
+      first_pass_q   <= 1'b0;
+      find_to_peel_q <= 1'b0;
+      scrub_left_q   <= '0;
+      ready_o        <= 1'b0;
+    end else begin
+      clear_q <= 1'b0;
+      if (running) cycles_q <= cycles_q + CycW'(1);
+      if (tree_valid) tree_count_q <= tree_count_q + TreeW'(1);
+
+      unique case (state_q)
+        StScrubAll: begin
+          if (scrub_wrap) begin
+            state_q <= StIdle;
+            ready_o <= 1'b1;
+          end
+        end
+
+        StIdle: begin
+          if (dispatch) begin
+            state_q <= StStart;
+            desc_q <= desc_in;
+            tag_q <= tag_q + TagW'(1);
+            clear_q <= 1'b1;
+            used_q <= AccW'(CostStart);
+            tree_count_q <= '0;
+            cycles_q <= CycW'(1);
+            overflow_q <= 1'b0;
+            stream_open_q <= 1'b1;
+            result_sent_q <= 1'b0;
+            aborted_q <= 1'b0;
+            defects_q <= '0;
+            first_pass_q <= 1'b1;
+            find_to_peel_q <= 1'b0;
+            art_pop_q <= '0;
+            pop_row_q <= '0;
+            art_lo_q <= desc_in.art_lo ^ ((desc_in.layers == LayerW'(1)) ? desc_in.art_hi : '0);
+            art_hi_q <= (desc_in.layers == LayerW'(1)) ? '0 : desc_in.art_hi;
+          end
+        end
+
+        // mask bits are counted a row per cycle while the stream fills
+        StStart: begin
+          art_pop_q <= art_pop_q + row_ones(
+              desc_q.art_lo[32'(pop_row_q)*Half+:Half]
+          ) + row_ones(
+              desc_q.art_hi[32'(pop_row_q)*Half+:Half]
+          );
+          pop_row_q <= pop_row_q + RowIdxW'(1);
+          if (pop_row_q == RowIdxW'(Rows - 1)) begin
+            state_q <= StLoad;
+          end
+        end
+
+        StLoad: begin
+          if (take_head && !head_last) used_q <= used_q + AccW'(CostLoad);
+          if (load_valid) defects_q <= defects_q + OddW'(1);
+          if (take_art) begin
+            if (art_from_lo) art_lo_q <= art_lo_q & ~plaq_bit(art_vtx.plaq);
+            else art_hi_q <= art_hi_q & ~plaq_bit(art_vtx.plaq);
+          end
+          if (load_end) begin
+            state_q       <= StDecide;
+            stream_open_q <= 1'b0;
+            used_q        <= used_q + AccW'(art_pop_q) * AccW'(CostLoad);
+          end
+        end
+
+        StDecide: begin
+          first_pass_q <= 1'b0;
+          if (decide_grow) begin
+            state_q <= StPass;
+          end else begin
+            state_q        <= StPeel;
+            find_to_peel_q <= 1'b1;
+            used_q         <= used_q + AccW'(tree_count_q) * AccW'(CostTree);
+          end
+        end
+
+        StPass: begin
+          if (pass_done) state_q <= StFuseWait;
+        end
+
+        StFuseWait: begin
+          if (fuse_idle) begin
+            state_q    <= StDecide;
+            used_q     <= used_q + pass_cost;
+            overflow_q <= pass_overflow;
+          end
+        end
+
+        StPeel: begin
+          if (peel_done) state_q <= StFinish;
+        end
+
+        // corrections still in the two register stages
+        StFinish: begin
+          if (!corr_busy) begin
+            state_q       <= StDrain;
+            result_sent_q <= 1'b1;
+            used_q        <= used_q + AccW'(CostFinish);
+          end
+        end
+
+        // the units are idle, or cleared after an abort
+        StDrain: begin
+          if (!clear_q && !grow_busy && fuse_idle && !fuse_valid && peel_idle_q && !corr_busy) begin
+            state_q      <= StScrub;
+            scrub_left_q <= ChunkW'(ScrubChunk);
+          end
+        end
+
+        StScrub: begin
+          scrub_left_q <= scrub_left_q - ChunkW'(1);
+          if (scrub_left_q == ChunkW'(1)) state_q <= StIdle;
+        end
+
+        default: state_q <= StScrubAll;
+      endcase
+
+      // the stream of an aborted window is taken to its end
+      if (defect_valid_i && defect_ready_o && state_q != StLoad && defect_i.last) begin
+        stream_open_q <= 1'b0;
+      end
+      if (buf_pop && state_q != StLoad && head.last) stream_open_q <= 1'b0;
+
+      // an abort clears every unit at once, peeling included
+      if (abort_fire || backstop_fire) begin
+        state_q       <= StDrain;
+        clear_q       <= 1'b1;
+        result_sent_q <= 1'b1;
+        aborted_q     <= 1'b1;
+      end
+    end
+  end
+
+  // peeling finished, or cleared
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peel_idle_q <= 1'b1;
+    end else if (clear_q) begin
+      peel_idle_q <= 1'b1;
+    end else if (peel_start) begin
+      peel_idle_q <= 1'b0;
+    end else if (peel_done) begin
+      peel_idle_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Result
+  // ===========================================================================
+
+  logic result_pulse;
+  logic result_aborted;
+  logic result_backstop;
+
+  assign result_pulse    = state_q == StFinish && !corr_busy && !result_sent_q ||
+      abort_fire || backstop_fire;
+  assign result_aborted = abort_fire;
+  assign result_backstop = backstop_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_o <= 1'b0;
+      result_o       <= '0;
+    end else begin
+      result_valid_o <= result_pulse;
+      if (result_pulse) begin
+        result_o.win <= desc_q.win;
+        result_o.overflow <= overflow_q;
+        result_o.backstop <= result_backstop;
+        result_o.aborted <= result_aborted;
+        result_o.steps <= StepW'(used_q + ((abort_fire || backstop_fire) ? '0 : AccW'(CostFinish)));
+        result_o.grow_count <= grow_count;
+        result_o.fuse_check <= fuse_check;
+        result_o.peel_sig <= peel_sig;
+        result_o.data_mask <= data_mask;
+        result_o.cross_lo <= cross_lo;
+        result_o.cross_hi <= cross_hi;
+      end
+    end
+  end
+
+  assign idle_o = state_q == StIdle;
+
+  logic unused_ctrl;
+  assign unused_ctrl = ^{desc_q.kind};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Random initial state can show a clock edge at time zero, before reset.
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+  default disable iff (!sbq_checking);
+
+  // every entry is rewritten before the window tag comes round again
+  initial begin
+    assert (ScrubDivisor * ScrubChunk >= ScrubDepth);
+    assert (ScrubDivisor < (1 << TagW));
+  end
+
+  scrub_within_tag_lap :
+  assert property (@(posedge clk_i) laps_q <= LapW'(ScrubDivisor));
+
+  dispatch_when_idle :
+  assert property (@(posedge clk_i) dispatch_valid_i |-> idle_o);
+
+  one_cycle_result :
+  assert property (@(posedge clk_i) result_valid_o |=> !result_valid_o);
+
+  scrub_units_idle :
+  assert property (@(posedge clk_i) scrub_valid |-> !grow_busy && fuse_idle);
+
+  // Cycles of each step kind against its cost: a growth pass with at least
+  // one visit, peeling with the result, and the whole window.
+  logic [CycW-1:0] pass_cycles_q;
+  logic [CycW-1:0] peel_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_cycles_q <= '0;
+      peel_cycles_q <= '0;
+    end else begin
+      pass_cycles_q <= pass_start ? CycW'(1) : pass_cycles_q + CycW'(1);
+      peel_cycles_q <= peel_start ? CycW'(1) : peel_cycles_q + CycW'(1);
+    end
+  end
+
+  pass_within_cost :
+  assert property (@(posedge clk_i)
+      state_q == StFuseWait && fuse_idle && pass_visits != '0 |->
+      AccW'(pass_cycles_q) + AccW'(1) <= pass_cost)
+  else $error("pass of %0d cycles, cost %0d", pass_cycles_q + 1, pass_cost);
+
+  peel_within_cost :
+  assert property (@(posedge clk_i)
+      result_pulse && !abort_fire && !backstop_fire |->
+      AccW'(peel_cycles_q) + AccW'(2) <= AccW'(tree_count_q) * AccW'(CostTree) + AccW'(CostFinish))
+  else $error("peeling of %0d cycles, %0d tree edges", peel_cycles_q + 2, tree_count_q);
+
+  window_within_steps :
+  assert property (@(posedge clk_i)
+      result_pulse && !abort_fire |->
+      !backstop_fire && AccW'(cycles_q) <= used_q + AccW'(CostFinish));
+
+  aborted_result_at_once :
+  assert property (@(posedge clk_i) abort_fire |=> result_valid_o && result_o.aborted);
+`endif
+
+endmodule

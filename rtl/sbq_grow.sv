@@ -1,0 +1,299 @@
+// =============================================================================
+// sbq_grow.sv : cluster growth passes and their step counts
+// =============================================================================
+
+`include "sbq_assert.svh"
+
+module sbq_grow #(
+    parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
+    parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0],
+    parameter type fuse_edge_t = logic [2*$bits(vtx_t)+3:0],
+    parameter int unsigned AccW = 24
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // window
+    input logic                                   clear_i,
+    input logic            [   sbq_pkg::TagW-1:0] tag_i,
+    input logic            [  sbq_pkg::DistW-1:0] d_i,
+    input sbq_pkg::basis_e                        basis_i,
+    input logic            [     Cfg.LAYER_W-1:0] layers_i,
+    input logic                                   lower_open_i,
+    input logic                                   upper_open_i,
+    input logic            [sbq_pkg::WeightW-1:0] w_space_i,
+    input logic            [sbq_pkg::WeightW-1:0] w_time_i,
+    input logic            [sbq_pkg::BudgetW-1:0] limit_i,
+
+    // memory scrub
+    input logic scrub_valid_i,
+    input vtx_t scrub_vtx_i,
+
+    // loaded defects
+    input logic load_valid_i,
+    input vtx_t load_vtx_i,
+
+    // pass control
+    input  logic                      pass_start_i,
+    input  logic [          AccW-1:0] pass_base_i,
+    output logic                      pass_done_o,
+    output logic [  Cfg.DEFECT_W-1:0] pass_visits_o,
+    output logic [  Cfg.DEFECT_W+2:0] pass_fusions_o,
+    output logic                      pass_overflow_o,
+    output logic                      front_empty_o,
+    output logic [sbq_pkg::StepW-1:0] grow_count_o,
+    output logic                      busy_o,
+
+    // root lookup for the activity test
+    output logic find_valid_o,
+    input  logic find_ready_i,
+    output vtx_t find_vtx_o,
+    input  logic find_rsp_valid_i,
+    input  logic find_rsp_parity_i,
+    input  logic find_rsp_flag_i,
+
+    // fusion queue toward the fusion unit
+    output logic       fuse_valid_o,
+    input  logic       fuse_ready_i,
+    output fuse_edge_t fuse_edge_o
+);
+
+  import sbq_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned Dirs = int'(DirDr);
+  localparam int unsigned OddW = Cfg.DEFECT_W;
+  localparam int unsigned FusW = Cfg.DEFECT_W + 3;
+  localparam int unsigned StepFuseTree = CostFuse + CostTree;
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  logic             growing_q;
+  logic             feeding_q;
+  logic             overflow_q;
+  logic [ OddW-1:0] visits_q;
+  logic [ FusW-1:0] fusions_q;
+  logic [ AccW-1:0] reserve_q;
+  logic [StepW-1:0] grow_count_q;
+
+  logic             halted;
+  logic             swap;
+  logic             growth_idle;
+  logic             finds_idle;
+  logic             lookup_busy;
+  logic             feed_done;
+  logic             eval_busy;
+  logic             write_busy;
+
+  logic             pend_valid;
+  vtx_t             pend_vtx;
+  logic             pend_active;
+  logic             pend_pop;
+
+  logic             eval_valid;
+  logic             eval_accept;
+  logic             eval_overflow;
+  logic [      2:0] eval_inc_count;
+  logic [      2:0] eval_full_count;
+
+  logic             record_valid;
+  vtx_t             record_x;
+  logic [ Dirs-1:0] record_take;
+  logic             record_self;
+  logic [ Dirs-1:0] record_full;
+
+  // ===========================================================================
+  // Frontier and activity lookups
+  // ===========================================================================
+
+  sbq_grow_front #(
+      .Cfg  (Cfg),
+      .vtx_t(vtx_t)
+  ) u_front (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .d_i              (d_i),
+      .basis_i          (basis_i),
+      .layers_i         (layers_i),
+      .lower_open_i     (lower_open_i),
+      .upper_open_i     (upper_open_i),
+      .pass_start_i     (pass_start_i),
+      .growing_i        (growing_q),
+      .halted_i         (halted),
+      .swap_i           (swap),
+      .front_empty_o    (front_empty_o),
+      .finds_idle_o     (finds_idle),
+      .lookup_busy_o    (lookup_busy),
+      .load_valid_i     (load_valid_i),
+      .load_vtx_i       (load_vtx_i),
+      .record_valid_i   (record_valid),
+      .record_x_i       (record_x),
+      .record_take_i    (record_take),
+      .record_self_i    (record_self),
+      .find_valid_o     (find_valid_o),
+      .find_ready_i     (find_ready_i),
+      .find_vtx_o       (find_vtx_o),
+      .find_rsp_valid_i (find_rsp_valid_i),
+      .find_rsp_parity_i(find_rsp_parity_i),
+      .find_rsp_flag_i  (find_rsp_flag_i),
+      .pend_valid_o     (pend_valid),
+      .pend_vtx_o       (pend_vtx),
+      .pend_active_o    (pend_active),
+      .pend_pop_i       (pend_pop)
+  );
+
+  // ===========================================================================
+  // Support and visited state
+  // ===========================================================================
+
+  sbq_grow_eval #(
+      .Cfg  (Cfg),
+      .vtx_t(vtx_t)
+  ) u_eval (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .tag_i            (tag_i),
+      .d_i              (d_i),
+      .basis_i          (basis_i),
+      .layers_i         (layers_i),
+      .lower_open_i     (lower_open_i),
+      .upper_open_i     (upper_open_i),
+      .w_space_i        (w_space_i),
+      .w_time_i         (w_time_i),
+      .scrub_valid_i    (scrub_valid_i),
+      .scrub_vtx_i      (scrub_vtx_i),
+      .load_valid_i     (load_valid_i),
+      .load_vtx_i       (load_vtx_i),
+      .pass_start_i     (pass_start_i),
+      .halted_i         (halted),
+      .busy_o           (eval_busy),
+      .write_busy_o     (write_busy),
+      .pend_valid_i     (pend_valid),
+      .pend_vtx_i       (pend_vtx),
+      .pend_active_i    (pend_active),
+      .pend_pop_o       (pend_pop),
+      .eval_valid_o     (eval_valid),
+      .eval_accept_i    (eval_accept),
+      .eval_inc_count_o (eval_inc_count),
+      .eval_full_count_o(eval_full_count),
+      .record_valid_o   (record_valid),
+      .record_x_o       (record_x),
+      .record_take_o    (record_take),
+      .record_self_o    (record_self),
+      .record_full_o    (record_full)
+  );
+
+  // ===========================================================================
+  // Fusion queue
+  // ===========================================================================
+
+  // The fusion pass may start once every lookup of the growth pass is
+  // answered, because a union must not change an activity test.
+  sbq_grow_feed #(
+      .Cfg        (Cfg),
+      .vtx_t      (vtx_t),
+      .fuse_edge_t(fuse_edge_t)
+  ) u_feed (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .d_i           (d_i),
+      .basis_i       (basis_i),
+      .layers_i      (layers_i),
+      .lower_open_i  (lower_open_i),
+      .upper_open_i  (upper_open_i),
+      .pass_start_i  (pass_start_i),
+      .start_i       (feeding_q && finds_idle),
+      .done_o        (feed_done),
+      .record_valid_i(record_valid),
+      .record_x_i    (record_x),
+      .record_full_i (record_full),
+      .fuse_valid_o  (fuse_valid_o),
+      .fuse_ready_i  (fuse_ready_i),
+      .fuse_edge_o   (fuse_edge_o)
+  );
+
+  // ===========================================================================
+  // Reservation, the overflow rule
+  // ===========================================================================
+
+  assign eval_overflow = eval_valid && (reserve_q > AccW'(limit_i));
+  assign eval_accept   = eval_valid && !eval_overflow;
+  assign halted        = eval_overflow || overflow_q;
+
+  // ===========================================================================
+  // Pass control and counts
+  // ===========================================================================
+
+  assign growth_idle   = finds_idle && !pend_valid && !eval_busy;
+  assign swap          = growing_q && growth_idle && !pass_start_i && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      growing_q    <= 1'b0;
+      feeding_q    <= 1'b0;
+      overflow_q   <= 1'b0;
+      visits_q     <= '0;
+      fusions_q    <= '0;
+      reserve_q    <= '0;
+      grow_count_q <= '0;
+      pass_done_o  <= 1'b0;
+    end else begin
+      pass_done_o <= 1'b0;
+      if (clear_i) begin
+        growing_q    <= 1'b0;
+        feeding_q    <= 1'b0;
+        overflow_q   <= 1'b0;
+        grow_count_q <= '0;
+      end else if (pass_start_i) begin
+        growing_q  <= 1'b1;
+        feeding_q  <= 1'b1;
+        overflow_q <= 1'b0;
+        visits_q   <= '0;
+        fusions_q  <= '0;
+        reserve_q  <= pass_base_i + AccW'(CostPass + CostVisit + VisitFanout * StepFuseTree);
+      end else begin
+        if (eval_overflow) overflow_q <= 1'b1;
+        if (eval_accept) begin
+          visits_q <= visits_q + OddW'(1);
+          fusions_q <= fusions_q + FusW'(eval_full_count);
+          reserve_q <= reserve_q + AccW'(CostVisit) + AccW'(eval_full_count) * AccW'(StepFuseTree);
+          grow_count_q <= grow_count_q + StepW'(eval_inc_count);
+        end
+        if (swap) growing_q <= 1'b0;
+        if (feeding_q && !growing_q && growth_idle && feed_done) begin
+          feeding_q   <= 1'b0;
+          pass_done_o <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign pass_visits_o   = visits_q;
+  assign pass_fusions_o  = fusions_q;
+  assign pass_overflow_o = overflow_q;
+  assign grow_count_o    = grow_count_q;
+  assign busy_o          = growing_q || feeding_q || lookup_busy || write_busy;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Random initial state can show a clock edge at time zero, before reset.
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+  default disable iff (!sbq_checking); pass_from_rest :
+  assert property (@(posedge clk_i) pass_start_i |-> !busy_o);
+
+  fusion_after_lookups :
+  assert property (@(posedge clk_i) fuse_valid_o |-> finds_idle);
+`endif
+
+endmodule

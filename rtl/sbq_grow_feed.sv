@@ -1,0 +1,241 @@
+// =============================================================================
+// sbq_grow_feed.sv : fusion queue of one growth pass
+// =============================================================================
+
+`include "sbq_assert.svh"
+
+module sbq_grow_feed #(
+    parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
+    parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0],
+    parameter type fuse_edge_t = logic [2*$bits(vtx_t)+3:0]
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // window
+    input logic                                 clear_i,
+    input logic            [sbq_pkg::DistW-1:0] d_i,
+    input sbq_pkg::basis_e                      basis_i,
+    input logic            [   Cfg.LAYER_W-1:0] layers_i,
+    input logic                                 lower_open_i,
+    input logic                                 upper_open_i,
+
+    // pass control
+    input  logic pass_start_i,
+    input  logic start_i,
+    output logic done_o,
+
+    // edges of an evaluated vertex that reached their weight
+    input logic                      record_valid_i,
+    input vtx_t                      record_x_i,
+    input logic [sbq_pkg::DirDr-1:0] record_full_i,
+
+    // fusion queue toward the fusion unit
+    output logic       fuse_valid_o,
+    input  logic       fuse_ready_i,
+    output fuse_edge_t fuse_edge_o
+);
+
+  import sbq_pkg::*;
+
+  // ===========================================================================
+  // Sizes and types
+  // ===========================================================================
+
+  localparam int unsigned Dirs = int'(DirDr);
+  localparam int unsigned QueueDepth = Cfg.LAYERS_MAX * Cfg.S_MAX;
+  localparam int unsigned QueueAW = sbq_clog2(QueueDepth);
+  localparam int unsigned CountW = sbq_clog2(QueueDepth + 1);
+
+  // one record per vertex, its saturated edges in direction order
+  typedef struct packed {
+    vtx_t            x;
+    logic [Dirs-1:0] full;
+  } fuse_rec_t;
+
+  // field names fixed by the fusion interface
+  // verilator lint_off SYMRSVDWORD
+  typedef struct packed {
+    vtx_t x;
+    dir_e dir;
+    vtx_t far;
+    logic far_boundary;
+  } edge_t;
+  // verilator lint_on SYMRSVDWORD
+
+  function automatic logic [Dirs-1:0] lowest_one(logic [Dirs-1:0] bits);
+    return bits & (~bits + Dirs'(1));
+  endfunction
+
+  function automatic dir_e dir_of(logic [Dirs-1:0] onehot);
+    dir_e dir;
+    dir = DirNone;
+    for (int unsigned k = 0; k < Dirs; k++) begin
+      if (onehot[k]) dir = dir_e'(k + 1);
+    end
+    return dir;
+  endfunction
+
+  // ===========================================================================
+  // Queue memory
+  // ===========================================================================
+
+  logic      [ CountW-1:0] count_q;
+  logic                    queue_re;
+  logic      [QueueAW-1:0] queue_raddr;
+  fuse_rec_t               queue_rdata;
+  logic                    queue_we;
+  fuse_rec_t               queue_wdata;
+
+  assign queue_we    = record_valid_i && record_full_i != '0;
+  assign queue_wdata = '{x: record_x_i, full: record_full_i};
+
+  sbq_ram_1r1w #(
+      .Depth(QueueDepth),
+      .Width($bits(fuse_rec_t))
+  ) u_queue (
+      .clk_i  (clk_i),
+      .re_i   (queue_re),
+      .raddr_i(queue_raddr),
+      .rdata_o(queue_rdata),
+      .we_i   (queue_we),
+      .waddr_i(QueueAW'(count_q)),
+      .wdata_i(queue_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (clear_i || pass_start_i) begin
+      count_q <= '0;
+    end else if (queue_we) begin
+      count_q <= count_q + CountW'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Reader and expander
+  // ===========================================================================
+
+  logic      [CountW-1:0] index_q;
+  logic                   pending_q;
+  logic                   next_valid_q;
+  fuse_rec_t              next_q;
+  logic                   rec_valid_q;
+  fuse_rec_t              rec_q;
+  logic                   rec_free;
+  logic                   rec_issue;
+  logic      [       1:0] rec_held;
+  logic      [  Dirs-1:0] rec_pick;
+  logic                   rec_last;
+  edge_t                  feed_edge;
+  vtx_t                   feed_far;
+  logic                   feed_far_boundary;
+
+  assign rec_pick = lowest_one(rec_q.full);
+  assign rec_last = (rec_q.full == rec_pick);
+  assign rec_free = !rec_valid_q || (fuse_ready_i && rec_last);
+  assign rec_held = 2'(rec_valid_q && !(fuse_ready_i && rec_last)) + 2'(next_valid_q) +
+      2'(pending_q);
+  assign rec_issue = start_i && (index_q < count_q) && rec_held <= 2'd1;
+
+  assign queue_re = rec_issue;
+  assign queue_raddr = QueueAW'(index_q);
+
+  sbq_nbr #(
+      .Cfg  (Cfg),
+      .vtx_t(vtx_t)
+  ) u_feed_nbr (
+      .d_i           (d_i),
+      .basis_i       (basis_i),
+      .layers_i      (layers_i),
+      .lower_open_i  (lower_open_i),
+      .upper_open_i  (upper_open_i),
+      .vtx_i         (rec_q.x),
+      .dir_i         (dir_of(rec_pick)),
+      .far_o         (feed_far),
+      .far_boundary_o(feed_far_boundary),
+      // edge outputs are not needed for a far end
+      // verilator lint_off PINCONNECTEMPTY
+      .exists_o      (),
+      .owner_o       (),
+      .slot_o        (),
+      .time_o        (),
+      .data_r_o      (),
+      .data_c_o      ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign feed_edge = '{
+          x: rec_q.x,
+          dir: dir_of(rec_pick),
+          far: feed_far,
+          far_boundary: feed_far_boundary
+      };
+
+  assign fuse_valid_o = rec_valid_q;
+  assign fuse_edge_o = fuse_edge_t'(feed_edge);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q      <= '0;
+      pending_q    <= 1'b0;
+      next_valid_q <= 1'b0;
+      next_q       <= '0;
+      rec_valid_q  <= 1'b0;
+      rec_q        <= '0;
+    end else if (clear_i || pass_start_i) begin
+      index_q      <= '0;
+      pending_q    <= 1'b0;
+      next_valid_q <= 1'b0;
+      rec_valid_q  <= 1'b0;
+    end else begin
+      pending_q <= rec_issue;
+      if (rec_issue) index_q <= index_q + CountW'(1);
+
+      if (rec_free) begin
+        if (next_valid_q) begin
+          rec_valid_q <= 1'b1;
+          rec_q       <= next_q;
+        end else if (pending_q) begin
+          rec_valid_q <= 1'b1;
+          rec_q       <= queue_rdata;
+        end else begin
+          rec_valid_q <= 1'b0;
+        end
+      end else if (rec_valid_q && fuse_ready_i) begin
+        rec_q.full <= rec_q.full & ~rec_pick;
+      end
+
+      if (pending_q && (next_valid_q || !rec_free)) begin
+        next_valid_q <= 1'b1;
+        next_q       <= queue_rdata;
+      end else if (rec_free) begin
+        next_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign done_o = index_q == count_q && !pending_q && !next_valid_q && !rec_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Random initial state can show a clock edge at time zero, before reset.
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+  default disable iff (!sbq_checking); queue_fits :
+  assert property (@(posedge clk_i) 32'(count_q) <= QueueDepth);
+
+  fuse_entry_stable :
+  assert property (@(posedge clk_i)
+      fuse_valid_o && !fuse_ready_i && !clear_i && !pass_start_i |=> fuse_valid_o && $stable(
+      fuse_edge_o
+  ));
+
+  record_lands_free :
+  assert property (@(posedge clk_i) pending_q |-> !(next_valid_q && !rec_free));
+`endif
+
+endmodule

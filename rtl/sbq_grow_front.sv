@@ -1,0 +1,400 @@
+// =============================================================================
+// sbq_grow_front.sv : frontier lists, reader and activity lookups
+// =============================================================================
+
+`include "sbq_assert.svh"
+
+module sbq_grow_front #(
+    parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
+    parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0]
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // window
+    input logic                                 clear_i,
+    input logic            [sbq_pkg::DistW-1:0] d_i,
+    input sbq_pkg::basis_e                      basis_i,
+    input logic            [   Cfg.LAYER_W-1:0] layers_i,
+    input logic                                 lower_open_i,
+    input logic                                 upper_open_i,
+
+    // pass control
+    input  logic pass_start_i,
+    input  logic growing_i,
+    input  logic halted_i,
+    input  logic swap_i,
+    output logic front_empty_o,
+    output logic finds_idle_o,
+    output logic lookup_busy_o,
+
+    // loaded defects, appended to the frontier
+    input logic load_valid_i,
+    input vtx_t load_vtx_i,
+
+    // evaluated vertex, appended to the next frontier
+    input logic                      record_valid_i,
+    input vtx_t                      record_x_i,
+    input logic [sbq_pkg::DirDr-1:0] record_take_i,
+    input logic                      record_self_i,
+
+    // root lookup for the activity test
+    output logic find_valid_o,
+    input  logic find_ready_i,
+    output vtx_t find_vtx_o,
+    input  logic find_rsp_valid_i,
+    input  logic find_rsp_parity_i,
+    input  logic find_rsp_flag_i,
+
+    // answered vertices toward the evaluation
+    output logic pend_valid_o,
+    output vtx_t pend_vtx_o,
+    output logic pend_active_o,
+    input  logic pend_pop_i
+);
+
+  import sbq_pkg::*;
+
+  // ===========================================================================
+  // Sizes and types
+  // ===========================================================================
+
+  localparam int unsigned Dirs = int'(DirDr);
+  localparam int unsigned FrontDepth = Cfg.LAYERS_MAX * Cfg.S_MAX;
+  localparam int unsigned FrontAW = sbq_clog2(FrontDepth);
+  localparam int unsigned CountW = sbq_clog2(FrontDepth + 1);
+  localparam int unsigned PendDepth = 8;
+  localparam int unsigned PendW = 3;
+  localparam int unsigned VfDepth = 4;
+  localparam int unsigned VfW = 2;
+
+  // next-frontier record: far ends taken, then the vertex itself
+  typedef struct packed {
+    vtx_t            x;
+    logic [Dirs-1:0] take;
+    logic            self;
+  } front_rec_t;
+
+  function automatic logic [Dirs-1:0] lowest_one(logic [Dirs-1:0] bits);
+    return bits & (~bits + Dirs'(1));
+  endfunction
+
+  function automatic dir_e dir_of(logic [Dirs-1:0] onehot);
+    dir_e dir;
+    dir = DirNone;
+    for (int unsigned k = 0; k < Dirs; k++) begin
+      if (onehot[k]) dir = dir_e'(k + 1);
+    end
+    return dir;
+  endfunction
+
+  // ===========================================================================
+  // Frontier lists, ping-pong
+  // ===========================================================================
+
+  logic                     front_buf_q;
+  logic       [ CountW-1:0] front_count_q;
+  logic       [ CountW-1:0] next_count_q;
+
+  logic       [        1:0] front_re;
+  logic       [FrontAW-1:0] front_raddr;
+  front_rec_t [        1:0] front_rdata;
+  logic       [        1:0] front_we;
+  logic       [FrontAW-1:0] front_waddr;
+  front_rec_t               front_wdata;
+
+  for (genvar b = 0; b < 2; b++) begin : g_front
+    sbq_ram_1r1w #(
+        .Depth(FrontDepth),
+        .Width($bits(front_rec_t))
+    ) u_ram (
+        .clk_i  (clk_i),
+        .re_i   (front_re[b]),
+        .raddr_i(front_raddr),
+        .rdata_o(front_rdata[b]),
+        .we_i   (front_we[b]),
+        .waddr_i(front_waddr),
+        .wdata_i(front_wdata)
+    );
+  end
+
+  // loads fill list 0, evaluated vertices the list of the next pass
+  always_comb begin
+    front_we    = '0;
+    front_waddr = FrontAW'(next_count_q);
+    front_wdata = '{x: record_x_i, take: record_take_i, self: record_self_i};
+    if (load_valid_i) begin
+      front_we[0] = 1'b1;
+      front_waddr = FrontAW'(front_count_q);
+      front_wdata = '{x: load_vtx_i, take: '0, self: 1'b1};
+    end else if (record_valid_i) begin
+      front_we[!front_buf_q] = (record_take_i != '0) || record_self_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_buf_q   <= 1'b0;
+      front_count_q <= '0;
+      next_count_q  <= '0;
+    end else if (clear_i) begin
+      front_buf_q   <= 1'b0;
+      front_count_q <= '0;
+      next_count_q  <= '0;
+    end else if (pass_start_i) begin
+      next_count_q <= '0;
+    end else begin
+      if (load_valid_i) front_count_q <= front_count_q + CountW'(1);
+      if (record_valid_i && !load_valid_i && ((record_take_i != '0) || record_self_i)) begin
+        next_count_q <= next_count_q + CountW'(1);
+      end
+      if (swap_i) begin
+        front_buf_q   <= !front_buf_q;
+        front_count_q <= next_count_q;
+      end
+    end
+  end
+
+  assign front_empty_o = front_count_q == '0;
+
+  // ===========================================================================
+  // Reader and expander
+  // ===========================================================================
+
+  logic       [ CountW-1:0] rd_index_q;
+  logic                     rd_pending_q;
+  logic                     rd_buf_q;
+  logic                     next_valid_q;
+  front_rec_t               next_q;
+  logic                     rec_valid_q;
+  front_rec_t               rec_q;
+  logic                     rec_done;
+  logic                     rec_free;
+  logic                     rec_issue;
+  logic       [        1:0] rec_held;
+  logic                     reader_done;
+  logic       [   Dirs-1:0] rec_pick;
+  vtx_t                     expand_far;
+
+  logic       [      VfW:0] vf_count_q;
+  vtx_t       [VfDepth-1:0] vf_q;
+  logic       [    VfW-1:0] vf_head_q;
+  logic       [    VfW-1:0] vf_tail_q;
+  logic                     vf_push;
+  logic                     vf_pop;
+  vtx_t                     vf_push_vtx;
+
+  assign rec_pick = lowest_one(rec_q.take);
+  assign vf_push = rec_valid_q && (vf_count_q < (VfW + 1)'(VfDepth)) && !halted_i;
+  assign rec_done = vf_push && ((rec_q.take == '0) || (rec_q.take == rec_pick && !rec_q.self));
+  assign rec_free = !rec_valid_q || rec_done;
+
+  // A read is started only when its word has a register to land in, so one
+  // record is read per cycle while the expander keeps up.
+  assign rec_held = 2'(rec_valid_q && !rec_done) + 2'(next_valid_q) + 2'(rd_pending_q);
+  assign rec_issue = growing_i && !halted_i && (rd_index_q < front_count_q) && rec_held <= 2'd1;
+  assign reader_done = rd_index_q == front_count_q && !rd_pending_q && !next_valid_q &&
+      !rec_valid_q && vf_count_q == '0;
+
+  sbq_nbr #(
+      .Cfg  (Cfg),
+      .vtx_t(vtx_t)
+  ) u_expand_nbr (
+      .d_i           (d_i),
+      .basis_i       (basis_i),
+      .layers_i      (layers_i),
+      .lower_open_i  (lower_open_i),
+      .upper_open_i  (upper_open_i),
+      .vtx_i         (rec_q.x),
+      .dir_i         (dir_of(rec_pick)),
+      .far_o         (expand_far),
+      // edge outputs are not needed for a far end
+      // verilator lint_off PINCONNECTEMPTY
+      .exists_o      (),
+      .far_boundary_o(),
+      .owner_o       (),
+      .slot_o        (),
+      .time_o        (),
+      .data_r_o      (),
+      .data_c_o      ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign vf_push_vtx = (rec_q.take != '0) ? expand_far : rec_q.x;
+
+  always_comb begin
+    front_re           = '0;
+    front_raddr        = FrontAW'(rd_index_q);
+    front_re[rd_buf_q] = rec_issue;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_index_q   <= '0;
+      rd_pending_q <= 1'b0;
+      rd_buf_q     <= 1'b0;
+      next_valid_q <= 1'b0;
+      next_q       <= '0;
+      rec_valid_q  <= 1'b0;
+      rec_q        <= '0;
+    end else if (clear_i || pass_start_i || halted_i) begin
+      rd_index_q   <= '0;
+      rd_pending_q <= 1'b0;
+      rd_buf_q     <= clear_i ? 1'b0 : front_buf_q;
+      next_valid_q <= 1'b0;
+      rec_valid_q  <= 1'b0;
+    end else begin
+      rd_pending_q <= rec_issue;
+      if (rec_issue) rd_index_q <= rd_index_q + CountW'(1);
+
+      // landing register, then the expanding record
+      if (rec_free) begin
+        if (next_valid_q) begin
+          rec_valid_q <= 1'b1;
+          rec_q       <= next_q;
+        end else if (rd_pending_q) begin
+          rec_valid_q <= 1'b1;
+          rec_q       <= front_rdata[rd_buf_q];
+        end else begin
+          rec_valid_q <= 1'b0;
+        end
+      end else if (vf_push) begin
+        rec_q.take <= rec_q.take & ~rec_pick;
+      end
+
+      if (rd_pending_q && (next_valid_q || !rec_free)) begin
+        next_valid_q <= 1'b1;
+        next_q       <= front_rdata[rd_buf_q];
+      end else if (rec_free) begin
+        next_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // vertex FIFO
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vf_count_q <= '0;
+      vf_head_q  <= '0;
+      vf_tail_q  <= '0;
+    end else if (clear_i || pass_start_i) begin
+      vf_count_q <= '0;
+      vf_head_q  <= '0;
+      vf_tail_q  <= '0;
+    end else begin
+      if (vf_push) vf_tail_q <= vf_tail_q + VfW'(1);
+      if (vf_pop) vf_head_q <= vf_head_q + VfW'(1);
+      vf_count_q <= vf_count_q + (VfW + 1)'(vf_push) - (VfW + 1)'(vf_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vf_push) vf_q[vf_tail_q] <= vf_push_vtx;
+  end
+
+  // ===========================================================================
+  // Activity lookups
+  // ===========================================================================
+
+  logic                 find_hold_q;
+  logic                 find_fire;
+  logic [      PendW:0] pend_count_q;
+  logic [      PendW:0] out_count_q;
+  vtx_t [PendDepth-1:0] pend_vtx_q;
+  logic [PendDepth-1:0] pend_active_q;
+  logic [    PendW-1:0] pend_head_q;
+  logic [    PendW-1:0] pend_tail_q;
+  logic [    PendW-1:0] pend_rsp_q;
+  logic [      PendW:0] pend_ready_q;
+
+  // a request once shown is held until taken, also across an overflow stop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      find_hold_q <= 1'b0;
+    end else if (clear_i) begin
+      find_hold_q <= 1'b0;
+    end else begin
+      find_hold_q <= find_valid_o && !find_ready_i;
+    end
+  end
+
+  assign find_valid_o = find_hold_q || growing_i && !halted_i && (vf_count_q != '0) &&
+      (pend_count_q < (PendW + 1)'(PendDepth));
+  assign find_vtx_o = vf_q[vf_head_q];
+  assign find_fire = find_valid_o && find_ready_i;
+  assign vf_pop = find_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_count_q <= '0;
+      out_count_q  <= '0;
+      pend_head_q  <= '0;
+      pend_tail_q  <= '0;
+      pend_rsp_q   <= '0;
+      pend_ready_q <= '0;
+    end else if (clear_i) begin
+      pend_count_q <= '0;
+      out_count_q  <= '0;
+      pend_head_q  <= '0;
+      pend_tail_q  <= '0;
+      pend_rsp_q   <= '0;
+      pend_ready_q <= '0;
+    end else begin
+      out_count_q <= out_count_q + (PendW + 1)'(find_fire) - (PendW + 1)'(find_rsp_valid_i);
+      if (halted_i) begin
+        // answers still owed are dropped; the pointers restart with the next window
+        pend_count_q <= '0;
+        pend_ready_q <= '0;
+      end else begin
+        if (find_fire) pend_tail_q <= pend_tail_q + PendW'(1);
+        if (find_rsp_valid_i) pend_rsp_q <= pend_rsp_q + PendW'(1);
+        if (pend_pop_i) pend_head_q <= pend_head_q + PendW'(1);
+        pend_count_q <= pend_count_q + (PendW + 1)'(find_fire) - (PendW + 1)'(pend_pop_i);
+        pend_ready_q <= pend_ready_q + (PendW + 1)'(find_rsp_valid_i) - (PendW + 1)'(pend_pop_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (find_fire) pend_vtx_q[pend_tail_q] <= vf_q[vf_head_q];
+    if (find_rsp_valid_i) pend_active_q[pend_rsp_q] <= find_rsp_parity_i && !find_rsp_flag_i;
+  end
+
+  assign pend_valid_o = pend_ready_q != '0 && !halted_i;
+  assign pend_vtx_o = pend_vtx_q[pend_head_q];
+  assign pend_active_o = pend_active_q[pend_head_q];
+
+  // After an overflow stop the answers still owed are dropped as they come,
+  // because the fusion unit gives them ahead of any union queued behind them.
+  assign finds_idle_o = !growing_i ||
+      !find_hold_q && (halted_i || reader_done && out_count_q == '0);
+  assign lookup_busy_o = out_count_q != '0 || find_hold_q || pend_ready_q != '0;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Random initial state can show a clock edge at time zero, before reset.
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+  default disable iff (!sbq_checking); response_expected :
+  assert property (@(posedge clk_i) find_rsp_valid_i |-> out_count_q != '0);
+
+  next_list_fits :
+  assert property (@(posedge clk_i) 32'(next_count_q) <= FrontDepth);
+
+  pop_has_answer :
+  assert property (@(posedge clk_i) pend_pop_i |-> pend_valid_o);
+
+  find_request_stable :
+  assert property (@(posedge clk_i)
+      find_valid_o && !find_ready_i && !halted_i && !clear_i |=>
+      find_valid_o && $stable(
+      find_vtx_o
+  ));
+
+  record_lands_free :
+  assert property (@(posedge clk_i) rd_pending_q |-> !(next_valid_q && !rec_free));
+`endif
+
+endmodule

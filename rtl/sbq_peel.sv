@@ -1,0 +1,718 @@
+// =============================================================================
+// sbq_peel.sv : peeling unit, tree edges to corrections
+// =============================================================================
+
+`include "sbq_assert.svh"
+
+module sbq_peel #(
+    parameter sbq_pkg::sbq_cfg_t Cfg          = sbq_pkg::SbqCfgDefault,
+    parameter type               vtx_t        = logic,
+    parameter type               fuse_edge_t  = logic,
+    parameter type               correction_t = logic
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // window start and memory scrub
+    input logic                     clear_i,
+    input logic [sbq_pkg::TagW-1:0] tag_i,
+    input logic                     scrub_valid_i,
+    input logic [    Cfg.VTX_W-1:0] scrub_addr_i,
+
+    // window geometry
+    input logic            [sbq_pkg::DistW-1:0] d_i,
+    input sbq_pkg::basis_e                      basis_i,
+    input logic            [   Cfg.LAYER_W-1:0] layers_i,
+    input logic                                 lower_open_i,
+    input logic                                 upper_open_i,
+
+    // loaded defects
+    input logic init_valid_i,
+    input vtx_t init_vtx_i,
+
+    // tree edges from the fusion unit
+    input  logic                          tree_valid_i,
+    input  fuse_edge_t                    tree_edge_i,
+    output logic       [Cfg.DEFECT_W-1:0] tree_count_o,
+
+    // peeling
+    input  logic start_i,
+    output logic done_o,
+
+    // root lookup for the peelable test
+    output logic pfind_valid_o,
+    input  logic pfind_ready_i,
+    output vtx_t pfind_vtx_o,
+    input  logic pfind_rsp_valid_i,
+    input  logic pfind_rsp_parity_i,
+    input  logic pfind_rsp_flag_i,
+
+    // corrected edges
+    output logic       corr_valid_o,
+    output fuse_edge_t corr_edge_o
+);
+
+  // ===========================================================================
+  // Parameters and types
+  // ===========================================================================
+
+  localparam int unsigned Half = Cfg.HALF;
+  localparam int unsigned BankDepth = (Cfg.LAYERS_MAX + 1) * Half * Half;
+  localparam int unsigned IdxW = sbq_pkg::sbq_clog2(BankDepth);
+  localparam int unsigned ListDepth = Cfg.LAYERS_MAX * Cfg.S_MAX;
+  localparam int unsigned ListW = Cfg.DEFECT_W;
+  localparam int unsigned EdgeW = $bits(fuse_edge_t);
+  localparam int unsigned WalkDepth = 4;
+  localparam int unsigned PendDepth = 16;
+  localparam int unsigned PendW = 5;
+  localparam int unsigned SkidDepth = 2;
+
+  typedef logic [IdxW-1:0] idx_t;
+  typedef logic [ListW-1:0] list_ptr_t;
+
+  // peel state of one vertex
+  typedef struct packed {
+    logic [sbq_pkg::TagW-1:0] tag;
+    logic [2:0]               degree;
+    logic [2:0]               dxor;
+    logic                     defect;
+  } state_word_t;
+
+  typedef struct packed {
+    logic [2:0] degree;
+    logic [2:0] dxor;
+    logic       defect;
+  } state_t;
+
+  typedef struct packed {
+    logic   valid;
+    idx_t   index;
+    state_t state;
+  } bank_write_t;
+
+  typedef struct packed {
+    fuse_edge_t tree;
+    logic       x_leaf;
+    logic       far_leaf;
+  } pend_t;
+
+  typedef enum logic [1:0] {
+    PhBuild = 2'd0,
+    PhWalk  = 2'd1,
+    PhPeel  = 2'd2
+  } phase_e;
+
+  localparam int unsigned StateW = $bits(state_word_t);
+
+  // Vertices alternate between two banks by the parity of layer + row, so
+  // the two ends of every edge sit in different banks.
+  function automatic logic bank_of(vtx_t vtx);
+    return vtx.layer[0] ^ vtx.plaq.i[0];
+  endfunction
+
+  function automatic idx_t index_of(vtx_t vtx);
+    return idx_t'(vtx.layer) * idx_t'(Half * Half) +
+        idx_t'(vtx.plaq.i[Cfg.ROW_W-1:1]) * idx_t'(Half) + idx_t'(vtx.plaq.jh);
+  endfunction
+
+  function automatic logic [2:0] opposite(logic [2:0] dir);
+    return 3'd7 - dir;
+  endfunction
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  phase_e                  phase_q;
+
+  // state banks
+  logic        [      1:0] bank_re;
+  idx_t                    bank_raddr       [2];
+  state_word_t             bank_rdata       [2];
+  logic        [      1:0] bank_we;
+  idx_t                    bank_waddr       [2];
+  state_word_t             bank_wdata       [2];
+  bank_write_t             last_write_q     [2];
+  idx_t                    bank_read_index_q[2];
+  state_t                  bank_state       [2];
+
+  // build
+  logic                    build_q;
+  fuse_edge_t              build_edge_q;
+  list_ptr_t               tree_count_q;
+
+  // tree list
+  logic                    list_re;
+  list_ptr_t               list_raddr;
+  fuse_edge_t              list_rdata;
+
+  // walk
+  list_ptr_t               walk_ptr_q;
+  logic                    walk_read_q;
+  logic                    walk_push_ready;
+  logic                    walk_valid;
+  fuse_edge_t              walk_edge;
+  logic        [      2:0] walk_count;
+  logic                    walk_fire;
+  logic                    walk_land_q;
+  fuse_edge_t              walk_land_edge_q;
+  logic                    pend_push_ready;
+  logic                    pend_valid;
+  pend_t                   pend_head;
+  pend_t                   pend_entry;
+  logic        [      4:0] pend_count;
+  logic        [PendW-1:0] outstanding_q;
+  logic                    peelable;
+  logic                    walk_done;
+
+  // leaf queue
+  logic                    leaf_we;
+  fuse_edge_t              leaf_wdata;
+  list_ptr_t               leaf_wr_q;
+  list_ptr_t               leaf_rd_q;
+  logic                    leaf_re;
+  fuse_edge_t              leaf_rdata;
+  logic                    leaf_read_q;
+  logic                    skid_push_ready;
+  logic                    skid_valid;
+  fuse_edge_t              skid_edge;
+  logic        [      1:0] skid_count;
+  logic                    skid_pop;
+
+  // peel pipeline
+  logic                    bypass_q;
+  fuse_edge_t              bypass_edge_q;
+  logic                    issue;
+  fuse_edge_t              issue_edge;
+  logic                    decide_q;
+  fuse_edge_t              decide_edge_q;
+  state_t                  leaf_state;
+  state_t                  far_state;
+  state_t                  far_next;
+  logic                    remove;
+  logic                    new_leaf;
+  logic                    nbr_exists;
+  vtx_t                    nbr_far;
+  logic                    nbr_far_boundary;
+  logic                    peel_done;
+  logic                    corr_valid_q;
+  fuse_edge_t              corr_edge_q;
+  logic                    done_q;
+
+  // ===========================================================================
+  // Phase
+  // ===========================================================================
+
+  assign walk_done = walk_ptr_q == tree_count_q && !walk_valid && !walk_read_q && !walk_land_q &&
+      outstanding_q == '0 && !pend_valid;
+
+  assign peel_done = leaf_rd_q == leaf_wr_q && !leaf_read_q && !skid_valid && !decide_q &&
+      !bypass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PhBuild;
+      done_q  <= 1'b0;
+    end else if (clear_i) begin
+      phase_q <= PhBuild;
+      done_q  <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      unique case (phase_q)
+        PhBuild: if (start_i) phase_q <= PhWalk;
+        PhWalk:  if (walk_done && !build_q) phase_q <= PhPeel;
+        default: begin
+          if (peel_done) begin
+            phase_q <= PhBuild;
+            done_q  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign done_o = done_q;
+
+  // ===========================================================================
+  // State banks
+  // ===========================================================================
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    sbq_ram_1r1w #(
+        .Depth(BankDepth),
+        .Width(StateW)
+    ) u_state (
+        .clk_i  (clk_i),
+        .re_i   (bank_re[b]),
+        .raddr_i(bank_raddr[b]),
+        .rdata_o(bank_rdata[b]),
+        .we_i   (bank_we[b]),
+        .waddr_i(bank_waddr[b]),
+        .wdata_i(bank_wdata[b])
+    );
+
+    // A read misses the write of its own cycle, which is the one in
+    // last_write_q when the data lands.
+    always_comb begin
+      bank_state[b] = '0;
+      if (bank_rdata[b].tag == tag_i) begin
+        bank_state[b] = '{
+            degree: bank_rdata[b].degree,
+            dxor: bank_rdata[b].dxor,
+            defect: bank_rdata[b].defect
+        };
+      end
+      if (last_write_q[b].valid && last_write_q[b].index == bank_read_index_q[b]) begin
+        bank_state[b] = last_write_q[b].state;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < 2; b++) begin
+        bank_read_index_q[b] <= '0;
+        last_write_q[b]      <= '0;
+      end
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (bank_re[b]) bank_read_index_q[b] <= bank_raddr[b];
+        last_write_q[b].valid <= bank_we[b] && !scrub_valid_i;
+        last_write_q[b].index <= bank_waddr[b];
+        last_write_q[b].state <= '{
+            degree: bank_wdata[b].degree,
+            dxor: bank_wdata[b].dxor,
+            defect: bank_wdata[b].defect
+        };
+      end
+    end
+  end
+
+  // reads: one phase owns the ports at a time
+  always_comb begin
+    vtx_t read_x;
+    vtx_t read_far;
+    logic use_far;
+    logic active;
+    unique case (phase_q)
+      PhBuild: begin
+        active   = tree_valid_i && !clear_i;
+        read_x   = tree_edge_i.x;
+        read_far = tree_edge_i.far;
+        use_far  = !tree_edge_i.far_boundary;
+      end
+      PhWalk: begin
+        active   = walk_fire;
+        read_x   = walk_edge.x;
+        read_far = walk_edge.far;
+        use_far  = !walk_edge.far_boundary;
+      end
+      default: begin
+        active   = issue;
+        read_x   = issue_edge.x;
+        read_far = issue_edge.far;
+        use_far  = !issue_edge.far_boundary;
+      end
+    endcase
+    bank_re       = '0;
+    bank_raddr[0] = index_of(read_x);
+    bank_raddr[1] = index_of(read_x);
+    if (active) begin
+      bank_re[bank_of(read_x)] = 1'b1;
+      if (use_far) begin
+        bank_re[bank_of(read_far)]    = 1'b1;
+        bank_raddr[bank_of(read_far)] = index_of(read_far);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Tree-edge list and degree build
+  // ===========================================================================
+
+  sbq_ram_1r1w #(
+      .Depth(ListDepth),
+      .Width(EdgeW)
+  ) u_list (
+      .clk_i  (clk_i),
+      .re_i   (list_re),
+      .raddr_i(list_raddr),
+      .rdata_o(list_rdata),
+      .we_i   (tree_valid_i && !clear_i),
+      .waddr_i(tree_count_q),
+      .wdata_i(tree_edge_i)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_count_q <= '0;
+      build_q      <= 1'b0;
+      build_edge_q <= '0;
+    end else if (clear_i) begin
+      tree_count_q <= '0;
+      build_q      <= 1'b0;
+    end else begin
+      build_q <= tree_valid_i;
+      if (tree_valid_i) begin
+        tree_count_q <= tree_count_q + ListW'(1);
+        build_edge_q <= tree_edge_i;
+      end
+    end
+  end
+
+  assign tree_count_o = tree_count_q;
+
+  // ===========================================================================
+  // Walk over the tree-edge list
+  // ===========================================================================
+
+  assign list_re    = phase_q == PhWalk && walk_ptr_q != tree_count_q &&
+      32'(walk_count) + 32'(walk_read_q) < WalkDepth - 1;
+  assign list_raddr = walk_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_ptr_q       <= '0;
+      walk_read_q      <= 1'b0;
+      walk_land_q      <= 1'b0;
+      walk_land_edge_q <= '0;
+      outstanding_q    <= '0;
+    end else if (clear_i) begin
+      walk_ptr_q    <= '0;
+      walk_read_q   <= 1'b0;
+      walk_land_q   <= 1'b0;
+      outstanding_q <= '0;
+    end else begin
+      walk_read_q <= list_re;
+      if (list_re) walk_ptr_q <= walk_ptr_q + ListW'(1);
+      walk_land_q <= walk_fire;
+      if (walk_fire) walk_land_edge_q <= walk_edge;
+      outstanding_q <= outstanding_q + PendW'(walk_fire) - PendW'(pfind_rsp_valid_i);
+    end
+  end
+
+  sbq_fifo #(
+      .Depth (WalkDepth),
+      .data_t(fuse_edge_t)
+  ) u_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (clear_i),
+      .push_valid_i(walk_read_q && !clear_i),
+      .push_ready_o(walk_push_ready),
+      .push_data_i (list_rdata),
+      .pop_valid_o (walk_valid),
+      .pop_ready_i (walk_fire),
+      .pop_data_o  (walk_edge),
+      .count_o     (walk_count)
+  );
+
+  // one lookup per tree edge; both ends share the cluster
+  assign pfind_valid_o = phase_q == PhWalk && walk_valid && 32'(outstanding_q) < PendDepth - 2;
+  assign pfind_vtx_o = walk_edge.x;
+  assign walk_fire = pfind_valid_o && pfind_ready_i;
+
+  // both degrees land a cycle after the lookup leaves
+  assign pend_entry = '{
+          tree: walk_land_edge_q,
+          x_leaf: bank_state[bank_of(walk_land_edge_q.x)].degree == 3'd1,
+          far_leaf:
+          !
+          walk_land_edge_q.far_boundary
+          &&
+          bank_state[bank_of(walk_land_edge_q.far)].degree
+          == 3'd1
+      };
+
+  sbq_fifo #(
+      .Depth (PendDepth),
+      .data_t(pend_t)
+  ) u_pend (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (clear_i),
+      .push_valid_i(walk_land_q && !clear_i),
+      .push_ready_o(pend_push_ready),
+      .push_data_i (pend_entry),
+      .pop_valid_o (pend_valid),
+      .pop_ready_i (pfind_rsp_valid_i),
+      .pop_data_o  (pend_head),
+      .count_o     (pend_count)
+  );
+
+  // An edge with two leaf ends is a whole tree, so one end is enough.
+  assign peelable = !pfind_rsp_parity_i || pfind_rsp_flag_i;
+
+  always_comb begin
+    leaf_we    = 1'b0;
+    leaf_wdata = pend_head.tree;
+    if (pfind_rsp_valid_i && peelable && !clear_i) begin
+      if (pend_head.x_leaf) begin
+        leaf_we = 1'b1;
+      end else if (pend_head.far_leaf) begin
+        leaf_we                 = 1'b1;
+        leaf_wdata.x            = pend_head.tree.far;
+        leaf_wdata.dir          = sbq_pkg::dir_e'(opposite(pend_head.tree.dir));
+        leaf_wdata.far          = pend_head.tree.x;
+        leaf_wdata.far_boundary = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Leaf queue
+  // ===========================================================================
+
+  sbq_ram_1r1w #(
+      .Depth(ListDepth),
+      .Width(EdgeW)
+  ) u_leaf (
+      .clk_i  (clk_i),
+      .re_i   (leaf_re),
+      .raddr_i(leaf_rd_q),
+      .rdata_o(leaf_rdata),
+      .we_i   (leaf_we),
+      .waddr_i(leaf_wr_q),
+      .wdata_i(leaf_wdata)
+  );
+
+  assign leaf_re = phase_q == PhPeel && leaf_rd_q != leaf_wr_q &&
+      32'(skid_count) + 32'(leaf_read_q) < SkidDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaf_wr_q   <= '0;
+      leaf_rd_q   <= '0;
+      leaf_read_q <= 1'b0;
+    end else if (clear_i) begin
+      leaf_wr_q   <= '0;
+      leaf_rd_q   <= '0;
+      leaf_read_q <= 1'b0;
+    end else begin
+      leaf_read_q <= leaf_re;
+      if (leaf_re) leaf_rd_q <= leaf_rd_q + ListW'(1);
+      if (leaf_we) leaf_wr_q <= leaf_wr_q + ListW'(1);
+    end
+  end
+
+  sbq_fifo #(
+      .Depth (SkidDepth),
+      .data_t(fuse_edge_t)
+  ) u_skid (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (clear_i),
+      .push_valid_i(leaf_read_q && !clear_i),
+      .push_ready_o(skid_push_ready),
+      .push_data_i (leaf_rdata),
+      .pop_valid_o (skid_valid),
+      .pop_ready_i (skid_pop),
+      .pop_data_o  (skid_edge),
+      .count_o     (skid_count)
+  );
+
+  // ===========================================================================
+  // Peel pipeline
+  // ===========================================================================
+
+  // A vertex left with one edge goes straight back in, ahead of the queue, so
+  // a chain is peeled at one edge per two cycles.
+  assign skid_pop   = phase_q == PhPeel && !bypass_q && skid_valid;
+  assign issue      = phase_q == PhPeel && (bypass_q || skid_valid);
+  assign issue_edge = bypass_q ? bypass_edge_q : skid_edge;
+
+  assign leaf_state = bank_state[bank_of(decide_edge_q.x)];
+  assign far_state  = bank_state[bank_of(decide_edge_q.far)];
+  assign remove     = decide_q && leaf_state.degree == 3'd1;
+
+  always_comb begin
+    far_next        = far_state;
+    far_next.degree = far_state.degree - 3'd1;
+    far_next.dxor   = far_state.dxor ^ opposite(decide_edge_q.dir);
+    far_next.defect = far_state.defect ^ leaf_state.defect;
+  end
+
+  assign new_leaf = remove && !decide_edge_q.far_boundary && far_next.degree == 3'd1;
+
+  sbq_nbr #(
+      .Cfg  (Cfg),
+      .vtx_t(vtx_t)
+  ) u_nbr (
+      .d_i           (d_i),
+      .basis_i       (basis_i),
+      .layers_i      (layers_i),
+      .lower_open_i  (lower_open_i),
+      .upper_open_i  (upper_open_i),
+      .vtx_i         (decide_edge_q.far),
+      .dir_i         (sbq_pkg::dir_e'(far_next.dxor)),
+      .exists_o      (nbr_exists),
+      .far_o         (nbr_far),
+      .far_boundary_o(nbr_far_boundary),
+      // edge address outputs are not needed for a far end
+      // verilator lint_off PINCONNECTEMPTY
+      .owner_o       (),
+      .slot_o        (),
+      .time_o        (),
+      .data_r_o      (),
+      .data_c_o      ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_q      <= 1'b0;
+      decide_edge_q <= '0;
+      bypass_q      <= 1'b0;
+      bypass_edge_q <= '0;
+      corr_valid_q  <= 1'b0;
+      corr_edge_q   <= '0;
+    end else if (clear_i) begin
+      decide_q     <= 1'b0;
+      bypass_q     <= 1'b0;
+      corr_valid_q <= 1'b0;
+    end else begin
+      decide_q <= issue;
+      if (issue) decide_edge_q <= issue_edge;
+      bypass_q <= new_leaf;
+      if (new_leaf) begin
+        bypass_edge_q.x            <= decide_edge_q.far;
+        bypass_edge_q.dir          <= sbq_pkg::dir_e'(far_next.dxor);
+        bypass_edge_q.far          <= nbr_far;
+        bypass_edge_q.far_boundary <= nbr_far_boundary;
+      end
+      corr_valid_q <= remove && leaf_state.defect;
+      if (remove) corr_edge_q <= decide_edge_q;
+    end
+  end
+
+  assign corr_valid_o = corr_valid_q;
+  assign corr_edge_o  = corr_edge_q;
+
+  // ===========================================================================
+  // State writes
+  // ===========================================================================
+
+  always_comb begin
+    bank_we    = '0;
+    bank_waddr[0] = '0;
+    bank_waddr[1] = '0;
+    bank_wdata[0] = '0;
+    bank_wdata[1] = '0;
+    if (scrub_valid_i) begin
+      bank_we[scrub_addr_i[0]]    = 1'b1;
+      bank_waddr[scrub_addr_i[0]] = idx_t'(scrub_addr_i >> 1);
+      bank_wdata[scrub_addr_i[0]] = '{tag: tag_i, default: '0};
+    end else if (init_valid_i) begin
+      bank_we[bank_of(init_vtx_i)]    = 1'b1;
+      bank_waddr[bank_of(init_vtx_i)] = index_of(init_vtx_i);
+      bank_wdata[bank_of(init_vtx_i)] = '{tag: tag_i, defect: 1'b1, default: '0};
+    end else if (build_q && !clear_i) begin
+      // one more tree edge on each end
+      bank_we[bank_of(build_edge_q.x)] = 1'b1;
+      bank_waddr[bank_of(build_edge_q.x)] = index_of(build_edge_q.x);
+      bank_wdata[bank_of(
+        build_edge_q.x
+      )] =
+      '{
+          tag: tag_i,
+          degree: bank_state[bank_of(build_edge_q.x)].degree + 3'd1,
+          dxor: bank_state[bank_of(build_edge_q.x)].dxor ^ build_edge_q.dir,
+          defect: bank_state[bank_of(build_edge_q.x)].defect
+      };
+      if (!build_edge_q.far_boundary) begin
+        bank_we[bank_of(build_edge_q.far)] = 1'b1;
+        bank_waddr[bank_of(build_edge_q.far)] = index_of(build_edge_q.far);
+        bank_wdata[bank_of(
+          build_edge_q.far
+        )] =
+        '{
+            tag: tag_i,
+            degree: bank_state[bank_of(build_edge_q.far)].degree + 3'd1,
+            dxor: bank_state[bank_of(build_edge_q.far)].dxor ^ opposite(build_edge_q.dir),
+            defect: bank_state[bank_of(build_edge_q.far)].defect
+        };
+      end
+    end else if (remove && !clear_i) begin
+      // the leaf is left bare, its far end loses one edge
+      bank_we[bank_of(decide_edge_q.x)]    = 1'b1;
+      bank_waddr[bank_of(decide_edge_q.x)] = index_of(decide_edge_q.x);
+      bank_wdata[bank_of(decide_edge_q.x)] = '{tag: tag_i, default: '0};
+      if (!decide_edge_q.far_boundary) begin
+        bank_we[bank_of(decide_edge_q.far)] = 1'b1;
+        bank_waddr[bank_of(decide_edge_q.far)] = index_of(decide_edge_q.far);
+        bank_wdata[bank_of(decide_edge_q.far)] = '{tag: tag_i, degree: far_next.degree,
+                                                   dxor: far_next.dxor, defect: far_next.defect};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Random initial state can show a clock edge at time zero, before reset.
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+  default disable iff (!sbq_checking); tree_in_build_phase :
+  assert property (@(posedge clk_i) tree_valid_i && !clear_i |-> phase_q == PhBuild);
+
+  tree_list_fits :
+  assert property (@(posedge clk_i) tree_valid_i && !clear_i |-> 32'(tree_count_q) < ListDepth);
+
+  leaf_queue_fits :
+  assert property (@(posedge clk_i) leaf_we |-> 32'(leaf_wr_q) < ListDepth);
+
+  build_ends_differ :
+  assert property (@(posedge clk_i) tree_valid_i && !tree_edge_i.far_boundary |-> bank_of(
+      tree_edge_i.x
+  ) != bank_of(
+      tree_edge_i.far
+  ));
+
+  response_has_pending :
+  assert property (@(posedge clk_i) pfind_rsp_valid_i && !clear_i |-> pend_valid);
+
+  pend_push_accepted :
+  assert property (@(posedge clk_i) walk_land_q |-> pend_push_ready);
+
+  walk_push_accepted :
+  assert property (@(posedge clk_i) walk_read_q |-> walk_push_ready);
+
+  skid_push_accepted :
+  assert property (@(posedge clk_i) leaf_read_q |-> skid_push_ready);
+
+  degree_at_most_one :
+  assert property (@(posedge clk_i) decide_q |-> leaf_state.degree <= 3'd1);
+
+  // the remaining edge of a leaf is the one it was queued with
+  leaf_edge_matches :
+  assert property (@(posedge clk_i) remove |-> leaf_state.dxor == decide_edge_q.dir);
+
+  far_end_has_edge :
+  assert property (@(posedge clk_i)
+      remove && !decide_edge_q.far_boundary |-> far_state.degree != 3'd0);
+
+  new_leaf_edge_exists :
+  assert property (@(posedge clk_i) new_leaf |-> nbr_exists);
+
+  // A fully peeled tree leaves no defect: the last vertex of a tree without
+  // a boundary edge ends bare, and so does a queued leaf found bare.
+  peeled_tree_clean :
+  assert property (@(posedge clk_i)
+      remove && !decide_edge_q.far_boundary && far_next.degree == 3'd0 |-> !far_next.defect);
+
+  bare_leaf_clean :
+  assert property (@(posedge clk_i) decide_q && leaf_state.degree == 3'd0 |-> !leaf_state.defect);
+
+  scrub_when_idle :
+  assert property (@(posedge clk_i)
+      scrub_valid_i |-> phase_q == PhBuild && !build_q && !init_valid_i);
+
+  pend_within_outstanding :
+  assert property (@(posedge clk_i) 32'(pend_count) <= 32'(outstanding_q));
+
+  start_in_build_phase :
+  assert property (@(posedge clk_i) start_i |-> phase_q == PhBuild);
+`endif
+
+endmodule
