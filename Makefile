@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elaboration and mutant runs
+# Makefile : lint, test, elaboration, mutants and synthesis
 # =============================================================================
 
 SHELL       := /bin/bash
@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 BUILDS      := 3:4 5:4 7:4 11:4 17:4 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test elab mutants mutants-draw clean
+.PHONY: all ci lint test elab mutants mutants-draw synth sanity clean
 
 all: ci
 
@@ -75,6 +75,22 @@ mutants:
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py --table dv/mutants/mutants.tsv
+
+# -----------------------------------------------------------------------------
+# synthesis and slow-corner timing (OpenROAD flow scripts in FLOW_HOME)
+# -----------------------------------------------------------------------------
+
+# units at the default build, the top at the reduced layout build
+SYN_UNITS ?= engine ingest round_buffer scheduler checker release frame top
+SYN_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+synth: $(addprefix synth-,$(SYN_UNITS))
+
+# not phony: make skips pattern rules for phony targets
+synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(SYN_FLOW) SBQ_UNIT=$* synth
+	$(SYN_FLOW) SBQ_UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 
 clean:
 	rm -rf $(BUILD)

@@ -193,8 +193,17 @@ module sbq_ingest #(
   logic                           own_full;
   logic                           spacing_ok;
 
+  // The query time is registered from the previous cycle's count, so that
+  // the add does not chain into the release timer's compare.
+  logic [ CycleW-1:0]             spacing_time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) spacing_time_q <= '0;
+    else spacing_time_q <= cycle_i + CycleW'(SpacingLead + 1) + CycleW'(xcfg_q.latency);
+  end
+
   assign spacing_query_o = run_q;
-  assign spacing_time_o  = cycle_i + CycleW'(SpacingLead) + CycleW'(xcfg_q.latency);
+  assign spacing_time_o  = spacing_time_q;
 
   for (genvar e = 0; e < Entries; e++) begin : g_own
     assign own_clash[e]   = own_valid_q[e] && clash(own_start_q[e], target_q);

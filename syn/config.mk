@@ -1,0 +1,82 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration of every synthesis target
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Target selection
+# -----------------------------------------------------------------------------
+
+# SBQ_UNIT names one target: engine, ingest, round_buffer, scheduler, checker,
+# release, frame or top. The units default to the full-size build and the top
+# to the reduced build that goes through layout.
+SBQ_UNIT ?= engine
+
+ifeq ($(SBQ_UNIT),top)
+  SBQ_DMAX    ?= 5
+  SBQ_ENGINES ?= 2
+  export DESIGN_NAME = sbq_top
+else
+  SBQ_DMAX    ?= 11
+  SBQ_ENGINES ?= 4
+  export DESIGN_NAME = sbq_$(SBQ_UNIT)_syn
+endif
+
+export PLATFORM           = asap7
+export DESIGN_NICKNAME    = sbq_$(SBQ_UNIT)_d$(SBQ_DMAX)_e$(SBQ_ENGINES)
+export VERILOG_TOP_PARAMS = DMax $(SBQ_DMAX) NumEngines $(SBQ_ENGINES)
+
+SBQ_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
+export WORK_HOME ?= $(SBQ_ROOT)/build/syn
+export TMPDIR    ?= /tmp
+
+# -----------------------------------------------------------------------------
+# Sources and constraints
+# -----------------------------------------------------------------------------
+
+SBQ_RTL := $(addprefix $(SBQ_ROOT)/rtl/,$(filter %.sv,$(shell cat $(SBQ_ROOT)/rtl/sbq.f)))
+
+export VERILOG_FILES        = $(SBQ_RTL) $(wildcard $(SBQ_ROOT)/syn/$(DESIGN_NAME).sv)
+export VERILOG_INCLUDE_DIRS = $(SBQ_ROOT)/rtl
+export SDC_FILE             = $(SBQ_ROOT)/syn/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+# the platform adder map is left out on ASAP7
+export ADDER_MAP_FILE     =
+
+# -----------------------------------------------------------------------------
+# Memory macros
+# -----------------------------------------------------------------------------
+
+# every shape the RAM wrappers can pick; unused ones cost nothing
+SBQ_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+             fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+             fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 \
+             fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SBQ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SBQ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+# The macros have one liberty view, used at both corners.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,200 @@
+# =============================================================================
+# timing.tcl : post-synthesis area and slow-corner setup report
+# =============================================================================
+
+# Run by the flow's run target, which provides the target's environment.
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# Resets are unbuffered before placement, so only data pins are timed here.
+# Recovery and removal are checked by the layout flow.
+set sta_recovery_removal_checks_enabled 0
+
+set corner      WC
+set path_limit  2000
+set list_limit  40
+set report_name $::env(REPORTS_DIR)/synth_timing.rpt
+set summary     $::env(REPORTS_DIR)/synth_summary.txt
+
+# -----------------------------------------------------------------------------
+# Path helpers
+# -----------------------------------------------------------------------------
+
+# cells passed from start to end point, without the launching register and
+# without buffers
+proc logic_levels {path_end} {
+  set levels 0
+  set first 1
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin is_port]} {
+      set first 0
+      continue
+    }
+    if {[get_property $pin direction] == "output"} {
+      set cell [get_property [get_cells -of_objects $pin] ref_name]
+      if {$first} {
+        set first 0
+      } elseif {![string match BUF* $cell]} {
+        incr levels
+      }
+    }
+  }
+  return $levels
+}
+
+proc point_name {pin} {
+  if {[get_property $pin is_port]} {
+    return [get_full_name $pin]
+  }
+  return [get_full_name [get_cells -of_objects $pin]]
+}
+
+proc path_row {path_end} {
+  set start [point_name [get_property $path_end startpoint]]
+  set end [point_name [get_property $path_end endpoint]]
+  return [format "%9.1f %6d  %s -> %s" [get_property $path_end slack] \
+            [logic_levels $path_end] $start $end]
+}
+
+# register bus name without bit index or flop suffix
+proc bus_name {name} {
+  regsub {\$_.*$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {} name
+  regsub {_[0-9]+$} $name {} name
+  return $name
+}
+
+# -----------------------------------------------------------------------------
+# Size
+# -----------------------------------------------------------------------------
+
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set inst_area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  incr cells
+  set area [expr {$area + $inst_area}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $inst_area}]
+  }
+}
+
+# Synthesis leaves high-fanout nets, such as macro address buses, unbuffered.
+# Ports are buffered as in global placement, then gain-based buffering is
+# applied, so that wire loads are zero but drive strengths are realistic.
+# Both act on the design in memory only. The netlist on disk is left as it is.
+buffer_ports
+repair_design -pre_placement
+set buffers [expr {[llength [$block getInsts]] - $cells}]
+
+# -----------------------------------------------------------------------------
+# Setup at the slow corner
+# -----------------------------------------------------------------------------
+
+# Each search frees the paths of the one before, so every list is used up
+# before the next search.
+set worst [find_timing_paths -path_delay max -corner $corner -group_path_count 1]
+if {[llength $worst] > 0} {
+  set wns [get_property [lindex $worst 0] slack]
+  set worst_row [path_row [lindex $worst 0]]
+} else {
+  set wns inf
+  set worst_row "no constrained path"
+}
+
+set internal [find_timing_paths -path_delay max -corner $corner \
+                -from [all_registers] -to [all_registers] -group_path_count 1]
+if {[llength $internal] > 0} {
+  set internal_row [path_row [lindex $internal 0]]
+} else {
+  set internal_row "no register to register path"
+}
+
+# hold at the fast corner, for information only before clock tree synthesis
+set hold [find_timing_paths -path_delay min -corner BC -group_path_count 1]
+if {[llength $hold] > 0} {
+  set hold_row [path_row [lindex $hold 0]]
+} else {
+  set hold_row "no constrained path"
+}
+
+set failing [find_timing_paths -path_delay max -corner $corner \
+               -group_path_count $path_limit -endpoint_path_count 1 \
+               -slack_max 0 -sort_by_slack]
+
+# failing endpoints merged by start and end register bus
+set groups [dict create]
+foreach path_end $failing {
+  set start [bus_name [point_name [get_property $path_end startpoint]]]
+  set end [bus_name [point_name [get_property $path_end endpoint]]]
+  set key "$start -> $end"
+  if {![dict exists $groups $key]} {
+    dict set groups $key [list [get_property $path_end slack] [logic_levels $path_end] 0]
+  }
+  set entry [dict get $groups $key]
+  dict set groups $key [lreplace $entry 2 2 [expr {[lindex $entry 2] + 1}]]
+}
+
+set tns 0.0
+foreach path_end $failing {
+  set tns [expr {$tns + [get_property $path_end slack]}]
+}
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+set out [open $summary w]
+puts $out "design         $::env(DESIGN_NICKNAME)"
+puts $out "corner         $corner"
+puts $out [format "cells          %d" $cells]
+puts $out [format "macros         %d" $macros]
+puts $out [format "buffers_added  %d" $buffers]
+puts $out [format "area_um2       %.1f" $area]
+puts $out [format "macro_area_um2 %.1f" $macro_area]
+if {$wns == "inf"} {
+  puts $out "wns_ps         none"
+} else {
+  puts $out [format "wns_ps         %.1f" $wns]
+}
+puts $out [format "tns_ps         %.1f" $tns]
+puts $out [format "failing_ends   %d" [llength $failing]]
+puts $out "worst_path     $worst_row"
+puts $out "worst_internal $internal_row"
+puts $out "worst_hold_bc  $hold_row"
+puts $out ""
+puts $out "failing groups: worst slack, levels, endpoints, start -> end"
+set shown 0
+foreach key [dict keys $groups] {
+  if {$shown >= $list_limit} {
+    break
+  }
+  lassign [dict get $groups $key] slack levels count
+  puts $out [format "%9.1f %6d %6d  %s" $slack $levels $count $key]
+  incr shown
+}
+close $out
+
+# -----------------------------------------------------------------------------
+# Detailed paths
+# -----------------------------------------------------------------------------
+
+report_checks -path_delay max -corner $corner -group_path_count 5 \
+  -endpoint_path_count 1 -fields {fanout slew cap input_pins} -digits 1 \
+  > $report_name
+
+puts [exec cat $summary]
+
+if {$wns != "inf" && $wns < 0} {
+  puts "Error: negative setup slack at the $corner corner"
+  exit 1
+}
+exit 0
