@@ -47,8 +47,8 @@ test:
 # elaboration: no latch, loop, undriven or multiply driven net
 # -----------------------------------------------------------------------------
 
-# The behavioural RAM path is elaborated (SYNTHESIS undefined), because the
-# PDK macros have no Verilog model here. Assertions are left to simulation.
+# The design is read as for synthesis, with behavioural arrays in the RAM
+# wrappers (the PDK macros are chosen only in the layout flow).
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -57,7 +57,7 @@ elab:
 	  echo "elab D_MAX=$$d NUM_ENGINES=$$n"; \
 	  yosys -q -l $(BUILD)/elab/elab_$${d}_$${n}.log -p " \
 	    read_slang -Irtl -F $(FILELIST) --top $(TOP) \
-	      -G DMax=$$d -G NumEngines=$$n -U SYNTHESIS --ignore-assertions; \
+	      -G DMax=$$d -G NumEngines=$$n; \
 	    hierarchy -check -top $(TOP); \
 	    proc; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \

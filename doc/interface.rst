@@ -890,11 +890,12 @@ internal reset of its domain from a flop. After the pin rises, the internal
 reset is released from a flop and the fence ``ResetFence`` cycles later. The
 pin must stay low for at least 8 cycles with the clock running. While a domain
 is fenced or in reset, signals from it into the other domain are held at their
-last value, or at their inactive value for events. The pins also close their
-ports directly (``s_axis_syn_tready``, ``m_axis_cmt_tvalid``,
-``flip_strobe_o``, ``pready_o`` and ``irq_o`` are low while their pin is low),
-because at power-up the controller's own state is defined only once its pin has
-been low for ``2 + ResetFence`` cycles.
+last value, or at their inactive value for events. The core pin also closes the
+streams directly (``s_axis_syn_tready``, ``m_axis_cmt_tvalid`` and
+``flip_strobe_o`` are low while ``rst_ni`` is low), and ``presetn_i`` holds
+``irq_o`` low, because at power-up a controller's own state is defined only
+once its pin has been low for ``2 + ResetFence`` cycles. The APB port is left to
+the register file, so a transfer is never cut in the middle.
 
 A core reset alone clears every window, record and engine, cuts a record in
 progress, holds ``s_axis_syn_tready`` and ``m_axis_cmt_tvalid`` low, and keeps
@@ -906,9 +907,9 @@ followed by another start beat before ``tlast``.
 
 An APB reset alone returns every register to its reset value and completes no
 APB transfer while it lasts (``pready_o`` low). A transfer whose setup or access
-phase has started waits through the reset and its fence, is seen as a setup
-phase in the first cycle after the fence and completes in the next cycle,
-against the reset values. The running experiment keeps
+phase has started waits through the internal reset and completes in the first
+cycle after it is released, against the reset values. Transfers complete
+normally during the fence cycles around the internal reset. The running experiment keeps
 its latched configuration, and retirement state, which lives in the core,
 is kept. A round 0 is not admitted while the register file is fenced or in
 reset.

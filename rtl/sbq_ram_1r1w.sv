@@ -58,8 +58,9 @@ module sbq_ram_1r1w #(
     return best;
   endfunction
 
-  // macros in synthesis only, behavioral array in simulation
-`ifdef SYNTHESIS
+  // macros in the layout flow only (SBQ_ASAP7_MACROS), behavioral array in
+  // simulation and elaboration
+`ifdef SBQ_ASAP7_MACROS
   localparam bit MacroFlow = 1'b1;
 `else
   localparam bit MacroFlow = 1'b0;
@@ -84,7 +85,7 @@ module sbq_ram_1r1w #(
     end
 
   end else begin : g_macro
-`ifdef SYNTHESIS
+`ifdef SBQ_ASAP7_MACROS
     localparam int unsigned Choice = best_choice();
     localparam int unsigned Shape = Choice / (MaxFold + 1);
     localparam int unsigned Fold = Choice % (MaxFold + 1);

@@ -46,8 +46,9 @@ module sbq_ram_1rw #(
     return best;
   endfunction
 
-  // macros in synthesis only, behavioral array in simulation
-`ifdef SYNTHESIS
+  // macros in the layout flow only (SBQ_ASAP7_MACROS), behavioral array in
+  // simulation and elaboration
+`ifdef SBQ_ASAP7_MACROS
   localparam bit MacroFlow = 1'b1;
 `else
   localparam bit MacroFlow = 1'b0;
@@ -71,7 +72,7 @@ module sbq_ram_1rw #(
     end
 
   end else begin : g_macro
-`ifdef SYNTHESIS
+`ifdef SBQ_ASAP7_MACROS
     localparam int unsigned Shape = best_shape();
     localparam int unsigned TileDepth = ShapeDepth[Shape];
     localparam int unsigned TileWidth = ShapeWidth[Shape];

@@ -19,6 +19,13 @@ module sbq_regs #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
+    // The APB reset pin as the bus master sees it. It only qualifies the
+    // protocol checks, because a master drops a transfer when the pin falls,
+    // some cycles before the synchronized reset reaches this block.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic pin_rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // APB4 target
     input  logic [AddrW-1:0] paddr_i,
     input  logic             psel_i,
@@ -420,19 +427,19 @@ module sbq_regs #(
   // verilog_format: off
   // APB protocol
   a_enable_with_select :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on || !pin_rst_ni)
       penable_i |-> psel_i);
 
   a_access_after_setup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on || !pin_rst_ni)
       psel_i && penable_i |-> $past(psel_i) && (!$past(penable_i) || !$past(pready_o)));
 
   a_setup_then_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on || !pin_rst_ni)
       psel_i && !penable_i |=> psel_i && penable_i);
 
   a_stable_in_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on || !pin_rst_ni)
       psel_i && (!penable_i || !pready_o) |=>
       $stable(paddr_i) && $stable(pwrite_i) && $stable(pprot_i) &&
       (!pwrite_i || ($stable(pwdata_i) && $stable(pstrb_i))));

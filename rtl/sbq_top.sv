@@ -96,38 +96,24 @@ module sbq_top #(
   logic  [NumCounters-1:0] count_apb;
   logic                    last_err_valid_apb;
 
-  logic                    apb_sel;
-  logic                    apb_enable;
-  logic                    apb_ready;
   logic                    apb_irq;
 
-  // no transfer starts while the register domain is fenced
-  // A transfer held through a reset resumes with a setup phase, so the
-  // register file sees a whole transfer after the fence ends.
-  logic                    apb_open_q;
-
-  always_ff @(posedge clk_i or negedge apb_rst_n) begin
-    if (!apb_rst_n) apb_open_q <= 1'b0;
-    else apb_open_q <= apb_open;
-  end
-
-  assign apb_sel    = psel_i && apb_open;
-  assign apb_enable = penable_i && apb_open && apb_open_q;
 
   sbq_regs #(
       .Cfg(Cfg)
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (apb_rst_n),
+      .pin_rst_ni      (presetn_i),
       .paddr_i         (paddr_i),
-      .psel_i          (apb_sel),
-      .penable_i       (apb_enable),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
       .pwrite_i        (pwrite_i),
       .pwdata_i        (pwdata_i),
       .pstrb_i         (pstrb_i),
       .pprot_i         (pprot_i),
       .prdata_o        (prdata_o),
-      .pready_o        (apb_ready),
+      .pready_o        (pready_o),
       .pslverr_o       (pslverr_o),
       .irq_o           (apb_irq),
       .xcfg_o          (xcfg_apb),
@@ -172,12 +158,11 @@ module sbq_top #(
     end
   end
 
-  assign pready_o           = apb_ready && apb_open && apb_open_q;
-  assign irq_o              = apb_irq && apb_open;
+  assign irq_o              = apb_irq && presetn_i;
 
-  assign status_apb         = core_fence ? '0 : status_core;
-  assign count_apb          = core_fence ? '0 : count_core;
-  assign last_err_valid_apb = last_err_valid_core && !core_fence;
+  assign status_apb         = (core_fence || !rst_ni) ? '0 : status_core;
+  assign count_apb          = (core_fence || !rst_ni) ? '0 : count_core;
+  assign last_err_valid_apb = last_err_valid_core && !core_fence && rst_ni;
 
   // ===========================================================================
   // Syndrome ingest
@@ -207,13 +192,13 @@ module sbq_top #(
   logic                         ingest_holding;
 
   // The raw pin also closes the ports, because at power-up the reset
-  // controller needs a few cycles before its fence is defined.
+  // controller needs a few cycles before its fence is defined. Ingest still
+  // sees the master's own tvalid, so a held beat never vanishes for it, and it
+  // holds tready low itself after a reset until the engines have scrubbed.
   logic                         core_open;
-  logic                         apb_open;
 
   assign core_open         = !core_fence && rst_ni;
-  assign apb_open          = !apb_fence && presetn_i;
-  assign syn_tvalid        = s_axis_syn_tvalid && core_open;
+  assign syn_tvalid        = s_axis_syn_tvalid;
   assign s_axis_syn_tready = syn_tready && core_open;
   assign engines_ready     = &(eng_ready | ~eng_en_core_q);
 
@@ -301,6 +286,7 @@ module sbq_top #(
   dispatch_t                        dispatch;
   logic       [     NumEngines-1:0] abort;
   logic       [     NumEngines-1:0] eng_idle;
+  logic       [     NumEngines-1:0] sched_idle;
   logic       [     NumEngines-1:0] result_valid;
   result_t                          result         [NumEngines];
   logic                             launch_valid;
@@ -347,7 +333,7 @@ module sbq_top #(
       .dispatch_valid_o(dispatch_valid),
       .dispatch_o      (dispatch),
       .abort_o         (abort),
-      .idle_i          (eng_idle),
+      .idle_i          (sched_idle),
       .ready_i         (eng_ready),
       .result_valid_i  (result_valid),
       .launch_valid_o  (launch_valid),
@@ -380,16 +366,35 @@ module sbq_top #(
   logic    [           1:0][NumEngines-1:0] owners_q;
   logic    [NumEngines-1:0]                 defect_ready;
   logic    [NumEngines-1:0]                 defect_valid;
-  defect_t                                  defect       [NumEngines];
+  defect_t                                  defect        [NumEngines];
   logic    [NumEngines-1:0]                 eng_basis_q;
+
+  // An aborted copy goes idle but still takes its stream up to the end beat,
+  // so an engine is offered to the scheduler only once no stream holds it.
+  logic    [           1:0]                 stream_open_q;
+  logic    [NumEngines-1:0]                 in_stream;
+
+  always_comb begin
+    in_stream = '0;
+    for (int b = 0; b < 2; b++) begin
+      if (stream_open_q[b]) in_stream = in_stream | owners_q[b];
+    end
+  end
+
+  assign sched_idle = eng_idle & ~in_stream;
 
   always_ff @(posedge clk_i or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      owners_q    <= '0;
-      eng_basis_q <= '0;
+      owners_q      <= '0;
+      eng_basis_q   <= '0;
+      stream_open_q <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (rd_req_valid[b] && rd_req_ready[b]) owners_q[b] <= dispatch_valid;
+        if (rd_valid[b] && rd_ready[b] && rd_beat[b].last) stream_open_q[b] <= 1'b0;
+        if (rd_req_valid[b] && rd_req_ready[b]) begin
+          owners_q[b]      <= dispatch_valid;
+          stream_open_q[b] <= 1'b1;
+        end
       end
       for (int e = 0; e < NumEngines; e++) begin
         if (dispatch_valid[e]) eng_basis_q[e] <= dispatch.basis;

@@ -38,6 +38,8 @@ SBQ_RTL := $(addprefix $(SBQ_ROOT)/rtl/,$(filter %.sv,$(shell cat $(SBQ_ROOT)/rt
 
 export VERILOG_FILES        = $(SBQ_RTL) $(wildcard $(SBQ_ROOT)/syn/$(DESIGN_NAME).sv)
 export VERILOG_INCLUDE_DIRS = $(SBQ_ROOT)/rtl
+# the RAM wrappers map large arrays to the PDK macros only in this flow
+export VERILOG_DEFINES      = -D SBQ_ASAP7_MACROS
 export SDC_FILE             = $(SBQ_ROOT)/syn/constraint.sdc
 
 # -----------------------------------------------------------------------------

@@ -58,6 +58,7 @@ module sbq_regs_tb #(
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .pin_rst_ni      (rst_ni),
       .paddr_i         (paddr_i),
       .psel_i          (psel_i),
       .penable_i       (penable_i),

@@ -9,15 +9,32 @@ cycles (L) after the closing beat of the last round it depends on.
 
 ```
  s_axis_syn ─> ingest ─> round buffer (X ring, Z ring) ───────┐
-                 │ round events, release reservations         │ defect streams
+                 │ round events                               │ defect streams
                  v                                            v
               scheduler ─── dispatch, abort ──> engine pool [grow > fuse > peel] x N
                  ^   ^                                        │ results
                  │   └── finals, retirement ─── checker <─────┘
                  │                                │      │
                  └── artificial masks ── handoff <┘      └─> frame ─> release ─> m_axis_cmt
- APB ─> regs (configuration, status, counters, irq) <─> all units      flip_strobe_o, flip_o
+ APB ─> regs (configuration, status, counters, irq) <─> core        flip_strobe_o, flip_o
 ```
+
+## Features
+
+- Rotated surface code, run-time distance 3 to `D_MAX` (build parameter 3, 5,
+  7, 11 or 17), phenomenological graph with run-time space and time weights.
+- A, B and F windows per basis with boundary handoff, F windows at the closing
+  packet or an abort, and a release epoch per A close.
+- Engines of identical union-find units (growth, fusion with path compression,
+  peeling) that are bit-exact with the Python reference model, with a
+  deterministic step counter and a reservation rule for overflow.
+- Duplicate checker: two copies compared, three voted, strikes and retirement
+  of a faulty engine.
+- Release timer that presents every record and pulses the strobe exactly `L`
+  cycles after its closing beat, with release spacing and back-pressure.
+- APB4 register file with sticky status, interrupt, counters and the last
+  error buffer, and a C header in `sw/sbq_regs.h`.
+- Separate core and register resets with synchronized assertion and release.
 
 ## Documents
 
@@ -41,15 +58,68 @@ make ci
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every shipped build (D_MAX 3, 5, 7, 11, 17 at four engines, 2 to 8 engines at D_MAX 11) |
+| `make lint` | Verilator `-Wall` and slang on every shipped build (`D_MAX` 3, 5, 7, 11, 17 at four engines, 2 to 8 engines at `D_MAX` 11) |
 | `make test` | every cocotb bench and the model's unit tests, fixed seeds, assertions on, random initial state |
-| `make elab` | Yosys elaboration of the whole design, failing on a latch, loop, undriven or multiply driven net |
-| `make mutants` | the one-line RTL faults of the mutant table against their tests |
+| `make elab` | Yosys elaboration of the whole design at `D_MAX` 3 with two engines and at the default build, failing on a latch, loop, undriven or multiply driven net |
+| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
 
-## Status
+Outside CI, `make synth` synthesizes the units and a reduced top with the
+OpenROAD flow scripts and times them at the ASAP7 slow corner.
 
-This section is filled in with the measured results.
+## Measured results
+
+Timing at the release: every record and strobe of every top-level test
+(`make test`, `dv/tests/test_top.py`) is checked for zero cycles of deviation
+from `T_close + L`. The tests that pass are listed under known issues where
+they do not.
+
+Engine step rates, measured by `make test`
+(`dv/tests/test_engine_smoke.py::test_step_costs`, `D_MAX` = 17 build). The
+targets are one frontier vertex, one fusion and one peeled edge per two cycles
+or better.
+
+| d | Cycles per frontier vertex | Per fusion | Per tree edge (leaf search and peel) | Worst pass turnaround |
+|---|---|---|---|---|
+| 5 | 2.0 | 0.46 | 2.74 | 17 |
+| 7 | 2.0 | 0.92 | 2.36 | 18 |
+| 11 | 2.0 | 1.16 | 2.21 | 19 |
+| 17 | 2.0 | 1.10 | 2.16 | 17 |
+
+Slow-corner timing before placement at 2,083 ps, measured by `make synth`
+(zero wire load, high-fanout nets buffered in memory before timing).
+
+| Target | Cells | Setup slack (ps) |
+|---|---|---|
+| engine, `D_MAX` 11 | 144,878 | +366.9 |
+| ingest | 11,901 | -63.9 (port to port, measured before its query time was registered) |
+| round buffer | 14,795 | +753.5 |
+| scheduler | 43,384 | -228.4 (port to port) |
+| checker | 29,306 | +11.6 |
+| release | 10,990 | +344.9 |
+| frame | 5,158 | +906.9 |
+| top, `D_MAX` 5, two engines | 469,275 | +11.6 (port to port), +239.3 register to register |
 
 ## Known issues
 
-This section lists every failing test, missed target and feature not built.
+- The scheduler's launch and dispatch outputs depend on its engine inputs in
+  the same cycle. Synthesized alone with a third of the period on each side of
+  the port, the path misses by 228 ps. In the reduced top the same paths meet.
+- With exactly three enabled engines every engine meets two different
+  partners within three epochs, not two as design review finding R8 asks.
+- One pick is in flight at a time in the scheduler, about 9 cycles per
+  dispatch.
+- `make pnr` has not been run. The `D_MAX` 5 two-engine top has 469,275 cells,
+  because arrays up to 4,096 bits are held in flops, which is past what the flow
+  routes here. A reduced or unit-by-unit layout is not set up.
+- The gate-level run from X in Icarus has not been set up.
+- Coverage and formal (SymbiYosys) targets are not built, so the root-parity
+  proof and the control-path proofs of the requirements do not exist yet. The
+  root-parity invariant is checked in simulation by `dv/tests/test_fuse.py`.
+- The decoding sanity target (logical failure rate at 1 % noise lower at
+  d = 7 than at d = 5 over 400 commit periods) has not been measured.
+- A loss of corrections in the peeling unit was reported once by the engine
+  bench and could not be reproduced on the current RTL.
+- A growth pass that stops before its first vertex is not charged by the step
+  counter but takes about 15 cycles. The spare cycles of the other costs cover
+  it, and a per-window assertion checks that cycles never exceed steps.
+- `rtl/sbq_engine.sv` holds about 656 lines of logic, above the 600-line guide.
