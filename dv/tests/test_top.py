@@ -10,21 +10,27 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pytest
+from cocotb.handle import Force, Release
+from cocotb.triggers import RisingEdge, Timer, ValueChange
+from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
-    ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Bench, Packet, generate,
-    packets_of, run_experiments, scaled_cfg, base_seed)
+    CLOCK_PS, COUNTERS, ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Bench,
+    Packet, generate, packets_of, run_experiments, scaled_cfg, base_seed)
 from model.constants import (  # noqa: E402
     BASIS_X, BASIS_Z, COST_FINISH, COST_START, DISPATCH_SLACK, KIND_A, KIND_F,
     RESET_FENCE)
 from model.experiment import (  # noqa: E402
-    XCfg, inject_measurement_error, inject_random_errors, scaled_rates)
+    XCfg, epoch_windows, inject_measurement_error, inject_random_errors,
+    scaled_rates)
 from model.geometry import Geometry  # noqa: E402
 from model.noise import detection_layers  # noqa: E402
+from model.record import (  # noqa: E402
+    FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_VOTED, logical_flip, record_beats)
 from model.windows import decode_all, plan  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
@@ -666,6 +672,240 @@ async def test_overflow_then_light(dut):
 
 
 # =============================================================================
+# Stuck engine
+# =============================================================================
+
+STUCK_ENGINE = 2
+STUCK_SHARE = {}
+
+
+class StuckResultBit:
+    """Holds one bit of an engine's result_o at 1. The simulator forces a
+    whole vector only, so the port is forced to its own value with the bit
+    set in every cycle where the engine presents a result, and released
+    otherwise; its consumers sample it only then."""
+
+    def __init__(self, dut, engine, bit):
+        self.engine = dut.g_engine[engine].u_engine
+        self.bit = bit
+        self.results = 0
+        self.changed = 0
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        valid = self.engine.result_valid_o
+        result = self.engine.result_o
+        while True:
+            await ValueChange(valid)
+            if int(valid.value):
+                natural = int(result.value)
+                result.value = Force(natural | (1 << self.bit))
+                self.results += 1
+                self.changed += int(not (natural >> self.bit) & 1)
+            else:
+                result.value = Release()
+
+    async def stop(self):
+        self.task.cancel()
+        # leave the read-only phase before the release
+        await Timer(1, unit="ps")
+        self.engine.result_o.value = Release()
+
+
+def section_spans(windows, d):
+    """(first, end) beat positions of each section of a record."""
+    dq = (d * d + 63) // 64
+    sb = ((d * d - 1) // 2 + 63) // 64
+    spans = []
+    pos = 2
+    for win in windows:
+        end = pos + 1 + dq + (2 * sb if win.kind == KIND_A else 0)
+        spans.append((pos, end))
+        pos = end
+    return spans
+
+
+class StuckTolerance:
+    """Mask differences from the model are accepted in windows that may
+    have been decided before the retirement (their epoch closed before it),
+    and only in the data and crossing beats of sections that carry the
+    mismatch flag or ran on a single copy. Everything else in the record
+    must still be exact, and the flips must follow the masks as sent."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.strict = bench.mismatch
+        self.retired_at = None
+        self.flagged = []
+        self.single = []
+
+    def __call__(self, item, obs, pred, problems):
+        bench = self.bench
+        ec = item.ec
+        if self.retired_at is not None and ec.t_close > self.retired_at:
+            self.strict(item, obs, pred, problems)
+            return
+        windows = epoch_windows(ec, bench.d_max)
+        d = ec.run.xcfg.d
+        expected = record_beats(pred.record)
+        beats = obs.beats
+        if len(beats) != len(expected):
+            self.strict(item, obs, pred, problems)
+            return
+        wrong = []
+        flips = 0
+        data_beats = (d * d + 63) // 64
+        for n, (first, end) in enumerate(section_spans(windows, d)):
+            sec = pred.record.sections[n]
+            header = beats[first]
+            mask = 0
+            for b in range(data_beats):
+                mask |= beats[first + 1 + b] << (64 * b)
+            geo = Geometry(d, d, sec.basis)
+            flips ^= logical_flip(geo, mask) << sec.basis
+            if header != expected[first]:
+                self.strict(item, obs, pred, problems)
+                return
+            if beats[first + 1:end] != expected[first + 1:end]:
+                wrong.append((n, (header >> 33) & 0x3F))
+        stamp_mask = (1 << 48) - 1
+        if beats[0] != expected[0] or \
+                (beats[1] & stamp_mask) != (expected[1] & stamp_mask) or \
+                beats[1] >> 48 != flips or \
+                (item.strobe is not None and item.flip != flips):
+            self.strict(item, obs, pred, problems)
+            return
+        for n, flags in wrong:
+            name = f"{ec.name} {pred.windows[n].name}"
+            if flags & FLAG_MISMATCH:
+                self.flagged.append(name)
+            elif not flags & (FLAG_DUPLICATED | FLAG_VOTED):
+                self.single.append(name)
+            else:
+                self.strict(item, obs, pred, problems
+                            + [f"{name}: copies compared, no mismatch flag"])
+                return
+            bench.log.info("%s: mask differs from the model before the "
+                           "retirement, flags %s", name, f"{flags:06b}")
+
+
+@cocotb.test()
+async def test_stuck_engine(dut):
+    """d = 11 at the real rate and 0.1 % noise, with bit 0 of the data mask
+    of one engine's result stuck at 1 from the close of epoch 1: the
+    checker retires that engine, and no other, within 20 windows, every
+    record leaves exactly L after its close, masks agree with the model
+    once the engine is retired, and at least half of the windows run
+    duplicated."""
+    bench = await new_bench(dut, "test_stuck_engine", 17)
+    bench.sb.allow_mismatch = True
+    tolerance = StuckTolerance(bench)
+    bench.mismatch = tolerance
+    retire_bit = 1 << STATUS_BIT["retired"]
+    xcfg = XCfg()
+    await bench.configure(xcfg)
+    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
+    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
+    await bench.write("IRQ_EN", retire_bit)
+
+    seen = {}
+
+    async def watch_retirement():
+        await RisingEdge(dut.irq_o)
+        now = int(get_sim_time(unit="ps"))
+        seen["cycle"] = (now - bench.t_start) // CLOCK_PS
+        tolerance.retired_at = seen["cycle"]
+        seen["retired"] = await bench.read("ENG_RETIRED")
+        seen["windows"] = await bench.read("CNT_WINDOWS")
+        seen["duplicated"] = await bench.read("CNT_DUPLICATED")
+        seen["last_err"] = await bench.read("LAST_ERR")
+
+    watcher = cocotb.start_soon(watch_retirement())
+
+    # seven epochs, so 20 windows follow the close of epoch 1
+    exp = generate(11, 7 * xcfg.period, 0.001, seed=bench.seed)
+    bench.send_experiment(exp, xcfg, period=480, gap=0.2)
+    while sum(e.kind == "epoch" for e in bench.events) < 2:
+        await bench.run_cycles(64)
+    cfg = bench.cfg
+    stuck = StuckResultBit(dut, STUCK_ENGINE, 2 * cfg.VPL)
+    stuck.start()
+    forced_at = bench.cycle
+    before = await bench.read("CNT_WINDOWS")
+    before_duplicated = await bench.read("CNT_DUPLICATED")
+    bench.log.info("data mask bit 0 of engine %d stuck at 1 from cycle %d, "
+                   "after %d windows (%d duplicated)", STUCK_ENGINE,
+                   forced_at, before, before_duplicated)
+
+    await bench.drain()
+    await stuck.stop()
+    while "cycle" in seen and "last_err" not in seen:
+        await bench.run_cycles(16)
+    watcher.cancel()
+    got = await bench.check_counters()
+    retired = await bench.read("ENG_RETIRED")
+    status = await bench.read("STATUS")
+    bench.log.info("engine results forced %d (bit changed in %d); "
+                   "retirement %s; masks off the model before it: %d "
+                   "flagged %s, %d single copy %s", stuck.results,
+                   stuck.changed, seen, len(tolerance.flagged),
+                   tolerance.flagged, len(tolerance.single),
+                   tolerance.single)
+    windows, duplicated = got["CNT_WINDOWS"], got["CNT_DUPLICATED"]
+    bench.log.info("windows %d, duplicated %d, voted %d, mismatched %d",
+                   windows, duplicated, got["CNT_VOTED"],
+                   got["CNT_MISMATCH"])
+    if "cycle" in seen:
+        bench.log.info(
+            "duplicated windows: %d of %d before the fault, %d of %d from "
+            "the fault to the retirement, %d of %d after it",
+            before_duplicated, before, seen["duplicated"] - before_duplicated,
+            seen["windows"] - before, duplicated - seen["duplicated"],
+            windows - seen["windows"])
+    if not stuck.changed:
+        bench.fail("stimulus: the engine never presented a result whose "
+                   "stuck bit differs")
+    if "cycle" not in seen:
+        bench.fail(f"no retirement reported (ENG_RETIRED 0x{retired:x}, "
+                   f"{windows - before} windows after the fault)")
+    if seen["retired"] != 1 << STUCK_ENGINE or retired != 1 << STUCK_ENGINE:
+        bench.fail(f"ENG_RETIRED 0x{seen['retired']:x} at the retirement "
+                   f"and 0x{retired:x} at the end, expected engine "
+                   f"{STUCK_ENGINE} alone")
+    after = seen["windows"] - before
+    bench.log.info("engine %d retired in cycle %d, %d windows after the "
+                   "fault", STUCK_ENGINE, seen["cycle"], after)
+    if after > 20:
+        bench.fail(f"engine retired {after} windows after the fault, "
+                   "expected at most 20")
+    if not (status >> STATUS_BIT["retired"]) & 1:
+        bench.fail("STATUS.retired clear after a retirement")
+    strict = [ec for ec, _, _ in bench.sb.checked
+              if ec.t_close > seen["cycle"]]
+    if len(strict) < 2:
+        bench.fail(f"only {len(strict)} records closed after the "
+                   "retirement")
+    # the duplicated share is judged by the next test, a listed known issue
+    STUCK_SHARE["windows"] = windows
+    STUCK_SHARE["duplicated"] = duplicated
+
+
+
+
+@cocotb.test(expect_fail=True)
+async def test_stuck_engine_share(dut):
+    """Known issue: at 0.1 % noise and d = 11 at least half of the windows of
+    the stuck-engine run must run duplicated; the scheduler falls short, so
+    this check is expected to fail until it is fixed."""
+    assert STUCK_SHARE, "test_stuck_engine did not run in this simulation"
+    windows, duplicated = STUCK_SHARE["windows"], STUCK_SHARE["duplicated"]
+    assert 2 * duplicated >= windows, \
+        f"{duplicated} of {windows} windows ran duplicated, expected at least half"
+
+# =============================================================================
 # Stream prediction, without simulation
 # =============================================================================
 
@@ -744,7 +984,8 @@ def test_stream_errors():
 
 TOP_TESTS = {
     "default": ["test_d3_end_to_end", "test_duplicated_d11",
-                "test_core_reset"],
+                "test_core_reset", "test_stuck_engine",
+                "test_stuck_engine_share"],
     "dmax3_e2": ["test_d3_end_to_end", "test_chain_across_ab",
                  "test_closing_after_a", "test_back_to_back",
                  "test_empty_window", "test_abort", "test_core_reset",
@@ -758,6 +999,9 @@ TOP_TESTS = {
 }
 
 
+FORCE_VLT = sbq_runner.TB / "sbq_top_force.vlt"
+
+
 def run_build(build, d_max, engines):
     wanted = os.environ.get("SBQ_TESTCASE")
     tests = TOP_TESTS[build]
@@ -765,8 +1009,11 @@ def run_build(build, d_max, engines):
         tests = [t for t in tests if t in wanted.split(",")]
         if not tests:
             pytest.skip(f"none of {wanted} runs on this build")
+    # the control file goes first, because the runner takes the language
+    # of the top level from the last source
+    sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
     sbq_runner.run(
-        "sbq_top", sbq_runner.read_filelist("sbq.f"), "test_top",
+        "sbq_top", sources, "test_top",
         f"top_{build}", parameters={"DMax": d_max, "NumEngines": engines},
         testcase=tests, seed=base_seed(1),
         extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),

@@ -1,0 +1,247 @@
+# =============================================================================
+# sanity_run.py : logical failure rates at d = 5 and d = 7
+# =============================================================================
+
+import argparse
+import json
+import os
+import sys
+import time
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import sbq_runner  # noqa: E402
+from sbq_env import (  # noqa: E402
+    Bench, Tag, base_seed, generate, run_experiments, scaled_cfg)
+from model.constants import KIND_A, ceil64  # noqa: E402
+from model.experiment import epoch_windows, residual_syndrome  # noqa: E402
+from model.record import (  # noqa: E402
+    FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_OVERFLOW)
+
+NOISE = 0.01
+DISTANCES = (5, 7)
+D_MAX = 7
+ENGINES = 4
+BUILD = "sanity_d7"
+SUMMARY = "sanity_summary.json"
+
+# A trial is one experiment of TRIAL commit periods (2d syndrome rounds
+# each, C = U = d) closed by the data-qubit readout, initialized and read
+# out in one basis (X and Z in turn). It fails when the readout-basis logical
+# of the generated errors, corrected by every data mask committed in that
+# basis, is flipped.
+
+
+def received_sections(ec, beats, d_max):
+    """(basis, flags, data mask) of every section of a received record, or
+    None when the record is too short."""
+    d = ec.run.xcfg.d
+    dq = ceil64(d * d)
+    sb = ceil64((d * d - 1) // 2)
+    out = []
+    pos = 2
+    for win in epoch_windows(ec, d_max):
+        end = pos + 1 + dq + (2 * sb if win.kind == KIND_A else 0)
+        if end > len(beats):
+            return None
+        header = beats[pos]
+        mask = 0
+        for n in range(dq):
+            mask |= beats[pos + 1 + n] << (64 * n)
+        out.append(((header >> 2) & 1, (header >> 33) & 0x3F, mask))
+        pos = end
+    return out
+
+
+class Tally:
+    def __init__(self, d, trial):
+        self.d = d
+        self.trial = trial
+        self.trials = 0
+        self.failures = 0
+        self.model_failures = 0
+        self.overflow = 0
+        self.not_decoded = 0
+        self.mismatch = 0
+        self.odd = 0
+        self.broken = 0
+        self.cycles = 0
+        self.seconds = 0.0
+
+    def summary(self):
+        periods = self.trials * self.trial
+        rate = self.failures / self.trials if self.trials else None
+        per_period = None
+        if rate is not None and rate < 1:
+            per_period = 1 - (1 - rate) ** (1 / self.trial)
+        return {
+            "d": self.d, "trials": self.trials, "periods": periods,
+            "rounds": periods * 2 * self.d, "failures": self.failures,
+            "rate_per_trial": rate, "rate_per_period": per_period,
+            "model_failures": self.model_failures,
+            "overflow_sections": self.overflow,
+            "not_decoded_sections": self.not_decoded,
+            "mismatch_sections": self.mismatch,
+            "odd_residual_trials": self.odd, "broken_trials": self.broken,
+            "cycles": self.cycles, "seconds": round(self.seconds, 1),
+        }
+
+
+@cocotb.test()
+async def test_sanity(dut):
+    """At 1 % noise the RTL fails fewer trials at d = 7 than at d = 5."""
+    periods = int(os.environ.get("SBQ_SANITY_PERIODS", "400"))
+    trial = int(os.environ.get("SBQ_SANITY_TRIAL", "4"))
+    trials = -(-periods // trial)
+    seed = base_seed(1) * 1000 + 100
+    bench = await Bench.create(dut, seed, "test_sanity")
+    bench.sb.allow_not_decoded = True
+    bench.log.info("sanity: %d trials of %d commit periods per distance, "
+                   "noise %.3f, seed %d", trials, trial, NOISE, seed)
+
+    # records as received, and model disagreements collected, not fatal
+    received = {}
+    check = bench.sb.check_record
+
+    def capture(item, obs):
+        received.setdefault(item.ec.run.number, []).append(
+            (item.ec, list(obs.beats)))
+        check(item, obs)
+
+    bench.sb.check_record = capture
+    disagreements = []
+
+    def collect(item, obs, pred, problems):
+        ec = item.ec
+        tag = ec.run.tag
+        text = (f"{ec.name} (d {ec.run.xcfg.d}, experiment seed "
+                f"{tag.seed if isinstance(tag, Tag) else None}) differs "
+                "from the model: " + "; ".join(problems[:6]))
+        bench.log.error(text)
+        disagreements.append(text)
+
+    bench.mismatch = collect
+
+    tallies = {}
+    for d in DISTANCES:
+        tally = tallies[d] = Tally(d, trial)
+        items = []
+        for n in range(trials):
+            basis = n & 1
+            xcfg = scaled_cfg(d, init_basis=basis, readout_basis=basis)
+            exp = generate(d, trial * 2 * d, NOISE,
+                           seed=seed + 1000 * d + n, init_basis=basis,
+                           readout_basis=basis)
+            items.append((xcfg, exp))
+        first_run = len(bench.stream.runs)
+        start_cycle = bench.cycle
+        start_time = time.time()
+        await run_experiments(bench, items)
+        tally.cycles = bench.cycle - start_cycle
+        tally.seconds = time.time() - start_time
+        for run in bench.stream.runs[first_run:]:
+            score(bench, run, received.get(run.number, []), tally)
+        bench.log.info("d = %d: %s", d, tally.summary())
+
+    out = {"noise": NOISE, "trial_periods": trial, "seed": seed,
+           "distances": [tallies[d].summary() for d in DISTANCES],
+           "model_disagreements": len(disagreements)}
+    Path(SUMMARY).write_text(json.dumps(out, indent=1) + "\n")
+    low, high = tallies[5], tallies[7]
+    bench.log.info("logical failures: d = 5 %d of %d trials, d = 7 %d of %d "
+                   "trials", low.failures, low.trials, high.failures,
+                   high.trials)
+    if disagreements:
+        bench.fail(f"{len(disagreements)} records differ from the model, "
+                   f"first: {disagreements[0]}")
+    for tally in (low, high):
+        if tally.trials != trials or tally.broken:
+            bench.fail(f"d = {tally.d}: {tally.trials} trials scored, "
+                       f"{tally.broken} incomplete, expected {trials}")
+        if tally.odd:
+            bench.fail(f"d = {tally.d}: {tally.odd} trials without overflow "
+                       "leave an odd readout-basis plaquette")
+    if not high.failures * low.trials < low.failures * high.trials:
+        bench.fail(f"logical failure rate at d = 7 ({high.failures} of "
+                   f"{high.trials}) is not lower than at d = 5 "
+                   f"({low.failures} of {low.trials})")
+
+
+def score(bench, run, records, tally):
+    """Logical failure of one experiment from the records as received, and
+    from the model's records for comparison."""
+    exp = run.tag.exp
+    tally.trials += 1
+    if run.state != "closed" or len(records) != len(run.closes):
+        tally.broken += 1
+        return
+    basis = run.xcfg.readout_basis
+    committed = 0
+    clean = True
+    for ec, beats in records:
+        sections = received_sections(ec, beats, bench.d_max)
+        if sections is None:
+            tally.broken += 1
+            return
+        for sec_basis, flags, mask in sections:
+            tally.overflow += int(bool(flags & FLAG_OVERFLOW))
+            tally.not_decoded += int(bool(flags & FLAG_NOT_DECODED))
+            tally.mismatch += int(bool(flags & FLAG_MISMATCH))
+            if sec_basis == basis:
+                committed ^= mask
+                clean &= not flags & (FLAG_OVERFLOW | FLAG_NOT_DECODED)
+    odd, logical = residual_syndrome(exp, committed)
+    tally.failures += logical
+    tally.odd += int(bool(odd) and clean)
+
+    model = 0
+    for ec, rec, _ in bench.sb.checked:
+        if ec.run is run:
+            for sec in rec.sections:
+                if sec.basis == basis:
+                    model ^= sec.data_mask
+    tally.model_failures += residual_syndrome(exp, model)[1]
+
+
+# =============================================================================
+# Entry without pytest
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Logical failure rates of the RTL at d = 5 and d = 7 "
+                    "and 1 % noise, on the D_MAX 7 build.")
+    parser.add_argument("--periods", type=int, default=400,
+                        help="commit periods per distance (default 400)")
+    parser.add_argument("--trial", type=int, default=4,
+                        help="commit periods per experiment (default 4)")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    from cocotb_tools.check_results import get_results
+    summary = sbq_runner.BUILD / BUILD / SUMMARY
+    summary.unlink(missing_ok=True)
+    results = sbq_runner.run(
+        "sbq_top", sbq_runner.read_filelist("sbq.f"), "sanity_run", BUILD,
+        parameters={"DMax": D_MAX, "NumEngines": ENGINES},
+        testcase=["test_sanity"], seed=args.seed,
+        extra_env={"SBQ_DMAX": str(D_MAX), "SBQ_ENGINES": str(ENGINES),
+                   "SBQ_SEED": str(args.seed), "SBQ_BUILD": BUILD,
+                   "SBQ_SANITY_PERIODS": str(args.periods),
+                   "SBQ_SANITY_TRIAL": str(args.trial)})
+    tests, failed = get_results(results)
+    if summary.exists():
+        for entry in json.loads(summary.read_text())["distances"]:
+            print("d = {d}: logical failures {failures} of {trials} trials "
+                  "({periods} commit periods, {rounds} rounds), rate {rate} "
+                  "per trial".format(rate=entry["rate_per_trial"], **entry))
+    else:
+        print("no summary written")
+    return 1 if failed or not tests or not summary.exists() else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
