@@ -92,5 +92,14 @@ synth-%:
 	$(SYN_FLOW) SBQ_UNIT=$* synth
 	$(SYN_FLOW) SBQ_UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 
+# -----------------------------------------------------------------------------
+# decoding sanity: logical failure rates at d = 5 and 7, 1 % noise
+# -----------------------------------------------------------------------------
+
+SANITY_PERIODS ?= 400
+
+sanity:
+	python3 dv/tests/sanity_run.py --periods $(SANITY_PERIODS)
+
 clean:
 	rm -rf $(BUILD)

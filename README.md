@@ -64,7 +64,9 @@ make ci
 | `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
 
 Outside CI, `make synth` synthesizes the units and a reduced top with the
-OpenROAD flow scripts and times them at the ASAP7 slow corner.
+OpenROAD flow scripts and times them at the ASAP7 slow corner, and
+`make sanity` measures the logical failure rates at 1 % noise (about 16
+minutes).
 
 ## Measured results
 
@@ -72,6 +74,20 @@ Timing at the release: every record and strobe of every top-level test
 (`make test`, `dv/tests/test_top.py`) is checked for zero cycles of deviation
 from `T_close + L`. The tests that pass are listed under known issues where
 they do not.
+
+Decoding sanity, measured by `make sanity` on the `D_MAX` 7 build at the
+scaled rates, 1 % data and measurement noise, 100 trials of four commit periods
+per distance (400 periods). Every record agreed with the model.
+
+| d | Periods | Logical failures | Rate per trial |
+|---|---|---|---|
+| 5 | 400 | 5 | 0.05 |
+| 7 | 400 | 1 | 0.01 |
+
+Duplicate checker, measured by `make test` (`dv/tests/test_top.py`, default
+build, d = 11, 0.1 % noise): a data-mask bit of engine 2 held at 1 was located
+and the engine retired 15 windows after the fault, with no other engine
+retired and every record on time.
 
 Engine step rates, measured by `make test`
 (`dv/tests/test_engine_smoke.py::test_step_costs`, `D_MAX` = 17 build). The
@@ -115,8 +131,13 @@ Slow-corner timing before placement at 2,083 ps, measured by `make synth`
 - Coverage and formal (SymbiYosys) targets are not built, so the root-parity
   proof and the control-path proofs of the requirements do not exist yet. The
   root-parity invariant is checked in simulation by `dv/tests/test_fuse.py`.
-- The decoding sanity target (logical failure rate at 1 % noise lower at
-  d = 7 than at d = 5 over 400 commit periods) has not been measured.
+- At 0.1 % noise and d = 11 fewer than half of the windows run duplicated in
+  the stuck-engine run (11 of 28), and exactly half with a healthy pool (14 of
+  28), while the requirements ask for at least half. The check is
+  `test_stuck_engine_share`, marked as an expected failure.
+- The decoding sanity figures rest on 100 trials per distance. A model-only
+  estimate over 1,000 trials gives 65 failures at d = 5 against 23 at d = 7, so
+  another seed could, with a chance of a few per cent, not show d = 7 lower.
 - A loss of corrections in the peeling unit was reported once by the engine
   bench and could not be reproduced on the current RTL.
 - A growth pass that stops before its first vertex is not charged by the step
