@@ -71,7 +71,7 @@ The findings are listed below in the order they were raised.
        used, never a retired engine's copy. Flags of an A window carry into
        its B or F neighbours.
      - ``test_checker.py::test_stuck_engine``,
-       ``test_random_stuck_engine``
+       ``test_random_stuck_engine``; ``test_top.py::test_stuck_engine``
    * - R6
      - A core reset in mid-record joins stale beats to the next record, and a
        packet tail after the reset is parsed as a round-0 header.
@@ -96,7 +96,9 @@ The findings are listed below in the order they were raised.
      - A-phase pairing follows a schedule indexed by epoch. With two engines
        mismatches retire nothing. With exactly three engines the two partners
        are met within three epochs, not two, which is listed as a known issue.
-     - ``test_scheduler.py::test_pairing`` (four engines)
+     - ``test_scheduler.py::test_pairing`` (four engines);
+       ``test_top.py::test_stuck_engine`` (engine 2 located and retired at
+       d = 11, 0.1 % noise)
    * - R9
      - With two engines and heavy last windows, F is left about 975 cycles of
        budget.
