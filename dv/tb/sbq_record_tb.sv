@@ -30,6 +30,7 @@ module sbq_record_tb #(
     output logic [                1:0] flip_o,
     output logic                       late_o,
     output logic                       incomplete_o,
+    output logic                       overlap_o,
     output logic [               15:0] epoch_bits_o,
     output logic [               15:0] final_bits_o
 );
@@ -49,7 +50,6 @@ module sbq_record_tb #(
   logic   [          1:0] done_flip;
   logic   [Cfg.REL_W-1:0] free_id;
   logic   [          1:0] frame_parity;
-  logic                   overlap;
 
   assign reserve      = reserve_i[$bits(epoch_t)-1:0];
   assign final_result = final_i[$bits(final_t)-1:0];
@@ -109,7 +109,7 @@ module sbq_record_tb #(
       .flip_o         (flip_o),
       .late_o         (late_o),
       .incomplete_o   (incomplete_o),
-      .overlap_o      (overlap)
+      .overlap_o      (overlap_o)
   );
 
 endmodule

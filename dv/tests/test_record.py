@@ -190,6 +190,7 @@ class Bench:
         self.beats = []
         self.strobes = []
         self.late = 0
+        self.overlaps = 0
         self.ready_pattern = None
 
     async def start(self):
@@ -223,6 +224,8 @@ class Bench:
                 self.strobes.append((cycle, int(dut.flip_o.value)))
             if int(dut.late_o.value):
                 self.late += 1
+            if int(dut.overlap_o.value):
+                self.overlaps += 1
             if int(dut.m_axis_tvalid_o.value) and ready:
                 self.beats.append((cycle, int(dut.m_axis_tdata_o.value),
                                    int(dut.m_axis_tlast_o.value), int(dut.m_axis_tuser_o.value)))
@@ -324,6 +327,7 @@ async def exact_release(dut):
     bench, expected = await run_epochs(dut, cfg, rng, plan)
     check_records(bench, expected)
     assert bench.late == 0
+    assert bench.overlaps == 0, "overlap reported for spaced releases"
     assert int(dut.incomplete_o.value) == 0
 
 
