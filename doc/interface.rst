@@ -513,9 +513,16 @@ in deadline order, X before Z and then the lower table entry on equal
 deadlines.
 
 The idle engines are shared evenly among the windows picked together, up to
-three copies each, and the earliest deadline takes the remainder. A ready
-window that finds no idle engine withdraws the newest extra copy of another
-window (never a last copy). The A windows of epoch ``k`` start their engine
+three copies each, and the earliest deadline takes the remainder. While a
+window's latest dispatch cycle (its deadline minus its need) is at least
+``WaitMargin`` cycles ahead, engines that have delivered their result and
+still scrub count toward the share. The window then waits until at least the
+smaller of its share and two engines are idle, and withdraws no copy while it
+waits. A ready window that finds no idle engine, and either no scrubbing
+engine or less than ``WaitMargin`` cycles to its latest dispatch, withdraws the
+newest extra copy of another window (never a last copy). ``WaitMargin`` is
+``12 + 2 * ceil((LAYERS_MAX + 1) * VPL / ScrubDivisor) + AbortCycles + 64``
+cycles (250 at ``D_MAX`` = 11). The A windows of epoch ``k`` start their engine
 choice at an offset that moves by one enabled engine per epoch (two with eight
 engines). With four to eight enabled engines every engine so meets at least two
 different partners within any two consecutive epochs, and with three engines

@@ -525,7 +525,6 @@ module sbq_engine #(
   logic [AccW-1:0] pass_cost;
   logic            decide_grow;
   logic            first_pass_q;
-  logic            peel_idle_q;
 
   assign abort_fire = abort_i && running;
   assign backstop_fire = running && !abort_i && cycles_q == CycW'(desc_q.limit);
@@ -662,7 +661,7 @@ module sbq_engine #(
 
         // the units are idle, or cleared after an abort
         StDrain: begin
-          if (!clear_q && !grow_busy && fuse_idle && !fuse_valid && peel_idle_q && !corr_busy) begin
+          if (!clear_q && !grow_busy && fuse_idle && !fuse_valid && !corr_busy) begin
             state_q      <= StScrub;
             scrub_left_q <= ChunkW'(ScrubChunk);
           end
@@ -689,19 +688,6 @@ module sbq_engine #(
         result_sent_q <= 1'b1;
         aborted_q     <= 1'b1;
       end
-    end
-  end
-
-  // peeling finished, or cleared
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peel_idle_q <= 1'b1;
-    end else if (clear_q) begin
-      peel_idle_q <= 1'b1;
-    end else if (peel_start) begin
-      peel_idle_q <= 1'b0;
-    end else if (peel_done) begin
-      peel_idle_q <= 1'b1;
     end
   end
 

@@ -22,10 +22,13 @@ module sbq_sched_pick
     input  logic [   Entries-1:0][  EngW-1:0] first_engine_i,
     input  logic [    CycleW-1:0]             cycle_i,
     input  logic [NumEngines-1:0]             avail_i,
+    input  logic [NumEngines-1:0]             soon_i,
+    input  logic [   Entries-1:0]             patient_i,
     output logic                              done_o,
     output logic                              found_o,
     output logic [      WinW-1:0]             win_o,
     output logic                              no_engine_o,
+    output logic                              hold_o,
     output logic [NumEngines-1:0]             copies_o,
     output logic [      EngW-1:0]             primary_o,
     output logic [NumEngines-1:0][       1:0] rank_o
@@ -86,13 +89,17 @@ module sbq_sched_pick
 
   logic [    CountW-1:0] ready_count_q;
   logic [ EngCountW-1:0] free_count_q;
+  logic [ EngCountW-1:0] soon_count_q;
   logic [NumEngines-1:0] avail_q;
+  logic [   Entries-1:0] patient_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       ready_count_q <= CountW'($countones(cand_i));
       free_count_q  <= EngCountW'($countones(avail_i));
+      soon_count_q  <= EngCountW'($countones(soon_i));
       avail_q       <= avail_i;
+      patient_q     <= patient_i;
     end
   end
 
@@ -103,14 +110,12 @@ module sbq_sched_pick
   // Idle engines are shared evenly among the ready windows, up to three each,
   // and the earliest window takes the remainder. The share is found by
   // comparison because the counts are small.
-  logic [1:0] copies_count;
-
-  always_comb begin
+  function automatic logic [1:0] share(logic [EngCountW-1:0] engines, logic [CountW-1:0] windows);
     logic [CountW+1:0] ready_wide;
     logic [CountW+1:0] free_wide;
     logic [CountW+1:0] rest;
-    ready_wide = (CountW + 2)'(ready_count_q);
-    free_wide  = (CountW + 2)'(free_count_q);
+    ready_wide = (CountW + 2)'(windows);
+    free_wide  = (CountW + 2)'(engines);
     if (free_wide >= 3 * ready_wide) begin
       rest = (CountW + 2)'(MaxCopies);
     end else if (free_wide >= 2 * ready_wide) begin
@@ -120,8 +125,30 @@ module sbq_sched_pick
     end else begin
       rest = 1;
     end
-    copies_count = (rest > (CountW + 2)'(MaxCopies)) ? 2'(MaxCopies) : rest[1:0];
+    share = (rest > (CountW + 2)'(MaxCopies)) ? 2'(MaxCopies) : rest[1:0];
+  endfunction
+
+  // Engines that have delivered their result and still scrub count toward
+  // the share of a patient window. It waits for them rather than run alone
+  // or withdraw another window's copy, but never for a third copy, because
+  // that engine would then be missing from the next window's pair.
+  logic [1:0] share_free_q;
+  logic [1:0] share_coming_q;
+  logic [1:0] pair_coming;
+  logic       patient;
+  logic [1:0] copies_count;
+  logic       hold_d;
+
+  // The counts settle in the cycle after the snapshot, well ahead of the tree.
+  always_ff @(posedge clk_i) begin
+    share_free_q   <= share(free_count_q, ready_count_q);
+    share_coming_q <= share(free_count_q + soon_count_q, ready_count_q);
   end
+
+  assign patient      = patient_q[tree_index] && soon_count_q != '0;
+  assign copies_count = patient ? share_coming_q : share_free_q;
+  assign pair_coming  = (share_coming_q > 2'd2) ? 2'd2 : share_coming_q;
+  assign hold_d       = patient && EngCountW'(pair_coming) > free_count_q;
 
   // ===========================================================================
   // Engine choice
@@ -181,6 +208,7 @@ module sbq_sched_pick
       found_o     <= tree_found;
       win_o       <= tree_index;
       no_engine_o <= (free_count_q == '0);
+      hold_o      <= hold_d;
       copies_o    <= copies_d;
       primary_o   <= primary_d;
       rank_o      <= rank_d;
@@ -200,7 +228,7 @@ module sbq_sched_pick
 
   a_copies_count :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    done_o && found_o && !no_engine_o |->
+    done_o && found_o && !no_engine_o && !hold_o |->
       $countones(
       copies_o
   ) >= 1 && $countones(

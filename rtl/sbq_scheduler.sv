@@ -91,6 +91,13 @@ module sbq_scheduler
   // stages, so a window taken by the pick can still go out within its limit.
   localparam int unsigned Lookahead = 12;
 
+  // A window waits for engines that still scrub only while its latest
+  // dispatch cycle is this far ahead. The rest covers a withdrawal, its abort
+  // and two scrubs, so the window still goes out in time after the wait.
+  localparam int unsigned ScrubDepth = (Cfg.LAYERS_MAX + 1) * Vpl;
+  localparam int unsigned ScrubCycles = (ScrubDepth + ScrubDivisor - 1) / ScrubDivisor;
+  localparam int unsigned WaitMargin = Lookahead + 2 * ScrubCycles + AbortCycles + 64;
+
   // ===========================================================================
   // Window table
   // ===========================================================================
@@ -410,11 +417,16 @@ module sbq_scheduler
   // ===========================================================================
 
   logic [CycleW-1:0] cycle_ahead_q;
+  logic [CycleW-1:0] cycle_wait_q;
   logic [Entries-1:0][CycleW-1:0] room;
+  logic [Entries-1:0][CycleW-1:0] wait_room;
+  logic [Entries-1:0] patient;
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
-      room[w] = latest_q[w] - cycle_ahead_q;
+      room[w]      = latest_q[w] - cycle_ahead_q;
+      wait_room[w] = latest_q[w] - cycle_wait_q;
+      patient[w]   = !wait_room[w][CycleW-1];
     end
   end
   logic            undecoded_launch;
@@ -424,9 +436,11 @@ module sbq_scheduler
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_ahead_q <= '0;
+      cycle_wait_q  <= '0;
       expired_q     <= '0;
     end else begin
       cycle_ahead_q <= cycle_i + CycleW'(Lookahead);
+      cycle_wait_q  <= cycle_i + CycleW'(WaitMargin + 1);
       for (int w = 0; w < Entries; w++) begin
         expired_q[w] <= ready_mask[w] && (hopeless_q[w] || room[w][CycleW-1]);
       end
@@ -452,6 +466,8 @@ module sbq_scheduler
   logic                              pick_found;
   logic [      WinW-1:0]             pick_win;
   logic                              pick_no_engine;
+  logic                              pick_hold;
+  logic [NumEngines-1:0]             soon;
   logic [NumEngines-1:0]             pick_copies;
   logic [      EngW-1:0]             pick_primary;
   logic [NumEngines-1:0][       1:0] pick_rank;
@@ -472,6 +488,7 @@ module sbq_scheduler
   end
 
   assign avail      = eng_en_i & ~retired_i & ready_i & idle_i & ~running;
+  assign soon       = eng_en_i & ~retired_i & ready_i & ~idle_i & ~running;
   assign pick_cand  = ready_mask & ~expired_q;
   assign pick_start = !pick_busy_q && |pick_cand && !qualify_busy;
 
@@ -495,10 +512,13 @@ module sbq_scheduler
       .first_engine_i(pick_first_engine),
       .cycle_i       (cycle_i),
       .avail_i       (avail),
+      .soon_i        (soon),
+      .patient_i     (patient),
       .done_o        (pick_done),
       .found_o       (pick_found),
       .win_o         (pick_win),
       .no_engine_o   (pick_no_engine),
+      .hold_o        (pick_hold),
       .copies_o      (pick_copies),
       .primary_o     (pick_primary),
       .rank_o        (pick_rank)
@@ -506,8 +526,8 @@ module sbq_scheduler
 
   assign pick_valid = pick_done && pick_found && state_q[pick_win] == EntReady &&
                       !expired_q[pick_win] && !hopeless_q[pick_win];
-  assign pick_issue = pick_valid && !pick_no_engine;
-  assign preempt = pick_valid && pick_no_engine;
+  assign pick_issue = pick_valid && !pick_no_engine && !pick_hold;
+  assign preempt = pick_valid && pick_no_engine && !pick_hold;
   assign pick_port = pick_done && pick_found;
   assign art_win_o = pick_port ? pick_win : read_stage_q.win;
 
@@ -880,6 +900,11 @@ module sbq_scheduler
   a_dispatch_copies :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     fire |-> issue_copies_q != '0 && issue_copies_q[issue_primary_q]);
+
+  // a window waiting for scrubbing engines is still far from its expiry
+  a_hold_in_time :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    pick_valid && pick_hold |-> !room[pick_win][CycleW-1]);
 
   for (genvar e = 0; e < NumEngines; e++) begin : gen_engine_assert
     a_dispatch_enabled :

@@ -4,7 +4,7 @@
 # =============================================================================
 """Run the mutant table.
 
-Each row is applied to a copy of rtl/ and dv/ under build/mutants/<id> and its
+Each row is applied to a copy of rtl/, dv/ and doc/ under build/mutants/<id> and its
 test is run there. A mutant is killed when the test fails after a successful
 build. A build error or a wall-clock time-out is no kill. Rows of units listed
 in the pending file have not joined the run yet and are reported as pending.
@@ -49,7 +49,7 @@ def run_one(row):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "doc"):
         shutil.copytree(ROOT / folder, copy / folder,
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
     if not apply(row, copy):
@@ -65,6 +65,14 @@ def run_one(row):
     output = result.stdout + result.stderr
     log.write_text(output)
     if result.returncode == 0:
+        proof = ROOT / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
+        if proof.exists():
+            # an equivalent mutant carries its proof, run on the real tree
+            done = subprocess.run(
+                ["eqy", "-f", "-d", str(copy / "eqy"), str(proof)],
+                cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
+            if done.returncode == 0:
+                return row["id"], "equivalent (eqy)", ""
         return row["id"], "survived", ""
     # the runner names the simulation command only once the build succeeded
     if "+verilator+rand+reset" not in output:
@@ -95,7 +103,7 @@ def main():
 
     def is_pending(row):
         stem = Path(row["file"]).stem
-        return any(stem.startswith(name) for name in pending)
+        return row["id"] in pending or any(stem.startswith(name) for name in pending)
 
     active = [row for row in rows if not is_pending(row)]
     waiting = [row for row in rows if is_pending(row)]
@@ -104,7 +112,7 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = dict((i, s) for i, s, _ in pool.map(run_one, active))
 
-    killed = survived = failed = 0
+    killed = survived = failed = equivalent = 0
     for row in rows:
         status = outcomes.get(row["id"], "pending")
         if row["id"] in waived and status.startswith("survived"):
@@ -112,12 +120,15 @@ def main():
         print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['kind']}\t{status}")
         if status == "killed":
             killed += 1
+        elif status.startswith("equivalent"):
+            equivalent += 1
         elif status.startswith("survived"):
             survived += 1
         elif status in ("no build", "line gone"):
             failed += 1
-    print(f"mutants: {killed} killed, {survived} survived, {failed} not run "
-          f"(no build or line gone), {len(waiting)} pending")
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, "
+          f"{survived} survived, {failed} not run (no build or line gone), "
+          f"{len(waiting)} pending")
     if survived or failed:
         sys.exit(1)
 

@@ -593,6 +593,46 @@ async def test_cycles_per_step(dut):
     bench.finish()
 
 
+async def watch_passes(dut, errors):
+    """Growth passes: one done per started pass, none after a clear."""
+    grow = dut.u_engine.u_grow
+    in_pass = False
+    while True:
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        if not int(dut.rst_ni.value):
+            in_pass = False
+            continue
+        if int(grow.pass_done_o.value):
+            if not in_pass:
+                errors.append("growth pass done without a started pass")
+            in_pass = False
+        if int(grow.clear_i.value):
+            in_pass = False
+        if int(grow.pass_start_i.value):
+            in_pass = True
+
+
+@cocotb.test()
+async def test_growth_pass_handshake(dut):
+    bench, rng = await new_bench(dut, 10)
+    errors = []
+    watcher = cocotb.start_soon(watch_passes(dut, errors))
+    d_set = distances()[:2]
+    for n in range(6):
+        d = int(rng.choice(d_set))
+        desc, defects = synthetic_window(rng, "A", d, 0.03)
+        if n % 3 == 2:
+            await bench.run_window(desc, defects, rng, abort_after_stream=int(
+                rng.integers(1, 30)), settle=ABORT_CYCLES + 4)
+        else:
+            await check_window(bench, rng, f"handshake d={d}", desc, defects)
+    await bench.wait_ready()
+    watcher.cancel()
+    assert not errors, errors[0]
+    bench.finish()
+
+
 # =============================================================================
 # Builds
 # =============================================================================

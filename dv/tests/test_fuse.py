@@ -450,6 +450,43 @@ async def test_reset_in_traffic(dut):
 
 
 @cocotb.test()
+async def test_quiet_in_reset(dut):
+    """No tree edge or find answer while reset is held or in the cycle after it."""
+    bench = FuseBench(dut, 16)
+    await bench.start()
+    await bench.scrub_all(4)
+    rng = bench.rng
+    d = min(bench.geo.d_max, 5)
+    vertices = bench.geo.vertices(d, 1, 4)
+    for hold in (1, 3):
+        await bench.new_window(4, rng.sample(vertices, 12))
+        for x, code, far in random_entries(vertices, 20, rng, boundary=0.3):
+            dut.fuse_valid_i.value = 1
+            dut.fuse_x_i.value = bench.geo.pack(x)
+            dut.fuse_dir_i.value = code
+            dut.fuse_far_i.value = bench.geo.pack(far) if far else 0
+            dut.fuse_far_boundary_i.value = 0 if far else 1
+            while True:
+                await ReadOnly()
+                ready = int(dut.fuse_ready_o.value)
+                await FallingEdge(dut.clk_i)
+                if ready:
+                    break
+        dut.rst_ni.value = 0
+        bench.idle_inputs()
+        for cycle in range(hold + 1):
+            if cycle == hold:
+                dut.rst_ni.value = 1
+            await ReadOnly()
+            where = "after the reset" if cycle == hold else "in reset"
+            assert int(dut.tree_valid_o.value) == 0, f"tree edge {where}"
+            assert int(dut.find_rsp_valid_o.value) == 0, f"find answer {where}"
+            assert int(dut.fuse_idle_o.value) == 1, f"busy {where}"
+            await FallingEdge(dut.clk_i)
+        await bench.scrub_all(4)
+
+
+@cocotb.test()
 async def test_throughput(dut):
     """Back-to-back queue entries and finds against the fusion cost of two cycles."""
     bench = FuseBench(dut, 15)

@@ -279,6 +279,7 @@ class Bench:
         self.vpl = ((self.d_max + 1) ** 2 + 1) // 2
         self.engine_time = engine_time or (lambda w, e: self.rng.randint(20, 90))
         self.final_delay = lambda w: 2
+        self.scrub_time = lambda: self.rng.randint(1, 4)
         self.rd_ready_prob = 0.8
         self.errors = []
         self.reset_models()
@@ -795,7 +796,7 @@ class Bench:
             if eng["state"] == "busy" and eng["result"] == self.tick:
                 win = eng["win"]
                 rec = self.checker.get(win)
-                eng.update(state="scrub", scrub=self.tick + self.rng.randint(1, 4))
+                eng.update(state="scrub", scrub=self.tick + self.scrub_time())
                 if rec is None or e in rec["dropped"]:
                     continue
                 rec["results"][e] = eng["aborted"]
@@ -1089,6 +1090,59 @@ async def test_pairing(dut):
             for e, others in met.items():
                 if len(others) < 2:
                     bench.error(f"engine {e} met {sorted(others)} in epochs {k}, {k + 1}")
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_share_scrubbing(dut):
+    """Light windows on four engines that scrub for 60 to 90 cycles after
+    each result: every window runs on two or more engines, because a window
+    waits for engines that are about to be idle rather than run alone or
+    withdraw another window's copy."""
+    bench = await start(dut, 23)
+    scrub = random.Random(230)
+    bench.scrub_time = lambda: scrub.randint(60, 90)
+    bench.rd_ready_prob = 1.0
+    period, _, _ = scaled(3)
+    # A_k X and Z finish in either order, or together
+    a_times = [(150, 60), (60, 150), (100, 60), (60, 100), (80, 80)]
+    # second experiment: short rounds, and the B copies run until just
+    # before the next close, so the A windows find every engine scrubbing
+    short = 100
+    epochs = 6
+    first = bench.experiment(3)
+    second = bench.experiment(3)
+    start_tick = {}
+
+    def engine_time(w, e):
+        if w.kind == KIND_A:
+            return a_times[w.k % len(a_times)][w.basis]
+        # B_k runs between the closes of A_(k+1) and A_(k+2)
+        if w.exp is first or w.kind == KIND_F or w.k + 2 >= epochs:
+            return 50
+        close = start_tick[second] + ((w.k + 3) * second.p - 1) * short
+        return max(50, close - bench.tick - 30)
+
+    bench.engine_time = engine_time
+    start_tick[first] = bench.tick + 4
+    # each closing packet comes late enough that the F windows do not meet
+    # B_4 in the pool
+    at = bench.add_rounds(first, epochs * first.p, period, start=start_tick[first])
+    bench.add_end(first, "closing", at + 400)
+    start_tick[second] = at + 400 + period
+    at = bench.add_rounds(second, epochs * second.p, short, start=start_tick[second])
+    bench.add_end(second, "closing", at + 400)
+    await run_until_idle(bench)
+    no_not_decoded(bench)
+    if bench.preempted or bench.drops:
+        bench.error(f"copies withdrawn: {len(bench.drops)}")
+    for exp in (first, second):
+        windows, _ = exp.build()
+        for w in windows:
+            copies = [popcount(c) for _, x, c in bench.dispatch_log if x is w]
+            if len(copies) != 1 or copies[0] < 2:
+                bench.error(f"{w.name()} dispatched on {copies} engines, "
+                            "expected two or three")
     bench.check_all()
 
 

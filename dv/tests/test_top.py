@@ -888,18 +888,17 @@ async def test_stuck_engine(dut):
     if len(strict) < 2:
         bench.fail(f"only {len(strict)} records closed after the "
                    "retirement")
-    # the duplicated share is judged by the next test, a listed known issue
+    # the duplicated share is judged by the next test
     STUCK_SHARE["windows"] = windows
     STUCK_SHARE["duplicated"] = duplicated
 
 
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_stuck_engine_share(dut):
-    """Known issue: at 0.1 % noise and d = 11 at least half of the windows of
-    the stuck-engine run must run duplicated; the scheduler falls short, so
-    this check is expected to fail until it is fixed."""
+    """At 0.1 % noise and d = 11 at least half of the windows of the
+    stuck-engine run run duplicated."""
     assert STUCK_SHARE, "test_stuck_engine did not run in this simulation"
     windows, duplicated = STUCK_SHARE["windows"], STUCK_SHARE["duplicated"]
     assert 2 * duplicated >= windows, \

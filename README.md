@@ -86,8 +86,9 @@ per distance (400 periods). Every record agreed with the model.
 
 Duplicate checker, measured by `make test` (`dv/tests/test_top.py`, default
 build, d = 11, 0.1 % noise): a data-mask bit of engine 2 held at 1 was located
-and the engine retired 15 windows after the fault, with no other engine
-retired and every record on time.
+and the engine retired 6 windows after the fault, with no other engine retired
+and every record on time, and 18 of the run's 28 windows ran on two or more
+copies.
 
 Engine step rates, measured by `make test`
 (`dv/tests/test_engine_smoke.py::test_step_costs`, `D_MAX` = 17 build). The
@@ -131,10 +132,6 @@ Slow-corner timing before placement at 2,083 ps, measured by `make synth`
 - Coverage and formal (SymbiYosys) targets are not built, so the root-parity
   proof and the control-path proofs of the requirements do not exist yet. The
   root-parity invariant is checked in simulation by `dv/tests/test_fuse.py`.
-- At 0.1 % noise and d = 11 fewer than half of the windows run duplicated in
-  the stuck-engine run (11 of 28), and exactly half with a healthy pool (14 of
-  28), while the requirements ask for at least half. The check is
-  `test_stuck_engine_share`, marked as an expected failure.
 - The decoding sanity figures rest on 100 trials per distance. A model-only
   estimate over 1,000 trials gives 65 failures at d = 5 against 23 at d = 7, so
   another seed could, with a chance of a few per cent, not show d = 7 lower.
@@ -143,4 +140,13 @@ Slow-corner timing before placement at 2,083 ps, measured by `make synth`
 - A growth pass that stops before its first vertex is not charged by the step
   counter but takes about 15 cycles. The spare cycles of the other costs cover
   it, and a per-window assertion checks that cycles never exceed steps.
-- `rtl/sbq_engine.sv` holds about 656 lines of logic, above the 600-line guide.
+- `rtl/sbq_engine.sv` holds about 640 lines of logic, above the 600-line guide.
+- Mutants: row M12 (`rtl/sbq_grow_eval.sv`, the write phase of the visited
+  bits) survives its test and is equivalent by analysis, but the comparison
+  harness that would prove it is not written, so the row waits in
+  `dv/mutants/pending_units.txt`. Rows M17 and M30 are waived as equivalent,
+  with their reasons in `dv/mutants/waived.tsv`, and M27 is proved equivalent
+  by `dv/mutants/eqy/M27.eqy`. Row M21 left the table because its line was
+  dead logic and was removed.
+- The CI run takes about half an hour on eight cores. On a two-core machine
+  the top-level tests and the mutant runs take most of the two-hour limit.
