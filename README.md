@@ -61,7 +61,7 @@ make ci
 | `make lint` | Verilator `-Wall` and slang on every shipped build (`D_MAX` 3, 5, 7, 11, 17 at four engines, 2 to 8 engines at `D_MAX` 11) |
 | `make test` | every cocotb bench and the model's unit tests, fixed seeds, assertions on, random initial state |
 | `make elab` | Yosys elaboration of the whole design at `D_MAX` 3 with two engines and at the default build, failing on a latch, loop, undriven or multiply driven net |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` against their tests (30 drawn, one row gone with its line) |
 
 Outside CI, `make synth` synthesizes the units and a reduced top with the
 OpenROAD flow scripts and times them at the ASAP7 slow corner, and
@@ -72,10 +72,11 @@ minutes).
 
 Timing at the release: every record and strobe of every top-level test
 (`make test`, `dv/tests/test_top.py`) is checked for zero cycles of deviation
-from `T_close + L`. The tests that pass are listed under known issues where
-they do not.
+from `T_close + L`, and every one of those tests passes.
 
-Decoding sanity, measured by `make sanity` on the `D_MAX` 7 build at the
+Decoding sanity, measured by `make sanity` (before the scheduler's last
+change, which affects how many copies run, not the decoding) on the `D_MAX` 7
+build at the
 scaled rates, 1 % data and measurement noise, 100 trials of four commit periods
 per distance (400 periods). Every record agreed with the model.
 
@@ -103,7 +104,10 @@ or better.
 | 17 | 2.0 | 1.10 | 2.16 | 17 |
 
 Slow-corner timing before placement at 2,083 ps, measured by `make synth`
-(zero wire load, high-fanout nets buffered in memory before timing).
+(zero wire load, high-fanout nets buffered in memory before timing). The
+figures were taken before the last changes to the scheduler (waiting for
+scrubbing engines), the ingest query register and the engine's removed idle
+flag, and have not been taken again.
 
 | Target | Cells | Setup slack (ps) |
 |---|---|---|
