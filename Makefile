@@ -20,7 +20,7 @@ ELAB_BUILDS := 3:2 11:4
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint elab mutants test
 
 # -----------------------------------------------------------------------------
 # lint

@@ -16,6 +16,8 @@ RTL = Path(__file__).resolve().parents[2] / "rtl"
 
 CYCLE_W = 32
 SPACING_LEAD = 2
+# cycle watchdog of every wait in this bench
+WATCHDOG_CYCLES = 5000
 
 
 # -----------------------------------------------------------------------------
@@ -234,6 +236,14 @@ class Bench:
         await FallingEdge(self.dut.clk_i)
         return int(self.dut.cycle_o.value)
 
+    async def wait_free(self, limit=WATCHDOG_CYCLES):
+        """A free release entry within the cycle watchdog."""
+        for _ in range(limit):
+            if int(self.dut.free_o.value):
+                return
+            await self.cycle()
+        raise AssertionError(f"watchdog: no free release entry in {limit} cycles")
+
     async def reserve(self, epoch):
         dut = self.dut
         dut.reserve_valid_i.value = 1
@@ -245,11 +255,13 @@ class Bench:
         dut = self.dut
         dut.final_valid_i.value = 1
         dut.final_i.value = final_bits(self.cfg, win)
-        while True:
+        for _ in range(WATCHDOG_CYCLES):
             ready = int(dut.final_ready_o.value)
             await FallingEdge(dut.clk_i)
             if ready:
                 break
+        else:
+            raise AssertionError("watchdog: final result never taken")
         dut.final_valid_i.value = 0
 
     def records(self):
@@ -275,8 +287,7 @@ async def run_epochs(dut, cfg, rng, plan, latency=400):
     for index, (d, shape, gap) in enumerate(plan):
         for _ in range(gap):
             await bench.cycle()
-        while not int(dut.free_o.value):
-            await bench.cycle()
+        await bench.wait_free()
         rel = int(dut.free_id_o.value)
         now = int(dut.cycle_o.value)
         epoch, windows = random_epoch(rng, cfg, rel, now + latency, d, shape)
@@ -343,8 +354,7 @@ async def backpressure_late(dut):
     stall_from = None
     expected = []
     for index in range(3):
-        while not int(dut.free_o.value):
-            await bench.cycle()
+        await bench.wait_free()
         rel = int(dut.free_id_o.value)
         now = int(dut.cycle_o.value)
         epoch, windows = random_epoch(rng, cfg, rel, now + 300 + index * cfg.r_max, d, "full")
