@@ -91,6 +91,10 @@ and the engine retired 6 windows after the fault, with no other engine retired
 and every record on time, and 18 of the run's 28 windows ran on two or more
 copies.
 
+Mutants, measured by `make mutants`: of the 29 rows, 25 are killed by their
+tests, one is proved equivalent with eqy, two are waived as equivalent with
+their reasons, and one waits (see known issues).
+
 Engine step rates, measured by `make test`
 (`dv/tests/test_engine_smoke.py::test_step_costs`, `D_MAX` = 17 build). The
 targets are one frontier vertex, one fusion and one peeled edge per two cycles
@@ -152,5 +156,6 @@ flag, and have not been taken again.
   with their reasons in `dv/mutants/waived.tsv`, and M27 is proved equivalent
   by `dv/mutants/eqy/M27.eqy`. Row M21 left the table because its line was
   dead logic and was removed.
-- The CI run takes about half an hour on eight cores. On a two-core machine
-  the top-level tests and the mutant runs take most of the two-hour limit.
+- The CI run (`.ci/run`) took 22 minutes on eight cores. On a two-core
+  machine the top-level tests and the mutant runs would take most of the
+  two-hour limit.
