@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 BUILDS      := 3:4 5:4 7:4 11:4 17:4 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test elab mutants mutants-draw synth sanity clean
+.PHONY: all ci lint test elab mutants mutants-draw synth sanity top-sweep clean
 
 all: ci
 
@@ -100,6 +100,13 @@ SANITY_PERIODS ?= 400
 
 sanity:
 	python3 dv/tests/sanity_run.py --periods $(SANITY_PERIODS)
+
+# -----------------------------------------------------------------------------
+# engine-count sweep: the builds that CI leaves out
+# -----------------------------------------------------------------------------
+
+top-sweep:
+	SBQ_LONG=1 python3 -m pytest -n $(JOBS) --dist load dv/tests/test_top_sweep.py
 
 clean:
 	rm -rf $(BUILD)
