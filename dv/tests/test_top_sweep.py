@@ -323,164 +323,210 @@ async def test_engine_sweep_voted_flags(dut):
 # =============================================================================
 
 class InFlight:
-    """Arranges two windows in flight on engine `victim`: window W1 runs on
-    the victim and on `partners` (a dispatch of exactly these engines), the
-    partners' results are held, the victim delivers its own and is idle, and
-    the next window W2 is dispatched to the victim alone. The condition is
-    taken from the engines' dispatch and result handshakes only."""
+    """Puts two windows in flight on one engine, with three engines
+    enabled. At an epoch close the A window of basis X is dispatched to a
+    pair of engines and that of basis Z to the third engine (a split the
+    scheduler makes with three idle engines). One engine of the pair is the
+    victim and the other the partner, whose result is held, so W1 (A_k X)
+    stays in flight after the victim has delivered its copy. The third
+    engine is disabled while it runs A_k Z, and its result is held until
+    the victim's copy of W1 is in. A_k Z then completes, B_(k-1) Z becomes
+    ready with the victim the only idle enabled engine, and runs on it alone
+    as W2. Everything is taken from the dispatch and result handshakes of
+    the engines, and every step fails the test when it is not seen."""
 
-    def __init__(self, bench, ports, victim, partners, corrupt):
+    def __init__(self, bench, ports, victim, corrupt=False, avoid=None):
         self.bench = bench
         self.ports = ports
         self.victim = victim
-        self.partners = set(partners)
-        self.target = sum(1 << e for e in (victim, *partners))
         self.corrupt_w1 = corrupt
-        self.armed_at = None
+        self.avoid = avoid
         self.w1 = None
+        self.single = None
+        self.partner = None
+        self.third = None
+        self.victim_done = None
         self.w2 = None
         ports.hold = self._hold
         ports.corrupt = self._corrupt
 
-    def _w1_group(self, engine, cycle):
-        launched, group = self.ports.group_of(engine, cycle)
-        return self.armed_at is not None and launched is not None and \
-            launched > self.armed_at and group == self.target and \
-            (self.w1 is None or self.w1 == launched)
+    def _launched(self, engine, cycle):
+        return self.ports.group_of(engine, cycle)[0]
 
     def _hold(self, engine, cycle):
-        if engine in self.partners and self._w1_group(engine, cycle):
-            self.w1 = self.ports.group_of(engine, cycle)[0]
-            return True
+        if self.w1 is None:
+            return False
+        if engine == self.partner:
+            return self._launched(engine, cycle) == self.w1
+        if engine == self.third:
+            return self._launched(engine, cycle) == self.single and \
+                self.victim_done is None
         return False
 
     def _corrupt(self, engine, cycle):
-        return self.corrupt_w1 and engine == self.victim and \
-            self._w1_group(engine, cycle)
+        return self.corrupt_w1 and self.w1 is not None and \
+            engine == self.victim and self._launched(engine, cycle) == self.w1
 
-    def arm(self):
-        self.armed_at = self.bench.cycle
-
-    async def wait(self, limit):
-        """Returns once W2 runs on the victim, or fails."""
+    async def split(self, close, limit=200):
+        """The pair and the single dispatched after an epoch close."""
         bench, ports = self.bench, self.ports
-        deadline = bench.cycle + limit
-        while not (self.w1 and self.partners <= set(ports.held)):
-            if bench.cycle > deadline:
-                bench.fail(f"stimulus: no dispatch of exactly engines "
-                           f"{self.target:b} within {limit} cycles")
-            await bench.run_cycles(2)
-        natural = {e: [k for k in ports.natural[e] if k > self.w1][0]
-                   for e in self.partners | {self.victim}}
-        if len(set(natural.values())) != 1:
-            bench.fail(f"stimulus: the copies dispatched in cycle {self.w1} "
-                       f"finished in different cycles {natural}, so they "
-                       "were not one window")
-        finished = natural[self.victim]
-        bench.log.info("W1 dispatched in cycle %d to engines %s, results in "
-                       "cycle %d, partners held", self.w1,
-                       sorted(self.partners | {self.victim}), finished)
-        deadline = bench.cycle + limit
+        while bench.cycle < close + limit:
+            after = sorted(k for k in ports.groups if k > close)
+            sizes = [bin(ports.groups[k]).count("1") for k in after]
+            if len(after) >= 2:
+                if sizes[:2] != [2, 1]:
+                    bench.fail(f"stimulus: dispatches after the close in "
+                               f"cycle {close} were "
+                               f"{[bin(ports.groups[k]) for k in after]}, "
+                               "not a pair and a single")
+                return after[0], after[1]
+            await bench.run_cycles(1)
+        bench.fail(f"stimulus: no A dispatch within {limit} cycles of the "
+                   f"close in cycle {close}")
+
+    async def arrange(self, epochs=4):
+        """Waits for an epoch whose pair holds the victim and not `avoid`,
+        then sets up W1 and W2. Returns once W2 runs on the victim."""
+        bench, ports = self.bench, self.ports
+        closes = len([e for e in bench.events if e.kind == "epoch"])
+        for _ in range(epochs):
+            while len([e for e in bench.events if e.kind == "epoch"]) \
+                    <= closes:
+                await bench.run_cycles(4)
+            closes += 1
+            close = [e for e in bench.events if e.kind == "epoch"][-1]
+            pair, single = await self.split(close.close.t_close)
+            members = [e for e in range(len(ports.engines))
+                       if (ports.groups[pair] >> e) & 1]
+            if self.victim in members and self.avoid not in members:
+                break
+            bench.log.info("epoch closed in cycle %d: pair %s, waiting",
+                           close.close.t_close, members)
+        else:
+            bench.fail(f"stimulus: engine {self.victim} was not in a pair "
+                       f"without engine {self.avoid} in {epochs} epochs")
+        self.partner = [e for e in members if e != self.victim][0]
+        self.third = ports.groups[single].bit_length() - 1
+        self.single = single
+        self.w1 = pair
+        bench.log.info("W1 dispatched in cycle %d to engines %d and %d, "
+                       "A_k Z in cycle %d to engine %d", pair, self.victim,
+                       self.partner, single, self.third)
+        await bench.write("ENG_EN", (1 << self.victim) | (1 << self.partner))
+
+        # victim's copy of W1 in, partner held
+        limit = bench.cycle + 1000
+        while True:
+            done = [k for k in ports.results[self.victim] if k > pair]
+            if done:
+                break
+            if bench.cycle > limit:
+                bench.fail("stimulus: the victim delivered no W1 result")
+            await bench.run_cycles(1)
+        self.victim_done = done[0]
+        if self.partner not in ports.held or \
+                ports.held[self.partner][0] != self.victim_done:
+            bench.fail(f"stimulus: the partner's W1 result was not held in "
+                       f"the victim's result cycle {self.victim_done} "
+                       f"(held {ports.held})")
+        if self.third in ports.held:
+            await ports.let_go(self.third)
+
+        # W2 on the victim alone
+        limit = bench.cycle + 1000
         while True:
             launched = ports.last_dispatch(self.victim)
-            if launched > finished and \
-                    ports.groups[launched] == 1 << self.victim:
+            if launched > pair:
                 break
-            if launched > finished or bench.cycle > deadline:
-                bench.fail(f"stimulus: after W1 engine {self.victim} got "
-                           f"dispatch {launched} with engines "
-                           f"{ports.groups.get(launched, 0):b}, not W2 "
-                           "alone")
+            if bench.cycle > limit:
+                bench.fail("stimulus: no W2 dispatched to the victim")
             await bench.run_cycles(1)
+        if ports.groups[launched] != 1 << self.victim:
+            bench.fail(f"stimulus: W2 dispatched in cycle {launched} to "
+                       f"engines {ports.groups[launched]:b}, not to the "
+                       "victim alone")
         self.w2 = launched
-        bench.log.info("W2 dispatched in cycle %d to engine %d alone",
-                       launched, self.victim)
+        bench.log.info("victim delivered W1 in cycle %d, W2 dispatched to "
+                       "it alone in cycle %d, partner result held",
+                       self.victim_done, launched)
 
     def running(self):
         """The victim has not delivered W2."""
         return not any(k > self.w2 for k in self.ports.results[self.victim])
 
     async def let_go(self):
-        for e in sorted(self.partners):
-            cocotb.start_soon(self.ports.let_go(e))
-        await self.bench.run_cycles(4)
+        await self.ports.let_go(self.partner)
 
     def check_retired(self, retired_at):
-        """The victim was running W2 at the retirement, delivered the
-        aborted copy within AbortCycles and got no dispatch after it."""
+        """The victim was running W2 at the retirement while the partner's
+        W1 result was still held, delivered the aborted copy within
+        AbortCycles and got no dispatch after it."""
         bench, ports = self.bench, self.ports
         after = [k for k in ports.results[self.victim] if k > self.w2]
+        presented = [k for k in ports.results[self.partner] if k > self.w1]
+        bench.log.info("W1 %d, victim's W1 result %d, W2 %d, partner's W1 "
+                       "result presented %s, retirement %d, victim's next "
+                       "result %s", self.w1, self.victim_done, self.w2,
+                       presented[:1], retired_at, after[:1])
+        if not presented or presented[0] <= self.w2:
+            bench.fail(f"condition not reached: the partner's W1 result "
+                       f"was presented in cycle {presented[:1]}, W2 "
+                       f"dispatched in cycle {self.w2}")
         if not after or after[0] < retired_at - 2:
             bench.fail(f"condition not reached: engine {self.victim} "
-                       f"delivered W2 (dispatched in cycle {self.w2}) in "
-                       f"cycle {after[:1]}, before the retirement in cycle "
-                       f"{retired_at}")
+                       f"delivered W2 in cycle {after[:1]}, before the "
+                       f"retirement in cycle {retired_at}")
         if after[0] > retired_at + ABORT_CYCLES + 4:
             bench.fail(f"engine {self.victim} delivered W2 in cycle "
                        f"{after[0]}, more than {ABORT_CYCLES} cycles after "
                        f"the retirement in cycle {retired_at}")
-        held = [[k for k in ports.results[e] if k > self.w1][0]
-                for e in sorted(self.partners)]
-        if min(held) <= self.w2:
-            bench.fail(f"condition not reached: partner results of W1 "
-                       f"presented in cycles {held}, W2 dispatched in cycle "
-                       f"{self.w2}")
         late = [k for k in ports.dispatches[self.victim]
                 if k > retired_at + 2]
         if late:
             bench.fail(f"retired engine {self.victim} dispatched in cycles "
                        f"{late}")
-        others = [k for k, group in ports.groups.items()
-                  if k > retired_at and not (group >> self.victim) & 1]
-        bench.log.info("W1 %d, W2 %d, retirement %d, aborted result %d, "
-                       "partners presented %s, next dispatches %s", self.w1,
-                       self.w2, retired_at, after[0], held,
-                       sorted(others)[:4])
-        if not others:
+        again = [k for k, group in ports.groups.items()
+                 if k > retired_at and not (group >> self.victim) & 1]
+        if not again:
             bench.fail("no dispatch after the retirement, so W2 was not "
-                       "launched again")
+                       "run again")
 
 
-async def in_flight_start(dut, name, salt, epochs=6):
+async def in_flight_start(dut, name, salt, enabled, epochs=7):
+    """d = 5 at the scaled round period, with L doubled so that the held
+    results stay well clear of every deadline."""
     bench = await new_bench(dut, name, salt)
     d = 5 if D_MAX >= 5 else 3
-    xcfg = scaled_cfg(d)
+    xcfg = scaled_cfg(d, latency=2 * scaled_cfg(d).latency)
     exp = generate(d, epochs * xcfg.period + 3, 0.005, seed=bench.seed)
     await bench.configure(xcfg)
     await clear_sticky(bench, irq=("retired",))
+    await bench.write("ENG_EN", sum(1 << e for e in enabled))
     ports = EnginePorts(bench, dut, ENGINES, stuck_bit_of(bench))
     ports.start()
     bench.send_experiment(exp, xcfg)
     return bench, ports, xcfg
 
 
-async def wait_epochs(bench, count):
-    while sum(e.kind == "epoch" for e in bench.events) < count:
-        await bench.run_cycles(16)
-
-
 @cocotb.test()
 async def test_retire_in_flight_software(dut):
     """Software retirement of an engine with two windows in flight, at
-    d = 5 on the D_MAX = 5 six-engine build. Only the victim and one
-    partner are enabled, so an A window runs on both and the other basis'
-    A window waits. The partner's result is held, the victim delivers its
-    copy of W1 and takes W2 alone. The other engines are enabled again and
-    the victim is retired while it runs W2: its copy of W1 is no longer
-    usable, so W1 is decided by the partner, and W2 is aborted and run
-    again elsewhere. Every record is on L and agrees with the model."""
+    d = 5 on the D_MAX = 5 eight-engine build with engines 1, 3 and 7
+    enabled (1, 3 and 5 on the six-engine build). W1 and W2 are set up as
+    described for InFlight. Every engine
+    is enabled again and the victim is retired while it runs W2, before the
+    partner's W1 result is presented: the victim's copy of W1 is then not
+    usable, so the partner decides W1, and W2 is aborted and run again on
+    another engine. Every record is on L and agrees with the model."""
+    enabled = (1, 3, ENGINES - 1)
     bench, ports, xcfg = await in_flight_start(
-        dut, "test_retire_in_flight_software", 41)
-    victim, partner = 3, 1
-    flight = InFlight(bench, ports, victim, [partner], corrupt=False)
-    await wait_epochs(bench, 2)
-    await bench.write("ENG_EN", (1 << victim) | (1 << partner))
-    await wait_epochs(bench, 3)
-    flight.arm()
-    await flight.wait(limit=4 * xcfg.period * 240)
-    await bench.run_cycles(6)
+        dut, "test_retire_in_flight_software", 41, enabled=enabled)
+    victim = 3
+    flight = InFlight(bench, ports, victim)
+    await flight.arrange()
+    await bench.run_cycles(4)
     if not flight.running():
-        bench.fail("stimulus: engine finished W2 before the retirement")
+        bench.fail("stimulus: the victim finished W2 before the retirement")
     await bench.write("ENG_EN", (1 << ENGINES) - 1)
     op = await bench.write("ENG_RETIRE", 1 << victim)
     retired_at = op.done_cycle
@@ -499,69 +545,74 @@ async def test_retire_in_flight_software(dut):
 @cocotb.test()
 async def test_retire_in_flight_strikes(dut):
     """Retirement by strikes of an engine with two windows in flight, at
-    d = 5 on the D_MAX = 5 five-engine build. Three engines are enabled.
-    Bit 0 of the victim's data mask is forced to 1 in a window run on all
-    three, so it is outvoted once. In the next such window W1 the partners'
-    results are held, the victim delivers its corrupted copy and takes W2
-    alone, and the held results are then presented: the victim is outvoted
-    a second time and retired while it runs W2, which is aborted and run
-    again elsewhere. Voted windows take the majority, so every record
-    agrees with the model and is on L."""
+    d = 5 on the D_MAX = 5 three-engine build (engines 0 to 2 enabled on a
+    larger build). Bit 0 of the victim's data
+    mask is forced to 1 in one A window it runs with a partner, which
+    strikes it once. W1 and W2 are then set up as described for InFlight,
+    with the victim's copy of W1 corrupted the same way and the pair chosen
+    so that its partner is a second one. Every engine is enabled again and
+    the partner's result is presented: the victim has mismatched two
+    different partners and is retired while it runs W2, which is aborted
+    and run again on another engine. Records are on L; masks may differ
+    from the model only in sections flagged mismatch before the
+    retirement."""
     bench, ports, xcfg = await in_flight_start(
-        dut, "test_retire_in_flight_strikes", 42)
+        dut, "test_retire_in_flight_strikes", 42, enabled=(0, 1, 2))
     bench.sb.allow_mismatch = True
-    victim, partners = 2, [0, 4]
+    tolerance = StuckTolerance(bench)
+    bench.mismatch = tolerance
+    victim = 1
     seen = {}
     irq = cocotb.start_soon(watch_irq(bench, dut, seen))
-    await wait_epochs(bench, 1)
-    await bench.write("ENG_EN", sum(1 << e for e in (victim, *partners)))
-    await wait_epochs(bench, 2)
 
-    # first strike: outvoted once, nothing held
-    target = sum(1 << e for e in (victim, *partners))
-    armed = bench.cycle
-    strike = {}
+    # first strike, in the first A pair that holds the victim
+    first = {}
 
-    def first_corrupt(engine, cycle):
+    def corrupt_first(engine, cycle):
         launched, group = ports.group_of(engine, cycle)
-        hit = engine == victim and launched is not None and \
-            launched > armed and group == target and not strike
+        hit = engine == victim and not first and launched is not None \
+            and bin(group).count("1") == 2 and \
+            any(e.kind == "epoch" for e in bench.events)
         if hit:
-            strike["cycle"] = cycle
+            first["cycle"] = cycle
+            first["partner"] = (group & ~(1 << victim)).bit_length() - 1
         return hit
 
-    ports.corrupt = first_corrupt
+    ports.corrupt = corrupt_first
     limit = bench.cycle + 4 * xcfg.period * 240
-    while not strike:
+    while not first:
         if bench.cycle > limit:
-            bench.fail("stimulus: no window ran on the three engines")
+            bench.fail("stimulus: the victim ran no copy with a partner")
         await bench.run_cycles(8)
     await bench.run_cycles(64)
     mismatches = await bench.read("CNT_MISMATCH")
-    last_err = await bench.read("LAST_ERR")
     retired = await bench.read("ENG_RETIRED")
-    bench.log.info("first strike in cycle %d: CNT_MISMATCH %d, LAST_ERR "
-                   "0x%x", strike["cycle"], mismatches, last_err)
-    if mismatches != 1 or not (last_err >> 16) & 1 or retired:
-        bench.fail(f"after one outvote: CNT_MISMATCH {mismatches}, "
-                   f"LAST_ERR 0x{last_err:x}, ENG_RETIRED 0x{retired:x}")
+    bench.log.info("first strike in cycle %d with engine %d, CNT_MISMATCH "
+                   "%d", first["cycle"], first["partner"], mismatches)
+    if mismatches != 1 or retired:
+        bench.fail(f"after one strike: CNT_MISMATCH {mismatches}, "
+                   f"ENG_RETIRED 0x{retired:x}")
 
-    # second strike with W1 and W2 in flight
-    flight = InFlight(bench, ports, victim, partners, corrupt=True)
-    flight.arm()
-    await flight.wait(limit=4 * xcfg.period * 240)
-    await bench.run_cycles(6)
+    # second partner, with W1 and W2 in flight
+    flight = InFlight(bench, ports, victim, corrupt=True,
+                      avoid=first["partner"])
+    await flight.arrange()
+    await bench.run_cycles(4)
     if not flight.running():
-        bench.fail("stimulus: engine finished W2 before the held results "
-                   "were presented")
+        bench.fail("stimulus: the victim finished W2 before the partner's "
+                   "result was presented")
+    await bench.write("ENG_EN", (1 << ENGINES) - 1)
+    if "cycle" in seen:
+        bench.fail(f"retirement in cycle {seen['cycle']}, before the "
+                   "second mismatch")
     await flight.let_go()
     limit = bench.cycle + 400
     while "cycle" not in seen:
         if bench.cycle > limit:
-            bench.fail("no retirement after the second outvote")
+            bench.fail("no retirement after the second mismatch")
         await bench.run_cycles(2)
     retired_at = seen["cycle"]
-    await bench.write("ENG_EN", (1 << ENGINES) - 1)
+    tolerance.retired_at = retired_at
     await bench.drain()
     irq.cancel()
     ports.stop()
@@ -572,8 +623,10 @@ async def test_retire_in_flight_strikes(dut):
     got = await bench.check_counters()
     if got["CNT_MISMATCH"] != 2:
         bench.fail(f"CNT_MISMATCH {got['CNT_MISMATCH']}, expected the two "
-                   "outvotes")
+                   "strikes")
     check_copy_flags(bench, retired_at, ENGINES - 1)
+    bench.log.info("masks off the model before the retirement: flagged %s, "
+                   "single copy %s", tolerance.flagged, tolerance.single)
 
 
 # =============================================================================
@@ -708,3 +761,14 @@ VOTED_FLAGS_ISSUE = (
 ])
 def test_top_sweep_voted_flags(build):
     run_build(build, ["test_engine_sweep_voted_flags"])
+
+
+@cocotb.test()
+async def test_explore(dut):
+    bench, ports, xcfg = await in_flight_start(dut, "test_explore", 43, enabled=(0, 2, 4))
+    await bench.drain()
+    for k in sorted(ports.groups):
+        res = {e: [r for r in ports.natural[e] if r > k][:1] for e in range(ENGINES) if (ports.groups[k] >> e) & 1}
+        bench.log.info("dispatch %d group %s results %s", k, f"{ports.groups[k]:05b}", res)
+    for ec, rec, _ in bench.sb.checked:
+        bench.log.info("%s close %d flags %s", ec.name, ec.t_close, [f"{s.flags:06b}" for s in rec.sections])
