@@ -22,7 +22,7 @@ from sbq_env import (  # noqa: E402
 from model.constants import ABORT_CYCLES  # noqa: E402
 from model.experiment import XCfg  # noqa: E402
 from model.record import (  # noqa: E402
-    FLAG_DUPLICATED, FLAG_NOT_DECODED, FLAG_VOTED)
+    FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
 from test_top import StuckTolerance  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
@@ -398,13 +398,16 @@ class InFlight:
             pair, single = await self.split(close.close.t_close)
             members = [e for e in range(len(ports.engines))
                        if (ports.groups[pair] >> e) & 1]
-            if self.victim in members and self.avoid not in members:
+            # epoch 0 has no B window to become W2
+            if close.close.epoch >= 1 and not close.close.final and \
+                    self.victim in members and self.avoid not in members:
                 break
             bench.log.info("epoch closed in cycle %d: pair %s, waiting",
                            close.close.t_close, members)
         else:
             bench.fail(f"stimulus: engine {self.victim} was not in a pair "
                        f"without engine {self.avoid} in {epochs} epochs")
+        self.close = close.close
         self.partner = [e for e in members if e != self.victim][0]
         self.third = ports.groups[single].bit_length() - 1
         self.single = single
@@ -454,6 +457,13 @@ class InFlight:
         """The victim has not delivered W2."""
         return not any(k > self.w2 for k in self.ports.results[self.victim])
 
+    def sections(self):
+        """Released sections of W1 (A_k X) and W2 (B_(k-1) Z)."""
+        for ec, rec, _ in self.bench.sb.checked:
+            if ec is self.close:
+                return rec.sections[2], rec.sections[1]
+        self.bench.fail(f"no record checked for {self.close.name}")
+
     async def let_go(self):
         await self.ports.let_go(self.partner)
 
@@ -490,6 +500,17 @@ class InFlight:
         if not again:
             bench.fail("no dispatch after the retirement, so W2 was not "
                        "run again")
+        w1, w2 = self.sections()
+        bench.log.info(f"{self.close.name}: W1 flags {w1.flags:06b} limit "
+                       f"{w1.limit}, W2 flags {w2.flags:06b} limit "
+                       f"{w2.limit}")
+        if w2.flags & FLAG_NOT_DECODED:
+            bench.fail(f"W2 released not decoded (limit {w2.limit}) although "
+                       f"engines were idle after the retirement in cycle "
+                       f"{retired_at}")
+        if bool(w1.flags & FLAG_MISMATCH) != self.corrupt_w1:
+            bench.fail(f"W1 flags {w1.flags:06b}, mismatch expected "
+                       f"{self.corrupt_w1}")
 
 
 async def in_flight_start(dut, name, salt, enabled, epochs=7):
@@ -762,13 +783,3 @@ VOTED_FLAGS_ISSUE = (
 def test_top_sweep_voted_flags(build):
     run_build(build, ["test_engine_sweep_voted_flags"])
 
-
-@cocotb.test()
-async def test_explore(dut):
-    bench, ports, xcfg = await in_flight_start(dut, "test_explore", 43, enabled=(0, 2, 4))
-    await bench.drain()
-    for k in sorted(ports.groups):
-        res = {e: [r for r in ports.natural[e] if r > k][:1] for e in range(ENGINES) if (ports.groups[k] >> e) & 1}
-        bench.log.info("dispatch %d group %s results %s", k, f"{ports.groups[k]:05b}", res)
-    for ec, rec, _ in bench.sb.checked:
-        bench.log.info("%s close %d flags %s", ec.name, ec.t_close, [f"{s.flags:06b}" for s in rec.sections])
