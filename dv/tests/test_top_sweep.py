@@ -234,9 +234,9 @@ async def engine_sweep(dut, name, strict):
     irq = cocotb.start_soon(watch_irq(bench, dut, seen))
     bench.send_experiment(exp, xcfg)
 
-    # victim retired while it runs a copy, after two epochs
+    # victim retired while it runs a copy, after three epochs
     victim = ENGINES // 2
-    while sum(e.kind == "epoch" for e in bench.events) < 2:
+    while sum(e.kind == "epoch" for e in bench.events) < 3:
         await bench.run_cycles(32)
     mark = len(ports.dispatches[victim])
     limit = bench.cycle + 4 * xcfg.period * 240
@@ -290,7 +290,7 @@ async def engine_sweep(dut, name, strict):
     if got["CNT_DUPLICATED"] + got["CNT_VOTED"] == 0:
         bench.fail(f"no window of {windows} ran on copies with "
                    f"{ENGINES} engines")
-    if ENGINES >= 5 and got["CNT_VOTED"] == 0:
+    if got["CNT_VOTED"] == 0:
         bench.fail(f"no window of {windows} ran on three copies with "
                    f"{ENGINES} engines")
     idle = [e for e in range(ENGINES) if not ports.dispatches[e]]
@@ -532,17 +532,17 @@ async def in_flight_start(dut, name, salt, enabled, epochs=7):
 @cocotb.test()
 async def test_retire_in_flight_software(dut):
     """Software retirement of an engine with two windows in flight, at
-    d = 5 on the D_MAX = 5 eight-engine build with engines 1, 3 and 7
-    enabled (1, 3 and 5 on the six-engine build). W1 and W2 are set up as
-    described for InFlight. Every engine
+    d = 5 on the D_MAX = 5 builds, with engines 0 to 2 enabled on the
+    three-engine build and 1, 3 and the last on the six- and eight-engine
+    builds. W1 and W2 are set up as described for InFlight. Every engine
     is enabled again and the victim is retired while it runs W2, before the
     partner's W1 result is presented: the victim's copy of W1 is then not
     usable, so the partner decides W1, and W2 is aborted and run again on
     another engine. Every record is on L and agrees with the model."""
-    enabled = (1, 3, ENGINES - 1)
+    enabled = (0, 1, 2) if ENGINES < 6 else (1, 3, ENGINES - 1)
     bench, ports, xcfg = await in_flight_start(
         dut, "test_retire_in_flight_software", 41, enabled=enabled)
-    victim = 3
+    victim = enabled[-1] if ENGINES < 6 else 3
     flight = InFlight(bench, ports, victim)
     await flight.arrange()
     await bench.run_cycles(4)
@@ -697,8 +697,7 @@ async def test_below_dmax17(dut):
 # top-sweep), to keep the compile time of the CI run down.
 SWEEP_TESTS = {
     "sweep_e3": (5, 3, ["test_engine_sweep",
-                        "test_retire_in_flight_strikes"]),
-    "sweep_e8": (5, 8, ["test_engine_sweep",
+                        "test_retire_in_flight_strikes",
                         "test_retire_in_flight_software"]),
     "sweep_dmax17": (17, 4, ["test_d17_end_to_end", "test_below_dmax17"]),
     "sweep_e5": (5, 5, ["test_engine_sweep",
@@ -706,6 +705,8 @@ SWEEP_TESTS = {
     "sweep_e6": (5, 6, ["test_engine_sweep",
                         "test_retire_in_flight_software"]),
     "sweep_e7": (5, 7, ["test_engine_sweep"]),
+    "sweep_e8": (5, 8, ["test_engine_sweep",
+                        "test_retire_in_flight_software"]),
 }
 LONG = bool(os.environ.get("SBQ_LONG"))
 long_run = pytest.mark.skipif(
@@ -745,10 +746,6 @@ def test_top_sweep_e3():
     run_build("sweep_e3")
 
 
-def test_top_sweep_e8():
-    run_build("sweep_e8")
-
-
 def test_top_sweep_dmax17():
     run_build("sweep_dmax17")
 
@@ -768,6 +765,11 @@ def test_top_sweep_e7():
     run_build("sweep_e7")
 
 
+@long_run
+def test_top_sweep_e8():
+    run_build("sweep_e8")
+
+
 VOTED_FLAGS_ISSUE = (
     "a window run on three copies is flagged voted without duplicated and "
     "is not counted in CNT_DUPLICATED, against the interface "
@@ -775,9 +777,9 @@ VOTED_FLAGS_ISSUE = (
 
 
 @pytest.mark.parametrize("build", [
-    pytest.param("sweep_e8", marks=pytest.mark.xfail(
+    pytest.param("sweep_e3", marks=pytest.mark.xfail(
         reason=VOTED_FLAGS_ISSUE, strict=False)),
-    pytest.param("sweep_e5", marks=[long_run, pytest.mark.xfail(
+    pytest.param("sweep_e8", marks=[long_run, pytest.mark.xfail(
         reason=VOTED_FLAGS_ISSUE, strict=False)]),
 ])
 def test_top_sweep_voted_flags(build):
