@@ -106,7 +106,7 @@ sanity:
 # -----------------------------------------------------------------------------
 
 top-sweep:
-	SBQ_LONG=1 python3 -m pytest -n $(JOBS) --dist load dv/tests/test_top_sweep.py
+	SBQ_LONG=1 python3 -m pytest -n $(JOBS) --dist loadgroup dv/tests/test_top_sweep.py
 
 clean:
 	rm -rf $(BUILD)

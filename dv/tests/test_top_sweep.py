@@ -36,9 +36,9 @@ class SweepBench(Bench):
     def fail(self, message):
         build = os.environ.get("SBQ_BUILD", "sweep")
         text = (f"[{self.name} seed {self.seed} cycle {self.cycle}] "
-                f"{message}\n  rerun: SBQ_SEED={self.seed // 1000} "
-                f"SBQ_TESTCASE={self.name} python3 -m pytest -q "
-                f"dv/tests/{HERE}::test_top_{build}")
+                f"{message}\n  rerun: SBQ_LONG=1 SBQ_SEED="
+                f"{self.seed // 1000} SBQ_TESTCASE={self.name} python3 -m "
+                f"pytest -q dv/tests/{HERE} -k {build}")
         self.log.error(text)
         self.errors.append(text)
         for _, event in self.waiters:
@@ -123,6 +123,8 @@ class EnginePorts:
                 k = self.cycle()
                 self.dispatches[e].append(k)
                 self.groups[k] = self.groups.get(k, 0) | (1 << e)
+                self.bench.log.debug("engine %d dispatched in cycle %d", e,
+                                     k)
 
     async def _result(self, e):
         eng = self.engines[e]
@@ -134,6 +136,7 @@ class EnginePorts:
                 continue
             k = self.cycle()
             self.natural[e].append(k)
+            self.bench.log.debug("engine %d result in cycle %d", e, k)
             value = int(result.value)
             stuck = self.corrupt(e, k)
             if stuck:
@@ -221,20 +224,10 @@ def check_copy_flags(bench, retired_at, pool_after, strict=False):
 # Engine-count sweep
 # =============================================================================
 
-async def engine_sweep(dut, name, strict):
-    bench = await new_bench(dut, name, 21)
-    d = 5 if D_MAX >= 5 else 3
-    xcfg = scaled_cfg(d)
-    exp = generate(d, 5 * xcfg.period + 3, 0.005, seed=bench.seed)
-    await bench.configure(xcfg)
-    await clear_sticky(bench, irq=("retired",))
-    ports = EnginePorts(bench, dut, ENGINES, stuck_bit_of(bench))
-    ports.start()
-    seen = {}
-    irq = cocotb.start_soon(watch_irq(bench, dut, seen))
-    bench.send_experiment(exp, xcfg)
-
-    # victim retired while it runs a copy, after three epochs
+async def retire_running(bench, ports, xcfg, seen):
+    """Retires engine NUM_ENGINES / 2 by software while it runs a copy,
+    after three epochs, and checks what follows at its ports and
+    registers. Returns the retirement cycle."""
     victim = ENGINES // 2
     while sum(e.kind == "epoch" for e in bench.events) < 3:
         await bench.run_cycles(32)
@@ -243,21 +236,22 @@ async def engine_sweep(dut, name, strict):
     while len(ports.dispatches[victim]) == mark:
         if bench.cycle > limit:
             bench.fail(f"stimulus: engine {victim} got no dispatch after "
-                       "epoch 1")
+                       "epoch 2")
         await bench.run_cycles(2)
     launched = ports.dispatches[victim][-1]
     await bench.wait_cycle(launched + 8)
     running = not any(k > launched for k in ports.results[victim])
     op = await bench.write("ENG_RETIRE", 1 << victim)
     retired_at = op.done_cycle
-    bench.log.info("engine %d dispatched in cycle %d, retired in cycle %d "
-                   "%s", victim, launched, retired_at,
+    group = ports.groups[launched]
+    bench.log.info("engine %d dispatched in cycle %d with engines %s, "
+                   "retired in cycle %d %s", victim, launched, f"{group:b}",
+                   retired_at,
                    "while running" if running else "after its result")
     if not running:
         bench.fail(f"stimulus: engine {victim} finished its copy before "
                    "the retirement")
     await bench.drain()
-    irq.cancel()
     ports.stop()
 
     late = [k for k in ports.dispatches[victim] if k > retired_at + 2]
@@ -276,8 +270,34 @@ async def engine_sweep(dut, name, strict):
         bench.fail("STATUS.retired clear after a retirement")
     if "cycle" not in seen:
         bench.fail("irq_o did not rise for the retirement")
+    return retired_at
+
+
+async def engine_sweep(dut, name, strict, retire=True):
+    bench = await new_bench(dut, name, 21)
+    d = 5 if D_MAX >= 5 else 3
+    xcfg = scaled_cfg(d)
+    exp = generate(d, 5 * xcfg.period + 3, 0.005, seed=bench.seed)
+    await bench.configure(xcfg)
+    await clear_sticky(bench, irq=("retired",))
+    ports = EnginePorts(bench, dut, ENGINES, stuck_bit_of(bench))
+    ports.start()
+    seen = {}
+    irq = cocotb.start_soon(watch_irq(bench, dut, seen))
+    bench.send_experiment(exp, xcfg)
+    if not retire:
+        await bench.drain()
+        irq.cancel()
+        ports.stop()
+        retired_at = None
+        if "cycle" in seen:
+            bench.fail(f"retirement in cycle {seen['cycle']} with no fault")
+    else:
+        retired_at = await retire_running(bench, ports, xcfg, seen)
+        irq.cancel()
     got = await bench.check_counters()
-    dup, voted = check_copy_flags(bench, retired_at, ENGINES - 1, strict)
+    pool = ENGINES - int(retire)
+    dup, voted = check_copy_flags(bench, retired_at, pool, strict)
     windows = got["CNT_WINDOWS"]
     bench.log.info("windows %d, duplicated %d (flags %d), voted %d (flags "
                    "%d), dispatches per engine %s", windows,
@@ -311,11 +331,12 @@ async def test_engine_sweep(dut):
 
 @cocotb.test()
 async def test_engine_sweep_voted_flags(dut):
-    """The engine sweep, where in addition a voted section must be flagged
-    duplicated and CNT_DUPLICATED must count voted windows, since a window
-    run on three copies is flagged both and counter 1 counts windows run on
-    two or more copies."""
-    await engine_sweep(dut, "test_engine_sweep_voted_flags", strict=True)
+    """The engine sweep with no retirement, where in addition a voted
+    section must be flagged duplicated and CNT_DUPLICATED must count voted
+    windows, since a window run on three copies is flagged both and counter
+    1 counts windows run on two or more copies."""
+    await engine_sweep(dut, "test_engine_sweep_voted_flags", strict=True,
+                       retire=False)
 
 
 # =============================================================================
@@ -513,12 +534,13 @@ class InFlight:
                        f"{self.corrupt_w1}")
 
 
-async def in_flight_start(dut, name, salt, enabled, epochs=7):
-    """d = 5 at the scaled round period, with L doubled so that the held
-    results stay well clear of every deadline."""
+async def in_flight_start(dut, name, salt, enabled, epochs=7,
+                          latency_scale=2):
+    """d = 5 at the scaled round period, by default with L doubled so that
+    held results stay well clear of every deadline."""
     bench = await new_bench(dut, name, salt)
     d = 5 if D_MAX >= 5 else 3
-    xcfg = scaled_cfg(d, latency=2 * scaled_cfg(d).latency)
+    xcfg = scaled_cfg(d, latency=latency_scale * scaled_cfg(d).latency)
     exp = generate(d, epochs * xcfg.period + 3, 0.005, seed=bench.seed)
     await bench.configure(xcfg)
     await clear_sticky(bench, irq=("retired",))
@@ -650,6 +672,55 @@ async def test_retire_in_flight_strikes(dut):
                    "single copy %s", tolerance.flagged, tolerance.single)
 
 
+@cocotb.test()
+async def test_retire_sole_copy(dut):
+    """Software retirement of the engine that runs the only copy of an A
+    window while the other enabled engines run the other basis' A window
+    on two copies, at d = 5 on the D_MAX = 5 builds with three engines
+    enabled. The window is left with no copy and must be launched again
+    with its own deadline, so its record is complete and on L. The
+    retirement comes 10 cycles after the dispatch of A_2 Z, on the seed of
+    the engine sweep, where the pair of A_2 X finishes about 65 cycles
+    after the retirement."""
+    enabled = (0, 1, 2)
+    bench, ports, xcfg = await in_flight_start(
+        dut, "test_retire_sole_copy", 21, enabled=enabled, epochs=5,
+        latency_scale=1)
+    flight = InFlight(bench, ports, victim=None)
+    while sum(e.kind == "epoch" for e in bench.events) < 3:
+        await bench.run_cycles(8)
+    close = [e for e in bench.events if e.kind == "epoch"][-1].close
+    pair, single = await flight.split(close.t_close)
+    victim = ports.groups[single].bit_length() - 1
+    await bench.wait_cycle(single + 8)
+    busy = [e for e in enabled if e != victim
+            and not any(k > pair for k in ports.results[e])]
+    running = not any(k > single for k in ports.results[victim])
+    op = await bench.write("ENG_RETIRE", 1 << victim)
+    retired_at = op.done_cycle
+    bench.log.info("A_k X on engines %s from cycle %d, A_k Z on engine %d "
+                   "from cycle %d, retired in cycle %d, engines still "
+                   "running %s", f"{ports.groups[pair]:b}", pair, victim,
+                   single, retired_at, busy)
+    if not running or len(busy) != 2:
+        bench.fail("stimulus: the victim or the pair finished before the "
+                   "retirement")
+    await bench.drain()
+    ports.stop()
+    after = [k for k in ports.results[victim] if k > single]
+    if not after or after[0] > retired_at + ABORT_CYCLES + 4:
+        bench.fail(f"no aborted result within {ABORT_CYCLES} cycles of the "
+                   f"retirement in cycle {retired_at}: {after[:1]}")
+    again = sorted(k for k, group in ports.groups.items()
+                   if k > retired_at and not (group >> victim) & 1)
+    bench.log.info("dispatches after the retirement %s", again[:6])
+    for ec, rec, _ in bench.sb.checked:
+        if ec is close and rec.sections[3].flags & FLAG_NOT_DECODED:
+            bench.fail(f"{ec.name}: A_k Z released not decoded although "
+                       "engines were free before its deadline")
+    await bench.check_counters()
+
+
 # =============================================================================
 # D_MAX 17: distances up to the build's largest
 # =============================================================================
@@ -694,10 +765,10 @@ async def test_below_dmax17(dut):
 # =============================================================================
 
 # Builds of the CI run, and builds that run only with SBQ_LONG set (make
-# top-sweep), to keep the compile time of the CI run down.
+# top-sweep), to keep the compile time of the CI run down. Each build is
+# one xdist group, so that two workers never compile into one folder.
 SWEEP_TESTS = {
-    "sweep_e3": (5, 3, ["test_engine_sweep",
-                        "test_retire_in_flight_strikes",
+    "sweep_e3": (5, 3, ["test_retire_in_flight_strikes",
                         "test_retire_in_flight_software"]),
     "sweep_dmax17": (17, 4, ["test_d17_end_to_end", "test_below_dmax17"]),
     "sweep_e5": (5, 5, ["test_engine_sweep",
@@ -706,7 +777,8 @@ SWEEP_TESTS = {
                         "test_retire_in_flight_software"]),
     "sweep_e7": (5, 7, ["test_engine_sweep"]),
     "sweep_e8": (5, 8, ["test_engine_sweep",
-                        "test_retire_in_flight_software"]),
+                        "test_retire_in_flight_software",
+                        "test_retire_sole_copy"]),
 }
 LONG = bool(os.environ.get("SBQ_LONG"))
 long_run = pytest.mark.skipif(
@@ -742,46 +814,72 @@ def run_build(build, tests=None):
                    "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
 
 
+def group(build):
+    return pytest.mark.xdist_group(build)
+
+
+@group("sweep_e3")
 def test_top_sweep_e3():
     run_build("sweep_e3")
 
 
+@group("sweep_dmax17")
 def test_top_sweep_dmax17():
     run_build("sweep_dmax17")
 
 
 @long_run
+@group("sweep_e5")
 def test_top_sweep_e5():
     run_build("sweep_e5")
 
 
 @long_run
+@group("sweep_e6")
 def test_top_sweep_e6():
     run_build("sweep_e6")
 
 
 @long_run
+@group("sweep_e7")
 def test_top_sweep_e7():
     run_build("sweep_e7")
 
 
 @long_run
+@group("sweep_e8")
 def test_top_sweep_e8():
     run_build("sweep_e8")
 
 
+# =============================================================================
+# Known failures
+# =============================================================================
+
+SOLE_COPY_ISSUE = (
+    "the only copy of an A window aborted by a software retirement while "
+    "the other engines run the pair of the other basis is not launched "
+    "again, and its record is released incomplete (assertion "
+    "a_release_complete)")
 VOTED_FLAGS_ISSUE = (
     "a window run on three copies is flagged voted without duplicated and "
     "is not counted in CNT_DUPLICATED, against the interface "
     "specification, section Duplicate checking")
 
 
-@pytest.mark.parametrize("build", [
-    pytest.param("sweep_e3", marks=pytest.mark.xfail(
-        reason=VOTED_FLAGS_ISSUE, strict=False)),
-    pytest.param("sweep_e8", marks=[long_run, pytest.mark.xfail(
-        reason=VOTED_FLAGS_ISSUE, strict=False)]),
-])
-def test_top_sweep_voted_flags(build):
-    run_build(build, ["test_engine_sweep_voted_flags"])
+def known(build, test, reason, long=False):
+    marks = [group(build), pytest.mark.xfail(reason=reason, strict=False)]
+    if long:
+        marks.append(long_run)
+    return pytest.param(build, test, marks=marks, id=f"{build}-{test}")
 
+
+@pytest.mark.parametrize("build,test", [
+    known("sweep_e3", "test_engine_sweep", SOLE_COPY_ISSUE),
+    known("sweep_e3", "test_retire_sole_copy", SOLE_COPY_ISSUE),
+    known("sweep_e3", "test_engine_sweep_voted_flags", VOTED_FLAGS_ISSUE),
+    known("sweep_e8", "test_engine_sweep_voted_flags", VOTED_FLAGS_ISSUE,
+          long=True),
+])
+def test_top_sweep_known(build, test):
+    run_build(build, [test])
