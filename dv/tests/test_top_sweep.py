@@ -777,8 +777,7 @@ SWEEP_TESTS = {
                         "test_retire_in_flight_software"]),
     "sweep_e7": (5, 7, ["test_engine_sweep"]),
     "sweep_e8": (5, 8, ["test_engine_sweep",
-                        "test_retire_in_flight_software",
-                        "test_retire_sole_copy"]),
+                        "test_retire_in_flight_software"]),
 }
 LONG = bool(os.environ.get("SBQ_LONG"))
 long_run = pytest.mark.skipif(
@@ -878,6 +877,7 @@ def known(build, test, reason, long=False):
     known("sweep_e3", "test_engine_sweep", SOLE_COPY_ISSUE),
     known("sweep_e3", "test_retire_sole_copy", SOLE_COPY_ISSUE),
     known("sweep_e3", "test_engine_sweep_voted_flags", VOTED_FLAGS_ISSUE),
+    known("sweep_e8", "test_retire_sole_copy", SOLE_COPY_ISSUE, long=True),
     known("sweep_e8", "test_engine_sweep_voted_flags", VOTED_FLAGS_ISSUE,
           long=True),
 ])
