@@ -678,10 +678,11 @@ async def test_retire_sole_copy(dut):
     window while the other enabled engines run the other basis' A window
     on two copies, at d = 5 on the D_MAX = 5 builds with three engines
     enabled. The window is left with no copy and must be launched again
-    with its own deadline, so its record is complete and on L. The
-    retirement comes 10 cycles after the dispatch of A_2 Z, on the seed of
-    the engine sweep, where the pair of A_2 X finishes about 65 cycles
-    after the retirement."""
+    with its own deadline, so its record is complete and on L. On the seed
+    of the engine sweep A_2 Z is a short window whose result comes in the
+    12th cycle after its dispatch, and the retirement is written so that
+    its access completes in the 10th, where the request meets that
+    result."""
     enabled = (0, 1, 2)
     bench, ports, xcfg = await in_flight_start(
         dut, "test_retire_sole_copy", 21, enabled=enabled, epochs=5,
@@ -856,9 +857,10 @@ def test_top_sweep_e8():
 # =============================================================================
 
 SOLE_COPY_ISSUE = (
-    "the only copy of an A window aborted by a software retirement while "
-    "the other engines run the pair of the other basis is not launched "
-    "again, and its record is released incomplete (assertion "
+    "a software retirement that meets the result of the only copy of a "
+    "window (access completed 1 or 2 cycles before it) leaves the window "
+    "with no final result, so it is neither launched again nor released "
+    "not decoded, and its record is released incomplete (assertion "
     "a_release_complete)")
 VOTED_FLAGS_ISSUE = (
     "a window run on three copies is flagged voted without duplicated and "
