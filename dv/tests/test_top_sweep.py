@@ -321,8 +321,8 @@ async def engine_sweep(dut, name, strict, retire=True):
 @cocotb.test()
 async def test_engine_sweep(dut):
     """d = 5 at the scaled rate and 0.5 % noise over five epochs on the
-    D_MAX = 5 builds of 3, 5, 6, 7 and 8 engines (D_MAX 5 keeps the eight
-    engine build fast enough for CI). One engine is retired by software
+    D_MAX = 5 builds of 3, 5, 6, 7 and 8 engines, where D_MAX 5 rather
+    than 11 keeps compile and run time short. One engine is retired by software
     while it runs a copy in mid-run. Every record is on L and agrees with
     the model, the retired engine gets no further dispatch, and the copy
     flags and counters stay within what the pool allows."""
