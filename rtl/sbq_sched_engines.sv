@@ -22,7 +22,7 @@ module sbq_sched_engines
     input  logic [NumEngines-1:0][1:0] fire_rank_i,
     input  logic [      WinW-1:0]      fire_win_i,
     input  logic [    CycleW-1:0]      fire_deadline_i,
-    // engines
+    // engine results, registered by the scheduler
     input  logic [NumEngines-1:0]      result_valid_i,
     input  logic [NumEngines-1:0]      retired_i,
     output logic [NumEngines-1:0]      running_o,
@@ -33,16 +33,18 @@ module sbq_sched_engines
     output logic                       drop_valid_o,
     output logic [      EngW-1:0]      drop_engine_o,
     output logic [      WinW-1:0]      drop_win_o,
-    output logic                       requeue_o,
-    output logic [      WinW-1:0]      requeue_win_o
+    output logic [   Entries-1:0]      requeue_o
 );
 
   // ===========================================================================
   // Copy state per engine
   // ===========================================================================
 
+  // Results arrive one cycle after the checker has taken them. A copy is live
+  // from its dispatch until it is withdrawn or its result is seen here.
   logic [NumEngines-1:0]                 running_q;
   logic [NumEngines-1:0]                 dropped_q;
+  logic [NumEngines-1:0]                 drop_last_q;
   logic [NumEngines-1:0]                 abort_sent_q;
   logic [NumEngines-1:0]                 deadline_hit_q;
   logic [NumEngines-1:0]                 retired_q;
@@ -56,7 +58,7 @@ module sbq_sched_engines
   logic [NumEngines-1:0]                 drop_onehot;
   logic                                  drop_fire;
 
-  assign live           = running_q & ~dropped_q;
+  assign live           = running_q & ~dropped_q & ~result_valid_i;
   assign deadline_abort = live & deadline_hit_q & ~abort_sent_q;
   assign running_o      = running_q;
   assign abort_o        = deadline_abort | drop_onehot;
@@ -116,13 +118,13 @@ module sbq_sched_engines
   // ===========================================================================
 
   // Retired engines go first, then one preemption while nothing else is
-  // being freed. A copy whose result arrives in this cycle is never dropped,
-  // so the checker never sees a drop after the result it refers to.
+  // being freed. The victim is checked again against this cycle's copies,
+  // because its partner may have delivered since it was chosen. A result in
+  // the cycle of the withdrawal is taken by the checker and counts.
   logic [NumEngines-1:0] retire_cand;
   logic [      EngW-1:0] retire_engine;
   logic                  drop_request;
   logic [      EngW-1:0] drop_engine;
-  logic [NumEngines-1:0] live_other;
 
   assign retire_cand = live & retired_q;
 
@@ -141,25 +143,57 @@ module sbq_sched_engines
       drop_engine  = retire_engine;
     end else begin
       drop_request = preempt_i && victim_valid_q && !freeing && live[victim_q] &&
-                     !abort_sent_q[victim_q];
+                     shared[victim_q] && !abort_sent_q[victim_q];
       drop_engine = victim_q;
     end
-    drop_fire   = drop_request && !result_valid_i[drop_engine];
+    drop_fire   = drop_request;
     drop_onehot = '0;
     if (drop_fire) begin
       drop_onehot[drop_engine] = 1'b1;
-    end
-    live_other = '0;
-    for (int j = 0; j < NumEngines; j++) begin
-      live_other[j] = live[j] && (win_q[j] == win_q[drop_engine]) && (EngW'(j) != drop_engine);
     end
   end
 
   assign drop_valid_o  = drop_fire;
   assign drop_engine_o = drop_engine;
   assign drop_win_o    = win_q[drop_engine];
-  assign requeue_o     = drop_fire && (live_other == '0) && !has_result_q[win_q[drop_engine]];
-  assign requeue_win_o = win_q[drop_engine];
+
+  // ===========================================================================
+  // Copy outcomes and requeue
+  // ===========================================================================
+
+  // A copy counts when the checker took its result: not withdrawn before the
+  // result cycle and not retired in it. A copy ends without a result when
+  // its withdrawal met no counted result, or when a retired engine delivers
+  // before its withdrawal. A window whose last copy ends so, with no counted
+  // result, goes back to the queue.
+  logic [NumEngines-1:0] counted;
+  logic [NumEngines-1:0] ended;
+  logic [   Entries-1:0] requeue;
+
+  assign counted = result_valid_i & running_q & (~dropped_q | drop_last_q) & ~retired_q;
+  assign ended   = (drop_last_q & ~(result_valid_i & ~retired_q)) |
+                   (result_valid_i & running_q & ~dropped_q & retired_q);
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      logic end_here;
+      logic open_here;
+      logic count_here;
+      end_here   = 1'b0;
+      open_here  = 1'b0;
+      count_here = 1'b0;
+      for (int e = 0; e < NumEngines; e++) begin
+        if (win_q[e] == WinW'(w)) begin
+          end_here   = end_here | ended[e];
+          open_here  = open_here | live[e];
+          count_here = count_here | counted[e];
+        end
+      end
+      requeue[w] = end_here && !open_here && !count_here && !has_result_q[w];
+    end
+  end
+
+  assign requeue_o = requeue;
 
   // ===========================================================================
   // State update
@@ -177,21 +211,23 @@ module sbq_sched_engines
     if (!rst_ni) begin
       running_q      <= '0;
       dropped_q      <= '0;
+      drop_last_q    <= '0;
       abort_sent_q   <= '0;
       deadline_hit_q <= '0;
       retired_q      <= '0;
       younger_q      <= '0;
       has_result_q   <= '0;
     end else begin
-      retired_q <= retired_i;
+      retired_q   <= retired_i;
+      drop_last_q <= drop_onehot;
 
       // results
       for (int e = 0; e < NumEngines; e++) begin
-        if (result_valid_i[e] && running_q[e]) begin
+        if (result_valid_i[e]) begin
           running_q[e] <= 1'b0;
-          if (!dropped_q[e]) begin
-            has_result_q[win_q[e]] <= 1'b1;
-          end
+        end
+        if (counted[e]) begin
+          has_result_q[win_q[e]] <= 1'b1;
         end
       end
 
@@ -269,6 +305,11 @@ module sbq_sched_engines
   a_drop_retired_served :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     |retire_cand && !(|(retire_cand & result_valid_i)) |-> drop_valid_o);
+
+  // a copy either counts or ends without a result, once
+  a_outcome_once :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    (counted & ended) == '0 && (ended & ~running_q) == '0);
 `endif
 
 endmodule

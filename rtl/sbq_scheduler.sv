@@ -169,6 +169,51 @@ module sbq_scheduler
     end
   endfunction
 
+  // waiver: the launch carries only some fields of the entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic win_info_t launch_info(logic [WinW-1:0] win, entry_t entry, win_flags_t carry);
+    /* verilator lint_on UNUSEDSIGNAL */
+    launch_info              = '0;
+    launch_info.win          = win;
+    launch_info.basis        = entry.basis;
+    launch_info.kind         = entry.kind;
+    launch_info.rel          = entry.rel;
+    launch_info.section      = entry.section;
+    launch_info.first_round  = entry.first_round;
+    launch_info.last_round   = entry.last_round;
+    launch_info.d            = entry.xcfg.d;
+    launch_info.deadline     = entry.deadline;
+    launch_info.carry        = carry;
+    launch_info.lo_target_en = entry.lo_target_en;
+    launch_info.lo_target    = entry.lo_target;
+    launch_info.hi_target_en = entry.hi_target_en;
+    launch_info.hi_target    = entry.hi_target;
+  endfunction
+
+  // ===========================================================================
+  // Engine inputs
+  // ===========================================================================
+
+  // Engine status is registered on entry, so no output of the scheduler
+  // depends on an engine in the same cycle. An engine leaves idle only by a
+  // dispatch from here, which marks it running, so the late view never offers
+  // a busy engine.
+  logic [NumEngines-1:0] idle_q;
+  logic [NumEngines-1:0] ready_q;
+  logic [NumEngines-1:0] result_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q         <= '0;
+      ready_q        <= '0;
+      result_valid_q <= '0;
+    end else begin
+      idle_q         <= idle_i;
+      ready_q        <= ready_i;
+      result_valid_q <= result_valid_i;
+    end
+  end
+
   // ===========================================================================
   // Window creation
   // ===========================================================================
@@ -487,8 +532,8 @@ module sbq_scheduler
     end
   end
 
-  assign avail      = eng_en_i & ~retired_i & ready_i & idle_i & ~running;
-  assign soon       = eng_en_i & ~retired_i & ready_i & ~idle_i & ~running;
+  assign avail      = eng_en_i & ~retired_i & ready_q & idle_q & ~running;
+  assign soon       = eng_en_i & ~retired_i & ready_q & ~idle_q & ~running;
   assign pick_cand  = ready_mask & ~expired_q;
   assign pick_start = !pick_busy_q && |pick_cand && !qualify_busy;
 
@@ -564,6 +609,9 @@ module sbq_scheduler
   logic         [      CycleW:0]      margin_q;
   logic         [   BudgetW-1:0]      limit_q;
   dispatch_t                          dispatch_q;
+  win_info_t                          launch_issue_q;
+  logic         [     SlotW-1:0]      issue_first_slot_q;
+  logic         [    CycleW-1:0]      issue_deadline_q;
   logic                               issue_ok;
   logic                               issue_cancel;
   logic         [NumEngines-1:0]      avail_now;
@@ -572,8 +620,8 @@ module sbq_scheduler
   logic         [   BudgetW-1:0]      limit_next;
   logic         [      CycleW:0]      margin_next;
 
-  assign avail_now = eng_en_i & ~retired_i & ready_i & idle_i & ~running;
-  assign issue_basis = entry_q[issue_win_q].basis;
+  assign avail_now = eng_en_i & ~retired_i & ready_q & idle_q & ~running;
+  assign issue_basis = dispatch_q.basis;
   assign issue_ok     = issue_state_q == IssFire && !margin_q[CycleW] &&
                         (issue_copies_q & ~avail_now) == '0;
   assign issue_cancel = issue_state_q == IssFire && !issue_ok;
@@ -619,26 +667,32 @@ module sbq_scheduler
 
   always_ff @(posedge clk_i) begin
     if (pick_issue) begin
-      issue_win_q           <= pick_win;
-      issue_copies_q        <= pick_copies;
-      issue_primary_q       <= pick_primary;
-      issue_rank_q          <= pick_rank;
-      issue_art_lo_q        <= pick_entry.kind != WinA && !pick_entry.alone;
-      issue_art_hi_q        <= pick_entry.kind == WinB;
-      issue_need_q          <= need_q[pick_win];
-      issue_budget_q        <= pick_entry.xcfg.budget;
-      slack_q               <= pick_entry.deadline + ~cycle_i;
+      issue_win_q            <= pick_win;
+      issue_copies_q         <= pick_copies;
+      issue_primary_q        <= pick_primary;
+      issue_rank_q           <= pick_rank;
+      issue_art_lo_q         <= pick_entry.kind != WinA && !pick_entry.alone;
+      issue_art_hi_q         <= pick_entry.kind == WinB;
+      issue_need_q           <= need_q[pick_win];
+      issue_budget_q         <= pick_entry.xcfg.budget;
+      slack_q                <= pick_entry.deadline + ~cycle_i;
+      issue_first_slot_q     <= pick_entry.first_slot;
+      issue_deadline_q       <= pick_entry.deadline;
 
-      dispatch_q            <= '0;
-      dispatch_q.win        <= pick_win;
-      dispatch_q.basis      <= pick_entry.basis;
-      dispatch_q.kind       <= pick_entry.kind;
-      dispatch_q.d          <= pick_entry.xcfg.d;
-      dispatch_q.w_space    <= pick_entry.xcfg.w_space;
-      dispatch_q.w_time     <= pick_entry.xcfg.w_time;
-      dispatch_q.layers     <= pick_entry.layers;
-      dispatch_q.lower_open <= pick_entry.lower_open;
-      dispatch_q.upper_open <= pick_entry.upper_open;
+      launch_issue_q         <= launch_info(pick_win, pick_entry, carry_q[pick_win]);
+      launch_issue_q.copies  <= pick_copies;
+      launch_issue_q.primary <= pick_primary;
+
+      dispatch_q             <= '0;
+      dispatch_q.win         <= pick_win;
+      dispatch_q.basis       <= pick_entry.basis;
+      dispatch_q.kind        <= pick_entry.kind;
+      dispatch_q.d           <= pick_entry.xcfg.d;
+      dispatch_q.w_space     <= pick_entry.xcfg.w_space;
+      dispatch_q.w_time      <= pick_entry.xcfg.w_time;
+      dispatch_q.layers      <= pick_entry.layers;
+      dispatch_q.lower_open  <= pick_entry.lower_open;
+      dispatch_q.upper_open  <= pick_entry.upper_open;
       if (pick_entry.kind == WinA) begin
         dispatch_q.space_lo       <= pick_base;
         dispatch_q.space_hi       <= pick_base + LayerW'(pick_entry.xcfg.c) - 1'b1;
@@ -680,8 +734,8 @@ module sbq_scheduler
       rd_req_valid_o[b] = issue_ok && issue_basis == basis_e'(b);
       rd_req_o[b]       = '0;
       rd_req_o[b].basis = basis_e'(b);
-      rd_req_o[b].first = entry_q[issue_win_q].first_slot;
-      rd_req_o[b].count = entry_q[issue_win_q].layers;
+      rd_req_o[b].first = issue_first_slot_q;
+      rd_req_o[b].count = dispatch_q.layers;
     end
   end
 
@@ -689,46 +743,29 @@ module sbq_scheduler
   // Launch toward the checker
   // ===========================================================================
 
-  always_comb begin
-    logic   [WinW-1:0] win;
-    // waiver: the launch carries only some fields of the entry
-    /* verilator lint_off UNUSEDSIGNAL */
-    entry_t            entry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    win                   = fire ? issue_win_q : undecoded_win;
-    entry                 = entry_q[win];
+  // The issued window's launch is built at the pick, so the dispatch cycle
+  // only selects between it and a not-decoded window.
+  win_info_t launch_undecoded;
 
-    launch_valid_o        = fire || undecoded_launch;
-    launch_o              = '0;
-    launch_o.win          = win;
-    launch_o.basis        = entry.basis;
-    launch_o.kind         = entry.kind;
-    launch_o.rel          = entry.rel;
-    launch_o.section      = entry.section;
-    launch_o.first_round  = entry.first_round;
-    launch_o.last_round   = entry.last_round;
-    launch_o.d            = entry.xcfg.d;
-    launch_o.deadline     = entry.deadline;
-    launch_o.carry        = carry_q[win];
-    launch_o.lo_target_en = entry.lo_target_en;
-    launch_o.lo_target    = entry.lo_target;
-    launch_o.hi_target_en = entry.hi_target_en;
-    launch_o.hi_target    = entry.hi_target;
+  always_comb begin
+    launch_undecoded = launch_info(undecoded_win, entry_q[undecoded_win], carry_q[undecoded_win]);
     if (fire) begin
-      launch_o.limit   = limit_q;
-      launch_o.copies  = issue_copies_q;
-      launch_o.primary = issue_primary_q;
+      launch_o       = launch_issue_q;
+      launch_o.limit = limit_q;
+    end else begin
+      launch_o = launch_undecoded;
     end
   end
 
-  assign not_decoded_o = undecoded_launch;
+  assign launch_valid_o = fire || undecoded_launch;
+
+  assign not_decoded_o  = undecoded_launch;
 
   // ===========================================================================
   // Engine copies
   // ===========================================================================
 
-  logic            requeue;
-  logic [WinW-1:0] requeue_win;
+  logic [Entries-1:0] requeue;
 
   sbq_sched_engines #(
       .Cfg(Cfg)
@@ -740,8 +777,8 @@ module sbq_scheduler
       .fire_copies_i  (issue_copies_q),
       .fire_rank_i    (issue_rank_q),
       .fire_win_i     (issue_win_q),
-      .fire_deadline_i(entry_q[issue_win_q].deadline),
-      .result_valid_i (result_valid_i),
+      .fire_deadline_i(issue_deadline_q),
+      .result_valid_i (result_valid_q),
       .retired_i      (retired_i),
       .running_o      (running),
       .abort_o        (abort_o),
@@ -749,8 +786,7 @@ module sbq_scheduler
       .drop_valid_o   (drop_valid_o),
       .drop_engine_o  (drop_engine_o),
       .drop_win_o     (drop_win_o),
-      .requeue_o      (requeue),
-      .requeue_win_o  (requeue_win)
+      .requeue_o      (requeue)
   );
 
   // ===========================================================================
@@ -804,7 +840,7 @@ module sbq_scheduler
             else if (issue_cancel) state_q[w] <= EntReady;
           end
           EntLaunched: begin
-            if (requeue && requeue_win == WinW'(w)) state_q[w] <= EntReady;
+            if (requeue[w]) state_q[w] <= EntReady;
             else if (final_valid_i && final_win_i == WinW'(w)) state_q[w] <= EntRelease;
           end
           default: begin
@@ -866,11 +902,13 @@ module sbq_scheduler
 
   a_final_not_requeued :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    final_valid_i && requeue |-> final_win_i != requeue_win);
+    final_valid_i |-> !requeue[final_win_i]);
 
-  a_requeue_launched :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    requeue |-> state_q[requeue_win] == EntLaunched);
+  for (genvar w = 0; w < Entries; w++) begin : gen_entry_assert
+    a_requeue_launched :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+      requeue[w] |-> state_q[w] == EntLaunched);
+  end
 
   a_release_once :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)

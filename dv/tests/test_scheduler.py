@@ -759,10 +759,15 @@ class Bench:
         if rec is None or eng["state"] != "busy" or eng["win"] != win:
             self.error(f"drop of engine {e} window {win} not running")
             return
-        if (self.result_now >> e) & 1:
-            self.error(f"drop of engine {e} in its result cycle")
         if not (self.retired >> e) & 1:
             self.check_preemption(e, win, rec)
+        # the scheduler sees results a cycle late, and a result in the
+        # cycle of the drop is taken by the checker
+        if (self.result_now >> e) & 1 and not (self.retired >> e) & 1:
+            return
+        self.withdraw(e, win, rec)
+
+    def withdraw(self, e, win, rec):
         rec["copies"].discard(e)
         rec["dropped"].add(e)
         if not rec["copies"] - set(rec["results"]):
@@ -798,6 +803,10 @@ class Bench:
                 rec = self.checker.get(win)
                 eng.update(state="scrub", scrub=self.tick + self.scrub_time())
                 if rec is None or e in rec["dropped"]:
+                    continue
+                if (self.retired >> e) & 1:
+                    # the checker drops the results of a retired engine
+                    self.withdraw(e, win, rec)
                     continue
                 rec["results"][e] = eng["aborted"]
                 if not rec["copies"] - set(rec["results"]):
