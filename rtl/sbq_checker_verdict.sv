@@ -92,11 +92,13 @@ module sbq_checker_verdict #(
   // lone strikes (outvoted, or its copy aborted at the deadline).
   logic [NumEngines-1:0] retired_q;
   logic [NumEngines-1:0] sw_retire_q;
+  logic [NumEngines-1:0] eng_en_q;
   logic [NumEngines-1:0] partners_q         [NumEngines];
   logic [     LoneW-1:0] lone_q             [NumEngines];
 
   // Software retirement, refused for the last enabled engine. It is applied
-  // ahead of a verdict in the same cycle.
+  // ahead of a verdict in the same cycle. The enables are registered on entry
+  // with the retirement requests, to keep the port off the verdict path.
   logic [NumEngines-1:0] active;
   logic [NumEngines-1:0] sw_request;
   logic [NumEngines-1:0] sw_spared;
@@ -106,7 +108,7 @@ module sbq_checker_verdict #(
   logic                  checker_may_retire;
 
   always_comb begin
-    active     = eng_en_i & ~retired_q;
+    active     = eng_en_q & ~retired_q;
     sw_request = sw_retire_q & ~retired_q;
     sw_spared  = '0;
     if ((active & ~sw_request) == '0) begin
@@ -114,7 +116,7 @@ module sbq_checker_verdict #(
     end
     sw_retire          = sw_request & ~sw_spared;
     retired_pre        = retired_q | sw_retire;
-    active_pre         = eng_en_i & ~retired_pre;
+    active_pre         = eng_en_q & ~retired_pre;
     checker_may_retire = count_ones(active_pre) >= StrikeW'(CheckerMinActive);
   end
 
@@ -325,6 +327,7 @@ module sbq_checker_verdict #(
     if (!rst_ni) begin
       retired_q   <= '0;
       sw_retire_q <= '0;
+      eng_en_q    <= '0;
       for (int unsigned e = 0; e < NumEngines; e++) begin
         partners_q[e] <= '0;
         lone_q[e]     <= '0;
@@ -332,6 +335,7 @@ module sbq_checker_verdict #(
     end else begin
       retired_q   <= retired_d;
       sw_retire_q <= retire_i;
+      eng_en_q    <= eng_en_i;
       for (int unsigned e = 0; e < NumEngines; e++) begin
         if (retire_all[e]) begin
           partners_q[e] <= '0;
@@ -403,7 +407,7 @@ module sbq_checker_verdict #(
   ) && (checker_retire & retired_pre) == '0);
   a_last_engine_kept :
   assert property (@(posedge clk_i) disable iff (!checking)
-      active != '0 |-> (eng_en_i & ~retired_d) != '0);
+      active != '0 |-> (eng_en_q & ~retired_d) != '0);
   a_retired_monotonic :
   assert property (@(posedge clk_i) disable iff (!checking) (retired_d & retired_q) == retired_q);
   a_history_clean :
