@@ -212,17 +212,14 @@ module sbq_release #(
   // Spacing query
   // ===========================================================================
 
-  // Reservations made in the two query cycles are compared too, because they
-  // are not yet in the table snapshot taken by the first stage.
-  logic [Entries-1:0][CycleW-1:0] query_diff_q;
-  logic [Entries-1:0]             query_used_q;
-  logic [ CycleW-1:0]             query_time_q;
-  logic [ CycleW-1:0]             bypass_diff_q;
-  logic                           bypass_used_q;
-  logic                           query_valid_q;
-  logic [ CycleW-1:0]             late_diff;
-  logic                           late_clash;
-  logic                           table_clash;
+  // The query time is registered on entry and compared with the table of the
+  // next cycle, which already holds a reservation made in the query cycle. A
+  // reservation in the compare cycle itself is checked on the side.
+  logic [CycleW-1:0] query_time_q;
+  logic              query_valid_q;
+  logic [CycleW-1:0] late_diff;
+  logic              late_clash;
+  logic              table_clash;
 
   function automatic logic clash(logic [CycleW-1:0] diff);
     return (diff < RecordMax) || (diff > (~RecordMax + CycleW'(1)));
@@ -230,20 +227,10 @@ module sbq_release #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      query_diff_q  <= '0;
-      query_used_q  <= '0;
       query_time_q  <= '0;
-      bypass_diff_q <= '0;
-      bypass_used_q <= 1'b0;
       query_valid_q <= 1'b0;
     end else begin
-      for (int e = 0; e < Entries; e++) begin
-        query_diff_q[e] <= query_time_i - due_q[e];
-      end
-      query_used_q  <= used_q;
       query_time_q  <= query_time_i;
-      bypass_diff_q <= query_time_i - reserve_i.release_cycle;
-      bypass_used_q <= reserve_valid_i;
       query_valid_q <= query_valid_i;
     end
   end
@@ -252,9 +239,9 @@ module sbq_release #(
   assign late_clash = reserve_valid_i && clash(late_diff);
 
   always_comb begin
-    table_clash = bypass_used_q && clash(bypass_diff_q);
+    table_clash = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      if (query_used_q[e] && clash(query_diff_q[e])) table_clash = 1'b1;
+      if (used_q[e] && clash(query_time_q - due_q[e])) table_clash = 1'b1;
     end
   end
 
