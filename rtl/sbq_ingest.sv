@@ -226,16 +226,28 @@ module sbq_ingest #(
   // ===========================================================================
 
   logic unpack_busy;
-  logic header_hold;
-  logic spacing_hold;
+  logic header_busy;
+  logic header_fence;
+  logic spacing_header;
+  logic spacing_payload;
+  logic payload_close;
   logic fire;
   logic evt_valid_q;
 
-  assign header_hold = in_header && (unpack_busy || evt_valid_q || !rb_free_i || !win_free_i ||
-                                     !rel_free_i || (hdr_zero && apb_fence_i));
-  assign spacing_hold = fixes_close && !spacing_ok;
+  // Every term that does not depend on the beat is formed first, so that the
+  // header compares are the last step before tready. A running experiment
+  // never expects round 0, so at a header hdr_zero is covered by !hdr_next
+  // and the spacing hold matches fixes_close && !spacing_ok.
+  assign header_busy = in_header && (unpack_busy || evt_valid_q || !rb_free_i || !win_free_i ||
+                                     !rel_free_i);
+  assign header_fence = in_header && apb_fence_i;
+  assign spacing_header = active_q && in_header && !spacing_ok;
+  assign spacing_payload = active_q && in_payload && !spacing_ok;
+  assign payload_close = pkt_closing_q || epoch_close;
 
-  assign s_axis_tready_o = run_q && scrubbed_q && !header_hold && !spacing_hold;
+  assign s_axis_tready_o = run_q && scrubbed_q && !header_busy && !(header_fence && hdr_zero) &&
+      !(spacing_header && (!hdr_next || s_axis_tlast_i)) &&
+      !(spacing_payload && (length_error || (s_axis_tlast_i && payload_close)));
   assign fire = s_axis_tvalid_i && s_axis_tready_o;
   assign holding_o = run_q && s_axis_tvalid_i && !s_axis_tready_o;
   assign active_o = active_q;
@@ -561,6 +573,13 @@ module sbq_ingest #(
 
   a_ready_after_scrub :
   assert property (@(posedge clk_i) disable iff (checks_off) s_axis_tready_o |-> scrubbed_q);
+
+  a_next_round_nonzero :
+  assert property (@(posedge clk_i) disable iff (checks_off) active_q |-> next_round_q != '0);
+
+  a_spacing_hold :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+                   s_axis_tvalid_i && fixes_close && !spacing_ok |-> !s_axis_tready_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
