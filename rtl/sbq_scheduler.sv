@@ -609,7 +609,6 @@ module sbq_scheduler
   logic         [      CycleW:0]      margin_q;
   logic         [   BudgetW-1:0]      limit_q;
   dispatch_t                          dispatch_q;
-  win_info_t                          launch_issue_q;
   logic         [     SlotW-1:0]      issue_first_slot_q;
   logic         [    CycleW-1:0]      issue_deadline_q;
   logic                               issue_ok;
@@ -667,32 +666,28 @@ module sbq_scheduler
 
   always_ff @(posedge clk_i) begin
     if (pick_issue) begin
-      issue_win_q            <= pick_win;
-      issue_copies_q         <= pick_copies;
-      issue_primary_q        <= pick_primary;
-      issue_rank_q           <= pick_rank;
-      issue_art_lo_q         <= pick_entry.kind != WinA && !pick_entry.alone;
-      issue_art_hi_q         <= pick_entry.kind == WinB;
-      issue_need_q           <= need_q[pick_win];
-      issue_budget_q         <= pick_entry.xcfg.budget;
-      slack_q                <= pick_entry.deadline + ~cycle_i;
-      issue_first_slot_q     <= pick_entry.first_slot;
-      issue_deadline_q       <= pick_entry.deadline;
+      issue_win_q           <= pick_win;
+      issue_copies_q        <= pick_copies;
+      issue_primary_q       <= pick_primary;
+      issue_rank_q          <= pick_rank;
+      issue_art_lo_q        <= pick_entry.kind != WinA && !pick_entry.alone;
+      issue_art_hi_q        <= pick_entry.kind == WinB;
+      issue_need_q          <= need_q[pick_win];
+      issue_budget_q        <= pick_entry.xcfg.budget;
+      slack_q               <= pick_entry.deadline + ~cycle_i;
+      issue_first_slot_q    <= pick_entry.first_slot;
+      issue_deadline_q      <= pick_entry.deadline;
 
-      launch_issue_q         <= launch_info(pick_win, pick_entry, carry_q[pick_win]);
-      launch_issue_q.copies  <= pick_copies;
-      launch_issue_q.primary <= pick_primary;
-
-      dispatch_q             <= '0;
-      dispatch_q.win         <= pick_win;
-      dispatch_q.basis       <= pick_entry.basis;
-      dispatch_q.kind        <= pick_entry.kind;
-      dispatch_q.d           <= pick_entry.xcfg.d;
-      dispatch_q.w_space     <= pick_entry.xcfg.w_space;
-      dispatch_q.w_time      <= pick_entry.xcfg.w_time;
-      dispatch_q.layers      <= pick_entry.layers;
-      dispatch_q.lower_open  <= pick_entry.lower_open;
-      dispatch_q.upper_open  <= pick_entry.upper_open;
+      dispatch_q            <= '0;
+      dispatch_q.win        <= pick_win;
+      dispatch_q.basis      <= pick_entry.basis;
+      dispatch_q.kind       <= pick_entry.kind;
+      dispatch_q.d          <= pick_entry.xcfg.d;
+      dispatch_q.w_space    <= pick_entry.xcfg.w_space;
+      dispatch_q.w_time     <= pick_entry.xcfg.w_time;
+      dispatch_q.layers     <= pick_entry.layers;
+      dispatch_q.lower_open <= pick_entry.lower_open;
+      dispatch_q.upper_open <= pick_entry.upper_open;
       if (pick_entry.kind == WinA) begin
         dispatch_q.space_lo       <= pick_base;
         dispatch_q.space_hi       <= pick_base + LayerW'(pick_entry.xcfg.c) - 1'b1;
@@ -743,23 +738,29 @@ module sbq_scheduler
   // Launch toward the checker
   // ===========================================================================
 
-  // The issued window's launch is built at the pick, so the dispatch cycle
-  // only selects between it and a not-decoded window.
-  win_info_t launch_undecoded;
-
-  always_comb begin
-    launch_undecoded = launch_info(undecoded_win, entry_q[undecoded_win], carry_q[undecoded_win]);
-    if (fire) begin
-      launch_o       = launch_issue_q;
-      launch_o.limit = limit_q;
+  // The launch leaves a cycle after the dispatch, so that no engine or round
+  // buffer input reaches it in the same cycle. New copies can be neither
+  // withdrawn nor finished in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launch_valid_o <= 1'b0;
+      not_decoded_o  <= 1'b0;
     end else begin
-      launch_o = launch_undecoded;
+      launch_valid_o <= fire || undecoded_launch;
+      not_decoded_o  <= undecoded_launch;
     end
   end
 
-  assign launch_valid_o = fire || undecoded_launch;
-
-  assign not_decoded_o  = undecoded_launch;
+  always_ff @(posedge clk_i) begin
+    if (fire) begin
+      launch_o         <= launch_info(issue_win_q, entry_q[issue_win_q], carry_q[issue_win_q]);
+      launch_o.limit   <= limit_q;
+      launch_o.copies  <= issue_copies_q;
+      launch_o.primary <= issue_primary_q;
+    end else if (undecoded_launch) begin
+      launch_o <= launch_info(undecoded_win, entry_q[undecoded_win], carry_q[undecoded_win]);
+    end
+  end
 
   // ===========================================================================
   // Engine copies

@@ -324,6 +324,8 @@ class Bench:
         self.launch_count = 0
         self.win_free = 0
         self.pending_relaunch = set()
+        self.dispatch_pending = None
+        self.launch_seen = None
 
     def error(self, text):
         self.errors.append(f"cycle {self.now:#x}: {text}")
@@ -506,6 +508,10 @@ class Bench:
         status = int(dut.status_o.value)
         n = self.engines
         self.win_free = status & 1
+        self.launch_seen = None
+        if self.dispatch_pending is not None and not (status >> 2) & 1:
+            self.dispatch_pending = None
+            self.error("dispatch without its launch in the next cycle")
         if not (status >> 1) & 0xFF and not status >> (9 + WIN_W) and self.art_read == (status >> 9) & 15:
             self.art_read = (status >> 9) & 15
             self.on_results()
@@ -513,8 +519,11 @@ class Bench:
             return
         if status >> 1 & 1:
             self.on_epoch()
+        # the launch of a dispatched window follows in the next cycle
         if status >> 2 & 1:
             self.on_launch()
+        if self.dispatch_pending is not None:
+            self.apply_dispatch()
         dispatch = (status >> (9 + WIN_W)) & ((1 << n) - 1)
         if dispatch:
             self.on_dispatch(dispatch)
@@ -651,7 +660,8 @@ class Bench:
             if (w.lo_target is None) != (w.k == 0):
                 self.error(f"{w.name()} lower target enable")
         need = w.need()
-        room = signed32(deadline - self.now)
+        # the launch leaves the cycle after the dispatch or the decision
+        room = signed32(deadline - self.now + 1)
         if copies == 0:
             self.not_decoded.append((self.now, w))
             hopeless = need > exp.budget
@@ -676,61 +686,78 @@ class Bench:
             e for e in range(self.engines) if (copies >> e) & 1),
             results={}, dropped=set(), relaunch=False,
             primary=int(dut.ln_primary_o.value))
+        self.launch_seen = dict(win=win, copies=copies,
+                                limit=int(dut.ln_limit_o.value))
         if copies == 0:
             self.schedule_final(win)
         self.windows_seen.append(w)
 
     def on_dispatch(self, copies):
+        """Record a dispatch; it is checked against its launch next cycle."""
         dut = self.dut
-        win = int(dut.dsp_win_o.value)
+        names = ["win", "basis", "kind", "layers", "lower_open", "upper_open",
+                 "space_lo", "space_hi", "time_lo", "time_hi", "cross_lo_en",
+                 "cross_lo_layer", "cross_hi_en", "cross_hi_layer", "art_lo",
+                 "art_hi", "limit", "d", "w_space", "w_time"]
+        snap = {name: int(getattr(dut, f"dsp_{name}_o").value) for name in names}
+        snap.update(copies=copies, tick=self.tick, now=self.now,
+                    rd_valid=int(dut.rd_req_valid_o.value),
+                    rd_ready=list(self.rd_ready),
+                    first=int(dut.rd_first_o.value),
+                    count=int(dut.rd_count_o.value))
+        self.dispatch_pending = snap
+        for e in range(self.engines):
+            if (copies >> e) & 1:
+                eng = self.eng[e]
+                if eng["state"] != "idle" or not (self.eng_en >> e) & 1 or (self.retired >> e) & 1:
+                    self.error(f"engine {e} not available for window {snap['win']}")
+                eng.update(state="busy", win=snap["win"], window=None, aborted=False,
+                           result=None, dispatched=self.tick)
+
+    def apply_dispatch(self):
+        snap = self.dispatch_pending
+        self.dispatch_pending = None
+        launch = self.launch_seen
+        self.launch_seen = None
+        win = snap["win"]
+        copies = snap["copies"]
         w = self.launched.get(win)
-        if w is None or not int(self.dut.launch_valid_o.value):
-            self.error("dispatch without launch")
+        if w is None or launch is None or launch["win"] != win:
+            self.error(f"dispatch of window {win} without its launch")
             return
-        self.dispatch_log.append((self.now, w, copies))
+        self.dispatch_log.append((snap["now"], w, copies))
         want = w.descriptor()
-        fields = dict(layers=dut.dsp_layers_o, lower_open=dut.dsp_lower_open_o,
-                      upper_open=dut.dsp_upper_open_o,
-                      space_lo=dut.dsp_space_lo_o, space_hi=dut.dsp_space_hi_o,
-                      time_lo=dut.dsp_time_lo_o, time_hi=dut.dsp_time_hi_o,
-                      cross_lo_en=dut.dsp_cross_lo_en_o,
-                      cross_lo_layer=dut.dsp_cross_lo_layer_o,
-                      cross_hi_en=dut.dsp_cross_hi_en_o,
-                      cross_hi_layer=dut.dsp_cross_hi_layer_o)
-        for name, handle in fields.items():
-            if int(handle.value) != want[name]:
-                self.error(f"{w.name()} {name} {int(handle.value)} != {want[name]}")
-        if (int(dut.dsp_d_o.value), int(dut.dsp_w_space_o.value),
-                int(dut.dsp_w_time_o.value)) != (w.exp.d, 2, 3):
+        for name in ("layers", "lower_open", "upper_open", "space_lo", "space_hi",
+                     "time_lo", "time_hi", "cross_lo_en", "cross_lo_layer",
+                     "cross_hi_en", "cross_hi_layer"):
+            if snap[name] != want[name]:
+                self.error(f"{w.name()} {name} {snap[name]} != {want[name]}")
+        if (snap["d"], snap["w_space"], snap["w_time"]) != (w.exp.d, 2, 3):
             self.error(f"{w.name()} distance or weights")
-        if int(dut.dsp_kind_o.value) != w.kind or int(dut.dsp_basis_o.value) != w.basis:
+        if snap["kind"] != w.kind or snap["basis"] != w.basis:
             self.error(f"{w.name()} kind or basis")
         art_lo, art_hi = w.art()
-        if int(dut.dsp_art_lo_o.value) != art_lo or int(dut.dsp_art_hi_o.value) != art_hi:
+        if snap["art_lo"] != art_lo or snap["art_hi"] != art_hi:
             self.error(f"{w.name()} artificial masks")
-        if int(dut.dsp_limit_o.value) != int(dut.ln_limit_o.value):
+        if snap["limit"] != launch["limit"]:
             self.error(f"{w.name()} limit differs from the launch")
-        if copies != int(dut.ln_copies_o.value):
+        if copies != launch["copies"]:
             self.error(f"{w.name()} copies differ from the launch")
         b = w.basis
-        if not ((int(dut.rd_req_valid_o.value) >> b) & 1 and self.rd_ready[b]):
+        if not ((snap["rd_valid"] >> b) & 1 and snap["rd_ready"][b]):
             self.error(f"{w.name()} dispatched without its round-buffer read")
-        first = (int(dut.rd_first_o.value) >> (b * self.slot_w())) & ((1 << self.slot_w()) - 1)
-        count = (int(dut.rd_count_o.value) >> (b * self.layer_w())) & ((1 << self.layer_w()) - 1)
+        first = (snap["first"] >> (b * self.slot_w())) & ((1 << self.slot_w()) - 1)
+        count = (snap["count"] >> (b * self.layer_w())) & ((1 << self.layer_w()) - 1)
         if first != w.exp.rounds[w.lo]["slot"] or count != w.layers:
             self.error(f"{w.name()} read range {first}+{count}")
         for e in range(self.engines):
             if (copies >> e) & 1:
                 eng = self.eng[e]
-                if eng["state"] != "idle" or not (self.eng_en >> e) & 1 or (self.retired >> e) & 1:
-                    self.error(f"engine {e} not available for {w.name()}")
-                limit = int(dut.dsp_limit_o.value)
                 hang = e in self.hang_next
                 self.hang_next.discard(e)
-                run = None if hang else min(self.engine_time(w, e), limit)
-                eng.update(state="busy", win=win, window=w, aborted=False,
-                           result=None if run is None else self.tick + run,
-                           dispatched=self.tick)
+                run = None if hang else min(self.engine_time(w, e), snap["limit"])
+                eng.update(window=w,
+                           result=None if run is None else snap["tick"] + run)
 
     def slot_w(self):
         return max(1, (self.ring - 1).bit_length())
@@ -865,7 +892,7 @@ class Bench:
 
     def check_deadline_aborts(self):
         for e, eng in enumerate(self.eng):
-            if eng["state"] == "busy" and not eng["aborted"]:
+            if eng["state"] == "busy" and not eng["aborted"] and eng["window"] is not None:
                 w = eng["window"]
                 if signed32(self.now - w.deadline) >= 1:
                     self.error(f"engine {e} still running {w.name()} past its deadline")
