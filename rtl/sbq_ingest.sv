@@ -230,26 +230,41 @@ module sbq_ingest #(
   logic header_fence;
   logic spacing_header;
   logic spacing_payload;
-  logic payload_close;
+  logic hold_if_last;
+  logic hold_if_more;
+  logic round_mismatch;
+  logic hold_beat;
   logic fire;
   logic evt_valid_q;
 
   // Every term that does not depend on the beat is formed first, so that the
-  // header compares are the last step before tready. A running experiment
-  // never expects round 0, so at a header hdr_zero is covered by !hdr_next
-  // and the spacing hold matches fixes_close && !spacing_ok.
+  // beat itself passes only the round compare and a few gates to tready. A
+  // running experiment never expects round 0, so at a header hdr_zero is
+  // covered by the mismatch, and the spacing hold equals fixes_close &&
+  // !spacing_ok.
   assign header_busy = in_header && (unpack_busy || evt_valid_q || !rb_free_i || !win_free_i ||
                                      !rel_free_i);
   assign header_fence = in_header && apb_fence_i;
   assign spacing_header = active_q && in_header && !spacing_ok;
   assign spacing_payload = active_q && in_payload && !spacing_ok;
-  assign payload_close = pkt_closing_q || epoch_close;
+  assign hold_if_last = spacing_header || (spacing_payload && (!payload_last || pkt_closing_q ||
+                                                               epoch_close));
+  assign hold_if_more = spacing_payload && payload_last;
+  assign round_mismatch = |(hdr_round ^ next_round_q);
 
-  assign s_axis_tready_o = run_q && scrubbed_q && !header_busy && !(header_fence && hdr_zero) &&
-      !(spacing_header && (!hdr_next || s_axis_tlast_i)) &&
-      !(spacing_payload && (length_error || (s_axis_tlast_i && payload_close)));
+  assign hold_beat = header_busy || (header_fence && hdr_zero) ||
+      (spacing_header && round_mismatch) || (s_axis_tlast_i ? hold_if_last : hold_if_more);
+
+  assign s_axis_tready_o = run_q && scrubbed_q && !hold_beat;
   assign fire = s_axis_tvalid_i && s_axis_tready_o;
-  assign holding_o = run_q && s_axis_tvalid_i && !s_axis_tready_o;
+
+  // The held flag is a status bit, so it is registered to keep the beat
+  // compare off a second port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) holding_o <= 1'b0;
+    else holding_o <= run_q && s_axis_tvalid_i && !s_axis_tready_o;
+  end
+
   assign active_o = active_q;
 
   // ===========================================================================

@@ -194,25 +194,48 @@ module sbq_scheduler
   // Engine inputs
   // ===========================================================================
 
-  // Engine status is registered on entry, so no output of the scheduler
-  // depends on an engine in the same cycle. An engine leaves idle only by a
-  // dispatch from here, which marks it running, so the late view never offers
-  // a busy engine.
+  // Engine status, enables and retirements are registered on entry, so no
+  // output of the scheduler depends on an input in the same cycle. An engine
+  // leaves idle only by a dispatch from here, which marks it running, so the
+  // late view never offers a busy engine. A copy dispatched to an engine that
+  // retires in that cycle is withdrawn at once, and the checker never counts
+  // it.
   logic [NumEngines-1:0] idle_q;
   logic [NumEngines-1:0] ready_q;
   logic [NumEngines-1:0] result_valid_q;
+  logic [NumEngines-1:0] eligible_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_q         <= '0;
       ready_q        <= '0;
       result_valid_q <= '0;
+      eligible_q     <= '0;
     end else begin
       idle_q         <= idle_i;
       ready_q        <= ready_i;
       result_valid_q <= result_valid_i;
+      eligible_q     <= eng_en_i & ~retired_i;
     end
   end
+
+  // The round buffer's port ready falls only when a request is taken, so a
+  // ready seen last cycle with no request since still holds now.
+  logic [1:0] rd_ready_q;
+  logic [1:0] rd_taken_q;
+  logic [1:0] rd_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ready_q <= '0;
+      rd_taken_q <= '0;
+    end else begin
+      rd_ready_q <= rd_req_ready_i;
+      rd_taken_q <= rd_req_valid_o;
+    end
+  end
+
+  assign rd_free = rd_ready_q & ~rd_taken_q;
 
   // ===========================================================================
   // Window creation
@@ -532,8 +555,8 @@ module sbq_scheduler
     end
   end
 
-  assign avail      = eng_en_i & ~retired_i & ready_q & idle_q & ~running;
-  assign soon       = eng_en_i & ~retired_i & ready_q & ~idle_q & ~running;
+  assign avail      = eligible_q & ready_q & idle_q & ~running;
+  assign soon       = eligible_q & ready_q & ~idle_q & ~running;
   assign pick_cand  = ready_mask & ~expired_q;
   assign pick_start = !pick_busy_q && |pick_cand && !qualify_busy;
 
@@ -619,12 +642,12 @@ module sbq_scheduler
   logic         [   BudgetW-1:0]      limit_next;
   logic         [      CycleW:0]      margin_next;
 
-  assign avail_now = eng_en_i & ~retired_i & ready_q & idle_q & ~running;
+  assign avail_now = eligible_q & ready_q & idle_q & ~running;
   assign issue_basis = dispatch_q.basis;
   assign issue_ok     = issue_state_q == IssFire && !margin_q[CycleW] &&
                         (issue_copies_q & ~avail_now) == '0;
   assign issue_cancel = issue_state_q == IssFire && !issue_ok;
-  assign fire = issue_ok && rd_req_ready_i[issue_basis];
+  assign fire = issue_ok && rd_free[issue_basis];
   assign issue_end = fire || issue_cancel;
 
   // The limit and the margin over the need follow the cycle while the round
@@ -726,7 +749,7 @@ module sbq_scheduler
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      rd_req_valid_o[b] = issue_ok && issue_basis == basis_e'(b);
+      rd_req_valid_o[b] = fire && issue_basis == basis_e'(b);
       rd_req_o[b]       = '0;
       rd_req_o[b].basis = basis_e'(b);
       rd_req_o[b].first = issue_first_slot_q;
@@ -738,9 +761,9 @@ module sbq_scheduler
   // Launch toward the checker
   // ===========================================================================
 
-  // The launch leaves a cycle after the dispatch, so that no engine or round
-  // buffer input reaches it in the same cycle. New copies can be neither
-  // withdrawn nor finished in that cycle.
+  // The launch leaves a cycle after the dispatch, with the copies it was
+  // dispatched to. No copy finishes in that cycle, and a copy withdrawn in it
+  // belongs to an engine already retired, which the checker leaves out.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       launch_valid_o <= 1'b0;
@@ -948,12 +971,12 @@ module sbq_scheduler
   for (genvar e = 0; e < NumEngines; e++) begin : gen_engine_assert
     a_dispatch_enabled :
     assert property (@(posedge clk_i) disable iff (!sbq_checking)
-      dispatch_valid_o[e] |-> eng_en_i[e] && !retired_i[e] && idle_i[e] && ready_i[e]);
+      dispatch_valid_o[e] |-> eligible_q[e] && idle_i[e] && ready_i[e]);
   end
 
-  a_rd_req_hold :
+  a_rd_req_taken :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    |(rd_req_valid_o & ~rd_req_ready_i) && !issue_cancel |=> |rd_req_valid_o || issue_cancel);
+    (rd_req_valid_o & ~rd_req_ready_i) == '0);
 `endif
 
 endmodule

@@ -378,6 +378,7 @@ class Env:
         self.base = self.rng.getrandbits(32) if cycle_base is None else cycle_base
         self.model.base = self.base
         self.run_seen = False
+        self.holding_next = 0
         self.queue = deque()
         self.offer = None
         self.gap = 0.0
@@ -505,6 +506,7 @@ class Env:
             self.in_reset = True
             self.scrubbed = False
             self.run_seen = False
+            self.holding_next = 0
             self.last_reset = c
             return
         self.in_reset = False
@@ -538,12 +540,12 @@ class Env:
                     reasons.append("own_full")
             if tready != int(not reasons):
                 self.fail(f"tready {tready} with reasons {reasons}, beat {data:#x} last {last}")
-            if holding != int(self.run_seen and not tready):
-                self.fail("holding_o does not match a held beat")
             if not tready:
                 self.held.append((c, tuple(reasons)))
-        elif holding:
-            self.fail("holding_o without a beat")
+        # holding_o is registered and shows the beat of the previous cycle
+        if holding != self.holding_next:
+            self.fail("holding_o does not match the beat held a cycle earlier")
+        self.holding_next = int(tvalid and self.run_seen and not tready)
         if now["ready"]:
             self.ready_seen = True
 

@@ -326,6 +326,9 @@ class Bench:
         self.pending_relaunch = set()
         self.dispatch_pending = None
         self.launch_seen = None
+        self.rd_busy_until = [0, 0]
+        self.eligible_now = 0
+        self.eligible_seen = 0
 
     def error(self, text):
         self.errors.append(f"cycle {self.now:#x}: {text}")
@@ -406,6 +409,9 @@ class Bench:
         self.result_now = result
         self.put("eng_en_i", self.eng_en)
         self.put("retired_i", self.retired)
+        # the scheduler sees enables and retirements a cycle late
+        self.eligible_seen = self.eligible_now
+        self.eligible_now = self.eng_en & ~self.retired
 
         # checker finals, one per cycle
         final = None
@@ -429,10 +435,9 @@ class Bench:
         self.put("carry_i", slot["carry"])
 
         # round buffer and release timer
-        if self.rd_ready_prob >= 1.0:
-            self.rd_ready = [1, 1]
-        else:
-            self.rd_ready = [int(self.rng.random() < self.rd_ready_prob) for _ in range(2)]
+        # a port is busy from the cycle after a request until its stream
+        # ends, and ready falls only on a request, as in the round buffer
+        self.rd_ready = [int(self.tick >= self.rd_busy_until[b]) for b in (0, 1)]
         self.put("rd_req_ready_i", self.rd_ready[0] | (self.rd_ready[1] << 1))
         free = [r for r in range(REL_ENTRIES) if r not in self.rel_busy]
         self.put("rel_free_i", int(bool(free)))
@@ -531,6 +536,14 @@ class Bench:
         for b in (0, 1):
             if (rd_valid >> b) & 1 and self.rd_ready[b] and not dispatch:
                 self.error("round buffer request without a dispatch")
+            if (rd_valid >> b) & 1 and not self.rd_ready[b]:
+                self.error("round buffer request while the port is busy")
+            if (rd_valid >> b) & 1:
+                if self.rd_ready_prob >= 1.0:
+                    length = self.rng.randint(2, 4)
+                else:
+                    length = self.rng.randint(2, int(8 / self.rd_ready_prob))
+                self.rd_busy_until[b] = self.tick + 1 + length
         if status >> 3 & 1:
             self.on_drop(int(dut.drop_engine_o.value), int(dut.drop_win_o.value))
         aborts = (status >> (9 + WIN_W + n)) & ((1 << n) - 1)
@@ -709,7 +722,7 @@ class Bench:
         for e in range(self.engines):
             if (copies >> e) & 1:
                 eng = self.eng[e]
-                if eng["state"] != "idle" or not (self.eng_en >> e) & 1 or (self.retired >> e) & 1:
+                if eng["state"] != "idle" or not (self.eligible_seen >> e) & 1:
                     self.error(f"engine {e} not available for window {snap['win']}")
                 eng.update(state="busy", win=snap["win"], window=None, aborted=False,
                            result=None, dispatched=self.tick)
