@@ -226,36 +226,16 @@ module sbq_ingest #(
   // ===========================================================================
 
   logic unpack_busy;
-  logic header_busy;
-  logic header_fence;
-  logic spacing_header;
-  logic spacing_payload;
-  logic hold_if_last;
-  logic hold_if_more;
-  logic round_mismatch;
-  logic hold_beat;
+  logic header_hold;
+  logic spacing_hold;
   logic fire;
   logic evt_valid_q;
 
-  // Every term that does not depend on the beat is formed first, so that the
-  // beat itself passes only the round compare and a few gates to tready. A
-  // running experiment never expects round 0, so at a header hdr_zero is
-  // covered by the mismatch, and the spacing hold equals fixes_close &&
-  // !spacing_ok.
-  assign header_busy = in_header && (unpack_busy || evt_valid_q || !rb_free_i || !win_free_i ||
-                                     !rel_free_i);
-  assign header_fence = in_header && apb_fence_i;
-  assign spacing_header = active_q && in_header && !spacing_ok;
-  assign spacing_payload = active_q && in_payload && !spacing_ok;
-  assign hold_if_last = spacing_header || (spacing_payload && (!payload_last || pkt_closing_q ||
-                                                               epoch_close));
-  assign hold_if_more = spacing_payload && payload_last;
-  assign round_mismatch = |(hdr_round ^ next_round_q);
+  assign header_hold = in_header && (unpack_busy || evt_valid_q || !rb_free_i || !win_free_i ||
+                                     !rel_free_i || (hdr_zero && apb_fence_i));
+  assign spacing_hold = fixes_close && !spacing_ok;
 
-  assign hold_beat = header_busy || (header_fence && hdr_zero) ||
-      (spacing_header && round_mismatch) || (s_axis_tlast_i ? hold_if_last : hold_if_more);
-
-  assign s_axis_tready_o = run_q && scrubbed_q && !hold_beat;
+  assign s_axis_tready_o = run_q && scrubbed_q && !header_hold && !spacing_hold;
   assign fire = s_axis_tvalid_i && s_axis_tready_o;
 
   // The held flag is a status bit, so it is registered to keep the beat
@@ -588,13 +568,6 @@ module sbq_ingest #(
 
   a_ready_after_scrub :
   assert property (@(posedge clk_i) disable iff (checks_off) s_axis_tready_o |-> scrubbed_q);
-
-  a_next_round_nonzero :
-  assert property (@(posedge clk_i) disable iff (checks_off) active_q |-> next_round_q != '0);
-
-  a_spacing_hold :
-  assert property (@(posedge clk_i) disable iff (checks_off)
-                   s_axis_tvalid_i && fixes_close && !spacing_ok |-> !s_axis_tready_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -46,13 +46,21 @@ module sbq_sched_pick
   // ===========================================================================
 
   // Candidates are never past their deadline, so the distance is positive and
-  // below L. Anything wider saturates instead of wrapping.
+  // below L. Anything wider saturates instead of wrapping. The distance is
+  // taken from last cycle's count, which adds one to every key and keeps the
+  // order.
+  logic [ CycleW-1:0]           cycle_q;
   logic [Entries-1:0][KeyW-1:0] key;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cycle_q <= '0;
+    else cycle_q <= cycle_i;
+  end
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       logic [CycleW-1:0] distance;
-      distance = deadline_i[e] - cycle_i;
+      distance = deadline_i[e] - cycle_q;
       if (distance[CycleW-1:DistanceW] != '0) begin
         key[e] = {{DistanceW{1'b1}}, basis_z_i[e]};
       end else begin
