@@ -1295,6 +1295,45 @@ async def test_retire_in_flight(dut):
 
 
 @cocotb.test()
+async def test_retire_at_dispatch(dut):
+    """An engine retired in the cycle of its dispatch is withdrawn next cycle,
+    and the window it ran alone is relaunched."""
+    bench = await start(dut, 23)
+    # three engines, so that some windows run alone
+    bench.eng_en = 0b0111
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 10, period)
+    bench.add_end(exp, "closing", at)
+    state = {}
+
+    def hook(bench):
+        # the dispatch comes from registers, so it is known before the drive
+        dispatch = int(bench.dut.dispatch_valid_o.value)
+        if "now" in state or not dispatch or dispatch & (dispatch - 1):
+            return
+        engine = dispatch.bit_length() - 1
+        state.update(now=bench.now, engine=engine)
+        bench.retired |= 1 << engine
+
+    await run_until_idle(bench, hook=hook)
+    assert "now" in state, "no dispatch seen"
+    engine = state["engine"]
+    drops = [c for c, e, _ in bench.drops if e == engine]
+    assert drops and drops[0] == (state["now"] + 1) & MASK32, \
+        f"engine {engine} dispatched at {state['now']:#x}, drops {drops}"
+    for c, w, copies in bench.dispatch_log:
+        if (copies >> engine) & 1 and signed32(c - state["now"]) > 0:
+            bench.error(f"retired engine dispatched {w.name()}")
+        if c == state["now"]:
+            dut._log.info(f"{w.name()} dispatched to {copies:#x} as engine {engine} "
+                          f"retired, launches {w.launches}")
+            if len(w.launches) != 2 or w.launches[1][1] == 0:
+                bench.error(f"{w.name()} not relaunched: {w.launches}")
+    bench.check_all()
+
+
+@cocotb.test()
 async def test_core_reset(dut):
     """Core reset in mid-traffic, then a clean experiment."""
     bench = await start(dut, 21)
