@@ -237,7 +237,14 @@ module sbq_ingest #(
 
   assign s_axis_tready_o = run_q && scrubbed_q && !header_hold && !spacing_hold;
   assign fire = s_axis_tvalid_i && s_axis_tready_o;
-  assign holding_o = run_q && s_axis_tvalid_i && !s_axis_tready_o;
+
+  // The held flag is a status bit, so it is registered to keep the beat
+  // compare off a second port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) holding_o <= 1'b0;
+    else holding_o <= run_q && s_axis_tvalid_i && !s_axis_tready_o;
+  end
+
   assign active_o = active_q;
 
   // ===========================================================================
