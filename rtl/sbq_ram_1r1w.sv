@@ -20,17 +20,21 @@ module sbq_ram_1r1w #(
   // Macro choice
   // ===========================================================================
 
-  // ASAP7 fakeregfile shapes: words, bits, footprint in um^2 with a 2 um halo
+  // ASAP7 fakeregfile shapes: words, bits, footprint with the 2 um placement
+  // halo in 0.01 um^2
   localparam int unsigned NumShapes = 3;
   localparam int unsigned ShapeDepth[NumShapes] = '{32, 64, 128};
   localparam int unsigned ShapeWidth[NumShapes] = '{46, 64, 64};
-  localparam int unsigned ShapeArea[NumShapes] = '{210, 396, 465};
+  localparam int unsigned ShapeArea[NumShapes] = '{20966, 39552, 46474};
+
+  // A stored bit in flops with its write enable and share of the read
+  // multiplexer, from the flop branch mapped to the slow-corner cells at
+  // 96x6 to 288x16 (0.69 to 0.72 um^2), in 0.01 um^2.
+  localparam int unsigned FlopBitArea = 70;
 
   // Narrow words are folded into wide macro words, 2^fold words each. The bit
   // write mask of the macro writes one lane and leaves the others alone.
   localparam int unsigned MaxFold = 6;
-
-  localparam int unsigned FlopMaxBits = 4096;
 
   function automatic int unsigned tiles(int unsigned tile_depth, int unsigned tile_width,
                                         int unsigned fold);
@@ -44,19 +48,30 @@ module sbq_ram_1r1w #(
   // smallest total footprint, first shape and least fold on a tie
   function automatic int unsigned best_choice();
     int unsigned best = 0;
-    int unsigned best_cost = tiles(ShapeDepth[0], ShapeWidth[0], 0) * ShapeArea[0];
+    int unsigned best_area = tiles(ShapeDepth[0], ShapeWidth[0], 0) * ShapeArea[0];
     for (int unsigned shape = 0; shape < NumShapes; shape++) begin
       for (int unsigned fold = 0; fold <= MaxFold; fold++) begin
-        int unsigned cost;
-        cost = tiles(ShapeDepth[shape], ShapeWidth[shape], fold) * ShapeArea[shape];
-        if (cost < best_cost) begin
+        int unsigned area;
+        area = tiles(ShapeDepth[shape], ShapeWidth[shape], fold) * ShapeArea[shape];
+        if (area < best_area) begin
           best      = shape * (MaxFold + 1) + fold;
-          best_cost = cost;
+          best_area = area;
         end
       end
     end
     return best;
   endfunction
+
+  localparam int unsigned Choice = best_choice();
+  localparam int unsigned Shape = Choice / (MaxFold + 1);
+  localparam int unsigned Fold = Choice % (MaxFold + 1);
+
+  // The macros are charged their tiles plus a word of flops for the read
+  // hold and multiplexer, and are used where that is the smaller area.
+  localparam int unsigned FlopArea = Depth * Width * FlopBitArea;
+  localparam int unsigned MacroArea = tiles(
+      ShapeDepth[Shape], ShapeWidth[Shape], Fold
+  ) * ShapeArea[Shape] + Width * FlopBitArea;
 
   // macros in the layout flow only (SBQ_ASAP7_MACROS), behavioral array in
   // simulation and elaboration
@@ -65,7 +80,7 @@ module sbq_ram_1r1w #(
 `else
   localparam bit MacroFlow = 1'b0;
 `endif
-  localparam bit UseMacro = MacroFlow && Depth * Width > FlopMaxBits;
+  localparam bit UseMacro = MacroFlow && MacroArea < FlopArea;
 
   // ===========================================================================
   // Storage
@@ -86,9 +101,6 @@ module sbq_ram_1r1w #(
 
   end else begin : g_macro
 `ifdef SBQ_ASAP7_MACROS
-    localparam int unsigned Choice = best_choice();
-    localparam int unsigned Shape = Choice / (MaxFold + 1);
-    localparam int unsigned Fold = Choice % (MaxFold + 1);
     localparam int unsigned Lanes = 1 << Fold;
     localparam int unsigned LaneW = sbq_pkg::sbq_clog2(Lanes);
     localparam int unsigned TileDepth = ShapeDepth[Shape];
@@ -204,7 +216,9 @@ module sbq_ram_1r1w #(
 
     // Read row, lane and hold. A macro output is only defined after a read,
     // so the last read word is kept in flops to give the same hold as the
-    // array.
+    // array. A read of the word being written returns the old word, as in the
+    // flop array. The platform views leave that case open, and the macro
+    // models follow the flop array.
     always_ff @(posedge clk_i) begin
       read_q <= re_i;
       if (re_i) begin

@@ -19,13 +19,27 @@ module sbq_ram_1rw #(
   // Macro choice
   // ===========================================================================
 
-  // ASAP7 fakeram7 shapes: words, bits, footprint in um^2 with a 2 um halo
+  // ASAP7 fakeram7 shapes: words, bits, footprint with the 2 um placement
+  // halo in 0.01 um^2
   localparam int unsigned NumShapes = 9;
   localparam int unsigned ShapeDepth[NumShapes] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
   localparam int unsigned ShapeWidth[NumShapes] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
-  localparam int unsigned ShapeArea[NumShapes] = '{145, 171, 186, 1892, 530, 569, 595, 3278, 4151};
+  localparam int unsigned ShapeArea[NumShapes] = '{
+      14455,
+      17110,
+      18630,
+      189230,
+      53043,
+      56856,
+      59478,
+      327800,
+      415070
+  };
 
-  localparam int unsigned FlopMaxBits = 4096;
+  // A stored bit in flops with its write enable and share of the read
+  // multiplexer, from the flop branch mapped to the slow-corner cells at
+  // 96x6 to 288x16 (0.69 to 0.72 um^2), in 0.01 um^2.
+  localparam int unsigned FlopBitArea = 70;
 
   function automatic int unsigned tiles(int unsigned tile_depth, int unsigned tile_width);
     return ((Depth + tile_depth - 1) / tile_depth) * ((Width + tile_width - 1) / tile_width);
@@ -34,17 +48,26 @@ module sbq_ram_1rw #(
   // smallest total footprint, first shape on a tie
   function automatic int unsigned best_shape();
     int unsigned best = 0;
-    int unsigned best_cost = tiles(ShapeDepth[0], ShapeWidth[0]) * ShapeArea[0];
+    int unsigned best_area = tiles(ShapeDepth[0], ShapeWidth[0]) * ShapeArea[0];
     for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      int unsigned cost;
-      cost = tiles(ShapeDepth[shape], ShapeWidth[shape]) * ShapeArea[shape];
-      if (cost < best_cost) begin
+      int unsigned area;
+      area = tiles(ShapeDepth[shape], ShapeWidth[shape]) * ShapeArea[shape];
+      if (area < best_area) begin
         best      = shape;
-        best_cost = cost;
+        best_area = area;
       end
     end
     return best;
   endfunction
+
+  localparam int unsigned Shape = best_shape();
+
+  // The macros are charged their tiles plus a word of flops for the read
+  // hold and multiplexer, and are used where that is the smaller area.
+  localparam int unsigned FlopArea = Depth * Width * FlopBitArea;
+  localparam int unsigned MacroArea = tiles(
+      ShapeDepth[Shape], ShapeWidth[Shape]
+  ) * ShapeArea[Shape] + Width * FlopBitArea;
 
   // macros in the layout flow only (SBQ_ASAP7_MACROS), behavioral array in
   // simulation and elaboration
@@ -53,7 +76,7 @@ module sbq_ram_1rw #(
 `else
   localparam bit MacroFlow = 1'b0;
 `endif
-  localparam bit UseMacro = MacroFlow && Depth * Width > FlopMaxBits;
+  localparam bit UseMacro = MacroFlow && MacroArea < FlopArea;
 
   // ===========================================================================
   // Storage
@@ -73,7 +96,6 @@ module sbq_ram_1rw #(
 
   end else begin : g_macro
 `ifdef SBQ_ASAP7_MACROS
-    localparam int unsigned Shape = best_shape();
     localparam int unsigned TileDepth = ShapeDepth[Shape];
     localparam int unsigned TileWidth = ShapeWidth[Shape];
     localparam int unsigned TileAddrW = $clog2(TileDepth);
