@@ -25,6 +25,8 @@ MIN_PULSE = 8
 
 # tests that must stop the simulation on an assertion run alone
 EDGE = os.environ.get("SBQ_EDGE_CASE", "")
+# set on the builds with the PDK macro branch of the RAM wrappers
+MACROS = os.environ.get("SBQ_MACROS", "") == "1"
 
 
 def idle(dut):
@@ -216,7 +218,8 @@ async def ram_1r1w_random(dut):
             assert int(dut.dp_rdata_o.value) == rdata, f"cycle {cycle}"
         re = rng.random() < 0.7
         we = rng.random() < 0.6
-        waddr = rng.randrange(depth)
+        # rewrites of written words keep same-word collisions frequent in deep RAMs
+        waddr = rng.choice(written) if written and rng.random() < 0.3 else rng.randrange(depth)
         raddr = waddr if rng.random() < 0.3 else rng.choice([0, depth - 1, waddr ^ 1])
         raddr = min(raddr, depth - 1)
         if written and rng.random() < 0.3:
@@ -279,6 +282,17 @@ async def ram_1r1w_edge_write(dut):
     dut.dp_waddr_i.value = RAM_DEPTH
     for _ in range(3):
         await FallingEdge(dut.clk_i)
+
+
+@cocotb.test(skip=not MACROS)
+async def ram_macro_branch(dut):
+    """The macro builds run the wrappers on the macro models, not the array."""
+    for path in (("u_ram_1rw",), ("u_ram_1r1w",), ("u_fifo_ram", "g_ram", "u_ram")):
+        scope = dut
+        for name in path:
+            scope = getattr(scope, name)
+        assert hasattr(scope, "g_macro"), f"{'.'.join(path)} kept the flop array"
+        assert not hasattr(scope, "g_flops"), f"{'.'.join(path)} has both branches"
 
 
 # =============================================================================
@@ -386,6 +400,13 @@ PARAMETERS = {"RamDepth": RAM_DEPTH, "RamWidth": RAM_WIDTH, "FifoDepth": FIFO_DE
               "BigFifoDepth": BIG_FIFO_DEPTH, "BigFifoWidth": BIG_FIFO_WIDTH}
 
 
+# The macro branch is built at three RAM sizes, so that the wrappers pick one
+# tile, several rows and columns, and folded words over several rows.
+MODELS = sorted(str(path) for path in (sbq_runner.TB / "asap7").glob("*.sv"))
+MACRO_SIZES = [(RAM_DEPTH, RAM_WIDTH), (300, 70), (3000, 5)]
+MACRO_CASES = ["ram_macro_branch", "ram_1rw_random", "ram_1r1w_random", "fifo_ram_random"]
+
+
 def run(**kwargs):
     sbq_runner.run(toplevel="sbq_wrappers_tb", sources=SOURCES, test_module="test_wrappers",
                    build_name="wrappers", parameters=PARAMETERS, **kwargs)
@@ -393,6 +414,16 @@ def run(**kwargs):
 
 def test_wrappers():
     run()
+
+
+@pytest.mark.parametrize("depth,width", MACRO_SIZES)
+def test_wrappers_macros(depth, width):
+    """RAM and RAM FIFO tests on the macro branch with the macro models."""
+    parameters = dict(PARAMETERS, RamDepth=depth, RamWidth=width)
+    sbq_runner.run(toplevel="sbq_wrappers_tb", sources=MODELS + SOURCES,
+                   test_module="test_wrappers", build_name=f"wrappers_macros_{depth}x{width}",
+                   parameters=parameters, defines={"SBQ_ASAP7_MACROS": 1},
+                   testcase=MACRO_CASES, extra_env={"SBQ_MACROS": "1"})
 
 
 @pytest.mark.parametrize("case,name,label", [

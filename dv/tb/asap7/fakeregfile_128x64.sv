@@ -1,0 +1,32 @@
+// =============================================================================
+// fakeregfile_128x64.sv : simulation model of the ASAP7 macro, written by make_models.py
+// =============================================================================
+
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  sbq_fakeregfile_model #(
+      .Words(128),
+      .Bits (64)
+  ) u_model (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule

@@ -1,0 +1,32 @@
+// =============================================================================
+// fakeregfile_32x46.sv : simulation model of the ASAP7 macro, written by make_models.py
+// =============================================================================
+
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        wclk,
+    output logic [45:0] rdata_out,
+    input  logic        wen_in,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  sbq_fakeregfile_model #(
+      .Words(32),
+      .Bits (46)
+  ) u_model (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule
