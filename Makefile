@@ -80,8 +80,9 @@ mutants-draw:
 # synthesis and slow-corner timing (OpenROAD flow scripts in FLOW_HOME)
 # -----------------------------------------------------------------------------
 
-# units at the default build, the top at the reduced layout build
-SYN_UNITS ?= engine ingest round_buffer scheduler checker release frame top
+# units at the default build, the top at the reduced layout build and at the
+# default build (full)
+SYN_UNITS ?= engine ingest round_buffer scheduler checker release frame top full
 SYN_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
 synth: $(addprefix synth-,$(SYN_UNITS))

@@ -7,13 +7,17 @@
 # -----------------------------------------------------------------------------
 
 # SBQ_UNIT names one target: engine, ingest, round_buffer, scheduler, checker,
-# release, frame or top. The units default to the full-size build and the top
-# to the reduced build that goes through layout.
+# release, frame, top or full. The units default to the full-size build, top
+# to the reduced build that goes through layout and full to the default build.
 SBQ_UNIT ?= engine
 
 ifeq ($(SBQ_UNIT),top)
   SBQ_DMAX    ?= 5
   SBQ_ENGINES ?= 2
+  export DESIGN_NAME = sbq_top
+else ifeq ($(SBQ_UNIT),full)
+  SBQ_DMAX    ?= 11
+  SBQ_ENGINES ?= 4
   export DESIGN_NAME = sbq_top
 else
   SBQ_DMAX    ?= 11
@@ -48,6 +52,8 @@ export SDC_FILE             = $(SBQ_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+# modules over the platform's keep size stay whole for the per-module report
+export SYNTH_HIERARCHICAL = 1
 # the platform adder map is left out on ASAP7
 export ADDER_MAP_FILE     =
 

@@ -73,17 +73,35 @@ proc bus_name {name} {
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set cells 0
+set flops 0
 set macros 0
 set area 0.0
 set macro_area 0.0
+
+# Kept modules appear as instance path prefixes up to the last '/'. Every
+# count is added to the module and to each module above it.
+set scopes [dict create "" {0 0 0}]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set inst_area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  set is_flop [regexp {^(DFF|SDF|DHL|DLL|ASYNC_DFF)} [$master getName]]
+  set is_macro [$master isBlock]
   incr cells
+  incr flops $is_flop
   set area [expr {$area + $inst_area}]
-  if {[$master isBlock]} {
+  if {$is_macro} {
     incr macros
     set macro_area [expr {$macro_area + $inst_area}]
+  }
+  set path [split [$inst getName] /]
+  for {set depth 0} {$depth < [llength $path]} {incr depth} {
+    set scope [join [lrange $path 0 [expr {$depth - 1}]] /]
+    if {![dict exists $scopes $scope]} {
+      dict set scopes $scope {0 0 0}
+    }
+    lassign [dict get $scopes $scope] scope_cells scope_flops scope_macros
+    dict set scopes $scope [list [incr scope_cells] [incr scope_flops $is_flop] \
+                              [incr scope_macros $is_macro]]
   }
 }
 
@@ -156,6 +174,7 @@ set out [open $summary w]
 puts $out "design         $::env(DESIGN_NICKNAME)"
 puts $out "corner         $corner"
 puts $out [format "cells          %d" $cells]
+puts $out [format "flops          %d" $flops]
 puts $out [format "macros         %d" $macros]
 puts $out [format "buffers_added  %d" $buffers]
 puts $out [format "area_um2       %.1f" $area]
@@ -180,6 +199,16 @@ foreach key [dict keys $groups] {
   lassign [dict get $groups $key] slack levels count
   puts $out [format "%9.1f %6d %6d  %s" $slack $levels $count $key]
   incr shown
+}
+puts $out ""
+puts $out "cells per kept module, each including the modules below it"
+puts $out [format "%9s %9s %7s  %s" cells flops macros module]
+foreach scope [lsort [dict keys $scopes]] {
+  lassign [dict get $scopes $scope] scope_cells scope_flops scope_macros
+  if {$scope == ""} {
+    set scope $::env(DESIGN_NAME)
+  }
+  puts $out [format "%9d %9d %7d  %s" $scope_cells $scope_flops $scope_macros $scope]
 }
 close $out
 
