@@ -208,7 +208,8 @@ foreach scope [lsort [dict keys $scopes]] {
   if {$scope == ""} {
     set scope $::env(DESIGN_NAME)
   }
-  puts $out [format "%9d %9d %7d  %s" $scope_cells $scope_flops $scope_macros $scope]
+  puts $out [format "%9d %9d %7d  %s" $scope_cells $scope_flops $scope_macros \
+               [string map {\\ {}} $scope]]
 }
 close $out
 
