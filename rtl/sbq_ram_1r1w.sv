@@ -112,17 +112,20 @@ module sbq_ram_1r1w #(
     localparam int unsigned RowW = sbq_pkg::sbq_clog2(Rows);
     localparam int unsigned WideW = Cols * TileWidth;
 
+    // Word address bits past the last row and the pad bits of the last column
+    // are left unused.
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [AddrW-1:0] write_word;
     logic [AddrW-1:0] read_word;
+    logic [WideW-1:0] rdata_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [ RowW-1:0] write_row;
     logic [ RowW-1:0] read_row;
     logic [ RowW-1:0] read_row_q;
-    logic [LaneW-1:0] read_lane_q;
     logic             read_q;
     logic [WideW-1:0] wdata_wide;
     logic [WideW-1:0] wmask_wide;
-    logic [WideW-1:0] rdata_rows  [Rows];
-    logic [WideW-1:0] rdata_wide;
+    logic [WideW-1:0] rdata_rows [Rows];
     logic [Width-1:0] rdata_lane;
     logic [Width-1:0] hold_q;
 
@@ -214,17 +217,14 @@ module sbq_ram_1r1w #(
       end
     end
 
-    // Read row, lane and hold. A macro output is only defined after a read,
+    // Read row and hold. A macro output is only defined after a read,
     // so the last read word is kept in flops to give the same hold as the
     // array. A read of the word being written returns the old word, as in the
     // flop array. The platform views leave that case open, and the macro
     // models follow the flop array.
     always_ff @(posedge clk_i) begin
       read_q <= re_i;
-      if (re_i) begin
-        read_row_q  <= read_row;
-        read_lane_q <= LaneW'(raddr_i);
-      end
+      if (re_i) read_row_q <= read_row;
       hold_q <= rdata_o;
     end
 
@@ -233,6 +233,12 @@ module sbq_ram_1r1w #(
     if (Fold == 0) begin : g_no_fold
       assign rdata_lane = rdata_wide[Width-1:0];
     end else begin : g_fold
+      logic [LaneW-1:0] read_lane_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) read_lane_q <= LaneW'(raddr_i);
+      end
+
       assign rdata_lane = rdata_wide[read_lane_q*Width+:Width];
     end
 

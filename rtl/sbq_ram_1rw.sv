@@ -108,8 +108,11 @@ module sbq_ram_1rw #(
     logic                      read_q;
     logic [Cols*TileWidth-1:0] wdata_wide;
     logic [Cols*TileWidth-1:0] rdata_rows [Rows];
-    logic [Cols*TileWidth-1:0] rdata_wide;
     logic [         Width-1:0] hold_q;
+    // the pad bits of the last column are left unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [Cols*TileWidth-1:0] rdata_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     if (Rows > 1) begin : g_row_select
       assign row = RowW'(addr_i >> TileAddrW);
