@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 BUILDS      := 3:4 5:4 7:4 11:4 17:4 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test elab mutants mutants-draw synth sanity clean
+.PHONY: all ci lint test elab mutants mutants-draw synth synth-engine-d5 sanity clean
 
 all: ci
 
@@ -85,7 +85,13 @@ mutants-draw:
 SYN_UNITS ?= engine ingest round_buffer scheduler checker release frame top full
 SYN_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
-synth: $(addprefix synth-,$(SYN_UNITS))
+synth: $(addprefix synth-,$(SYN_UNITS)) synth-engine-d5
+
+# the engine of the layout build, on its own
+synth-engine-d5:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(SYN_FLOW) SBQ_UNIT=engine SBQ_DMAX=5 synth
+	$(SYN_FLOW) SBQ_UNIT=engine SBQ_DMAX=5 run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 
 # not phony: make skips pattern rules for phony targets
 synth-%:

@@ -22,6 +22,9 @@ module sbq_ram_1r1w #(
 
   // ASAP7 fakeregfile shapes: words, bits, footprint with the 2 um placement
   // halo in 0.01 um^2
+  // Every shape's Liberty view gives 218 ps from clock to read data and 50 ps
+  // of setup and hold on each input, so read data leaves about 1.8 ns of the
+  // cycle to the logic behind the wrapper.
   localparam int unsigned NumShapes = 3;
   localparam int unsigned ShapeDepth[NumShapes] = '{32, 64, 128};
   localparam int unsigned ShapeWidth[NumShapes] = '{46, 64, 64};

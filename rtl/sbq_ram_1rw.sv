@@ -21,6 +21,9 @@ module sbq_ram_1rw #(
 
   // ASAP7 fakeram7 shapes: words, bits, footprint with the 2 um placement
   // halo in 0.01 um^2
+  // Every shape's Liberty view gives 218 ps from clock to read data and 50 ps
+  // of setup and hold on each input, so read data leaves about 1.8 ns of the
+  // cycle to the logic behind the wrapper.
   localparam int unsigned NumShapes = 9;
   localparam int unsigned ShapeDepth[NumShapes] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
   localparam int unsigned ShapeWidth[NumShapes] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};

@@ -45,9 +45,9 @@ module sbq_fakeram_model #(
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
-  addr_in_range :
-  assert property (@(posedge clk) ce_in |-> 32'(addr_in) < Words);
-`endif
+  // clocked checks in place of concurrent assertions, which Icarus lacks
+  always @(posedge clk) begin
+    if (ce_in && 32'(addr_in) >= Words) $error("%m: address %0d outside %0d words", addr_in, Words);
+  end
 
 endmodule

@@ -50,12 +50,17 @@ module sbq_fakeregfile_model #(
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
-  raddr_in_range :
-  assert property (@(posedge rclk) ren_in |-> 32'(raddr_in) < Words);
+  // clocked checks in place of concurrent assertions, which Icarus lacks
+  always @(posedge rclk) begin
+    if (ren_in && 32'(raddr_in) >= Words) begin
+      $error("%m: read address %0d outside %0d words", raddr_in, Words);
+    end
+  end
 
-  waddr_in_range :
-  assert property (@(posedge wclk) wen_in |-> 32'(waddr_in) < Words);
-`endif
+  always @(posedge wclk) begin
+    if (wen_in && 32'(waddr_in) >= Words) begin
+      $error("%m: write address %0d outside %0d words", waddr_in, Words);
+    end
+  end
 
 endmodule
