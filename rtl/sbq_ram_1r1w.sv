@@ -31,8 +31,9 @@ module sbq_ram_1r1w #(
   localparam int unsigned ShapeArea[NumShapes] = '{20966, 39552, 46474};
 
   // A stored bit in flops with its write enable and share of the read
-  // multiplexer, from the flop branch mapped to the slow-corner cells at
-  // 96x6 to 288x16 (0.69 to 0.72 um^2), in 0.01 um^2.
+  // multiplexer, in 0.01 um^2. The flop branch mapped to the slow-corner cells
+  // as in the layout flow (DFFHQx4 flops) takes 0.69 to 0.72 um^2 a bit from
+  // 96x6 to 288x16.
   localparam int unsigned FlopBitArea = 70;
 
   // Narrow words are folded into wide macro words, 2^fold words each. The bit

@@ -40,8 +40,9 @@ module sbq_ram_1rw #(
   };
 
   // A stored bit in flops with its write enable and share of the read
-  // multiplexer, from the flop branch mapped to the slow-corner cells at
-  // 96x6 to 288x16 (0.69 to 0.72 um^2), in 0.01 um^2.
+  // multiplexer, in 0.01 um^2. The flop branch mapped to the slow-corner cells
+  // as in the layout flow (DFFHQx4 flops) takes 0.69 to 0.72 um^2 a bit from
+  // 96x6 to 288x16.
   localparam int unsigned FlopBitArea = 70;
 
   function automatic int unsigned tiles(int unsigned tile_depth, int unsigned tile_width);
