@@ -20,17 +20,25 @@ module sbq_ram_1r1w #(
   // Macro choice
   // ===========================================================================
 
-  // ASAP7 fakeregfile shapes: words, bits, footprint in um^2 with a 2 um halo
+  // ASAP7 fakeregfile shapes: words, bits, footprint with the 2 um placement
+  // halo in 0.01 um^2
+  // Every shape's Liberty view gives 218 ps from clock to read data and 50 ps
+  // of setup and hold on each input, so read data leaves about 1.8 ns of the
+  // cycle to the logic behind the wrapper.
   localparam int unsigned NumShapes = 3;
   localparam int unsigned ShapeDepth[NumShapes] = '{32, 64, 128};
   localparam int unsigned ShapeWidth[NumShapes] = '{46, 64, 64};
-  localparam int unsigned ShapeArea[NumShapes] = '{210, 396, 465};
+  localparam int unsigned ShapeArea[NumShapes] = '{20966, 39552, 46474};
+
+  // A stored bit in flops with its write enable and share of the read
+  // multiplexer, in 0.01 um^2. The flop branch mapped to the slow-corner cells
+  // as in the layout flow (DFFHQx4 flops) takes 0.69 to 0.72 um^2 a bit from
+  // 96x6 to 288x16.
+  localparam int unsigned FlopBitArea = 70;
 
   // Narrow words are folded into wide macro words, 2^fold words each. The bit
   // write mask of the macro writes one lane and leaves the others alone.
   localparam int unsigned MaxFold = 6;
-
-  localparam int unsigned FlopMaxBits = 4096;
 
   function automatic int unsigned tiles(int unsigned tile_depth, int unsigned tile_width,
                                         int unsigned fold);
@@ -44,19 +52,30 @@ module sbq_ram_1r1w #(
   // smallest total footprint, first shape and least fold on a tie
   function automatic int unsigned best_choice();
     int unsigned best = 0;
-    int unsigned best_cost = tiles(ShapeDepth[0], ShapeWidth[0], 0) * ShapeArea[0];
+    int unsigned best_area = tiles(ShapeDepth[0], ShapeWidth[0], 0) * ShapeArea[0];
     for (int unsigned shape = 0; shape < NumShapes; shape++) begin
       for (int unsigned fold = 0; fold <= MaxFold; fold++) begin
-        int unsigned cost;
-        cost = tiles(ShapeDepth[shape], ShapeWidth[shape], fold) * ShapeArea[shape];
-        if (cost < best_cost) begin
+        int unsigned area;
+        area = tiles(ShapeDepth[shape], ShapeWidth[shape], fold) * ShapeArea[shape];
+        if (area < best_area) begin
           best      = shape * (MaxFold + 1) + fold;
-          best_cost = cost;
+          best_area = area;
         end
       end
     end
     return best;
   endfunction
+
+  localparam int unsigned Choice = best_choice();
+  localparam int unsigned Shape = Choice / (MaxFold + 1);
+  localparam int unsigned Fold = Choice % (MaxFold + 1);
+
+  // The macros are charged their tiles plus a word of flops for the read
+  // hold and multiplexer, and are used where that is the smaller area.
+  localparam int unsigned FlopArea = Depth * Width * FlopBitArea;
+  localparam int unsigned MacroArea = tiles(
+      ShapeDepth[Shape], ShapeWidth[Shape], Fold
+  ) * ShapeArea[Shape] + Width * FlopBitArea;
 
   // macros in the layout flow only (SBQ_ASAP7_MACROS), behavioral array in
   // simulation and elaboration
@@ -65,7 +84,7 @@ module sbq_ram_1r1w #(
 `else
   localparam bit MacroFlow = 1'b0;
 `endif
-  localparam bit UseMacro = MacroFlow && Depth * Width > FlopMaxBits;
+  localparam bit UseMacro = MacroFlow && MacroArea < FlopArea;
 
   // ===========================================================================
   // Storage
@@ -86,9 +105,6 @@ module sbq_ram_1r1w #(
 
   end else begin : g_macro
 `ifdef SBQ_ASAP7_MACROS
-    localparam int unsigned Choice = best_choice();
-    localparam int unsigned Shape = Choice / (MaxFold + 1);
-    localparam int unsigned Fold = Choice % (MaxFold + 1);
     localparam int unsigned Lanes = 1 << Fold;
     localparam int unsigned LaneW = sbq_pkg::sbq_clog2(Lanes);
     localparam int unsigned TileDepth = ShapeDepth[Shape];
@@ -100,17 +116,20 @@ module sbq_ram_1r1w #(
     localparam int unsigned RowW = sbq_pkg::sbq_clog2(Rows);
     localparam int unsigned WideW = Cols * TileWidth;
 
+    // Word address bits past the last row and the pad bits of the last column
+    // are left unused.
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [AddrW-1:0] write_word;
     logic [AddrW-1:0] read_word;
+    logic [WideW-1:0] rdata_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [ RowW-1:0] write_row;
     logic [ RowW-1:0] read_row;
     logic [ RowW-1:0] read_row_q;
-    logic [LaneW-1:0] read_lane_q;
     logic             read_q;
     logic [WideW-1:0] wdata_wide;
     logic [WideW-1:0] wmask_wide;
-    logic [WideW-1:0] rdata_rows  [Rows];
-    logic [WideW-1:0] rdata_wide;
+    logic [WideW-1:0] rdata_rows [Rows];
     logic [Width-1:0] rdata_lane;
     logic [Width-1:0] hold_q;
 
@@ -202,15 +221,14 @@ module sbq_ram_1r1w #(
       end
     end
 
-    // Read row, lane and hold. A macro output is only defined after a read,
+    // Read row and hold. A macro output is only defined after a read,
     // so the last read word is kept in flops to give the same hold as the
-    // array.
+    // array. A read of the word being written returns the old word, as in the
+    // flop array. The platform views leave that case open, and the macro
+    // models follow the flop array.
     always_ff @(posedge clk_i) begin
       read_q <= re_i;
-      if (re_i) begin
-        read_row_q  <= read_row;
-        read_lane_q <= LaneW'(raddr_i);
-      end
+      if (re_i) read_row_q <= read_row;
       hold_q <= rdata_o;
     end
 
@@ -219,6 +237,12 @@ module sbq_ram_1r1w #(
     if (Fold == 0) begin : g_no_fold
       assign rdata_lane = rdata_wide[Width-1:0];
     end else begin : g_fold
+      logic [LaneW-1:0] read_lane_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) read_lane_q <= LaneW'(raddr_i);
+      end
+
       assign rdata_lane = rdata_wide[read_lane_q*Width+:Width];
     end
 
