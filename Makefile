@@ -101,5 +101,17 @@ SANITY_PERIODS ?= 400
 sanity:
 	python3 dv/tests/sanity_run.py --periods $(SANITY_PERIODS)
 
+# -----------------------------------------------------------------------------
+# long random engine run: SOAK_WINDOWS windows per D_MAX of 3, 5, 11 and 17
+# -----------------------------------------------------------------------------
+
+SOAK_WINDOWS ?= 2000
+
+.PHONY: soak-engine
+
+soak-engine:
+	SBQ_SOAK_TOTAL=$(SOAK_WINDOWS) python3 -m pytest -n 2 -s \
+	  dv/tests/test_engine.py -k test_engine_soak
+
 clean:
 	rm -rf $(BUILD)

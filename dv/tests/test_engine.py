@@ -31,6 +31,7 @@ D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
 NUM_ENGINES = int(os.environ.get("SBQ_ENGINES", "4"))
 SEED = int(os.environ.get("SBQ_SEED", "1"))
 WINDOWS = int(os.environ.get("SBQ_WINDOWS", "20"))
+SOAK_WINDOWS = int(os.environ.get("SBQ_SOAK_WINDOWS", "12"))
 CFG = Cfg(D_MAX, NUM_ENGINES)
 TYPES = Types(CFG)
 SCRUB_MAX = (CFG.LAYERS_MAX + 1) * CFG.VPL + 64
@@ -634,6 +635,107 @@ async def test_growth_pass_handshake(dut):
 
 
 # =============================================================================
+# Long random run
+# =============================================================================
+
+SOAK_RATES = (3e-4, 0.08)
+SOAK_GAPS = [0.0, 0.1, 0.3, 0.6]
+
+
+def soak_limit(rng, desc, defects):
+    """A generous limit, the default BUDGET, or one below the model's full
+    step count so that the window overflows. Stream stalls are applied only
+    under the generous limit, because the step costs assume a source
+    without bubbles."""
+    pick = rng.random()
+    if pick < 0.5:
+        return 65535, float(rng.choice(SOAK_GAPS))
+    if pick < 0.75:
+        return 5000, 0.0
+    full = decode(desc.replace(limit=65535), defects, D_MAX)
+    low = least_limit(desc, defects)
+    if full.steps <= low + 8:
+        return 65535, float(rng.choice(SOAK_GAPS))
+    return int(rng.integers(low, full.steps)), 0.0
+
+
+def soak_source(rng):
+    """Windows of one draw: a synthetic window of any kind or every window
+    of a generated experiment, at a log-uniform noise rate."""
+    d = int(rng.choice(distances()))
+    rate = float(np.exp(rng.uniform(*np.log(SOAK_RATES))))
+    if rng.random() < 0.2:
+        return [(desc, defects, rate)
+                for desc, defects in experiment_windows(rng, d, rate)]
+    kind = str(rng.choice(["A", "A0", "B", "F", "R"]))
+    desc, defects = synthetic_window(rng, kind, d, rate)
+    return [(desc, defects, rate)]
+
+
+async def idle_delay(bench, cycles):
+    """Holds the dispatch back for some cycles after the engine is idle."""
+    dut = bench.dut
+    for _ in range(SCRUB_MAX):
+        if int(dut.idle_o.value) and int(dut.ready_o.value):
+            break
+        await bench.tick()
+        bench.check_quiet("before dispatch")
+    for _ in range(cycles):
+        await bench.tick()
+        bench.check_quiet("while idle")
+
+
+@cocotb.test()
+async def test_soak(dut):
+    """Random windows of every kind and distance, noise up to overflow,
+    random bubbles on the defect stream and random dispatch delays, with an
+    occasional abort. Every decoded window is checked per corrected edge."""
+    bench, rng = await new_bench(dut, 11)
+    depth = (CFG.LAYERS_MAX + 1) * CFG.VPL
+    idle_bound = ABORT_CYCLES + -(-depth // SCRUB_DIVISOR) + 8
+    tally = dict(windows=0, overflow=0, stalled=0, aborted=0, defects=0,
+                 corrections=0)
+    queue = []
+    while tally["windows"] < SOAK_WINDOWS:
+        if not queue:
+            queue = soak_source(rng)
+        desc, defects, rate = queue.pop(0)
+        limit, gap = soak_limit(rng, desc, defects)
+        desc = desc.replace(limit=limit)
+        if rng.random() < 0.3:
+            await idle_delay(bench, int(rng.integers(1, 40)))
+        name = (f"soak {tally['windows']} {'ABF'[desc.kind]} d={desc.d} "
+                f"p={rate:.4f} limit={limit} gap={gap}")
+        if rng.random() < 0.03:
+            seen, corrections = await bench.run_window(
+                desc, defects, rng, gap=gap, settle=idle_bound + 4,
+                abort_after_stream=int(rng.integers(1, 40)))
+            if seen["abort_cycle"] is not None:
+                tally["aborted"] += 1
+                if not seen["aborted"] or seen["backstop"]:
+                    bench.report(name + " aborted", desc, defects,
+                                 decode(desc, defects, D_MAX), seen, [],
+                                 ["aborted flag missing or backstop fired"])
+                continue
+            model = decode(desc, defects, D_MAX)
+            bench.compare(name, desc, defects, seen, corrections, model)
+        else:
+            model = await check_window(bench, rng, name, desc, defects,
+                                       gap=gap)
+        tally["windows"] += 1
+        tally["overflow"] += model.overflow
+        tally["stalled"] += gap > 0
+        tally["defects"] += len(defects)
+        tally["corrections"] += len(model.corrections)
+        if tally["windows"] % 50 == 0:
+            bench.log.info("soak progress %s, %d failing", tally,
+                           len(bench.failures))
+    bench.log.info("soak seed %d done: %s, %d failing", bench.seed, tally,
+                   len(bench.failures))
+    bench.finish()
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
@@ -650,19 +752,21 @@ def engine_sources():
     return files + [str(sbq_runner.TB / "sbq_engine_tb.sv")]
 
 
-def run_build(d_max, windows, testcase=None, seed=1):
+def run_build(d_max, windows, testcase=None, seed=1, soak=None,
+              dump_name="engine_failures.jsonl"):
     build = f"engine_d{d_max}"
-    dump = sbq_runner.BUILD / build / "engine_failures.jsonl"
+    dump = sbq_runner.BUILD / build / dump_name
     if dump.exists():
         dump.unlink()
+    env = {"SBQ_DMAX": str(d_max), "SBQ_ENGINES": "4", "SBQ_SEED": str(seed),
+           "SBQ_WINDOWS": str(windows), "SBQ_FAILURE_DUMP": str(dump)}
+    if soak is not None:
+        env["SBQ_SOAK_WINDOWS"] = str(soak)
     try:
         sbq_runner.run(
             "sbq_engine_tb", engine_sources(), "test_engine", build,
             parameters={"DMax": d_max, "NumEngines": 4}, testcase=testcase,
-            seed=seed,
-            extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": "4",
-                       "SBQ_SEED": str(seed), "SBQ_WINDOWS": str(windows),
-                       "SBQ_FAILURE_DUMP": str(dump)})
+            seed=seed, extra_env=env)
     except SystemExit as exc:
         raise AssertionError(f"engine tests failed at D_MAX = {d_max}; "
                              f"failing windows in {dump}") from exc
@@ -673,3 +777,33 @@ def run_build(d_max, windows, testcase=None, seed=1):
     (3, 16), (5, 16), (7, 16), (11, 40), (17, 6)])
 def test_engine(d_max, windows):
     run_build(d_max, windows)
+
+
+# Long random run outside CI (make soak-engine), in runs of SOAK_CHUNK
+# windows, each on its own seed so that a failing run can be repeated alone
+SOAK_TOTAL = int(os.environ.get("SBQ_SOAK_TOTAL", "0"))
+SOAK_CHUNK = 250
+
+
+@pytest.mark.skipif(SOAK_TOTAL == 0,
+                    reason="long run outside CI, see make soak-engine")
+@pytest.mark.parametrize("d_max", [3, 5, 11, 17])
+def test_engine_soak(d_max):
+    first = int(os.environ.get("SBQ_SOAK_FIRST_SEED", "101"))
+    failed = []
+    done = 0
+    seed = first
+    while done < SOAK_TOTAL:
+        count = min(SOAK_CHUNK, SOAK_TOTAL - done)
+        outcome = "passed"
+        try:
+            run_build(d_max, WINDOWS, testcase="test_soak", seed=seed,
+                      soak=count, dump_name=f"soak_failures_{seed}.jsonl")
+        except AssertionError as err:
+            failed.append(f"seed {seed}: {err}")
+            outcome = "failed"
+        print(f"soak D_MAX {d_max}: seed {seed}, {count} windows, {outcome}",
+              flush=True)
+        done += count
+        seed += 1
+    assert not failed, "; ".join(failed)
