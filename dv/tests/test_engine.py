@@ -710,12 +710,18 @@ async def test_soak(dut):
             seen, corrections = await bench.run_window(
                 desc, defects, rng, gap=gap, settle=idle_bound + 4,
                 abort_after_stream=int(rng.integers(1, 40)))
-            if seen["abort_cycle"] is not None:
+            # an abort that meets the result pulse finds the window done
+            if (seen["abort_cycle"] is not None
+                    and (seen["abort_cycle"] < seen["cycles"]
+                         or seen["aborted"])):
                 tally["aborted"] += 1
                 if not seen["aborted"] or seen["backstop"]:
                     bench.report(name + " aborted", desc, defects,
                                  decode(desc, defects, D_MAX), seen, [],
-                                 ["aborted flag missing or backstop fired"])
+                                 [f"abort in cycle {seen['abort_cycle']}, "
+                                  f"result in cycle {seen['cycles']} with "
+                                  f"aborted {seen['aborted']} and backstop "
+                                  f"{seen['backstop']}"])
                 continue
             model = decode(desc, defects, D_MAX)
             bench.compare(name, desc, defects, seen, corrections, model)
