@@ -102,16 +102,21 @@ sanity:
 	python3 dv/tests/sanity_run.py --periods $(SANITY_PERIODS)
 
 # -----------------------------------------------------------------------------
-# long random engine run: SOAK_WINDOWS windows per D_MAX of 3, 5, 11 and 17
+# long runs: engine windows per D_MAX of 3, 5, 11 and 17, stuck-bit probe,
+# stuck growth node at three and eight engines
 # -----------------------------------------------------------------------------
 
 SOAK_WINDOWS ?= 2000
 
-.PHONY: soak-engine
+.PHONY: soak-engine soak-top
 
 soak-engine:
-	SBQ_SOAK_TOTAL=$(SOAK_WINDOWS) python3 -m pytest -n 2 -s \
+	SBQ_SOAK_TOTAL=$(SOAK_WINDOWS) python3 -m pytest -n 2 -rA \
 	  dv/tests/test_engine.py -k test_engine_soak
+
+soak-top:
+	SBQ_LONG=1 SBQ_PROBE_ALL=1 python3 -m pytest -n 2 -rA \
+	  dv/tests/test_top_stuck.py
 
 clean:
 	rm -rf $(BUILD)

@@ -638,7 +638,8 @@ async def test_growth_pass_handshake(dut):
 # Long random run
 # =============================================================================
 
-SOAK_RATES = (3e-4, 0.08)
+SOAK_RATES = (3e-4, 0.1)
+SOAK_HEAVY = (0.02, 0.1)
 SOAK_GAPS = [0.0, 0.1, 0.3, 0.6]
 
 
@@ -661,9 +662,13 @@ def soak_limit(rng, desc, defects):
 
 def soak_source(rng):
     """Windows of one draw: a synthetic window of any kind or every window
-    of a generated experiment, at a log-uniform noise rate."""
+    of a generated experiment, at a log-uniform noise rate or, half of the
+    time, a heavy one."""
     d = int(rng.choice(distances()))
-    rate = float(np.exp(rng.uniform(*np.log(SOAK_RATES))))
+    if rng.random() < 0.5:
+        rate = float(np.exp(rng.uniform(*np.log(SOAK_RATES))))
+    else:
+        rate = float(rng.uniform(*SOAK_HEAVY))
     if rng.random() < 0.2:
         return [(desc, defects, rate)
                 for desc, defects in experiment_windows(rng, d, rate)]
@@ -689,12 +694,13 @@ async def idle_delay(bench, cycles):
 async def test_soak(dut):
     """Random windows of every kind and distance, noise up to overflow,
     random bubbles on the defect stream and random dispatch delays, with an
-    occasional abort. Every decoded window is checked per corrected edge."""
+    occasional abort or core reset. Every decoded window is checked per
+    corrected edge."""
     bench, rng = await new_bench(dut, 11)
     depth = (CFG.LAYERS_MAX + 1) * CFG.VPL
     idle_bound = ABORT_CYCLES + -(-depth // SCRUB_DIVISOR) + 8
-    tally = dict(windows=0, overflow=0, stalled=0, aborted=0, defects=0,
-                 corrections=0)
+    tally = dict(windows=0, overflow=0, stalled=0, aborted=0, reset=0,
+                 defects=0, corrections=0)
     queue = []
     while tally["windows"] < SOAK_WINDOWS:
         if not queue:
@@ -706,7 +712,18 @@ async def test_soak(dut):
             await idle_delay(bench, int(rng.integers(1, 40)))
         name = (f"soak {tally['windows']} {'ABF'[desc.kind]} d={desc.d} "
                 f"p={rate:.4f} limit={limit} gap={gap}")
-        if rng.random() < 0.03:
+        pick = rng.random()
+        if pick < 0.01:
+            outcome = await bench.run_window(
+                desc, defects, rng, gap=gap,
+                reset_after_stream=int(rng.integers(1, 40)))
+            if outcome is None:
+                tally["reset"] += 1
+                await bench.wait_ready()
+                continue
+            model = decode(desc, defects, D_MAX)
+            bench.compare(name, desc, defects, *outcome, model)
+        elif pick < 0.04:
             seen, corrections = await bench.run_window(
                 desc, defects, rng, gap=gap, settle=idle_bound + 4,
                 abort_after_stream=int(rng.integers(1, 40)))

@@ -2,13 +2,14 @@
 # test_top_stuck.py : stuck nodes inside one engine, duplicated share
 # =============================================================================
 
+import json
 import os
 import sys
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.triggers import RisingEdge, ValueChange
+from cocotb.triggers import RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -47,11 +48,14 @@ class StuckRamBit:
         self.bit = bit
         self.value = value
 
-    def apply(self):
+    async def apply(self):
+        # leave the read-only phase of the bench's sampling first
+        await Timer(1, unit="ps")
         self.forced.value = self.value << self.bit
         self.enable.value = 1 << self.bit
 
-    def remove(self):
+    async def remove(self):
+        await Timer(1, unit="ps")
         self.enable.value = 0
 
 
@@ -129,19 +133,93 @@ def describe_error(value):
 
 
 # =============================================================================
+# Stuck-bit probe on the engine bench
+# =============================================================================
+
+# RAMs below u_engine whose read data the stuck-node runs may hold
+PROBE_RAMS = {
+    "grow": ["u_grow.u_eval.g_space_bank[0].u_ram",
+             "u_grow.u_eval.g_visit_bank[0].u_ram"],
+    "fuse": ["u_fuse.g_port[0].u_root", "u_fuse.g_port[0].u_link"],
+    "peel": ["u_peel.g_bank[0].u_state"],
+}
+PROBE_WINDOWS = int(os.environ.get("SBQ_PROBE_WINDOWS", "4"))
+
+
+async def engine_reset(bench):
+    dut = bench.dut
+    bench.drive(dut.rst_ni, 0)
+    bench.drive_idle()
+    for _ in range(8):
+        await bench.tick()
+    bench.drive(dut.rst_ni, 1)
+    await bench.wait_ready()
+
+
+@cocotb.test()
+async def probe_stuck_bits(dut):
+    """The bits of SBQ_PROBE (path:bit:value, separated by commas), each
+    held over a few d = 11 windows with the engine reset in between: which
+    result fields leave the model. One line per bit goes to SBQ_PROBE_LOG.
+    A bit that trips an assertion of the engine ends the simulation, so the
+    runner gives every bit its own simulation."""
+    import test_engine as eng
+    bench, rng = await eng.new_bench(dut, 20)
+    windows = [eng.synthetic_window(rng, "A", 11, 0.003)
+               for _ in range(PROBE_WINDOWS)]
+    windows = [(desc.replace(w_space=2, w_time=2, limit=5000), defects)
+               for desc, defects in windows]
+    expected = [eng.decode(desc, defects, D_MAX) for desc, defects in windows]
+    for item in os.environ["SBQ_PROBE"].split(","):
+        path, bit, value = item.split(":")
+        ram = ram_handle(dut, None, path, root=dut.u_engine)
+        if int(bit) >= len(ram.rdata_o):
+            with open(os.environ["SBQ_PROBE_LOG"], "a") as handle:
+                handle.write(json.dumps(dict(
+                    path=path, bit=int(bit), value=int(value),
+                    width=len(ram.rdata_o), outside=True)) + "\n")
+            continue
+        stuck = StuckRamBit(ram, int(bit), int(value))
+        await stuck.apply()
+        fields = set()
+        wrong = 0
+        for (desc, defects), model in zip(windows, expected):
+            try:
+                seen, _ = await bench.run_window(desc, defects, rng)
+            except eng.Failure as err:
+                fields.add(f"no result: {err}")
+                wrong += 1
+                break
+            diff = {n for n in CHECK_FIELDS if seen[n] != getattr(model, n)}
+            if seen["backstop"]:
+                diff.add("backstop")
+            fields |= diff
+            wrong += int(bool(diff))
+        await stuck.remove()
+        await engine_reset(bench)
+        line = dict(path=path, bit=int(bit), value=int(value),
+                    width=stuck.width, differ=wrong, windows=len(windows),
+                    fields=sorted(fields))
+        bench.log.info("probe %s", line)
+        with open(os.environ["SBQ_PROBE_LOG"], "a") as handle:
+            handle.write(json.dumps(line) + "\n")
+
+# =============================================================================
 # Stuck-node runs
 # =============================================================================
 
-# unit: (RAM instance below u_engine, read-data bit, stuck value)
+# unit: (RAM instance below u_engine, read-data bit, stuck value), chosen
+# from the probe among the bits that change results without tripping an
+# assertion; the fusion bit changes the root checksum alone
 STUCK_NODES = {
-    "grow": ("u_grow.u_eval.g_space_bank[0].u_ram", 0, 1),
-    "fuse": ("u_fuse.g_port[0].u_root", 0, 1),
-    "peel": ("u_peel.g_bank[0].u_state", 0, 1),
+    "grow": ("u_grow.u_eval.g_space_bank[0].u_ram", 0, 0),
+    "fuse": ("u_fuse.g_port[0].u_root", 3, 1),
+    "peel": ("u_peel.g_bank[0].u_state", 4, 1),
 }
 
 
-def ram_handle(dut, engine, path):
-    node = dut.g_engine[engine].u_engine
+def ram_handle(dut, engine, path, root=None):
+    node = dut.g_engine[engine].u_engine if root is None else root
     for part in path.split("."):
         if part.endswith("]"):
             name, index = part[:-1].split("[")
@@ -187,7 +265,7 @@ async def stuck_node_run(dut, name, salt, unit, engine, epochs):
     while sum(e.kind == "epoch" for e in bench.events) < 2:
         await bench.run_cycles(64)
     stuck = StuckRamBit(ram_handle(dut, engine, path), bit, value)
-    stuck.apply()
+    await stuck.apply()
     forced_at = bench.cycle
     before = await bench.read("CNT_WINDOWS")
     poller = cocotb.start_soon(poll_errors(bench, errors))
@@ -197,7 +275,7 @@ async def stuck_node_run(dut, name, salt, unit, engine, epochs):
 
     await bench.drain()
     poller.cancel()
-    stuck.remove()
+    await stuck.remove()
     log.stop()
     while "cycle" in seen and "last_err" not in seen:
         await bench.run_cycles(16)
@@ -326,13 +404,72 @@ def run_build(build):
                    "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
 
 
+PROBE_TOTAL = os.environ.get("SBQ_PROBE_ALL")
+
+
+@pytest.mark.skipif(not PROBE_TOTAL,
+                    reason="selection of the stuck bits, outside CI (make "
+                    "soak-top)")
+def test_stuck_bit_probe():
+    """Every read-data bit of the candidate RAMs held at 0 and at 1 in turn
+    on the engine bench, each in its own simulation."""
+    import test_engine as eng
+    sources = [str(FORCE_VLT)] + eng.engine_sources()
+    build = "topv2_engine_probe"
+    log = sbq_runner.BUILD / build / "probe.jsonl"
+    widths = {}
+    rows = []
+    for unit, paths in PROBE_RAMS.items():
+        for path in paths:
+            bit = 0
+            while bit < widths.get(path, 64):
+                for value in (0, 1):
+                    if log.exists():
+                        log.unlink()
+                    env = {"SBQ_DMAX": "11", "SBQ_ENGINES": "4",
+                           "SBQ_SEED": "1", "SBQ_PROBE_LOG": str(log),
+                           "SBQ_PROBE": f"{path}:{bit}:{value}"}
+                    try:
+                        sbq_runner.run(
+                            "sbq_engine_tb", sources, "test_top_stuck", build,
+                            parameters={"DMax": 11, "NumEngines": 4},
+                            testcase=["probe_stuck_bits"], seed=1,
+                            extra_env=env)
+                    except (SystemExit, RuntimeError):
+                        pass
+                    if log.exists():
+                        row = json.loads(log.read_text().splitlines()[0])
+                        widths[path] = row["width"]
+                        if row.get("outside"):
+                            break
+                    else:
+                        row = dict(path=path, bit=bit, value=value,
+                                   fields=["simulation stopped, an "
+                                           "assertion or a crash"])
+                    rows.append(row)
+                    print(f"probe {unit} {path}[{bit}]={value}: "
+                          f"{row.get('differ', '-')} of {PROBE_WINDOWS} "
+                          f"windows differ {row['fields']}", flush=True)
+                bit += 1
+    for unit, (path, bit, value) in STUCK_NODES.items():
+        row = [r for r in rows if (r["path"], r["bit"], r["value"])
+               == (path, bit, value)]
+        assert row and row[0].get("differ"), \
+            f"{unit}: {path}.rdata_o[{bit}] held at {value} changed nothing"
+
+
 def test_top_stuck_default():
     run_build("topv2_default")
 
 
+LONG = os.environ.get("SBQ_LONG")
+
+
+@pytest.mark.skipif(not LONG, reason="long build outside CI (make soak-top)")
 def test_top_stuck_e3():
     run_build("topv2_e3")
 
 
+@pytest.mark.skipif(not LONG, reason="long build outside CI (make soak-top)")
 def test_top_stuck_e8():
     run_build("topv2_e8")
