@@ -23,7 +23,7 @@ from model.constants import (  # noqa: E402
 from model.geometry import Geometry  # noqa: E402
 from model.noise import NoiseGenerator, detection_layers  # noqa: E402
 from model.structs import Types  # noqa: E402
-from model.unionfind import Correction, decode  # noqa: E402
+from model.unionfind import Correction, Descriptor, decode  # noqa: E402
 from model.windows import (  # noqa: E402
     decode_all, descriptor_a, descriptor_b, descriptor_f, plan)
 
@@ -702,6 +702,9 @@ async def test_soak(dut):
     tally = dict(windows=0, overflow=0, stalled=0, aborted=0, reset=0,
                  defects=0, corrections=0)
     queue = []
+    current = Path(os.environ.get("SBQ_FAILURE_DUMP",
+                                  "engine_failures.jsonl")).with_suffix(
+                                      ".current")
     while tally["windows"] < SOAK_WINDOWS:
         if not queue:
             queue = soak_source(rng)
@@ -712,6 +715,9 @@ async def test_soak(dut):
             await idle_delay(bench, int(rng.integers(1, 40)))
         name = (f"soak {tally['windows']} {'ABF'[desc.kind]} d={desc.d} "
                 f"p={rate:.4f} limit={limit} gap={gap}")
+        current.write_text(json.dumps({
+            "test": name, "seed": bench.seed, "d_max": D_MAX,
+            "descriptor": describe(desc), "defects": defects, "gap": gap}))
         pick = rng.random()
         if pick < 0.01:
             outcome = await bench.run_window(
@@ -759,6 +765,28 @@ async def test_soak(dut):
 
 
 # =============================================================================
+# Recorded cases
+# =============================================================================
+
+CASE_FILE = os.environ.get("SBQ_CASE")
+CASES = Path(__file__).resolve().parent / "cases"
+
+
+@cocotb.test(skip=not CASE_FILE)
+async def test_recorded_case(dut):
+    """One window of a case file, straight after reset, against the model.
+    Runs in its own simulation, because a case may stop it with an
+    assertion."""
+    case = json.loads(Path(CASE_FILE).read_text())
+    bench, rng = await new_bench(dut, 12)
+    desc = Descriptor(**case["descriptor"])
+    defects = [tuple(x) for x in case["defects"]]
+    await check_window(bench, rng, case["name"], desc, defects,
+                       gap=case["gap"])
+    bench.finish()
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
@@ -776,7 +804,7 @@ def engine_sources():
 
 
 def run_build(d_max, windows, testcase=None, seed=1, soak=None,
-              dump_name="engine_failures.jsonl"):
+              dump_name="engine_failures.jsonl", extra=None):
     build = f"engine_d{d_max}"
     dump = sbq_runner.BUILD / build / dump_name
     if dump.exists():
@@ -785,14 +813,19 @@ def run_build(d_max, windows, testcase=None, seed=1, soak=None,
            "SBQ_WINDOWS": str(windows), "SBQ_FAILURE_DUMP": str(dump)}
     if soak is not None:
         env["SBQ_SOAK_WINDOWS"] = str(soak)
+    env.update(extra or {})
     try:
         sbq_runner.run(
             "sbq_engine_tb", engine_sources(), "test_engine", build,
             parameters={"DMax": d_max, "NumEngines": 4}, testcase=testcase,
             seed=seed, extra_env=env)
-    except SystemExit as exc:
+    except (SystemExit, RuntimeError) as exc:
+        # a stopped simulation (an assertion) leaves its window in the
+        # current-window file
         raise AssertionError(f"engine tests failed at D_MAX = {d_max}; "
-                             f"failing windows in {dump}") from exc
+                             f"failing windows in {dump}, last window "
+                             f"started in {dump.with_suffix('.current')}"
+                             ) from exc
 
 
 # More windows on the default build, few on the largest
@@ -800,6 +833,30 @@ def run_build(d_max, windows, testcase=None, seed=1, soak=None,
     (3, 16), (5, 16), (7, 16), (11, 40), (17, 6)])
 def test_engine(d_max, windows):
     run_build(d_max, windows)
+
+
+def recorded_cases():
+    return sorted(p.name for p in CASES.glob("engine_*.json"))
+
+
+# Cases found by the long run. Each stays here, marked while it fails.
+CASE_ISSUES = {
+    "engine_pass_cost_d11.json": "assertion pass_within_cost: a growth pass "
+    "of 387 cycles against a step cost of 386 in an overflow B window",
+}
+
+
+@pytest.mark.parametrize("name", [
+    pytest.param(name, marks=pytest.mark.xfail(
+        reason=CASE_ISSUES[name], strict=True))
+    if name in CASE_ISSUES else name for name in recorded_cases()])
+def test_engine_case(name):
+    case = json.loads((CASES / name).read_text())
+    d_max = case["d_max"]
+    sbq_runner_env = {"SBQ_CASE": str(CASES / name)}
+    run_build(d_max, WINDOWS, testcase="test_recorded_case", seed=1,
+              dump_name=f"case_{Path(name).stem}.jsonl",
+              extra=sbq_runner_env)
 
 
 # Long random run outside CI (make soak-engine), in runs of SOAK_CHUNK

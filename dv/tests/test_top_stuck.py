@@ -125,7 +125,7 @@ async def poll_errors(bench, seen, every=512):
 
 
 def describe_error(value):
-    stages = [name for bit, name in enumerate(("steps", "fusion", "peel"))
+    stages = [name for bit, name in enumerate(("growth", "fusion", "peel"))
               if (value >> bit) & 1]
     copies = [(value >> shift) & 0xF for shift in (4, 8, 12)]
     copies = copies[:3 if (value >> 16) & 1 else 2]
@@ -252,6 +252,11 @@ async def stuck_node_run(dut, name, salt, unit, engine, epochs,
     record leaves exactly L after its close, and masks agree with the model
     except where StuckTolerance allows it before the retirement."""
     path, bit, value = STUCK_NODES[unit]
+    override = os.environ.get("SBQ_STUCK_NODE")
+    if override:
+        # another node for a trial run: path:bit:value
+        path, bit, value = override.split(":")
+        bit, value = int(bit), int(value)
     bench = await new_bench(dut, name, salt)
     bench.sb.allow_mismatch = True
     tolerance = StuckTolerance(bench)
@@ -348,8 +353,7 @@ async def stuck_node_run(dut, name, salt, unit, engine, epochs,
 async def test_stuck_grow(dut):
     """A support read bit of the growth unit held in one engine."""
     engine = {3: 1, 4: 1, 8: 5}.get(ENGINES, 1)
-    epochs = 9 if ENGINES == 3 else 7
-    await stuck_node_run(dut, "test_stuck_grow", 1, "grow", engine, epochs)
+    await stuck_node_run(dut, "test_stuck_grow", 1, "grow", engine, 9)
 
 
 # At 0.1 % noise this bit changes the result in few windows (2 of the 12
