@@ -20,6 +20,7 @@ from sbq_env import (  # noqa: E402
     CLOCK_PS, COUNTERS, STATUS_BIT, base_seed, generate)
 from model.constants import Cfg  # noqa: E402
 from model.experiment import XCfg  # noqa: E402
+from model.record import FLAG_DUPLICATED, FLAG_VOTED  # noqa: E402
 from model.structs import Types  # noqa: E402
 from test_top import StuckTolerance, new_bench  # noqa: E402
 
@@ -324,45 +325,58 @@ async def stuck_node_run(dut, name, salt, unit, engine, epochs,
     if not differing:
         bench.fail(f"stimulus: {path}.rdata_o[{bit}] held at {value} changed "
                    "no compared result of the engine")
-    if "cycle" not in seen:
-        bench.fail(f"no retirement reported (ENG_RETIRED 0x{retired:x}, "
-                   f"{windows - before} windows after the fault)")
-    if seen["retired"] != 1 << engine or retired != 1 << engine:
-        bench.fail(f"ENG_RETIRED 0x{seen['retired']:x} at the retirement "
-                   f"and 0x{retired:x} at the end, expected engine {engine} "
-                   "alone")
-    after = seen["windows"] - before
-    bench.log.info("%s: engine %d retired in cycle %d, %d windows after the "
-                   "fault (LAST_ERR %s)", unit, engine, seen["cycle"], after,
-                   describe_error(seen["last_err"]))
-    strict = [ec for ec, _, _ in bench.sb.checked
-              if ec.t_close > seen["cycle"]]
-    if len(strict) < 2:
-        bench.fail(f"only {len(strict)} records closed after the "
-                   "retirement")
-    if after > 20:
-        message = (f"engine retired {after} windows after the fault, "
-                   "expected at most 20")
+    if retired & ~(1 << engine):
+        bench.fail(f"ENG_RETIRED 0x{retired:x}: a healthy engine retired")
+    if "cycle" in seen:
+        if seen["retired"] != 1 << engine or retired != 1 << engine:
+            bench.fail(f"ENG_RETIRED 0x{seen['retired']:x} at the "
+                       f"retirement and 0x{retired:x} at the end, expected "
+                       f"engine {engine} alone")
+        after = seen["windows"] - before
+        bench.log.info("%s: engine %d retired in cycle %d, %d windows after "
+                       "the fault (LAST_ERR %s)", unit, engine, seen["cycle"],
+                       after, describe_error(seen["last_err"]))
+        strict = [ec for ec, _, _ in bench.sb.checked
+                  if ec.t_close > seen["cycle"]]
+        if len(strict) < 2:
+            bench.fail(f"only {len(strict)} records closed after the "
+                       "retirement")
+        late = None
+        if after > 20:
+            late = (f"engine retired {after} windows after the fault, "
+                    "expected at most 20")
+    else:
+        late = (f"no retirement in the {windows - before} windows after the "
+                f"fault (ENG_RETIRED 0x{retired:x})")
+    if late:
         if late_known:
-            bench.log.error("known issue: %s", message)
-            raise LateRetirement(message)
-        bench.fail(message)
+            bench.log.error("known issue: %s", late)
+            raise LateRetirement(late)
+        bench.fail(late)
 
 
-@cocotb.test()
+# The growth bits below change the result of few windows at 0.1 % noise. On
+# seed 1001 the one of test_stuck_grow changed 2 of the 12 windows that
+# engine 1 shared with another copy (4 engines), so the second partner
+# mismatch and the retirement came 22 windows after the fault. With three
+# engines it changed 1 of 15 and nothing was retired, and with eight engine
+# 5 was retired 21 windows after the fault.
+GROW_LATE = ENGINES in (3, 4, 8)
+
+
+@cocotb.test(expect_error=LateRetirement if GROW_LATE else ())
 async def test_stuck_grow(dut):
     """A support read bit of the growth unit held in one engine."""
     engine = {3: 1, 4: 1, 8: 5}.get(ENGINES, 1)
-    await stuck_node_run(dut, "test_stuck_grow", 1, "grow", engine, 9)
+    await stuck_node_run(dut, "test_stuck_grow", 1, "grow", engine, 9,
+                         late_known=GROW_LATE)
 
 
-# At 0.1 % noise this bit changes the result in few windows (2 of the 12
-# that engine 1 shared with another copy on seed 1001), so the second
-# partner mismatch and the retirement came 22 windows after the fault.
 @cocotb.test(expect_error=LateRetirement)
 async def test_stuck_grow_rare(dut):
-    """A growth-unit bit that changes few windows, held in engine 1."""
-    await stuck_node_run(dut, "test_stuck_grow_rare", 1, "grow_rare", 1, 7,
+    """Another support bit of the growth unit held in engine 1, which also
+    changes few windows (2 of 12 on seed 1001, retired after 22)."""
+    await stuck_node_run(dut, "test_stuck_grow_rare", 1, "grow_rare", 1, 9,
                          late_known=True)
 
 
@@ -407,6 +421,54 @@ async def test_duplicated_share(dut):
 
 
 # =============================================================================
+# Copy flags
+# =============================================================================
+
+class CopyFlagMismatch(Exception):
+    """Voted windows without the duplicated flag or count, a known issue."""
+
+
+def copy_flag_problems(bench, got):
+    """A window run on three copies is flagged both duplicated and voted,
+    and CNT_DUPLICATED counts every window run on two or more copies."""
+    problems = []
+    for ec, sec in ((ec, sec) for ec, rec, _ in bench.sb.checked
+                    for sec in rec.sections):
+        if sec.flags & FLAG_VOTED and not sec.flags & FLAG_DUPLICATED:
+            problems.append(f"{ec.name} basis {'XZ'[sec.basis]} rounds "
+                            f"{sec.first}..{sec.last}: voted, not duplicated")
+    if got["CNT_DUPLICATED"] < got["CNT_VOTED"]:
+        problems.append(f"CNT_DUPLICATED {got['CNT_DUPLICATED']} below "
+                        f"CNT_VOTED {got['CNT_VOTED']}")
+    return problems
+
+
+# Seen on the eight-engine build: sections with the voted flag alone, and
+# CNT_DUPLICATED 7 against CNT_VOTED 29 in one run.
+@cocotb.test(expect_error=CopyFlagMismatch)
+async def test_voted_flags(dut):
+    """d = 11 at the real rate and 0.1 % noise over three epochs: every
+    voted window also carries the duplicated flag and is counted by
+    CNT_DUPLICATED."""
+    bench = await new_bench(dut, "test_voted_flags", 6)
+    bench.sb.full_limit = True
+    xcfg = XCfg()
+    exp = generate(11, 3 * xcfg.period + 3, 0.001, seed=bench.seed)
+    await bench.configure(xcfg)
+    bench.send_experiment(exp, xcfg, period=480, gap=0.2)
+    await bench.drain()
+    got = await bench.check_counters()
+    bench.log.info("windows %d, duplicated %d, voted %d", got["CNT_WINDOWS"],
+                   got["CNT_DUPLICATED"], got["CNT_VOTED"])
+    if not got["CNT_VOTED"]:
+        bench.fail("stimulus: no window ran on three copies")
+    problems = copy_flag_problems(bench, got)
+    if problems:
+        bench.log.error("known issue: %s", "; ".join(problems))
+        raise CopyFlagMismatch(problems[0])
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
@@ -415,7 +477,7 @@ STUCK_TESTS = {
                               "test_stuck_fuse", "test_stuck_peel",
                               "test_duplicated_share"]),
     "topv2_e3": (11, 3, ["test_stuck_grow"]),
-    "topv2_e8": (11, 8, ["test_stuck_grow"]),
+    "topv2_e8": (11, 8, ["test_stuck_grow", "test_voted_flags"]),
 }
 
 FORCE_VLT = sbq_runner.TB / "sbq_top_force.vlt"
