@@ -102,15 +102,14 @@ module sbq_grow_eval #(
 
   // per-vertex precomputed geometry
   typedef struct packed {
-    vertex_t                      x;
-    logic                         active;
-    logic [Dirs-1:0]              exists;
-    logic [Dirs-1:0]              far_real;
-    logic [Dirs-1:0][KeyW-1:0]    key;
-    logic [Dirs-1:0][WeightW-1:0] weight;
-    logic [Dirs-1:0][1:0]         vis_bank;
-    logic [Dirs-1:0][VisAW-1:0]   vis_index;
-    vertex_t [Dirs-1:0]           far_end;
+    vertex_t                    x;
+    logic                       active;
+    logic [Dirs-1:0]            exists;
+    logic [Dirs-1:0]            far_real;
+    logic [Dirs-1:0][KeyW-1:0]  key;
+    logic [Dirs-1:0]            time_edge;
+    logic [Dirs-1:0][1:0]       vis_bank;
+    logic [Dirs-1:0][VisAW-1:0] vis_index;
   } info_t;
 
   // evaluated vertex, also the forwarding history
@@ -160,6 +159,10 @@ module sbq_grow_eval #(
 
   function automatic logic [WeightW-1:0] sup_value(logic [SupW-1:0] word, logic [TagW-1:0] tag);
     return (word[SupW-1-:TagW] == tag) ? word[WeightW-1:0] : '0;
+  endfunction
+
+  function automatic logic [WeightW-1:0] weight_of(logic time_edge);
+    return time_edge ? w_time_i : w_space_i;
   endfunction
 
   function automatic logic vis_value(logic [VisW-1:0] word, logic [TagW-1:0] tag);
@@ -288,7 +291,7 @@ module sbq_grow_eval #(
       far_vtx = vertex_t'(geo_far[k]);
       geo_info.exists[k] = geo_exists[k];
       geo_info.far_real[k] = geo_exists[k] && !geo_far_boundary[k];
-      geo_info.weight[k] = geo_time[k] ? w_time_i : w_space_i;
+      geo_info.time_edge[k] = geo_time[k];
       if (geo_time[k]) begin
         bank  = 2'(BankTdEven) | {1'b0, owner.layer[0]};
         index = time_index(owner);
@@ -298,7 +301,6 @@ module sbq_grow_eval #(
       end
       if (!geo_exists[k]) index = '0;
       geo_info.key[k]       = {bank, index};
-      geo_info.far_end[k]   = far_vtx;
       geo_info.vis_bank[k]  = vis_bank(far_vtx.layer[0], far_vtx.i[1]);
       geo_info.vis_index[k] = geo_info.far_real[k] ? vis_index(far_vtx) : '0;
     end
@@ -399,7 +401,8 @@ module sbq_grow_eval #(
               cur_sup[k] = src.support[m];
             end
             if (src.info.far_real[m] && eval_q.far_real[k] &&
-                src.info.far_end[m] == eval_q.far_end[k]) begin
+                src.info.vis_bank[m] == eval_q.vis_bank[k] &&
+                src.info.vis_index[m] == eval_q.vis_index[k]) begin
               cur_vis[k] = cur_vis[k] | src.take[m];
             end
           end
@@ -408,8 +411,8 @@ module sbq_grow_eval #(
     end
 
     for (int unsigned k = 0; k < Dirs; k++) begin
-      inc[k]  = eval_q.active && eval_q.exists[k] && (cur_sup[k] < eval_q.weight[k]);
-      full[k] = inc[k] && (cur_sup[k] + WeightW'(1) == eval_q.weight[k]);
+      inc[k]  = eval_q.active && eval_q.exists[k] && (cur_sup[k] < weight_of(eval_q.time_edge[k]));
+      full[k] = inc[k] && (cur_sup[k] + WeightW'(1) == weight_of(eval_q.time_edge[k]));
       take[k] = full[k] && eval_q.far_real[k] && !cur_vis[k];
     end
 
@@ -471,7 +474,7 @@ module sbq_grow_eval #(
     logic below_any;
     below_any = 1'b0;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      if (ev.info.exists[k] && ev.support[k] < ev.info.weight[k]) below_any = 1'b1;
+      if (ev.info.exists[k] && ev.support[k] < weight_of(ev.info.time_edge[k])) below_any = 1'b1;
     end
     return below_any;
   endfunction
@@ -479,7 +482,7 @@ module sbq_grow_eval #(
   function automatic logic [Dirs-1:0] full_of(eval_t ev);
     logic [Dirs-1:0] bits;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      bits[k] = ev.write[k] && ev.support[k] == ev.info.weight[k];
+      bits[k] = ev.write[k] && ev.support[k] == weight_of(ev.info.time_edge[k]);
     end
     return bits;
   endfunction
