@@ -12,4 +12,5 @@ sbq_grow.sv
 sbq_fuse.sv
 sbq_peel.sv
 sbq_engine_corr.sv
+sbq_engine_load.sv
 sbq_engine.sv

@@ -44,7 +44,6 @@ module sbq_engine #(
   localparam int unsigned ColW = Cfg.COL_W;
   localparam int unsigned Half = Cfg.HALF;
   localparam int unsigned Vpl = Cfg.VPL;
-  localparam int unsigned Rows = Cfg.D_MAX + 1;
   localparam int unsigned DMax = Cfg.D_MAX;
   localparam int unsigned AccW = 24;
   localparam int unsigned CycW = BudgetW + 1;
@@ -52,7 +51,6 @@ module sbq_engine #(
   localparam int unsigned FusW = Cfg.DEFECT_W + 3;
   localparam int unsigned TreeW = Cfg.DEFECT_W + 3;
   localparam int unsigned PopW = sbq_clog2(2 * Vpl + 1);
-  localparam int unsigned RowIdxW = sbq_clog2(Rows + 1);
 
   // memory scrub
   localparam int unsigned ScrubDepth = (Cfg.LAYERS_MAX + 1) * Vpl;
@@ -122,148 +120,46 @@ module sbq_engine #(
                                                        StFuseWait, StPeel, StFinish});
 
   // ===========================================================================
-  // Defect stream buffer
+  // Loader
   // ===========================================================================
 
-  localparam int unsigned BufDepth = 2;
+  logic            load_valid;
+  vtx_t            load_vtx;
+  logic            load_end;
+  logic            load_taken;
+  logic            stream_last;
+  logic            count_last;
+  logic [PopW-1:0] art_pop;
 
-  defect_t [BufDepth-1:0] buf_q;
-  logic    [         1:0] buf_count_q;
-  logic                   buf_head_q;
-  logic                   buf_tail_q;
-  logic                   buf_push;
-  logic                   buf_pop;
-  defect_t                head;
-
-  // After an abort the rest of a shared stream is taken and dropped, also
-  // once the engine is idle again, so that the other copies never wait on it.
-  assign defect_ready_o = (state_q == StLoad) ? buf_count_q < 2'(BufDepth) :
-      stream_open_q && aborted_q;
-  assign buf_push = defect_valid_i && defect_ready_o && state_q == StLoad;
-  assign head = buf_q[buf_head_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_count_q <= '0;
-      buf_head_q  <= 1'b0;
-      buf_tail_q  <= 1'b0;
-    end else if (dispatch) begin
-      buf_count_q <= '0;
-      buf_head_q  <= 1'b0;
-      buf_tail_q  <= 1'b0;
-    end else begin
-      if (buf_push) buf_tail_q <= !buf_tail_q;
-      if (buf_pop) buf_head_q <= !buf_head_q;
-      buf_count_q <= buf_count_q + 2'(buf_push) - 2'(buf_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (buf_push) buf_q[buf_tail_q] <= defect_i;
-  end
-
-  // ===========================================================================
-  // Artificial defect masks
-  // ===========================================================================
-
-  logic [    Vpl-1:0] art_lo_q;
-  logic [    Vpl-1:0] art_hi_q;
-  logic [   PopW-1:0] art_pop_q;
-  logic [RowIdxW-1:0] pop_row_q;
-  logic               pop_done;
-
-  assign pop_done = pop_row_q == RowIdxW'(Rows);
-
-  // lowest set bit of a mask as a vertex position
-  function automatic plaq_t first_plaq(logic [Vpl-1:0] mask);
-    logic [Rows-1:0] row_any;
-    logic [RowW-1:0] row;
-    logic [Half-1:0] bits;
-    logic [ColW-1:0] col;
-    row = '0;
-    col = '0;
-    for (int unsigned r = 0; r < Rows; r++) row_any[r] = mask[r*Half+:Half] != '0;
-    for (int r = Rows - 1; r >= 0; r--) if (row_any[r]) row = RowW'(r);
-    bits = mask[row*Half+:Half];
-    for (int c = Half - 1; c >= 0; c--) if (bits[c]) col = ColW'(c);
-    return '{i: row, jh: col};
-  endfunction
-
-  function automatic logic [Vpl-1:0] plaq_bit(plaq_t plaq);
-    logic [Vpl-1:0] bits;
-    bits = '0;
-    bits[32'(plaq.i)*Half+32'(plaq.jh)] = 1'b1;
-    return bits;
-  endfunction
-
-  function automatic logic [PopW-1:0] row_ones(logic [Half-1:0] bits);
-    logic [PopW-1:0] total;
-    total = '0;
-    for (int unsigned c = 0; c < Half; c++) total += PopW'(bits[c]);
-    return total;
-  endfunction
-
-  // ===========================================================================
-  // Loader: stream XOR masks, ascending
-  // ===========================================================================
-
-  logic load_valid;
-  vtx_t load_vtx;
-  logic art_valid;
-  vtx_t art_vtx;
-  logic art_from_lo;
-  logic head_valid;
-  logic head_last;
-  logic take_art;
-  logic take_head;
-  logic load_end;
-  vtx_t head_vtx;
-
-  always_comb begin
-    art_valid   = (art_lo_q != '0) || (art_hi_q != '0);
-    art_from_lo = art_lo_q != '0;
-    art_vtx     = '0;
-    if (art_from_lo) begin
-      art_vtx.plaq = first_plaq(art_lo_q);
-    end else begin
-      art_vtx.plaq  = first_plaq(art_hi_q);
-      art_vtx.layer = desc_q.layers - LayerW'(1);
-    end
-
-    head_valid = state_q == StLoad && pop_done && buf_count_q != '0;
-    head_last  = head.last;
-    head_vtx   = '{layer: head.layer, plaq: head.plaq};
-
-    take_art   = 1'b0;
-    take_head  = 1'b0;
-    load_end   = 1'b0;
-    load_valid = 1'b0;
-    load_vtx   = head_vtx;
-    if (head_valid) begin
-      if (head_last) begin
-        if (art_valid) begin
-          take_art   = 1'b1;
-          load_valid = 1'b1;
-          load_vtx   = art_vtx;
-        end else begin
-          take_head = 1'b1;
-          load_end  = 1'b1;
-        end
-      end else if (art_valid && art_vtx < head_vtx) begin
-        take_art   = 1'b1;
-        load_valid = 1'b1;
-        load_vtx   = art_vtx;
-      end else if (art_valid && art_vtx == head_vtx) begin
-        take_art  = 1'b1;
-        take_head = 1'b1;
-      end else begin
-        take_head  = 1'b1;
-        load_valid = 1'b1;
-      end
-    end
-  end
-
-  assign buf_pop = take_head || state_q != StLoad && buf_count_q != '0;
+  sbq_engine_load #(
+      .Cfg     (Cfg),
+      .vtx_t   (vtx_t),
+      .defect_t(defect_t),
+      .PopW    (PopW)
+  ) u_load (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (dispatch),
+      .start_layers_i(desc_in.layers),
+      .start_art_lo_i(desc_in.art_lo),
+      .start_art_hi_i(desc_in.art_hi),
+      .layers_i      (desc_q.layers),
+      .art_lo_i      (desc_q.art_lo),
+      .art_hi_i      (desc_q.art_hi),
+      .count_i       (state_q == StStart),
+      .count_last_o  (count_last),
+      .art_pop_o     (art_pop),
+      .load_i        (state_q == StLoad),
+      .drop_i        (stream_open_q && aborted_q),
+      .defect_valid_i(defect_valid_i),
+      .defect_ready_o(defect_ready_o),
+      .defect_i      (defect_i),
+      .load_valid_o  (load_valid),
+      .load_vtx_o    (load_vtx),
+      .load_end_o    (load_end),
+      .stream_taken_o(load_taken),
+      .stream_last_o (stream_last)
+  );
 
   // ===========================================================================
   // Units
@@ -293,7 +189,7 @@ module sbq_engine #(
   logic                          find_ready;
   vtx_t                          find_vtx;
   logic                          find_rsp_valid;
-  vtx_t                          find_rsp_root;
+  logic       [   Cfg.VTX_W-1:0] find_rsp_root;
   logic                          find_rsp_parity;
   logic                          find_rsp_flag;
   logic                          find_to_peel_q;
@@ -552,10 +448,6 @@ module sbq_engine #(
       result_sent_q  <= 1'b0;
       aborted_q      <= 1'b0;
       defects_q      <= '0;
-      art_lo_q       <= '0;
-      art_hi_q       <= '0;
-      art_pop_q      <= '0;
-      pop_row_q      <= '0;
       first_pass_q   <= 1'b0;
       find_to_peel_q <= 1'b0;
       scrub_left_q   <= '0;
@@ -589,37 +481,20 @@ module sbq_engine #(
             defects_q <= '0;
             first_pass_q <= 1'b1;
             find_to_peel_q <= 1'b0;
-            art_pop_q <= '0;
-            pop_row_q <= '0;
-            art_lo_q <= desc_in.art_lo ^ ((desc_in.layers == LayerW'(1)) ? desc_in.art_hi : '0);
-            art_hi_q <= (desc_in.layers == LayerW'(1)) ? '0 : desc_in.art_hi;
           end
         end
 
-        // mask bits are counted a row per cycle while the stream fills
         StStart: begin
-          art_pop_q <= art_pop_q + row_ones(
-              desc_q.art_lo[32'(pop_row_q)*Half+:Half]
-          ) + row_ones(
-              desc_q.art_hi[32'(pop_row_q)*Half+:Half]
-          );
-          pop_row_q <= pop_row_q + RowIdxW'(1);
-          if (pop_row_q == RowIdxW'(Rows - 1)) begin
-            state_q <= StLoad;
-          end
+          if (count_last) state_q <= StLoad;
         end
 
         StLoad: begin
-          if (take_head && !head_last) used_q <= used_q + AccW'(CostLoad);
+          if (load_taken) used_q <= used_q + AccW'(CostLoad);
           if (load_valid) defects_q <= defects_q + OddW'(1);
-          if (take_art) begin
-            if (art_from_lo) art_lo_q <= art_lo_q & ~plaq_bit(art_vtx.plaq);
-            else art_hi_q <= art_hi_q & ~plaq_bit(art_vtx.plaq);
-          end
           if (load_end) begin
             state_q       <= StDecide;
             stream_open_q <= 1'b0;
-            used_q        <= used_q + AccW'(art_pop_q) * AccW'(CostLoad);
+            used_q        <= used_q + AccW'(art_pop) * AccW'(CostLoad);
           end
         end
 
@@ -676,10 +551,7 @@ module sbq_engine #(
       endcase
 
       // the stream of an aborted window is taken to its end
-      if (defect_valid_i && defect_ready_o && state_q != StLoad && defect_i.last) begin
-        stream_open_q <= 1'b0;
-      end
-      if (buf_pop && state_q != StLoad && head.last) stream_open_q <= 1'b0;
+      if (stream_last) stream_open_q <= 1'b0;
 
       // an abort clears every unit at once, peeling included
       if (abort_fire || backstop_fire) begin
