@@ -23,11 +23,11 @@ module sbq_fuse #(
     input vtx_t init_vtx_i,
 
     // root lookup
-    input  logic find_valid_i,
+    input logic find_valid_i,
     output logic find_ready_o,
-    input  vtx_t find_vtx_i,
+    input vtx_t find_vtx_i,
     output logic find_rsp_valid_o,
-    output vtx_t find_rsp_root_o,
+    output logic [Cfg.VTX_W-1:0] find_rsp_root_o,
     output logic find_rsp_parity_o,
     output logic find_rsp_flag_o,
 
@@ -73,7 +73,7 @@ module sbq_fuse #(
   typedef struct packed {
     logic [sbq_pkg::TagW-1:0] tag;
     logic                     is_self;
-    vtx_t                     parent;
+    addr_t                    parent;
   } link_word_t;
 
   // root table word, meaningful for roots only
@@ -87,7 +87,6 @@ module sbq_fuse #(
   typedef struct packed {
     logic       valid;
     logic       merge;
-    vtx_t       winner;
     addr_t      winner_addr;
     root_data_t data;
     addr_t      loser_addr;
@@ -101,13 +100,12 @@ module sbq_fuse #(
     SideAlias = 3'd4
   } side_state_e;
 
-  // one find in progress: the current pointer and, once read, its word
+  // One find in progress: the current address and, once read, its word.
+  // Vertices are held by table address only.
   typedef struct packed {
     side_state_e state;
-    vtx_t        ptr;
     addr_t       addr;
     logic        root;
-    vtx_t        parent;
     addr_t       parent_addr;
     root_data_t  data;
     addr_t       start_addr;
@@ -122,7 +120,7 @@ module sbq_fuse #(
 
   typedef struct packed {
     addr_t addr;
-    vtx_t  root;
+    addr_t root;
   } comp_t;
 
   localparam int unsigned LinkW = $bits(link_word_t);
@@ -146,11 +144,9 @@ module sbq_fuse #(
     result = side;
     if (update.valid && side.state == SideHave && side.root) begin
       if (update.merge && side.addr == update.loser_addr) begin
-        result.ptr    = update.winner;
-        result.addr   = update.winner_addr;
-        result.parent = update.winner;
-        result.data   = update.data;
-        result.hops   = hop_inc(side.hops);
+        result.addr = update.winner_addr;
+        result.data = update.data;
+        result.hops = hop_inc(side.hops);
       end else if (side.addr == update.winner_addr) begin
         result.data = update.data;
       end
@@ -158,11 +154,10 @@ module sbq_fuse #(
     return result;
   endfunction
 
-  function automatic side_t side_start(vtx_t vtx, addr_t addr, logic used, logic shared);
+  function automatic side_t side_start(addr_t addr, logic used, logic shared);
     side_t side;
     side            = '0;
     side.state      = !used ? SideOff : shared ? SideAlias : SideRead;
-    side.ptr        = vtx;
     side.addr       = addr;
     side.start_addr = addr;
     return side;
@@ -221,7 +216,6 @@ module sbq_fuse #(
   logic                             decide_find;
   logic                             boundary;
   logic                             a_wins;
-  vtx_t                             winner_ptr;
   addr_t                            winner_addr;
   logic       [          SizeW-1:0] winner_size;
   addr_t                            loser_addr;
@@ -234,7 +228,7 @@ module sbq_fuse #(
   logic                             tree_valid_q;
   fuse_edge_t                       tree_edge_q;
   logic                             rsp_valid_q;
-  vtx_t                             rsp_root_q;
+  addr_t                            rsp_root_q;
   logic                             rsp_parity_q;
   logic                             rsp_flag_q;
 
@@ -293,37 +287,48 @@ module sbq_fuse #(
   // Read issue, two ports, oldest job first
   // ===========================================================================
 
+  // Sides are numbered 2 * job + side. The wanting sides are rotated so that
+  // the head comes first, the lowest two are picked, and the picks are
+  // rotated back, which keeps the scan free of per-position job muxes.
+  logic  [Sides-1:0] want;
+  logic  [Sides-1:0] want_rotated;
+  logic  [Sides-1:0] pick_rotated [Ports];
+  logic  [Sides-1:0] issue_hit    [Ports];
+  addr_t             want_addr    [Sides];
+
   always_comb begin
-    logic        [JobW-1:0] job;
-    side_state_e            state;
-    logic                   root;
-    addr_t                  addr;
-    issue_valid = '0;
-    for (int p = 0; p < Ports; p++) begin
-      issue_job[p]  = '0;
-      issue_side[p] = 1'b0;
-      issue_addr[p] = '0;
-    end
-    for (int n = 0; n < Sides; n++) begin
-      job   = head_q + JobW'(n / 2);
-      state = side_q[job][n%2].state;
-      root  = side_q[job][n%2].root;
-      addr  = (state == SideRead) ? side_q[job][n%2].addr : side_q[job][n%2].parent_addr;
-      if (job_valid_q[job] && (state == SideRead || (state == SideHave && !root))) begin
-        if (!issue_valid[0]) begin
-          issue_valid[0] = 1'b1;
-          issue_job[0]   = job;
-          issue_side[0]  = 1'(n % 2);
-          issue_addr[0]  = addr;
-        end else if (!issue_valid[1]) begin
-          issue_valid[1] = 1'b1;
-          issue_job[1]   = job;
-          issue_side[1]  = 1'(n % 2);
-          issue_addr[1]  = addr;
-        end
+    for (int j = 0; j < Jobs; j++) begin
+      for (int k = 0; k < 2; k++) begin
+        want[2*j+k] = job_valid_q[j] && (side_q[j][k].state == SideRead ||
+            (side_q[j][k].state == SideHave && !side_q[j][k].root));
+        want_addr[2*j+k] = (side_q[j][k].state == SideRead) ? side_q[j][k].addr :
+            side_q[j][k].parent_addr;
       end
     end
-    if (clear_i) issue_valid = '0;
+  end
+
+  always_comb begin
+    logic [Sides-1:0] rest;
+    want_rotated    = Sides'({want, want} >> {head_q, 1'b0});
+    pick_rotated[0] = want_rotated & (~want_rotated + Sides'(1));
+    rest            = want_rotated & ~pick_rotated[0];
+    pick_rotated[1] = rest & (~rest + Sides'(1));
+  end
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      issue_hit[p] = Sides'({pick_rotated[p], pick_rotated[p]} >>
+          ((JobW + 2)'(Sides) - (JobW + 2)'({head_q, 1'b0})));
+      issue_valid[p] = pick_rotated[p] != '0 && !clear_i;
+      issue_job[p] = '0;
+      issue_side[p] = 1'b0;
+      issue_addr[p] = '0;
+      for (int n = 0; n < Sides; n++) begin
+        issue_job[p]  = issue_job[p] | (issue_hit[p][n] ? JobW'(n / 2) : '0);
+        issue_side[p] = issue_side[p] | (issue_hit[p][n] && n % 2 == 1);
+        issue_addr[p] = issue_addr[p] | (issue_hit[p][n] ? want_addr[n] : '0);
+      end
+    end
   end
 
   // ===========================================================================
@@ -357,7 +362,7 @@ module sbq_fuse #(
         .wdata_i(root_wdata)
     );
 
-    assign land_parent[p] = vtx_addr(link_rdata[p].parent);
+    assign land_parent[p] = link_rdata[p].parent;
 
     // The read missed the update written in its own cycle (update_prev_q) and
     // the one being written now (update_q), so both are applied here.
@@ -365,12 +370,9 @@ module sbq_fuse #(
       side_t side;
       side = side_q[read_q[p].job][read_q[p].side];
       side.state = SideHave;
-      if (link_rdata[p].tag != tag_i || link_rdata[p].is_self) begin
-        side.root   = 1'b1;
-        side.parent = side.ptr;
-      end else begin
-        side.root   = 1'b0;
-        side.parent = link_rdata[p].parent;
+      side.root = 1'b1;
+      if (link_rdata[p].tag == tag_i && !link_rdata[p].is_self) begin
+        side.root = 1'b0;
       end
       side.parent_addr = land_parent[p];
       side.data = (root_rdata[p].tag == tag_i) ? root_rdata[p].data : RootReset;
@@ -401,16 +403,15 @@ module sbq_fuse #(
     end
 
     // chase one link further on issue
-    for (int p = 0; p < Ports; p++) begin
-      if (issue_valid[p]) begin
-        if (side_q[issue_job[p]][issue_side[p]].state == SideHave) begin
-          side_d[issue_job[p]][issue_side[p]].ptr = side_q[issue_job[p]][issue_side[p]].parent;
-          side_d[issue_job[p]][issue_side[p]].addr =
-              side_q[issue_job[p]][issue_side[p]].parent_addr;
-          side_d[issue_job[p]][issue_side[p]].hops =
-              hop_inc(side_q[issue_job[p]][issue_side[p]].hops);
+    for (int j = 0; j < Jobs; j++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (issue_valid[0] && issue_hit[0][2*j+k] || issue_valid[1] && issue_hit[1][2*j+k]) begin
+          if (side_q[j][k].state == SideHave) begin
+            side_d[j][k].addr = side_q[j][k].parent_addr;
+            side_d[j][k].hops = hop_inc(side_q[j][k].hops);
+          end
+          side_d[j][k].state = SideWait;
         end
-        side_d[issue_job[p]][issue_side[p]].state = SideWait;
       end
     end
 
@@ -419,9 +420,8 @@ module sbq_fuse #(
     end
 
     if (take) begin
-      side_d[tail_q][0] = side_start(take_edge.x, take_x_addr, 1'b1, take_alias);
-      side_d[tail_q][1] =
-          side_start(take_edge.far, take_far_addr, !take_find && !take_edge.far_boundary, 1'b0);
+      side_d[tail_q][0] = side_start(take_x_addr, 1'b1, take_alias);
+      side_d[tail_q][1] = side_start(take_far_addr, !take_find && !take_edge.far_boundary, 1'b0);
     end
 
     // the root of x passes from a deciding job to the next one
@@ -450,7 +450,6 @@ module sbq_fuse #(
   // union by size, lower address on a tie
   assign a_wins = (head_a.data.size > head_b.data.size) ||
       (head_a.data.size == head_b.data.size && head_a.addr < head_b.addr);
-  assign winner_ptr = a_wins ? head_a.ptr : head_b.ptr;
   assign winner_addr = a_wins ? head_a.addr : head_b.addr;
   assign winner_size = a_wins ? head_a.data.size : head_b.data.size;
   assign loser_addr = a_wins ? head_b.addr : head_a.addr;
@@ -466,7 +465,6 @@ module sbq_fuse #(
     tree     = 1'b0;
     if (init_valid_i) begin
       update_d.valid       = 1'b1;
-      update_d.winner      = init_vtx_i;
       update_d.winner_addr = vtx_addr(init_vtx_i);
       update_d.data        = '{size: SizeW'(1), parity: 1'b1, flag: 1'b0};
       odd_d                = odd_q + OddW'(1);
@@ -475,7 +473,6 @@ module sbq_fuse #(
         if (!head_a.data.flag) begin
           tree                 = 1'b1;
           update_d.valid       = 1'b1;
-          update_d.winner      = head_a.ptr;
           update_d.winner_addr = head_a.addr;
           update_d.data        = head_a.data;
           update_d.data.flag   = 1'b1;
@@ -485,7 +482,6 @@ module sbq_fuse #(
         tree = !(head_a.data.flag && head_b.data.flag);
         update_d.valid = 1'b1;
         update_d.merge = 1'b1;
-        update_d.winner = winner_ptr;
         update_d.winner_addr = winner_addr;
         update_d.data = merged;
         update_d.loser_addr = loser_addr;
@@ -572,7 +568,7 @@ module sbq_fuse #(
       link_we           = 1'b1;
       link_waddr        = update_q.loser_addr;
       link_wdata.tag    = tag_i;
-      link_wdata.parent = update_q.winner;
+      link_wdata.parent = update_q.winner_addr;
     end else if (comp_pop) begin
       link_we           = 1'b1;
       link_waddr        = comp_q[comp_head_q].addr;
@@ -607,8 +603,8 @@ module sbq_fuse #(
   // because compression never changes a root.
   always_comb begin
     comp_push     = '0;
-    comp_entry[0] = '{addr: head_a.start_addr, root: head_a.ptr};
-    comp_entry[1] = '{addr: head_b.start_addr, root: head_b.ptr};
+    comp_entry[0] = '{addr: head_a.start_addr, root: head_a.addr};
+    comp_entry[1] = '{addr: head_b.start_addr, root: head_b.addr};
     if (decide) begin
       comp_push[0] = head_a.hops >= 2'd2;
       comp_push[1] = head_b.state != SideOff && head_b.hops >= 2'd2;
@@ -676,7 +672,7 @@ module sbq_fuse #(
       rsp_valid_q  <= decide && decide_find;
       if (decide) begin
         tree_edge_q  <= job_edge_q[head_q];
-        rsp_root_q   <= head_a.ptr;
+        rsp_root_q   <= head_a.addr;
         rsp_parity_q <= head_a.data.parity;
         rsp_flag_q   <= head_a.data.flag;
       end

@@ -21,13 +21,13 @@ module sbq_fuse_tb #(
     input logic            init_valid_i,
     input logic [VtxW-1:0] init_vtx_i,
 
-    input  logic            find_valid_i,
-    output logic            find_ready_o,
-    input  logic [VtxW-1:0] find_vtx_i,
-    output logic            find_rsp_valid_o,
-    output logic [VtxW-1:0] find_rsp_root_o,
-    output logic            find_rsp_parity_o,
-    output logic            find_rsp_flag_o,
+    input  logic                 find_valid_i,
+    output logic                 find_ready_o,
+    input  logic [     VtxW-1:0] find_vtx_i,
+    output logic                 find_rsp_valid_o,
+    output logic [Cfg.VTX_W-1:0] find_rsp_root_o,
+    output logic                 find_rsp_parity_o,
+    output logic                 find_rsp_flag_o,
 
     input  logic            fuse_valid_i,
     output logic            fuse_ready_o,
@@ -61,7 +61,7 @@ module sbq_fuse_tb #(
 
   fuse_edge_t fuse_edge;
   fuse_edge_t tree_edge;
-  vtx_t       find_rsp_root;
+  logic [Cfg.VTX_W-1:0] find_rsp_root;
 
   assign fuse_edge.x            = vtx_t'(fuse_x_i);
   assign fuse_edge.dir          = sbq_pkg::dir_e'(fuse_dir_i);

@@ -307,7 +307,7 @@ class FuseBench:
         for vtx, (root, parity, flag) in zip(order, got):
             addr = self.geo.addr(vtx)
             want = model.find(addr)
-            assert self.geo.addr(self.geo.unpack(root)) == want, f"root of {vtx}"
+            assert root == want, f"root of {vtx}"
             assert parity == model.parity.get(want, 0), f"parity of {vtx}"
             assert flag == model.flag.get(want, 0), f"flag of {vtx}"
         return cycles
