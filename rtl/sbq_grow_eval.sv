@@ -391,15 +391,18 @@ module sbq_grow_eval #(
     for (int unsigned k = 0; k < Dirs; k++) begin
       cur_sup[k] = sup_value(sup_word[k], tag_i);
       cur_vis[k] = vis_value(vis_word[k], tag_i);
-      // older history first, so the newer one wins
+      // Older history first, so the newer one wins. Two vertices share at
+      // most one edge, seen from opposite directions, and a frontier holds a
+      // vertex once, so a support key is compared with the opposite slot only.
       for (int unsigned h = 0; h < 2; h++) begin
         eval_t src;
         src = (h == 0) ? hist_old_q : hist_q;
         if (src.valid) begin
+          if (src.info.exists[Dirs-1-k] && eval_q.exists[k] &&
+              src.info.key[Dirs-1-k] == eval_q.key[k]) begin
+            cur_sup[k] = src.support[Dirs-1-k];
+          end
           for (int unsigned m = 0; m < Dirs; m++) begin
-            if (src.info.exists[m] && eval_q.exists[k] && src.info.key[m] == eval_q.key[k]) begin
-              cur_sup[k] = src.support[m];
-            end
             if (src.info.far_real[m] && eval_q.far_real[k] &&
                 src.info.vis_bank[m] == eval_q.vis_bank[k] &&
                 src.info.vis_index[m] == eval_q.vis_index[k]) begin
@@ -608,6 +611,12 @@ module sbq_grow_eval #(
   // a scrub, a load and a growth write never meet
   writers_exclusive :
   assert property (@(posedge clk_i) $onehot0({scrub_valid_i, load_valid_i, write_valid_q}));
+
+  // the opposite-slot forwarding relies on distinct vertices in a pass
+  history_distinct :
+  assert property (@(posedge clk_i) eval_valid_q |->
+      !(hist_q.valid && hist_q.info.x == eval_q.x) &&
+      !(hist_old_q.valid && hist_old_q.info.x == eval_q.x));
 
   accept_evaluated :
   assert property (@(posedge clk_i) eval_accept_i |-> eval_valid_q);
