@@ -140,12 +140,9 @@ module sbq_engine #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (dispatch),
-      .start_layers_i(desc_in.layers),
       .start_art_lo_i(desc_in.art_lo),
       .start_art_hi_i(desc_in.art_hi),
       .layers_i      (desc_q.layers),
-      .art_lo_i      (desc_q.art_lo),
-      .art_hi_i      (desc_q.art_hi),
       .count_i       (state_q == StStart),
       .count_last_o  (count_last),
       .art_pop_o     (art_pop),
@@ -469,6 +466,9 @@ module sbq_engine #(
           if (dispatch) begin
             state_q <= StStart;
             desc_q <= desc_in;
+            // the loader keeps the only copy of the masks
+            desc_q.art_lo <= '0;
+            desc_q.art_hi <= '0;
             tag_q <= tag_q + TagW'(1);
             clear_q <= 1'b1;
             used_q <= AccW'(CostStart);

@@ -15,14 +15,9 @@ module sbq_engine_load #(
 
     // window start, masks as dispatched
     input logic                   start_i,
-    input logic [Cfg.LAYER_W-1:0] start_layers_i,
     input logic [    Cfg.VPL-1:0] start_art_lo_i,
     input logic [    Cfg.VPL-1:0] start_art_hi_i,
-
-    // masks and layers of the running window
     input logic [Cfg.LAYER_W-1:0] layers_i,
-    input logic [    Cfg.VPL-1:0] art_lo_i,
-    input logic [    Cfg.VPL-1:0] art_hi_i,
 
     // phase
     input  logic            count_i,
@@ -208,8 +203,18 @@ module sbq_engine_load #(
   // Mask registers
   // ===========================================================================
 
-  // A taken position is the lowest set bit, so it is cleared with mask - 1
-  // rather than decoded back from its row and column.
+  function automatic logic [Vpl-1:0] next_row(logic [Vpl-1:0] mask);
+    return {mask[Half-1:0], mask[Vpl-1:Half]};
+  endfunction
+
+  logic single_layer;
+
+  assign single_layer = layers_i == LayerW'(1);
+
+  // The masks are counted a row per cycle while the stream fills, rotating
+  // by one row each time, so they are back in place after the last row. A
+  // one-layer window then folds the upper mask into the lower one. A taken
+  // position is the lowest set bit, so it is cleared with mask - 1.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       art_lo_q  <= '0;
@@ -217,19 +222,21 @@ module sbq_engine_load #(
       art_pop_q <= '0;
       pop_row_q <= '0;
     end else if (start_i) begin
-      art_lo_q  <= start_art_lo_i ^ ((start_layers_i == LayerW'(1)) ? start_art_hi_i : '0);
-      art_hi_q  <= (start_layers_i == LayerW'(1)) ? '0 : start_art_hi_i;
+      art_lo_q  <= start_art_lo_i;
+      art_hi_q  <= start_art_hi_i;
       art_pop_q <= '0;
       pop_row_q <= '0;
     end else begin
-      // mask bits are counted a row per cycle while the stream fills
       if (count_i) begin
-        art_pop_q <= art_pop_q + row_ones(
-            art_lo_i[32'(pop_row_q)*Half+:Half]
-        ) + row_ones(
-            art_hi_i[32'(pop_row_q)*Half+:Half]
-        );
+        art_pop_q <= art_pop_q + row_ones(art_lo_q[Half-1:0]) + row_ones(art_hi_q[Half-1:0]);
         pop_row_q <= pop_row_q + RowIdxW'(1);
+        if (count_last_o && single_layer) begin
+          art_lo_q <= next_row(art_lo_q) ^ next_row(art_hi_q);
+          art_hi_q <= '0;
+        end else begin
+          art_lo_q <= next_row(art_lo_q);
+          art_hi_q <= next_row(art_hi_q);
+        end
       end
       if (take_art) begin
         if (art_from_lo) art_lo_q <= art_lo_q & (art_lo_q - Vpl'(1));
@@ -246,6 +253,9 @@ module sbq_engine_load #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // the row rotation comes back to the start after a full count
+  initial assert (Vpl == Rows * Half);
+
   // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
   default disable iff (!sbq_checking); buffer_in_range :
