@@ -154,6 +154,13 @@ module sbq_fuse #(
     return result;
   endfunction
 
+  function automatic side_t side_keep_start(addr_t start_addr, side_t update);
+    side_t result;
+    result            = update;
+    result.start_addr = start_addr;
+    return result;
+  endfunction
+
   function automatic side_t side_start(addr_t addr, logic used, logic shared);
     side_t side;
     side            = '0;
@@ -415,8 +422,15 @@ module sbq_fuse #(
       end
     end
 
-    for (int p = 0; p < Ports; p++) begin
-      if (read_q[p].valid) side_d[read_q[p].job][read_q[p].side] = land_side[p];
+    // a landing keeps the start address, which is fixed at the take
+    for (int j = 0; j < Jobs; j++) begin
+      for (int k = 0; k < 2; k++) begin
+        for (int p = 0; p < Ports; p++) begin
+          if (read_q[p].valid && read_q[p].job == JobW'(j) && read_q[p].side == 1'(k)) begin
+            side_d[j][k] = side_keep_start(side_d[j][k].start_addr, land_side[p]);
+          end
+        end
+      end
     end
 
     if (take) begin
@@ -424,10 +438,13 @@ module sbq_fuse #(
       side_d[tail_q][1] = side_start(take_far_addr, !take_find && !take_edge.far_boundary, 1'b0);
     end
 
-    // the root of x passes from a deciding job to the next one
-    if (decide && job_valid_q[head_next] && side_q[head_next][0].state == SideAlias) begin
-      side_d[head_next][0]      = head_a;
-      side_d[head_next][0].hops = '0;
+    // the root of x passes from a deciding job to the next one, whose start
+    // address is the same x
+    for (int j = 0; j < Jobs; j++) begin
+      if (decide && head_next == JobW'(j) && job_valid_q[j] && side_q[j][0].state == SideAlias) begin
+        side_d[j][0]      = side_keep_start(side_d[j][0].start_addr, head_a);
+        side_d[j][0].hops = '0;
+      end
     end
   end
 
