@@ -161,14 +161,18 @@ module sbq_fuse #(
     return result;
   endfunction
 
-  function automatic side_t side_start(addr_t addr, logic used, logic shared);
-    side_t side;
-    side            = '0;
-    side.state      = !used ? SideOff : shared ? SideAlias : SideRead;
-    side.addr       = addr;
-    side.start_addr = addr;
-    return side;
+  // Root flag, parent and data are not read before a landing or a root
+  // hand-over writes them, so a new find leaves them as they are.
+  function automatic side_t side_start(side_t side, addr_t addr, logic used, logic shared);
+    side_t result;
+    result            = side;
+    result.state      = !used ? SideOff : shared ? SideAlias : SideRead;
+    result.addr       = addr;
+    result.start_addr = addr;
+    result.hops       = '0;
+    return result;
   endfunction
+
 
   // ===========================================================================
   // Declarations
@@ -433,17 +437,23 @@ module sbq_fuse #(
       end
     end
 
-    if (take) begin
-      side_d[tail_q][0] = side_start(take_x_addr, 1'b1, take_alias);
-      side_d[tail_q][1] = side_start(take_far_addr, !take_find && !take_edge.far_boundary, 1'b0);
+    for (int j = 0; j < Jobs; j++) begin
+      if (take && tail_q == JobW'(j)) begin
+        side_d[j][0] = side_start(side_d[j][0], take_x_addr, 1'b1, take_alias);
+        side_d[j][1] =
+            side_start(side_d[j][1], take_far_addr, !take_find && !take_edge.far_boundary, 1'b0);
+      end
     end
 
-    // the root of x passes from a deciding job to the next one, whose start
-    // address is the same x
+    // The root of x passes from a deciding job to the next one. Its start
+    // address is the same x, and the parent of a root is not read.
     for (int j = 0; j < Jobs; j++) begin
       if (decide && head_next == JobW'(j) && job_valid_q[j] && side_q[j][0].state == SideAlias) begin
-        side_d[j][0]      = side_keep_start(side_d[j][0].start_addr, head_a);
-        side_d[j][0].hops = '0;
+        side_d[j][0].state = head_a.state;
+        side_d[j][0].addr  = head_a.addr;
+        side_d[j][0].root  = head_a.root;
+        side_d[j][0].data  = head_a.data;
+        side_d[j][0].hops  = '0;
       end
     end
   end
