@@ -80,6 +80,12 @@ module sbq_grow_eval #(
   localparam int unsigned SupW = TagW + WeightW;
   localparam int unsigned VisW = TagW + 1;
   localparam int unsigned KeyW = SupAW + 2;
+  localparam int unsigned OffW = ((LayerW > RowW) ? LayerW : RowW) + 1;
+
+  // step of each direction slot along layer, row and column
+  localparam int StepLayer[6] = '{0, 0, -1, 1, 0, 0};
+  localparam int StepRow[6] = '{-1, -1, 0, 0, 1, 1};
+  localparam int StepCol[6] = '{-1, 1, 0, 0, -1, 1};
 
   // direction slots, growth order
   localparam int unsigned Ul = 0;
@@ -159,6 +165,20 @@ module sbq_grow_eval #(
 
   function automatic logic [WeightW-1:0] sup_value(logic [SupW-1:0] word, logic [TagW-1:0] tag);
     return (word[SupW-1-:TagW] == tag) ? word[WeightW-1:0] : '0;
+  endfunction
+
+  // offset of one coordinate as a one-hot over -2 to +2
+  function automatic logic [4:0] near_of(logic [OffW-1:0] to, logic [OffW-1:0] from);
+    logic [OffW-1:0] diff;
+    logic [     4:0] near;
+    diff = to - from;
+    for (int n = 0; n < 5; n++) near[n] = diff == OffW'(n - 2);
+    return near;
+  endfunction
+
+  function automatic logic [OffW-1:0] col_of(logic [ColW-1:0] jh, logic row_odd,
+                                             sbq_pkg::basis_e basis);
+    return OffW'({jh, (basis == BasisX) ? row_odd : !row_odd});
   endfunction
 
   function automatic logic [WeightW-1:0] weight_of(logic time_edge);
@@ -375,6 +395,23 @@ module sbq_grow_eval #(
   logic  [Dirs-1:0]              full;
   logic  [Dirs-1:0]              take;
 
+  // offsets of the older and the newer history vertex
+  logic  [     1:0][        4:0] near_layer;
+  logic  [     1:0][        4:0] near_row;
+  logic  [     1:0][        4:0] near_col;
+
+  always_comb begin
+    vertex_t cur;
+    vertex_t old;
+    cur = eval_q.x;
+    for (int h = 0; h < 2; h++) begin
+      old = (h == 0) ? hist_old_q.info.x : hist_q.info.x;
+      near_layer[h] = near_of(OffW'(old.layer), OffW'(cur.layer));
+      near_row[h] = near_of(OffW'(old.i), OffW'(cur.i));
+      near_col[h] = near_of(col_of(old.jh, old.i[0], basis_i), col_of(cur.jh, cur.i[0], basis_i));
+    end
+  end
+
   // The forwarding compares read only some fields of each history entry.
   // verilator lint_off UNUSEDSIGNAL
   always_comb begin
@@ -402,10 +439,12 @@ module sbq_grow_eval #(
               src.info.key[Dirs-1-k] == eval_q.key[k]) begin
             cur_sup[k] = src.support[Dirs-1-k];
           end
+          // Far ends meet when the history vertex sits at the offset of the
+          // two directions, so one offset per axis replaces the address compares.
           for (int unsigned m = 0; m < Dirs; m++) begin
             if (src.info.far_real[m] && eval_q.far_real[k] &&
-                src.info.vis_bank[m] == eval_q.vis_bank[k] &&
-                src.info.vis_index[m] == eval_q.vis_index[k]) begin
+                near_layer[h][2+StepLayer[k]-StepLayer[m]] &&
+                near_row[h][2+StepRow[k]-StepRow[m]] && near_col[h][2+StepCol[k]-StepCol[m]]) begin
               cur_vis[k] = cur_vis[k] | src.take[m];
             end
           end
