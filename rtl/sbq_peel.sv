@@ -592,8 +592,13 @@ module sbq_peel #(
   // State writes
   // ===========================================================================
 
+  // The written vertex is chosen per bank before its index is formed, so
+  // that two index adders serve every writer.
   always_comb begin
-    bank_we    = '0;
+    vtx_t write_vtx[2];
+    write_vtx[0]  = '0;
+    write_vtx[1]  = '0;
+    bank_we       = '0;
     bank_waddr[0] = '0;
     bank_waddr[1] = '0;
     bank_wdata[0] = '0;
@@ -604,12 +609,12 @@ module sbq_peel #(
       bank_wdata[scrub_addr_i[0]] = '{tag: tag_i, default: '0};
     end else if (init_valid_i) begin
       bank_we[bank_of(init_vtx_i)]    = 1'b1;
-      bank_waddr[bank_of(init_vtx_i)] = index_of(init_vtx_i);
+      write_vtx[bank_of(init_vtx_i)] = init_vtx_i;
       bank_wdata[bank_of(init_vtx_i)] = '{tag: tag_i, defect: 1'b1, default: '0};
     end else if (build_q && !clear_i) begin
       // one more tree edge on each end
       bank_we[bank_of(build_edge_q.x)] = 1'b1;
-      bank_waddr[bank_of(build_edge_q.x)] = index_of(build_edge_q.x);
+      write_vtx[bank_of(build_edge_q.x)] = build_edge_q.x;
       bank_wdata[bank_of(
         build_edge_q.x
       )] =
@@ -621,7 +626,7 @@ module sbq_peel #(
       };
       if (!build_edge_q.far_boundary) begin
         bank_we[bank_of(build_edge_q.far)] = 1'b1;
-        bank_waddr[bank_of(build_edge_q.far)] = index_of(build_edge_q.far);
+        write_vtx[bank_of(build_edge_q.far)] = build_edge_q.far;
         bank_wdata[bank_of(
           build_edge_q.far
         )] =
@@ -635,14 +640,19 @@ module sbq_peel #(
     end else if (remove && !clear_i) begin
       // the leaf is left bare, its far end loses one edge
       bank_we[bank_of(decide_edge_q.x)]    = 1'b1;
-      bank_waddr[bank_of(decide_edge_q.x)] = index_of(decide_edge_q.x);
+      write_vtx[bank_of(decide_edge_q.x)] = decide_edge_q.x;
       bank_wdata[bank_of(decide_edge_q.x)] = '{tag: tag_i, default: '0};
       if (!decide_edge_q.far_boundary) begin
         bank_we[bank_of(decide_edge_q.far)] = 1'b1;
-        bank_waddr[bank_of(decide_edge_q.far)] = index_of(decide_edge_q.far);
+        write_vtx[bank_of(decide_edge_q.far)] = decide_edge_q.far;
         bank_wdata[bank_of(decide_edge_q.far)] = '{tag: tag_i, degree: far_next.degree,
                                                    dxor: far_next.dxor, defect: far_next.defect};
       end
+    end
+
+    if (!scrub_valid_i) begin
+      bank_waddr[0] = index_of(write_vtx[0]);
+      bank_waddr[1] = index_of(write_vtx[1]);
     end
   end
 
