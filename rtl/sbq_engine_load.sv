@@ -203,6 +203,13 @@ module sbq_engine_load #(
   // Mask registers
   // ===========================================================================
 
+  // one decrement serves both masks
+  logic [Vpl-1:0] art_taken;
+  logic [Vpl-1:0] art_rest;
+
+  assign art_taken = art_from_lo ? art_lo_q : art_hi_q;
+  assign art_rest  = art_taken & (art_taken - Vpl'(1));
+
   function automatic logic [Vpl-1:0] next_row(logic [Vpl-1:0] mask);
     return {mask[Half-1:0], mask[Vpl-1:Half]};
   endfunction
@@ -239,8 +246,8 @@ module sbq_engine_load #(
         end
       end
       if (take_art) begin
-        if (art_from_lo) art_lo_q <= art_lo_q & (art_lo_q - Vpl'(1));
-        else art_hi_q <= art_hi_q & (art_hi_q - Vpl'(1));
+        if (art_from_lo) art_lo_q <= art_rest;
+        else art_hi_q <= art_rest;
       end
     end
   end
