@@ -263,7 +263,6 @@ module sbq_grow_eval #(
   logic    [Dirs-1:0] geo_exists;
   vtx_t    [Dirs-1:0] geo_far;
   logic    [Dirs-1:0] geo_far_boundary;
-  vtx_t    [Dirs-1:0] geo_owner;
   logic    [Dirs-1:0] geo_time;
 
   assign geo_vtx = vertex_t'(pend_vtx_i);
@@ -283,10 +282,10 @@ module sbq_grow_eval #(
         .exists_o      (geo_exists[k]),
         .far_o         (geo_far[k]),
         .far_boundary_o(geo_far_boundary[k]),
-        .owner_o       (geo_owner[k]),
         .time_o        (geo_time[k]),
-        // slot and data-qubit outputs are not needed in growth
+        // edge owner, slot and data-qubit outputs are not needed in growth
         // verilator lint_off PINCONNECTEMPTY
+        .owner_o       (),
         .slot_o        (),
         .data_r_o      (),
         .data_c_o      ()
@@ -294,12 +293,20 @@ module sbq_grow_eval #(
     );
   end
 
+  // Support keys are offsets from the two indices of the vertex itself. An
+  // upper space edge is owned by the row above, one column step to the side.
+  logic [SupAW-1:0] space_base;
+  logic [SupAW-1:0] time_base;
+  logic             col_odd;
+
+  assign space_base = space_index(geo_vtx);
+  assign time_base  = time_index(geo_vtx);
+  assign col_odd    = (basis_i == BasisX) ? geo_vtx.i[0] : !geo_vtx.i[0];
+
   always_comb begin
-    vertex_t             owner;
     vertex_t             far_vtx;
     logic    [      1:0] bank;
     logic    [SupAW-1:0] index;
-    owner           = '0;
     far_vtx         = '0;
     bank            = '0;
     index           = '0;
@@ -307,18 +314,36 @@ module sbq_grow_eval #(
     geo_info.x      = geo_vtx;
     geo_info.active = pend_active_i;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      owner = vertex_t'(geo_owner[k]);
       far_vtx = vertex_t'(geo_far[k]);
       geo_info.exists[k] = geo_exists[k];
       geo_info.far_real[k] = geo_exists[k] && !geo_far_boundary[k];
       geo_info.time_edge[k] = geo_time[k];
-      if (geo_time[k]) begin
-        bank  = 2'(BankTdEven) | {1'b0, owner.layer[0]};
-        index = time_index(owner);
-      end else begin
-        bank  = (k == Ul || k == Dr) ? 2'(BankDr) : 2'(BankDl);
-        index = space_index(owner);
-      end
+      unique case (k)
+        Ul: begin
+          bank  = 2'(BankDr);
+          index = space_base - SupAW'(Half) - SupAW'(!col_odd);
+        end
+        Ur: begin
+          bank  = 2'(BankDl);
+          index = space_base - SupAW'(Half) + SupAW'(col_odd);
+        end
+        Td: begin
+          bank  = 2'(BankTdEven) | {1'b0, geo_vtx.layer[0]};
+          index = time_base;
+        end
+        Tu: begin
+          bank  = 2'(BankTdEven) | {1'b0, !geo_vtx.layer[0]};
+          index = time_base + (geo_vtx.layer[0] ? SupAW'(Vpl) : '0);
+        end
+        Dl: begin
+          bank  = 2'(BankDl);
+          index = space_base;
+        end
+        default: begin
+          bank  = 2'(BankDr);
+          index = space_base;
+        end
+      endcase
       if (!geo_exists[k]) index = '0;
       geo_info.key[k]       = {bank, index};
       geo_info.vis_bank[k]  = vis_bank(far_vtx.layer[0], far_vtx.i[1]);
