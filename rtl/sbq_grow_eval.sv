@@ -80,6 +80,12 @@ module sbq_grow_eval #(
   localparam int unsigned SupW = TagW + WeightW;
   localparam int unsigned VisW = TagW + 1;
   localparam int unsigned KeyW = SupAW + 2;
+  localparam int unsigned OffW = ((LayerW > RowW) ? LayerW : RowW) + 1;
+
+  // step of each direction slot along layer, row and column
+  localparam int StepLayer[6] = '{0, 0, -1, 1, 0, 0};
+  localparam int StepRow[6] = '{-1, -1, 0, 0, 1, 1};
+  localparam int StepCol[6] = '{-1, 1, 0, 0, -1, 1};
 
   // direction slots, growth order
   localparam int unsigned Ul = 0;
@@ -102,15 +108,14 @@ module sbq_grow_eval #(
 
   // per-vertex precomputed geometry
   typedef struct packed {
-    vertex_t                      x;
-    logic                         active;
-    logic [Dirs-1:0]              exists;
-    logic [Dirs-1:0]              far_real;
-    logic [Dirs-1:0][KeyW-1:0]    key;
-    logic [Dirs-1:0][WeightW-1:0] weight;
-    logic [Dirs-1:0][1:0]         vis_bank;
-    logic [Dirs-1:0][VisAW-1:0]   vis_index;
-    vertex_t [Dirs-1:0]           far_end;
+    vertex_t                    x;
+    logic                       active;
+    logic [Dirs-1:0]            exists;
+    logic [Dirs-1:0]            far_real;
+    logic [Dirs-1:0][KeyW-1:0]  key;
+    logic [Dirs-1:0]            time_edge;
+    logic [Dirs-1:0][1:0]       vis_bank;
+    logic [Dirs-1:0][VisAW-1:0] vis_index;
   } info_t;
 
   // evaluated vertex, also the forwarding history
@@ -160,6 +165,24 @@ module sbq_grow_eval #(
 
   function automatic logic [WeightW-1:0] sup_value(logic [SupW-1:0] word, logic [TagW-1:0] tag);
     return (word[SupW-1-:TagW] == tag) ? word[WeightW-1:0] : '0;
+  endfunction
+
+  // offset of one coordinate as a one-hot over -2 to +2
+  function automatic logic [4:0] near_of(logic [OffW-1:0] to, logic [OffW-1:0] from);
+    logic [OffW-1:0] diff;
+    logic [     4:0] near;
+    diff = to - from;
+    for (int n = 0; n < 5; n++) near[n] = diff == OffW'(n - 2);
+    return near;
+  endfunction
+
+  function automatic logic [OffW-1:0] col_of(logic [ColW-1:0] jh, logic row_odd,
+                                             sbq_pkg::basis_e basis);
+    return OffW'({jh, (basis == BasisX) ? row_odd : !row_odd});
+  endfunction
+
+  function automatic logic [WeightW-1:0] weight_of(logic time_edge);
+    return time_edge ? w_time_i : w_space_i;
   endfunction
 
   function automatic logic vis_value(logic [VisW-1:0] word, logic [TagW-1:0] tag);
@@ -240,7 +263,6 @@ module sbq_grow_eval #(
   logic    [Dirs-1:0] geo_exists;
   vtx_t    [Dirs-1:0] geo_far;
   logic    [Dirs-1:0] geo_far_boundary;
-  vtx_t    [Dirs-1:0] geo_owner;
   logic    [Dirs-1:0] geo_time;
 
   assign geo_vtx = vertex_t'(pend_vtx_i);
@@ -260,10 +282,10 @@ module sbq_grow_eval #(
         .exists_o      (geo_exists[k]),
         .far_o         (geo_far[k]),
         .far_boundary_o(geo_far_boundary[k]),
-        .owner_o       (geo_owner[k]),
         .time_o        (geo_time[k]),
-        // slot and data-qubit outputs are not needed in growth
+        // edge owner, slot and data-qubit outputs are not needed in growth
         // verilator lint_off PINCONNECTEMPTY
+        .owner_o       (),
         .slot_o        (),
         .data_r_o      (),
         .data_c_o      ()
@@ -271,12 +293,20 @@ module sbq_grow_eval #(
     );
   end
 
+  // Support keys are offsets from the two indices of the vertex itself. An
+  // upper space edge is owned by the row above, one column step to the side.
+  logic [SupAW-1:0] space_base;
+  logic [SupAW-1:0] time_base;
+  logic             col_odd;
+
+  assign space_base = space_index(geo_vtx);
+  assign time_base  = time_index(geo_vtx);
+  assign col_odd    = (basis_i == BasisX) ? geo_vtx.i[0] : !geo_vtx.i[0];
+
   always_comb begin
-    vertex_t             owner;
     vertex_t             far_vtx;
     logic    [      1:0] bank;
     logic    [SupAW-1:0] index;
-    owner           = '0;
     far_vtx         = '0;
     bank            = '0;
     index           = '0;
@@ -284,21 +314,38 @@ module sbq_grow_eval #(
     geo_info.x      = geo_vtx;
     geo_info.active = pend_active_i;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      owner = vertex_t'(geo_owner[k]);
       far_vtx = vertex_t'(geo_far[k]);
       geo_info.exists[k] = geo_exists[k];
       geo_info.far_real[k] = geo_exists[k] && !geo_far_boundary[k];
-      geo_info.weight[k] = geo_time[k] ? w_time_i : w_space_i;
-      if (geo_time[k]) begin
-        bank  = 2'(BankTdEven) | {1'b0, owner.layer[0]};
-        index = time_index(owner);
-      end else begin
-        bank  = (k == Ul || k == Dr) ? 2'(BankDr) : 2'(BankDl);
-        index = space_index(owner);
-      end
+      geo_info.time_edge[k] = geo_time[k];
+      unique case (k)
+        Ul: begin
+          bank  = 2'(BankDr);
+          index = space_base - SupAW'(Half) - SupAW'(!col_odd);
+        end
+        Ur: begin
+          bank  = 2'(BankDl);
+          index = space_base - SupAW'(Half) + SupAW'(col_odd);
+        end
+        Td: begin
+          bank  = 2'(BankTdEven) | {1'b0, geo_vtx.layer[0]};
+          index = time_base;
+        end
+        Tu: begin
+          bank  = 2'(BankTdEven) | {1'b0, !geo_vtx.layer[0]};
+          index = time_base + (geo_vtx.layer[0] ? SupAW'(Vpl) : '0);
+        end
+        Dl: begin
+          bank  = 2'(BankDl);
+          index = space_base;
+        end
+        default: begin
+          bank  = 2'(BankDr);
+          index = space_base;
+        end
+      endcase
       if (!geo_exists[k]) index = '0;
       geo_info.key[k]       = {bank, index};
-      geo_info.far_end[k]   = far_vtx;
       geo_info.vis_bank[k]  = vis_bank(far_vtx.layer[0], far_vtx.i[1]);
       geo_info.vis_index[k] = geo_info.far_real[k] ? vis_index(far_vtx) : '0;
     end
@@ -373,6 +420,23 @@ module sbq_grow_eval #(
   logic  [Dirs-1:0]              full;
   logic  [Dirs-1:0]              take;
 
+  // offsets of the older and the newer history vertex
+  logic  [     1:0][        4:0] near_layer;
+  logic  [     1:0][        4:0] near_row;
+  logic  [     1:0][        4:0] near_col;
+
+  always_comb begin
+    vertex_t cur;
+    vertex_t old;
+    cur = eval_q.x;
+    for (int h = 0; h < 2; h++) begin
+      old = (h == 0) ? hist_old_q.info.x : hist_q.info.x;
+      near_layer[h] = near_of(OffW'(old.layer), OffW'(cur.layer));
+      near_row[h] = near_of(OffW'(old.i), OffW'(cur.i));
+      near_col[h] = near_of(col_of(old.jh, old.i[0], basis_i), col_of(cur.jh, cur.i[0], basis_i));
+    end
+  end
+
   // The forwarding compares read only some fields of each history entry.
   // verilator lint_off UNUSEDSIGNAL
   always_comb begin
@@ -389,17 +453,23 @@ module sbq_grow_eval #(
     for (int unsigned k = 0; k < Dirs; k++) begin
       cur_sup[k] = sup_value(sup_word[k], tag_i);
       cur_vis[k] = vis_value(vis_word[k], tag_i);
-      // older history first, so the newer one wins
+      // Older history first, so the newer one wins. Two vertices share at
+      // most one edge, seen from opposite directions, and a frontier holds a
+      // vertex once, so a support key is compared with the opposite slot only.
       for (int unsigned h = 0; h < 2; h++) begin
         eval_t src;
         src = (h == 0) ? hist_old_q : hist_q;
         if (src.valid) begin
+          if (src.info.exists[Dirs-1-k] && eval_q.exists[k] &&
+              src.info.key[Dirs-1-k] == eval_q.key[k]) begin
+            cur_sup[k] = src.support[Dirs-1-k];
+          end
+          // Far ends meet when the history vertex sits at the offset of the
+          // two directions, so one offset per axis replaces the address compares.
           for (int unsigned m = 0; m < Dirs; m++) begin
-            if (src.info.exists[m] && eval_q.exists[k] && src.info.key[m] == eval_q.key[k]) begin
-              cur_sup[k] = src.support[m];
-            end
             if (src.info.far_real[m] && eval_q.far_real[k] &&
-                src.info.far_end[m] == eval_q.far_end[k]) begin
+                near_layer[h][2+StepLayer[k]-StepLayer[m]] &&
+                near_row[h][2+StepRow[k]-StepRow[m]] && near_col[h][2+StepCol[k]-StepCol[m]]) begin
               cur_vis[k] = cur_vis[k] | src.take[m];
             end
           end
@@ -408,8 +478,8 @@ module sbq_grow_eval #(
     end
 
     for (int unsigned k = 0; k < Dirs; k++) begin
-      inc[k]  = eval_q.active && eval_q.exists[k] && (cur_sup[k] < eval_q.weight[k]);
-      full[k] = inc[k] && (cur_sup[k] + WeightW'(1) == eval_q.weight[k]);
+      inc[k]  = eval_q.active && eval_q.exists[k] && (cur_sup[k] < weight_of(eval_q.time_edge[k]));
+      full[k] = inc[k] && (cur_sup[k] + WeightW'(1) == weight_of(eval_q.time_edge[k]));
       take[k] = full[k] && eval_q.far_real[k] && !cur_vis[k];
     end
 
@@ -471,7 +541,7 @@ module sbq_grow_eval #(
     logic below_any;
     below_any = 1'b0;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      if (ev.info.exists[k] && ev.support[k] < ev.info.weight[k]) below_any = 1'b1;
+      if (ev.info.exists[k] && ev.support[k] < weight_of(ev.info.time_edge[k])) below_any = 1'b1;
     end
     return below_any;
   endfunction
@@ -479,7 +549,7 @@ module sbq_grow_eval #(
   function automatic logic [Dirs-1:0] full_of(eval_t ev);
     logic [Dirs-1:0] bits;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      bits[k] = ev.write[k] && ev.support[k] == ev.info.weight[k];
+      bits[k] = ev.write[k] && ev.support[k] == weight_of(ev.info.time_edge[k]);
     end
     return bits;
   endfunction
@@ -605,6 +675,12 @@ module sbq_grow_eval #(
   // a scrub, a load and a growth write never meet
   writers_exclusive :
   assert property (@(posedge clk_i) $onehot0({scrub_valid_i, load_valid_i, write_valid_q}));
+
+  // the opposite-slot forwarding relies on distinct vertices in a pass
+  history_distinct :
+  assert property (@(posedge clk_i) eval_valid_q |->
+      !(hist_q.valid && hist_q.info.x == eval_q.x) &&
+      !(hist_old_q.valid && hist_old_q.info.x == eval_q.x));
 
   accept_evaluated :
   assert property (@(posedge clk_i) eval_accept_i |-> eval_valid_q);
