@@ -33,8 +33,11 @@ def apply(row, copy):
     target = copy / row["file"]
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
-    if not (0 <= index < len(lines)) or lines[index].strip() != row["old"]:
-        matches = [k for k, text in enumerate(lines) if text.strip() == row["old"]]
+    # alignment spaces change with formatting, so text is compared with its
+    # runs of white space collapsed
+    wanted = " ".join(row["old"].split())
+    if not (0 <= index < len(lines)) or " ".join(lines[index].split()) != wanted:
+        matches = [k for k, text in enumerate(lines) if " ".join(text.split()) == wanted]
         if len(matches) != 1:
             return False
         index = matches[0]
