@@ -16,11 +16,11 @@ export TMPDIR := /tmp
 BUILDS      := 3:4 5:4 7:4 11:4 17:4 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test elab mutants mutants-draw synth sanity clean
+.PHONY: all ci lint test elab formal mutants mutants-draw synth sanity clean
 
 all: ci
 
-ci: lint elab mutants test
+ci: lint elab formal mutants test
 
 # -----------------------------------------------------------------------------
 # lint
@@ -65,6 +65,29 @@ elab:
 	    opt_clean; \
 	    check -assert"; \
 	done
+
+# -----------------------------------------------------------------------------
+# formal: SymbiYosys proofs, every task must end in PASS
+# -----------------------------------------------------------------------------
+
+# file:task pairs, each with its own timeout in its .sby file
+FORMAL_TASKS ?= fuse_parity:bmc release_timing:prove sched_order:prove control:bmc
+FORMAL_JOBS  ?= 2
+
+formal:
+	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@echo $(FORMAL_TASKS) | tr ' ' '\n' | xargs -P $(FORMAL_JOBS) -I{} sh -c ' \
+	  file=$${1%%:*}; task=$${1##*:}; \
+	  sby -f -d $(BUILD)/formal/$${file}_$${task} dv/formal/$${file}.sby $$task \
+	    > $(BUILD)/formal/$${file}_$${task}.log 2>&1; \
+	  echo "formal $$file $$task: $$(cat $(BUILD)/formal/$${file}_$${task}/status 2>/dev/null \
+	    || echo ERROR)"' sh {}
+	@fail=0; for pair in $(FORMAL_TASKS); do \
+	  file=$${pair%%:*}; task=$${pair##*:}; \
+	  status=$$(cut -d' ' -f1 $(BUILD)/formal/$${file}_$${task}/status 2>/dev/null || echo ERROR); \
+	  if [ "$$status" != PASS ]; then echo "formal $$file $$task failed: $$status"; fail=1; fi; \
+	done; exit $$fail
 
 # -----------------------------------------------------------------------------
 # mutants

@@ -692,6 +692,17 @@ module sbq_checker #(
   a_chosen_not_retired :
   assert property (@(posedge clk_i) disable iff (!checking) reread_valid |-> !retired[d_chosen_q]);
 
+  // an engine result is taken once, and a final result waits for every copy
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine_assert
+    a_result_once :
+    assert property (@(posedge clk_i) disable iff (!checking)
+        accept[e] |-> !reported_q[result_i[e].win][e]);
+  end
+
+  a_final_after_copies :
+  assert property (@(posedge clk_i) disable iff (!checking)
+      pick_valid |-> (pending_q[pick_win] & ~retired) == '0);
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -762,6 +762,40 @@ module sbq_fuse #(
 
   comp_count_in_range :
   assert property (@(posedge clk_i) 32'(comp_count_q) <= CompDepth);
+
+  // cluster parity and flag, accumulated along the unions the unit decides
+  logic [Depth-1:0] shadow_parity_q;
+  logic [Depth-1:0] shadow_flag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_parity_q <= '0;
+      shadow_flag_q   <= '0;
+    end else if (clear_i) begin
+      shadow_parity_q <= '0;
+      shadow_flag_q   <= '0;
+    end else if (init_valid_i) begin
+      shadow_parity_q[vtx_addr(init_vtx_i)] <= 1'b1;
+    end else if (decide && !decide_find) begin
+      if (boundary) begin
+        shadow_flag_q[head_a.addr] <= 1'b1;
+      end else if (head_a.addr != head_b.addr) begin
+        shadow_parity_q[winner_addr] <= shadow_parity_q[head_a.addr] ^ shadow_parity_q[head_b.addr];
+        shadow_flag_q[winner_addr] <= shadow_flag_q[head_a.addr] | shadow_flag_q[head_b.addr];
+      end
+    end
+  end
+
+  // a root's parity is the XOR of its cluster's defects
+  root_parity :
+  assert property (@(posedge clk_i)
+      decide |-> head_a.data.parity == shadow_parity_q[head_a.addr] &&
+      (boundary || head_b.data.parity == shadow_parity_q[head_b.addr]));
+
+  root_flag :
+  assert property (@(posedge clk_i)
+      decide |-> head_a.data.flag == shadow_flag_q[head_a.addr] &&
+      (boundary || head_b.data.flag == shadow_flag_q[head_b.addr]));
 `endif
 
 endmodule

@@ -523,6 +523,33 @@ module sbq_release #(
   a_body_target :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) body_valid_i |-> used_q[body_rel_i])
   else $error("record body written to a free entry");
+
+  // a release lies at least two cycles and less than half the counter ahead
+  logic [CycleW-1:0] reserve_lead;
+
+  assign reserve_lead = reserve_i.release_cycle - cycle_q;
+
+  a_reserve_ahead :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   reserve_valid_i |-> reserve_lead >= CycleW'(2) && !reserve_lead[CycleW-1])
+  else $error("release cycle reserved too late");
+
+  a_strobe_on_fire :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) flip_strobe_o == fire_any_q)
+  else $error("strobe without a due record");
+
+  // every entry fires once, exactly in its release cycle
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_assert
+    a_fire_on_due :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                     fire_q[e] |-> due_q[e] == cycle_q && used_q[e] && !fired_q[e])
+    else $error("record released off its cycle or twice");
+
+    a_due_not_missed :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                     used_q[e] && !fired_q[e] && due_q[e] == cycle_q |-> fire_q[e])
+    else $error("record missed its release cycle");
+  end
 `endif
 
 endmodule

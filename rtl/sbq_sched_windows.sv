@@ -514,6 +514,12 @@ module sbq_sched_windows
   a_epoch_entry :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) epoch_valid_o |-> rel_free_i);
 
+  // one epoch per closing event, released L after its closing beat
+  a_epoch_at_close :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    epoch_valid_o |-> evt_valid_q && !(a_close && is_end) &&
+      epoch_o.release_cycle == evt_q.cycle + CycleW'(xcfg_q.latency));
+
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) is_first |-> !exp_active_q);
 

@@ -1,0 +1,561 @@
+// =============================================================================
+// sbq_control_formal.sv : window order and release proof harness
+// =============================================================================
+
+`include "sbq_typedef.svh"
+
+module sbq_control_formal (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // free round events
+    input logic                         evt_go_i,
+    input logic [                  1:0] evt_end_i,
+    input logic [                  1:0] evt_lag_i,
+    input logic [                  1:0] evt_count_x_i,
+    input logic [                  1:0] evt_count_z_i,
+    input logic [sbq_pkg::StampW-1:0]   evt_stamp_i,
+    input logic [                  1:0] cfg_c_i,
+    input logic [                  1:0] cfg_u_i,
+    input logic                         cfg_init_basis_i,
+    input logic                         cfg_readout_basis_i,
+
+    // free round buffer and engine behaviour
+    input logic [                  1:0] rd_req_ready_i,
+    input logic [                  1:0] scrubbed_i,
+    input logic [                  1:0] finish_i,
+    input logic                         overflow_i,
+    input logic [sbq_pkg::StepW-1:0]    grow_count_i,
+    input logic [                  7:0] fuse_check_i,
+    input logic [                  7:0] peel_sig_i,
+    input logic [                  8:0] data_mask_i,
+    input logic [                  7:0] cross_lo_i,
+    input logic [                  7:0] cross_hi_i,
+    input logic                         copy_differs_i
+);
+
+  import sbq_pkg::*;
+
+  localparam sbq_cfg_t Cfg = sbq_cfg(3, 2);
+  localparam int unsigned NumEngines = Cfg.NUM_ENGINES;
+  localparam int unsigned Entries = Cfg.WIN_ENTRIES;
+  localparam int unsigned WinW = Cfg.WIN_W;
+
+  `SBQ_TYPEDEF_ALL(Cfg)
+
+  // scaled rates at d = 3
+  localparam logic [LatencyW-1:0] Latency = LatencyW'(1440);
+  localparam logic [ BudgetW-1:0] Budget = BudgetW'(440);
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+
+  logic       [    CycleW-1:0] cycle;
+  logic                        evt_valid;
+  round_evt_t                  evt;
+  logic                        win_free;
+  logic       [           1:0] rd_req_valid;
+  rb_rd_req_t [           1:0] rd_req;
+  logic                        rb_rel_valid;
+  rb_range_t                   rb_rel;
+  logic                        epoch_valid;
+  epoch_t                      epoch;
+  logic                        rel_free;
+  logic       [ Cfg.REL_W-1:0] rel_free_id;
+  logic       [NumEngines-1:0] dispatch_valid;
+  dispatch_t                   dispatch;
+  logic       [NumEngines-1:0] abort;
+  logic       [NumEngines-1:0] eng_idle;
+  logic       [NumEngines-1:0] eng_ready;
+  logic       [NumEngines-1:0] result_valid;
+  result_t                     result         [NumEngines];
+  logic                        result_valid_list[NumEngines];
+  logic                        launch_valid;
+  win_info_t                   launch;
+  logic                        drop_valid;
+  logic       [ Cfg.ENG_W-1:0] drop_engine;
+  logic       [      WinW-1:0] drop_win;
+  logic                        final_valid;
+  logic       [      WinW-1:0] final_win;
+  final_t                      final_result;
+  logic       [NumEngines-1:0] retired;
+  logic       [   Entries-1:0] lo_ok;
+  logic       [   Entries-1:0] hi_ok;
+  logic       [      WinW-1:0] art_win;
+  logic       [   Cfg.VPL-1:0] art_lo;
+  logic       [   Cfg.VPL-1:0] art_hi;
+  win_flags_t                  carry;
+  logic                        clear_valid;
+  logic       [      WinW-1:0] clear_win;
+  logic                        sched_not_decoded;
+
+  // ===========================================================================
+  // Round events of d = 3 rounds sent back to back
+  // ===========================================================================
+
+  // A round packet at d = 3 is two beats, so events are at least two cycles
+  // apart. Configuration is free per experiment within the valid range.
+  logic                    active_q;
+  logic [RoundW-1:0]       round_q;
+  logic [Cfg.SLOT_W-1:0]   slot_q;
+  logic [Cfg.SLOT_W-1:0]   good_slot_q;
+  logic [RoundW-1:0]       good_round_q;
+  logic [             1:0] gap_q;
+  logic [             2:0] phase_q;
+  logic [             2:0] phase_last_q;
+  logic [CycleW-1:0]       last_close_q;
+  logic                    closed_once_q;
+  logic                    evt_round;
+  logic                    evt_closing;
+  logic                    evt_abort;
+  logic                    evt_fixes_close;
+  logic [Cfg.SLOT_W-1:0]   slot_next;
+  logic [CycleW-1:0]       evt_cycle;
+
+  assign evt_round   = evt_go_i && evt_end_i == 2'd0;
+  assign evt_closing = evt_go_i && evt_end_i == 2'd1;
+  assign evt_abort   = evt_go_i && evt_end_i == 2'd2;
+  assign slot_next   = (slot_q == Cfg.SLOT_W'(Cfg.RING_SLOTS - 1)) ? '0 : slot_q + 1'b1;
+  assign evt_cycle   = evt_abort ? cycle - CycleW'(1) : cycle - CycleW'(evt_lag_i) - CycleW'(1);
+
+  // an event closes an epoch at every A close and at the end of an experiment
+  assign evt_fixes_close = evt_go_i && (evt_end_i != 2'd0 ||
+                                        (active_q && phase_q == phase_last_q) ||
+                                        (!active_q && phase_last_q == 3'd0));
+
+  always_comb begin
+    evt              = '0;
+    evt.kind         = evt_abort ? EvtAbort : evt_closing ? EvtClosing : EvtRound;
+    evt.first        = !active_q;
+    evt.round        = evt_abort ? good_round_q : active_q ? round_q : '0;
+    evt.slot         = evt_abort ? good_slot_q : slot_q;
+    evt.cycle        = evt_cycle;
+    evt.stamp        = evt_stamp_i;
+    evt.count_x      = (Cfg.PLAQ_W + 1)'(evt_count_x_i);
+    evt.count_z      = (Cfg.PLAQ_W + 1)'(evt_count_z_i);
+    evt.xcfg         = '0;
+    evt.xcfg.d       = DistW'(3);
+    evt.xcfg.c       = DistW'(cfg_c_i);
+    evt.xcfg.u       = DistW'(cfg_u_i);
+    evt.xcfg.w_space = WeightW'(2);
+    evt.xcfg.w_time  = WeightW'(2);
+    evt.xcfg.latency = Latency;
+    evt.xcfg.budget  = Budget;
+    evt.xcfg.init_basis    = basis_e'(cfg_init_basis_i);
+    evt.xcfg.readout_basis = basis_e'(cfg_readout_basis_i);
+  end
+
+  assign evt_valid = evt_go_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= 1'b0;
+      round_q       <= '0;
+      slot_q        <= '0;
+      good_slot_q   <= '0;
+      good_round_q  <= '0;
+      gap_q         <= '0;
+      phase_q       <= '0;
+      phase_last_q  <= '0;
+      last_close_q  <= '0;
+      closed_once_q <= 1'b0;
+    end else begin
+      gap_q <= (gap_q == 2'd3) ? gap_q : gap_q + 2'd1;
+      if (evt_go_i) gap_q <= '0;
+      if (evt_fixes_close) begin
+        last_close_q  <= evt_cycle;
+        closed_once_q <= 1'b1;
+      end
+      if (evt_round) begin
+        active_q     <= 1'b1;
+        round_q      <= (active_q ? round_q : '0) + 1'b1;
+        slot_q       <= slot_next;
+        good_slot_q  <= slot_q;
+        good_round_q <= active_q ? round_q : '0;
+        if (!active_q) begin
+          phase_last_q <= 3'(cfg_c_i) + 3'(cfg_u_i) - 3'd1;
+          phase_q      <= (3'(cfg_c_i) + 3'(cfg_u_i) == 3'd1) ? '0 : 3'd1;
+        end else begin
+          phase_q <= (phase_q == phase_last_q) ? '0 : phase_q + 3'd1;
+        end
+      end
+      if (evt_closing) begin
+        active_q <= 1'b0;
+        slot_q   <= slot_next;
+      end
+      if (evt_abort) active_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Units under proof
+  // ===========================================================================
+
+  sbq_scheduler #(
+      .Cfg        (Cfg),
+      .round_evt_t(round_evt_t),
+      .dispatch_t (dispatch_t),
+      .win_info_t (win_info_t),
+      .epoch_t    (epoch_t),
+      .rb_rd_req_t(rb_rd_req_t),
+      .rb_range_t (rb_range_t)
+  ) u_scheduler (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .evt_valid_i     (evt_valid),
+      .evt_i           (evt),
+      .win_free_o      (win_free),
+      .cycle_i         (cycle),
+      .rd_req_valid_o  (rd_req_valid),
+      .rd_req_ready_i  (rd_req_ready_i),
+      .rd_req_o        (rd_req),
+      .rel_valid_o     (rb_rel_valid),
+      .rel_o           (rb_rel),
+      .epoch_valid_o   (epoch_valid),
+      .epoch_o         (epoch),
+      .rel_free_i      (rel_free),
+      .rel_free_id_i   (rel_free_id),
+      .dispatch_valid_o(dispatch_valid),
+      .dispatch_o      (dispatch),
+      .abort_o         (abort),
+      .idle_i          (eng_idle),
+      .ready_i         (eng_ready),
+      .result_valid_i  (result_valid),
+      .launch_valid_o  (launch_valid),
+      .launch_o        (launch),
+      .drop_valid_o    (drop_valid),
+      .drop_engine_o   (drop_engine),
+      .drop_win_o      (drop_win),
+      .final_valid_i   (final_valid),
+      .final_win_i     (final_win),
+      .retired_i       (retired),
+      .lo_ok_i         (lo_ok),
+      .hi_ok_i         (hi_ok),
+      .art_win_o       (art_win),
+      .art_lo_i        (art_lo),
+      .art_hi_i        (art_hi),
+      .carry_i         (carry),
+      .clear_valid_o   (clear_valid),
+      .clear_win_o     (clear_win),
+      .eng_en_i        ('1),
+      .not_decoded_o   (sched_not_decoded)
+  );
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine
+    result_t payload;
+
+    // the second engine's copy differs when the solver says so
+    always_comb begin
+      payload            = '0;
+      payload.overflow   = overflow_i;
+      payload.steps      = grow_count_i;
+      payload.grow_count = grow_count_i;
+      payload.fuse_check = CheckW'(fuse_check_i);
+      payload.peel_sig   = CheckW'(peel_sig_i) ^ CheckW'(e == 1 && copy_differs_i);
+      payload.data_mask  = data_mask_i;
+      payload.cross_lo   = cross_lo_i;
+      payload.cross_hi   = cross_hi_i;
+    end
+
+    sbq_engine_abstract #(
+        .Cfg       (Cfg),
+        .dispatch_t(dispatch_t),
+        .result_t  (result_t)
+    ) u_engine (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .ready_o         (eng_ready[e]),
+        .idle_o          (eng_idle[e]),
+        .dispatch_valid_i(dispatch_valid[e]),
+        .dispatch_i      (dispatch),
+        .abort_i         (abort[e]),
+        .result_valid_o  (result_valid[e]),
+        .result_o        (result[e]),
+        .scrubbed_i      (scrubbed_i[e]),
+        .finish_i        (finish_i[e]),
+        .payload_i       (payload)
+    );
+
+    assign result_valid_list[e] = result_valid[e];
+  end
+
+  // checker statistics and the error buffer are not part of these properties
+  logic                stat_window;
+  logic                stat_duplicated;
+  logic                stat_voted;
+  logic                stat_overflow;
+  logic                stat_not_decoded;
+  logic                stat_mismatch;
+  logic                stat_retired;
+  logic                last_err_valid;
+  logic [LastErrW-1:0] last_err;
+
+  sbq_checker #(
+      .Cfg       (Cfg),
+      .result_t  (result_t),
+      .win_info_t(win_info_t),
+      .final_t   (final_t)
+  ) u_checker (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .result_valid_i    (result_valid_list),
+      .result_i          (result),
+      .launch_valid_i    (launch_valid),
+      .launch_i          (launch),
+      .drop_valid_i      (drop_valid),
+      .drop_engine_i     (drop_engine),
+      .drop_win_i        (drop_win),
+      .final_valid_o     (final_valid),
+      .final_win_o       (final_win),
+      .final_o           (final_result),
+      .retired_o         (retired),
+      .eng_en_i          ('1),
+      .retire_i          ('0),
+      .stat_window_o     (stat_window),
+      .stat_duplicated_o (stat_duplicated),
+      .stat_voted_o      (stat_voted),
+      .stat_overflow_o   (stat_overflow),
+      .stat_not_decoded_o(stat_not_decoded),
+      .stat_mismatch_o   (stat_mismatch),
+      .stat_retired_o    (stat_retired),
+      .last_err_valid_o  (last_err_valid),
+      .last_err_o        (last_err)
+  );
+
+  sbq_handoff #(
+      .Cfg    (Cfg),
+      .final_t(final_t)
+  ) u_handoff (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .final_valid_i(final_valid),
+      .final_i      (final_result),
+      .clear_valid_i(clear_valid),
+      .clear_win_i  (clear_win),
+      .lo_ok_o      (lo_ok),
+      .hi_ok_o      (hi_ok),
+      .art_win_i    (art_win),
+      .art_lo_o     (art_lo),
+      .art_hi_o     (art_hi),
+      .carry_o      (carry)
+  );
+
+  // The release timer supplies the cycle counter and the free entries. The
+  // record body is not written here, and its timing is proved on its own.
+  logic              query_ok;
+  logic              cmt_tvalid;
+  logic [DataW-1:0]  cmt_tdata;
+  logic              cmt_tlast;
+  logic              cmt_tuser;
+  logic              strobe;
+  logic [       1:0] flip;
+  logic              rel_late;
+  logic              rel_incomplete;
+  logic              rel_overlap;
+
+  sbq_release #(
+      .Cfg    (Cfg),
+      .epoch_t(epoch_t)
+  ) u_release (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cycle_o        (cycle),
+      .query_valid_i  (1'b0),
+      .query_time_i   ('0),
+      .query_ok_o     (query_ok),
+      .free_o         (rel_free),
+      .free_id_o      (rel_free_id),
+      .reserve_valid_i(epoch_valid),
+      .reserve_i      (epoch),
+      .body_valid_i   (1'b0),
+      .body_rel_i     ('0),
+      .body_beat_i    ('0),
+      .body_data_i    ('0),
+      .done_valid_i   (1'b0),
+      .done_rel_i     ('0),
+      .done_flip_i    ('0),
+      .m_axis_tvalid_o(cmt_tvalid),
+      .m_axis_tready_i(1'b1),
+      .m_axis_tdata_o (cmt_tdata),
+      .m_axis_tlast_o (cmt_tlast),
+      .m_axis_tuser_o (cmt_tuser),
+      .flip_strobe_o  (strobe),
+      .flip_o         (flip),
+      .late_o         (rel_late),
+      .incomplete_o   (rel_incomplete),
+      .overlap_o      (rel_overlap)
+  );
+
+  // ===========================================================================
+  // Reference bookkeeping
+  // ===========================================================================
+
+  // masks handed off per entry, entries held by a B or F window, windows
+  // launched and waiting for their final result
+  logic [Entries-1:0] lo_written_q;
+  logic [Entries-1:0] hi_written_q;
+  logic [Entries-1:0] held_q;
+  logic [Entries-1:0] waiting_q;
+  logic               write_lo;
+  logic               write_hi;
+  logic [   WinW-1:0] lo_target;
+  logic [   WinW-1:0] hi_target;
+  logic               final_other;
+
+  assign write_lo    = final_valid && final_result.info.kind == WinA &&
+                       final_result.info.hi_target_en;
+  assign write_hi    = final_valid && final_result.info.kind == WinA &&
+                       final_result.info.lo_target_en;
+  assign lo_target   = final_result.info.hi_target;
+  assign hi_target   = final_result.info.lo_target;
+  assign final_other = final_valid && final_result.info.kind != WinA;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lo_written_q <= '0;
+      hi_written_q <= '0;
+      held_q       <= '0;
+      waiting_q    <= '0;
+    end else begin
+      for (int w = 0; w < Entries; w++) begin
+        if (clear_valid && clear_win == WinW'(w)) begin
+          lo_written_q[w] <= 1'b0;
+          hi_written_q[w] <= 1'b0;
+          held_q[w]       <= 1'b1;
+        end
+        if (final_other && final_win == WinW'(w)) held_q[w] <= 1'b0;
+        if (write_lo && lo_target == WinW'(w)) lo_written_q[w] <= 1'b1;
+        if (write_hi && hi_target == WinW'(w)) hi_written_q[w] <= 1'b1;
+        if (launch_valid && launch.win == WinW'(w)) waiting_q[w] <= 1'b1;
+        if (final_valid && final_win == WinW'(w)) waiting_q[w] <= 1'b0;
+      end
+    end
+  end
+
+  // copies still running and not withdrawn, per engine
+  logic [NumEngines-1:0] copy_live_q;
+  logic [      WinW-1:0] copy_win_q[NumEngines];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_live_q <= '0;
+      for (int e = 0; e < NumEngines; e++) copy_win_q[e] <= '0;
+    end else begin
+      for (int e = 0; e < NumEngines; e++) begin
+        if (result_valid[e] || abort[e]) copy_live_q[e] <= 1'b0;
+        if (dispatch_valid[e]) begin
+          copy_live_q[e] <= 1'b1;
+          copy_win_q[e]  <= dispatch.win;
+        end
+      end
+    end
+  end
+
+  function automatic logic [NumEngines-1:0] copy_live_on(logic [WinW-1:0] win);
+    logic [NumEngines-1:0] live;
+    for (int e = 0; e < NumEngines; e++) live[e] = copy_live_q[e] && copy_win_q[e] == win;
+    return live;
+  endfunction
+
+  // expected release cycles of the epochs still to be reserved, in order
+  localparam int unsigned CloseDepth = 4;
+
+  logic [CloseDepth-1:0][CycleW-1:0] close_due_q;
+  logic [CloseDepth-1:0]             close_end_q;
+  logic [             2:0]           close_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_due_q   <= '0;
+      close_end_q   <= '0;
+      close_count_q <= '0;
+    end else begin
+      if (epoch_valid) begin
+        for (int k = 0; k < CloseDepth - 1; k++) begin
+          close_due_q[k] <= close_due_q[k+1];
+          close_end_q[k] <= close_end_q[k+1];
+        end
+      end
+      if (evt_fixes_close) begin
+        close_due_q[close_count_q-3'(epoch_valid)] <= evt_cycle + CycleW'(Latency);
+        close_end_q[close_count_q-3'(epoch_valid)] <= evt_end_i != 2'd0;
+      end
+      close_count_q <= close_count_q + 3'(evt_fixes_close) - 3'(epoch_valid);
+    end
+  end
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  always @* begin
+    if (first_q) assume (!rst_ni);
+    if (!first_q) assume (rst_ni);
+    if (evt_go_i) begin
+      // ingest admission: table entries, a release entry, the packet length
+      assume (win_free && rel_free && gap_q >= 2'd1);
+      assume (evt_end_i != 2'd3);
+      if (!active_q) assume (evt_end_i == 2'd0 && cfg_c_i != '0 && cfg_u_i != '0);
+      // release spacing, R_MAX = 14 beats at D_MAX 3
+      if (evt_fixes_close && closed_once_q) begin
+        assume (evt_cycle - last_close_q >= CycleW'(Cfg.R_MAX));
+      end
+    end
+    assume (close_count_q < 3'(CloseDepth));
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !first_q) begin
+      // B waits for both crossing masks, F after an A window for the lower one
+      if (launch_valid && launch.kind == WinB) begin
+        b_after_both : assert (lo_written_q[launch.win] && hi_written_q[launch.win]);
+      end
+      if (launch_valid && launch.kind == WinF && launch.first_round != '0) begin
+        f_after_lower : assert (lo_written_q[launch.win]);
+      end
+      if (dispatch_valid != '0 && dispatch.kind == WinB) begin
+        b_dispatch_after_both : assert (lo_written_q[dispatch.win] && hi_written_q[dispatch.win]);
+      end
+
+      // every handed-off mask lands once in a held B or F slot
+      if (write_lo) begin
+        lo_mask_once : assert ((held_q[lo_target] && !lo_written_q[lo_target]) ||
+                               (clear_valid && clear_win == lo_target));
+      end
+      if (write_hi) begin
+        hi_mask_once : assert ((held_q[hi_target] && !hi_written_q[hi_target]) ||
+                               (clear_valid && clear_win == hi_target));
+      end
+
+      // one final result per launch, after every live copy has reported
+      if (final_valid) begin
+        final_once : assert (waiting_q[final_win]);
+        final_after_copies : assert (copy_live_on(final_win) == '0);
+      end
+
+      // each epoch is reserved once, for L after its closing beat
+      if (epoch_valid) begin
+        epoch_once : assert (close_count_q != '0);
+        epoch_at_latency : assert (epoch.release_cycle == close_due_q[0]);
+        epoch_final : assert (epoch.final_epoch == close_end_q[0]);
+      end
+
+      // reachability of the checked cases
+      reach_a_final : cover (final_valid && final_result.info.kind == WinA);
+      reach_b_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinB);
+      reach_f_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinF &&
+                                lo_written_q[dispatch.win]);
+      reach_duplicated : cover (dispatch_valid == 2'b11);
+    end
+  end
+
+endmodule
