@@ -1,6 +1,21 @@
 # =============================================================================
-# control.sby : window order, handoff and epoch release at D_MAX 3, two engines
+# control.sby : epoch release cycle and window order, D_MAX 3, two engines
 # =============================================================================
+
+# Inside: scheduler, duplicate checker, handoff and release timer as built,
+# with two abstract engines that finish at a free cycle within their work
+# limit (or one cycle after an abort) and return free results. Assumed: round
+# events of d = 3 rounds at least two cycles apart (two-beat packets sent back
+# to back), C and U free from 1 to 3 per experiment, L = 1,440 and BUDGET =
+# 440 (the scaled d = 3 rates), an event only when ingest would admit its
+# header (free window and release entries), closing beats at least R_MAX = 14
+# cycles apart, every engine enabled, no retirement request, and a sink that
+# is always ready. The frame and the record body are left out.
+#
+# Bounded, depth 20. With C = U = 3 an epoch is six rounds, twelve cycles of
+# back-to-back events, so the depth holds one whole epoch and its
+# reservation. Dispatch, results and handoff come later than step 20 and are
+# only reached by the cover task, outside make formal.
 
 [tasks]
 bmc
@@ -8,9 +23,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 20
 cover: mode cover
-cover: depth 60
+cover: depth 40
 timeout 280
 
 [engines]

@@ -1,6 +1,17 @@
 # =============================================================================
-# release_timing.sby : release cycle of a reserved record at D_MAX 3
+# release_timing.sby : release cycle of every reserved record, D_MAX 3
 # =============================================================================
+
+# Inside: the release timer as built, with the invariants of
+# sbq_release_props.sv bound into it. Assumed: a reservation takes the entry
+# offered as free, lies 2 to 2^31 - 1 cycles ahead, keeps R_MAX = 14 cycles
+# from every pending release, and has 2 or 4 sections at d = 3. Spacing
+# queries, completion and the sink are free, and the record body is never
+# written.
+#
+# bmc is bounded at depth 24 from reset, so releases up to 22 cycles ahead
+# are followed to their strobe. prove (k-induction) stays undecided within
+# its timeout, so make formal runs only bmc.
 
 [tasks]
 prove
@@ -8,17 +19,21 @@ bmc
 
 [options]
 prove: mode prove
+prove: depth 3
 bmc: mode bmc
 bmc: depth 24
 timeout 240
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 bmc: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_release.sv sbq_release_formal.sv --top sbq_release_formal
+prove: read_slang -DSYNTHESIS -DSBQ_FORMAL_INDUCTION sbq_pkg.sv sbq_ram_1r1w.sv sbq_release.sv sbq_release_props.sv sbq_release_formal.sv --top sbq_release_formal
+bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_release.sv sbq_release_props.sv sbq_release_formal.sv --top sbq_release_formal
 prep -top sbq_release_formal
+# The record body RAM is never written here, so its read data is left free.
+cutpoint t:$mem_v2
 async2sync
 memory_map
 opt -fast
@@ -29,4 +44,5 @@ rtl/sbq_assert.svh
 rtl/sbq_typedef.svh
 rtl/sbq_ram_1r1w.sv
 rtl/sbq_release.sv
+dv/formal/sbq_release_props.sv
 dv/formal/sbq_release_formal.sv

@@ -9,29 +9,29 @@ module sbq_control_formal (
     input logic rst_ni,
 
     // free round events
-    input logic                         evt_go_i,
-    input logic [                  1:0] evt_end_i,
-    input logic [                  1:0] evt_lag_i,
-    input logic [                  1:0] evt_count_x_i,
-    input logic [                  1:0] evt_count_z_i,
-    input logic [sbq_pkg::StampW-1:0]   evt_stamp_i,
-    input logic [                  1:0] cfg_c_i,
-    input logic [                  1:0] cfg_u_i,
-    input logic                         cfg_init_basis_i,
-    input logic                         cfg_readout_basis_i,
+    input logic                       evt_go_i,
+    input logic [                1:0] evt_end_i,
+    input logic [                1:0] evt_lag_i,
+    input logic [                1:0] evt_count_x_i,
+    input logic [                1:0] evt_count_z_i,
+    input logic [sbq_pkg::StampW-1:0] evt_stamp_i,
+    input logic [                1:0] cfg_c_i,
+    input logic [                1:0] cfg_u_i,
+    input logic                       cfg_init_basis_i,
+    input logic                       cfg_readout_basis_i,
 
     // free round buffer and engine behaviour
-    input logic [                  1:0] rd_req_ready_i,
-    input logic [                  1:0] scrubbed_i,
-    input logic [                  1:0] finish_i,
-    input logic                         overflow_i,
-    input logic [sbq_pkg::StepW-1:0]    grow_count_i,
-    input logic [                  7:0] fuse_check_i,
-    input logic [                  7:0] peel_sig_i,
-    input logic [                  8:0] data_mask_i,
-    input logic [                  7:0] cross_lo_i,
-    input logic [                  7:0] cross_hi_i,
-    input logic                         copy_differs_i
+    input logic [               1:0] rd_req_ready_i,
+    input logic [               1:0] scrubbed_i,
+    input logic [               1:0] finish_i,
+    input logic                      overflow_i,
+    input logic [sbq_pkg::StepW-1:0] grow_count_i,
+    input logic [               7:0] fuse_check_i,
+    input logic [               7:0] peel_sig_i,
+    input logic [               8:0] data_mask_i,
+    input logic [               7:0] cross_lo_i,
+    input logic [               7:0] cross_hi_i,
+    input logic                      copy_differs_i
 );
 
   import sbq_pkg::*;
@@ -45,7 +45,7 @@ module sbq_control_formal (
 
   // scaled rates at d = 3
   localparam logic [LatencyW-1:0] Latency = LatencyW'(1440);
-  localparam logic [ BudgetW-1:0] Budget = BudgetW'(440);
+  localparam logic [BudgetW-1:0] Budget = BudgetW'(440);
 
   // ===========================================================================
   // Declarations
@@ -69,8 +69,8 @@ module sbq_control_formal (
   logic       [NumEngines-1:0] eng_idle;
   logic       [NumEngines-1:0] eng_ready;
   logic       [NumEngines-1:0] result_valid;
-  result_t                     result         [NumEngines];
-  logic                        result_valid_list[NumEngines];
+  result_t                     result            [NumEngines];
+  logic                        result_valid_list [NumEngines];
   logic                        launch_valid;
   win_info_t                   launch;
   logic                        drop_valid;
@@ -96,28 +96,28 @@ module sbq_control_formal (
 
   // A round packet at d = 3 is two beats, so events are at least two cycles
   // apart. Configuration is free per experiment within the valid range.
-  logic                    active_q;
-  logic [RoundW-1:0]       round_q;
-  logic [Cfg.SLOT_W-1:0]   slot_q;
-  logic [Cfg.SLOT_W-1:0]   good_slot_q;
-  logic [RoundW-1:0]       good_round_q;
-  logic [             1:0] gap_q;
-  logic [             2:0] phase_q;
-  logic [             2:0] phase_last_q;
-  logic [CycleW-1:0]       last_close_q;
-  logic                    closed_once_q;
-  logic                    evt_round;
-  logic                    evt_closing;
-  logic                    evt_abort;
-  logic                    evt_fixes_close;
-  logic [Cfg.SLOT_W-1:0]   slot_next;
-  logic [CycleW-1:0]       evt_cycle;
+  logic                        active_q;
+  logic       [    RoundW-1:0] round_q;
+  logic       [Cfg.SLOT_W-1:0] slot_q;
+  logic       [Cfg.SLOT_W-1:0] good_slot_q;
+  logic       [    RoundW-1:0] good_round_q;
+  logic       [           1:0] gap_q;
+  logic       [           2:0] phase_q;
+  logic       [           2:0] phase_last_q;
+  logic       [    CycleW-1:0] last_close_q;
+  logic                        closed_once_q;
+  logic                        evt_round;
+  logic                        evt_closing;
+  logic                        evt_abort;
+  logic                        evt_fixes_close;
+  logic       [Cfg.SLOT_W-1:0] slot_next;
+  logic       [    CycleW-1:0] evt_cycle;
 
-  assign evt_round   = evt_go_i && evt_end_i == 2'd0;
+  assign evt_round = evt_go_i && evt_end_i == 2'd0;
   assign evt_closing = evt_go_i && evt_end_i == 2'd1;
-  assign evt_abort   = evt_go_i && evt_end_i == 2'd2;
-  assign slot_next   = (slot_q == Cfg.SLOT_W'(Cfg.RING_SLOTS - 1)) ? '0 : slot_q + 1'b1;
-  assign evt_cycle   = evt_abort ? cycle - CycleW'(1) : cycle - CycleW'(evt_lag_i) - CycleW'(1);
+  assign evt_abort = evt_go_i && evt_end_i == 2'd2;
+  assign slot_next = (slot_q == Cfg.SLOT_W'(Cfg.RING_SLOTS - 1)) ? '0 : slot_q + 1'b1;
+  assign evt_cycle = evt_abort ? cycle - CycleW'(1) : cycle - CycleW'(evt_lag_i) - CycleW'(1);
 
   // an event closes an epoch at every A close and at the end of an experiment
   assign evt_fixes_close = evt_go_i && (evt_end_i != 2'd0 ||
@@ -125,23 +125,23 @@ module sbq_control_formal (
                                         (!active_q && phase_last_q == 3'd0));
 
   always_comb begin
-    evt              = '0;
-    evt.kind         = evt_abort ? EvtAbort : evt_closing ? EvtClosing : EvtRound;
-    evt.first        = !active_q;
-    evt.round        = evt_abort ? good_round_q : active_q ? round_q : '0;
-    evt.slot         = evt_abort ? good_slot_q : slot_q;
-    evt.cycle        = evt_cycle;
-    evt.stamp        = evt_stamp_i;
-    evt.count_x      = (Cfg.PLAQ_W + 1)'(evt_count_x_i);
-    evt.count_z      = (Cfg.PLAQ_W + 1)'(evt_count_z_i);
-    evt.xcfg         = '0;
-    evt.xcfg.d       = DistW'(3);
-    evt.xcfg.c       = DistW'(cfg_c_i);
-    evt.xcfg.u       = DistW'(cfg_u_i);
-    evt.xcfg.w_space = WeightW'(2);
-    evt.xcfg.w_time  = WeightW'(2);
-    evt.xcfg.latency = Latency;
-    evt.xcfg.budget  = Budget;
+    evt                    = '0;
+    evt.kind               = evt_abort ? EvtAbort : evt_closing ? EvtClosing : EvtRound;
+    evt.first              = !active_q;
+    evt.round              = evt_abort ? good_round_q : active_q ? round_q : '0;
+    evt.slot               = evt_abort ? good_slot_q : slot_q;
+    evt.cycle              = evt_cycle;
+    evt.stamp              = evt_stamp_i;
+    evt.count_x            = (Cfg.PLAQ_W + 1)'(evt_count_x_i);
+    evt.count_z            = (Cfg.PLAQ_W + 1)'(evt_count_z_i);
+    evt.xcfg               = '0;
+    evt.xcfg.d             = DistW'(3);
+    evt.xcfg.c             = DistW'(cfg_c_i);
+    evt.xcfg.u             = DistW'(cfg_u_i);
+    evt.xcfg.w_space       = WeightW'(2);
+    evt.xcfg.w_time        = WeightW'(2);
+    evt.xcfg.latency       = Latency;
+    evt.xcfg.budget        = Budget;
     evt.xcfg.init_basis    = basis_e'(cfg_init_basis_i);
     evt.xcfg.readout_basis = basis_e'(cfg_readout_basis_i);
   end
@@ -343,16 +343,16 @@ module sbq_control_formal (
 
   // The release timer supplies the cycle counter and the free entries. The
   // record body is not written here, and its timing is proved on its own.
-  logic              query_ok;
-  logic              cmt_tvalid;
-  logic [DataW-1:0]  cmt_tdata;
-  logic              cmt_tlast;
-  logic              cmt_tuser;
-  logic              strobe;
-  logic [       1:0] flip;
-  logic              rel_late;
-  logic              rel_incomplete;
-  logic              rel_overlap;
+  logic             query_ok;
+  logic             cmt_tvalid;
+  logic [DataW-1:0] cmt_tdata;
+  logic             cmt_tlast;
+  logic             cmt_tuser;
+  logic             strobe;
+  logic [      1:0] flip;
+  logic             rel_late;
+  logic             rel_incomplete;
+  logic             rel_overlap;
 
   sbq_release #(
       .Cfg    (Cfg),
@@ -403,12 +403,10 @@ module sbq_control_formal (
   logic [   WinW-1:0] hi_target;
   logic               final_other;
 
-  assign write_lo    = final_valid && final_result.info.kind == WinA &&
-                       final_result.info.hi_target_en;
-  assign write_hi    = final_valid && final_result.info.kind == WinA &&
-                       final_result.info.lo_target_en;
-  assign lo_target   = final_result.info.hi_target;
-  assign hi_target   = final_result.info.lo_target;
+  assign write_lo = final_valid && final_result.info.kind == WinA && final_result.info.hi_target_en;
+  assign write_hi = final_valid && final_result.info.kind == WinA && final_result.info.lo_target_en;
+  assign lo_target = final_result.info.hi_target;
+  assign hi_target = final_result.info.lo_target;
   assign final_other = final_valid && final_result.info.kind != WinA;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -435,7 +433,7 @@ module sbq_control_formal (
 
   // copies still running and not withdrawn, per engine
   logic [NumEngines-1:0] copy_live_q;
-  logic [      WinW-1:0] copy_win_q[NumEngines];
+  logic [      WinW-1:0] copy_win_q  [NumEngines];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -463,7 +461,7 @@ module sbq_control_formal (
 
   logic [CloseDepth-1:0][CycleW-1:0] close_due_q;
   logic [CloseDepth-1:0]             close_end_q;
-  logic [             2:0]           close_count_q;
+  logic [           2:0]             close_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -528,11 +526,13 @@ module sbq_control_formal (
 
       // every handed-off mask lands once in a held B or F slot
       if (write_lo) begin
-        lo_mask_once : assert ((held_q[lo_target] && !lo_written_q[lo_target]) ||
+        lo_mask_once :
+        assert ((held_q[lo_target] && !lo_written_q[lo_target]) ||
                                (clear_valid && clear_win == lo_target));
       end
       if (write_hi) begin
-        hi_mask_once : assert ((held_q[hi_target] && !hi_written_q[hi_target]) ||
+        hi_mask_once :
+        assert ((held_q[hi_target] && !hi_written_q[hi_target]) ||
                                (clear_valid && clear_win == hi_target));
       end
 
@@ -550,10 +550,13 @@ module sbq_control_formal (
       end
 
       // reachability of the checked cases
+      reach_epoch_1 : cover (epoch_valid && epoch.epoch == EpochW'(1));
+      reach_final_epoch : cover (epoch_valid && epoch.final_epoch && epoch.epoch != '0);
+      reach_a_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinA);
       reach_a_final : cover (final_valid && final_result.info.kind == WinA);
       reach_b_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinB);
-      reach_f_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinF &&
-                                lo_written_q[dispatch.win]);
+      reach_f_dispatch :
+      cover (dispatch_valid != '0 && dispatch.kind == WinF && lo_written_q[dispatch.win]);
       reach_duplicated : cover (dispatch_valid == 2'b11);
     end
   end

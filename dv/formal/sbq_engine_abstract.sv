@@ -33,12 +33,12 @@ module sbq_engine_abstract #(
   // Copy state
   // ===========================================================================
 
-  logic                     busy_q;
-  logic                     scrub_q;
-  logic [Cfg.WIN_W-1:0]     win_q;
-  logic [  BudgetW-1:0]     limit_q;
-  logic [  BudgetW-1:0]     used_q;
-  logic                     done;
+  logic                 busy_q;
+  logic                 scrub_q;
+  logic [Cfg.WIN_W-1:0] win_q;
+  logic [  BudgetW-1:0] limit_q;
+  logic [  BudgetW-1:0] used_q;
+  logic                 done;
 
   // A copy ends when the solver says so, at its work limit at the latest, or
   // in the cycle after an abort.
@@ -58,11 +58,11 @@ module sbq_engine_abstract #(
       if (scrubbed_i) ready_o <= 1'b1;
       result_valid_o <= done;
       if (done) begin
-        busy_q           <= 1'b0;
-        scrub_q          <= 1'b1;
-        result_o         <= payload_i;
-        result_o.win     <= win_q;
-        result_o.aborted <= abort_i;
+        busy_q            <= 1'b0;
+        scrub_q           <= 1'b1;
+        result_o          <= payload_i;
+        result_o.win      <= win_q;
+        result_o.aborted  <= abort_i;
         result_o.backstop <= 1'b0;
       end else if (busy_q) begin
         used_q <= used_q + BudgetW'(1);

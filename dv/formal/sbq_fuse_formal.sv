@@ -107,16 +107,16 @@ module sbq_fuse_formal (
   // Unit under proof
   // ===========================================================================
 
-  fuse_edge_t fuse_edge;
-  logic       find_rsp_valid;
-  vtx_t       find_rsp_root;
-  logic       find_rsp_parity;
-  logic       find_rsp_flag;
+  fuse_edge_t                    fuse_edge;
+  logic                          find_rsp_valid;
+  vtx_t                          find_rsp_root;
+  logic                          find_rsp_parity;
+  logic                          find_rsp_flag;
   // tree edges, odd count and checksum are not part of this property
-  logic       tree_valid;
-  fuse_edge_t tree_edge;
-  logic [Cfg.DEFECT_W-1:0] odd;
-  logic [CheckW-1:0] fuse_check;
+  logic                          tree_valid;
+  fuse_edge_t                    tree_edge;
+  logic       [Cfg.DEFECT_W-1:0] odd;
+  logic       [      CheckW-1:0] fuse_check;
 
   assign fuse_edge.x            = index_vtx(fuse_x_index_i);
   assign fuse_edge.dir          = dir_e'(fuse_dir_i);
@@ -306,6 +306,8 @@ module sbq_fuse_formal (
         root_parity : assert (expect_count_q != '0 && find_rsp_parity == expect_q[0].parity);
         root_flag : assert (find_rsp_flag == expect_q[0].flag);
         root_in_cluster : assert (root_legal && expect_q[0].members[root_index]);
+        reach_pair : cover (expect_q[0].members == 4'b0011 && expect_q[0].parity);
+        reach_four : cover (expect_q[0].members == 4'b1111 && !expect_q[0].parity);
       end
     end
   end

@@ -9,18 +9,17 @@ module sbq_release_formal (
     input logic rst_ni,
 
     // free stimulus
-    input logic                         query_valid_i,
-    input logic [sbq_pkg::CycleW-1:0]   query_time_i,
-    input logic                         reserve_valid_i,
-    input logic [sbq_pkg::CycleW-1:0]   reserve_lead_i,
-    input logic [sbq_pkg::EpochW-1:0]   reserve_epoch_i,
-    input logic [                  2:0] reserve_sections_i,
-    input logic                         reserve_final_i,
-    input logic                         reserve_track_i,
-    input logic                         done_valid_i,
-    input logic [                  2:0] done_rel_i,
-    input logic [                  1:0] done_flip_i,
-    input logic                         m_axis_tready_i
+    input logic                       query_valid_i,
+    input logic [sbq_pkg::CycleW-1:0] query_time_i,
+    input logic                       reserve_valid_i,
+    input logic [sbq_pkg::CycleW-1:0] reserve_lead_i,
+    input logic [sbq_pkg::EpochW-1:0] reserve_epoch_i,
+    input logic [                2:0] reserve_sections_i,
+    input logic                       reserve_final_i,
+    input logic                       done_valid_i,
+    input logic [                2:0] done_rel_i,
+    input logic [                1:0] done_flip_i,
+    input logic                       m_axis_tready_i
 );
 
   import sbq_pkg::*;
@@ -33,20 +32,20 @@ module sbq_release_formal (
   // Unit under proof
   // ===========================================================================
 
-  logic [CycleW-1:0] cycle;
-  logic              query_ok;
-  logic              free;
-  logic [ Cfg.REL_W-1:0] free_id;
-  epoch_t            reserve;
-  logic              tvalid;
-  logic [ DataW-1:0] tdata;
-  logic              tlast;
-  logic              tuser;
-  logic              strobe;
-  logic [       1:0] flip;
-  logic              late;
-  logic              incomplete;
-  logic              overlap;
+  logic   [   CycleW-1:0] cycle;
+  logic                   query_ok;
+  logic                   free;
+  logic   [Cfg.REL_W-1:0] free_id;
+  epoch_t                 reserve;
+  logic                   tvalid;
+  logic   [    DataW-1:0] tdata;
+  logic                   tlast;
+  logic                   tuser;
+  logic                   strobe;
+  logic   [          1:0] flip;
+  logic                   late;
+  logic                   incomplete;
+  logic                   overlap;
 
   // d = 3 with the record length of the reservation's own section count
   always_comb begin
@@ -94,40 +93,6 @@ module sbq_release_formal (
   );
 
   // ===========================================================================
-  // Tracked record
-  // ===========================================================================
-
-  // One reservation, chosen by the solver, is followed to its release.
-  logic                tracking_q;
-  logic [CycleW-1:0]   due_q;
-  logic [EpochW-1:0]   epoch_q;
-  logic                presented_q;
-  logic                taken_q;
-  logic                track;
-  logic                header_tracked;
-
-  assign track          = reserve_valid_i && reserve_track_i && !tracking_q;
-  assign header_tracked = tvalid && tuser && tdata[47:32] == epoch_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tracking_q  <= 1'b0;
-      due_q       <= '0;
-      epoch_q     <= '0;
-      presented_q <= 1'b0;
-      taken_q     <= 1'b0;
-    end else begin
-      if (track) begin
-        tracking_q <= 1'b1;
-        due_q      <= reserve.release_cycle;
-        epoch_q    <= reserve_epoch_i;
-      end
-      if (tracking_q && header_tracked) presented_q <= 1'b1;
-      if (tracking_q && header_tracked && m_axis_tready_i) taken_q <= 1'b1;
-    end
-  end
-
-  // ===========================================================================
   // Environment
   // ===========================================================================
 
@@ -144,26 +109,45 @@ module sbq_release_formal (
       assume (reserve_lead_i >= CycleW'(2) && !reserve_lead_i[CycleW-1]);
       assume (reserve_sections_i == 3'd2 || reserve_sections_i == 3'd4);
     end
-    // The epoch field is payload to this unit, so its top bit marks the
-    // tracked record and no other.
-    if (reserve_valid_i) assume (reserve_epoch_i[EpochW-1] == track);
-    // no reset once the tracked record is reserved
-    if (tracking_q) assume (rst_ni);
+    if (!first_q) assume (rst_ni);
   end
 
   // ===========================================================================
   // Properties
   // ===========================================================================
 
-  always @(posedge clk_i) begin
-    if (rst_ni && !first_q && tracking_q) begin
-      // the strobe pulses in the release cycle
-      if (cycle == due_q) strobe_at_release : assert (strobe);
-      // the record is never presented before its release cycle
-      if (header_tracked) record_not_early : assert (cycle - due_q < CycleW'(1) << (CycleW - 1));
-      // and its header is taken once
-      if (header_tracked && m_axis_tready_i) record_once : assert (!taken_q);
-    end
-  end
+  // The invariants sit on the unit's own state, so they are bound into it.
+  bind sbq_release sbq_release_props #(
+      .Entries  (Entries),
+      .RelW     (RelW),
+      .ObufDepth(ObufDepth),
+      .ObufW    (ObufW),
+      .QueueW   (QueueW),
+      .RecordMax(Cfg.R_MAX)
+  ) u_props (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .used_q         (used_q),
+      .fired_q        (fired_q),
+      .fire_q         (fire_q),
+      .fire_any_q     (fire_any_q),
+      .due_q          (due_q),
+      .cycle_q        (cycle_q),
+      .reserve_valid_i(reserve_valid_i),
+      .reserve_due_i  (reserve_i.release_cycle),
+      .free_o         (free_o),
+      .free_id_o      (free_id_o),
+      .flip_strobe_o  (flip_strobe_o),
+      .obuf_q         (obuf_q),
+      .ocount_q       (ocount_q),
+      .gen_busy_q     (gen_busy_q),
+      .gen_rel_q      (gen_rel_q),
+      .read_q         (read_q),
+      .read_rel_q     (read_rel_q),
+      .read_last_q    (read_last_q),
+      .order_q        (order_q),
+      .order_count_q  (order_count_q),
+      .on_time_q      (on_time_q)
+  );
 
 endmodule

@@ -9,30 +9,30 @@ module sbq_sched_formal (
     input logic rst_ni,
 
     // free round events
-    input logic                         evt_go_i,
-    input logic [                  1:0] evt_end_i,
-    input logic [                  1:0] evt_count_x_i,
-    input logic [                  1:0] evt_count_z_i,
-    input logic [                  1:0] cfg_c_i,
-    input logic [                  1:0] cfg_u_i,
-    input logic                         cfg_init_basis_i,
-    input logic                         cfg_readout_basis_i,
+    input logic       evt_go_i,
+    input logic [1:0] evt_end_i,
+    input logic [1:0] evt_count_x_i,
+    input logic [1:0] evt_count_z_i,
+    input logic [1:0] cfg_c_i,
+    input logic [1:0] cfg_u_i,
+    input logic       cfg_init_basis_i,
+    input logic       cfg_readout_basis_i,
 
     // free cycle step, engines, checker and handoff
-    input logic                              cycle_step_i,
-    input logic [                       1:0] rd_req_ready_i,
-    input logic                              rel_free_i,
-    input logic [                       2:0] rel_free_id_i,
-    input logic [                       1:0] idle_i,
-    input logic [                       1:0] ready_i,
-    input logic [                       1:0] result_valid_i,
-    input logic                              final_valid_i,
-    input logic [                       3:0] final_win_i,
-    input logic [                      15:0] lo_set_i,
-    input logic [                      15:0] hi_set_i,
-    input logic [                       7:0] art_lo_i,
-    input logic [                       7:0] art_hi_i,
-    input sbq_pkg::win_flags_t               carry_i
+    input logic                       cycle_step_i,
+    input logic                [ 1:0] rd_req_ready_i,
+    input logic                       rel_free_i,
+    input logic                [ 2:0] rel_free_id_i,
+    input logic                [ 1:0] idle_i,
+    input logic                [ 1:0] ready_i,
+    input logic                [ 1:0] result_valid_i,
+    input logic                       final_valid_i,
+    input logic                [ 3:0] final_win_i,
+    input logic                [15:0] lo_set_i,
+    input logic                [15:0] hi_set_i,
+    input logic                [ 7:0] art_lo_i,
+    input logic                [ 7:0] art_hi_i,
+    input sbq_pkg::win_flags_t        carry_i
 );
 
   import sbq_pkg::*;
@@ -60,20 +60,20 @@ module sbq_sched_formal (
   // Round events of one experiment
   // ===========================================================================
 
-  logic              active_q;
-  logic              ended_q;
-  logic              a_closed_q;
-  logic [RoundW-1:0] round_q;
-  logic [Cfg.SLOT_W-1:0] slot_q;
-  logic [Cfg.SLOT_W-1:0] good_slot_q;
-  logic [RoundW-1:0] good_round_q;
-  logic [       2:0] phase_q;
-  logic [       2:0] phase_last_q;
-  logic              evt_round;
-  logic              evt_closing;
-  logic              evt_abort;
-  logic [Cfg.SLOT_W-1:0] slot_next;
-  round_evt_t        evt;
+  logic                        active_q;
+  logic                        ended_q;
+  logic                        a_closed_q;
+  logic       [    RoundW-1:0] round_q;
+  logic       [Cfg.SLOT_W-1:0] slot_q;
+  logic       [Cfg.SLOT_W-1:0] good_slot_q;
+  logic       [    RoundW-1:0] good_round_q;
+  logic       [           2:0] phase_q;
+  logic       [           2:0] phase_last_q;
+  logic                        evt_round;
+  logic                        evt_closing;
+  logic                        evt_abort;
+  logic       [Cfg.SLOT_W-1:0] slot_next;
+  round_evt_t                  evt;
 
   assign evt_round   = evt_go_i && evt_end_i == 2'd0;
   assign evt_closing = evt_go_i && evt_end_i == 2'd1;
@@ -263,12 +263,18 @@ module sbq_sched_formal (
 
   always @(posedge clk_i) begin
     if (rst_ni && !first_q && launch_valid) begin
+`ifndef SBQ_FORMAL_F_ONLY
       if (launch.kind == WinB) begin
         b_after_both : assert (lo_ok_q[launch.win] && hi_ok_q[launch.win]);
       end
+`endif
+`ifndef SBQ_FORMAL_B_ONLY
       if (launch.kind == WinF && a_closed_q) begin
         f_after_lower : assert (lo_ok_q[launch.win]);
       end
+`endif
+      reach_b_launch : cover (launch.kind == WinB && launch.copies != '0);
+      reach_f_launch : cover (launch.kind == WinF && a_closed_q && launch.copies != '0);
     end
   end
 

@@ -2,22 +2,43 @@
 # sched_order.sby : no B or F window before its crossing masks, D_MAX 3
 # =============================================================================
 
+# Inside: the scheduler as built, two engines. Assumed: round events of one
+# experiment in order (C and U free from 1 to 3, L = 1,440, BUDGET = 440), an
+# event only when ingest would admit it, free engine, round buffer and
+# checker answers (a final result only for a launched window), a cycle
+# counter that may stand still, and handoff arrival flags that rise at any
+# time and fall only at the clear of their entry.
+#
+# bmc is bounded at depth 20. prove_b and prove_f (abc pdr) are unbounded
+# attempts that stay undecided within their timeout, so make formal runs
+# only bmc.
+
 [tasks]
-prove
+prove_b
+prove_f
 bmc
+cover
 
 [options]
-prove: mode prove
+prove_b: mode prove
+prove_f: mode prove
 bmc: mode bmc
 bmc: depth 20
+cover: mode cover
+cover: depth 40
 timeout 240
 
 [engines]
-prove: abc pdr
+prove_b: abc pdr
+prove_f: abc pdr
 bmc: smtbmc yices
+cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+prove_b: read_slang -DSYNTHESIS -DSBQ_FORMAL_B_ONLY sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+prove_f: read_slang -DSYNTHESIS -DSBQ_FORMAL_F_ONLY sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+cover: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
 prep -top sbq_sched_formal
 async2sync
 memory_map
