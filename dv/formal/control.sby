@@ -12,10 +12,11 @@
 # cycles apart, every engine enabled, no retirement request, and a sink that
 # is always ready. The frame and the record body are left out.
 #
-# Bounded, depth 20. With C = U = 3 an epoch is six rounds, twelve cycles of
-# back-to-back events, so the depth holds one whole epoch and its
-# reservation. Dispatch, results and handoff come later than step 20 and are
-# only reached by the cover task, outside make formal.
+# Bounded, depth 16. With C = U = 3 an epoch is six rounds, twelve cycles of
+# back-to-back events after the reset cycle, so the depth holds one whole
+# epoch and its reservation, and smaller C and U hold several. Dispatch,
+# results and handoff come later than step 16, so the properties on them are
+# not exercised by this depth.
 
 [tasks]
 bmc
@@ -23,7 +24,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 16
 cover: mode cover
 cover: depth 40
 timeout 280

@@ -10,7 +10,7 @@
 # Bounded, depth 13: reset, the four-cycle scrub, loads and the first
 # answers. A find of a merged pair is answered at step 12, and a find of all
 # four vertices merged at step 13 (cover task), so that case lies beyond
-# the proof. Depth 14 did not finish within ten minutes.
+# the proof. Step 13 of the check did not finish within five minutes.
 
 [tasks]
 bmc

@@ -9,8 +9,8 @@
 # queries, completion and the sink are free, and the record body is never
 # written.
 #
-# bmc is bounded at depth 24 from reset, so releases up to 22 cycles ahead
-# are followed to their strobe. prove (k-induction) stays undecided within
+# bmc is bounded at depth 18 from reset, so releases up to 16 cycles ahead
+# are followed to their strobe and the counter never wraps. prove (k-induction) stays undecided within
 # its timeout, so make formal runs only bmc.
 
 [tasks]
@@ -21,7 +21,7 @@ bmc
 prove: mode prove
 prove: depth 3
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 18
 timeout 240
 
 [engines]

@@ -119,10 +119,9 @@ module sbq_control_formal (
   assign slot_next = (slot_q == Cfg.SLOT_W'(Cfg.RING_SLOTS - 1)) ? '0 : slot_q + 1'b1;
   assign evt_cycle = evt_abort ? cycle - CycleW'(1) : cycle - CycleW'(evt_lag_i) - CycleW'(1);
 
-  // an event closes an epoch at every A close and at the end of an experiment
-  assign evt_fixes_close = evt_go_i && (evt_end_i != 2'd0 ||
-                                        (active_q && phase_q == phase_last_q) ||
-                                        (!active_q && phase_last_q == 3'd0));
+  // Every A close and every end of an experiment closes an epoch. Round 0
+  // never does, because C and U are at least 1.
+  assign evt_fixes_close = evt_go_i && (evt_end_i != 2'd0 || (active_q && phase_q == phase_last_q));
 
   always_comb begin
     evt                    = '0;

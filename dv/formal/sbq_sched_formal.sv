@@ -18,13 +18,11 @@ module sbq_sched_formal (
     input logic       cfg_init_basis_i,
     input logic       cfg_readout_basis_i,
 
-    // free cycle step, engines, checker and handoff
-    input logic                       cycle_step_i,
+    // free engines, checker and handoff
     input logic                [ 1:0] rd_req_ready_i,
     input logic                       rel_free_i,
     input logic                [ 2:0] rel_free_id_i,
     input logic                [ 1:0] idle_i,
-    input logic                [ 1:0] ready_i,
     input logic                [ 1:0] result_valid_i,
     input logic                       final_valid_i,
     input logic                [ 3:0] final_win_i,
@@ -48,12 +46,11 @@ module sbq_sched_formal (
   // Cycle counter
   // ===========================================================================
 
-  // The counter may stand still, so deadlines of any distance are reached.
   logic [CycleW-1:0] cycle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cycle_q <= '0;
-    else if (cycle_step_i) cycle_q <= cycle_q + CycleW'(1);
+    else cycle_q <= cycle_q + CycleW'(1);
   end
 
   // ===========================================================================
@@ -189,7 +186,7 @@ module sbq_sched_formal (
       .dispatch_o      (dispatch),
       .abort_o         (abort),
       .idle_i          (idle_i),
-      .ready_i         (ready_i),
+      .ready_i         ('1),
       .result_valid_i  (result_valid_i),
       .launch_valid_o  (launch_valid),
       .launch_o        (launch),

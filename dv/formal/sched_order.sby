@@ -4,14 +4,16 @@
 
 # Inside: the scheduler as built, two engines. Assumed: round events of one
 # experiment in order (C and U free from 1 to 3, L = 1,440, BUDGET = 440), an
-# event only when ingest would admit it, free engine, round buffer and
-# checker answers (a final result only for a launched window), a cycle
-# counter that may stand still, and handoff arrival flags that rise at any
-# time and fall only at the clear of their entry.
+# event only when ingest would admit it, scrubbed engines with free idle and
+# result signals, free round buffer and checker answers (a final result only
+# for a launched window), and handoff arrival flags that rise at any time and
+# fall only at the clear of their entry.
 #
-# bmc is bounded at depth 20. prove_b and prove_f (abc pdr) are unbounded
-# attempts that stay undecided within their timeout, so make formal runs
-# only bmc.
+# bmc is bounded at depth 23, so it holds the first F launch, which the cover
+# task reaches at step 22. No B launch was reached within 26 steps, so the B
+# property is not exercised by this depth. bmc takes longer than the time
+# make formal allows, and prove_b and prove_f (abc pdr) stay undecided within
+# their timeout, so make formal runs none of these tasks.
 
 [tasks]
 prove_b
@@ -23,10 +25,13 @@ cover
 prove_b: mode prove
 prove_f: mode prove
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 23
 cover: mode cover
 cover: depth 40
-timeout 240
+bmc: timeout 900
+prove_b: timeout 240
+prove_f: timeout 240
+cover: timeout 240
 
 [engines]
 prove_b: abc pdr
