@@ -2,32 +2,43 @@
 # fuse_parity.sby : root parity of the fusion unit at D_MAX 3
 # =============================================================================
 
-# Inside: the fusion unit as built. Assumed: four vertices on two layers,
-# scrubbed before each window, each loaded at most once before the first
-# fusion or find of the window, held requests stable until taken, and clears
-# at any time outside a scrub.
+# Inside: the fusion unit as built. Assumed: four vertices on two layers
+# (bmc) or two vertices (bmc_pair), scrubbed before each window, each loaded
+# at most once before the first fusion or find of the window, held requests
+# stable until taken, and clears at any time outside a scrub.
 #
-# Bounded, depth 13: reset, the four-cycle scrub, loads and the first
-# answers. A find of a merged pair is answered at step 12, and a find of all
-# four vertices merged at step 13 (cover task), so that case lies beyond
-# the proof. Step 13 of the check did not finish within five minutes.
+# Bounded, depth 13: reset, the scrub, loads and the first answers. With four
+# vertices a find of a merged pair is answered at step 12 and a find of four
+# merged vertices at step 13, beyond the proof, and step 13 of the check did
+# not finish within five minutes. With two vertices the shorter scrub brings
+# a merged pair of two defects into the bound, which the four-vertex task
+# cannot reach.
 
 [tasks]
 bmc
+bmc_pair
 cover
+cover_pair
 
 [options]
 bmc: mode bmc
 bmc: depth 13
+bmc_pair: mode bmc
+bmc_pair: depth 13
 cover: mode cover
 cover: depth 16
+cover_pair: mode cover
+cover_pair: depth 16
 timeout 200
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fuse.sv sbq_fuse_formal.sv --top sbq_fuse_formal
+bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fuse.sv sbq_fuse_formal.sv --top sbq_fuse_formal
+cover: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fuse.sv sbq_fuse_formal.sv --top sbq_fuse_formal
+bmc_pair: read_slang -DSYNTHESIS -DSBQ_FUSE_TWO_VERTICES sbq_pkg.sv sbq_ram_1r1w.sv sbq_fuse.sv sbq_fuse_formal.sv --top sbq_fuse_formal
+cover_pair: read_slang -DSYNTHESIS -DSBQ_FUSE_TWO_VERTICES sbq_pkg.sv sbq_ram_1r1w.sv sbq_fuse.sv sbq_fuse_formal.sv --top sbq_fuse_formal
 prep -top sbq_fuse_formal
 async2sync
 memory_nordff

@@ -41,8 +41,13 @@ module sbq_fuse_formal (
   // Vertex set
   // ===========================================================================
 
-  // Four vertices on two layers, so that addresses use the layer stride.
+  // Four vertices on two layers, so that addresses use the layer stride. A
+  // build with two vertices reaches a merged pair in fewer cycles.
+`ifdef SBQ_FUSE_TWO_VERTICES
+  localparam int unsigned Verts = 2;
+`else
   localparam int unsigned Verts = 4;
+`endif
 
   function automatic vtx_t index_vtx(logic [1:0] index);
     vtx_t vtx;
@@ -96,7 +101,7 @@ module sbq_fuse_formal (
     end else begin
       if (scrub_valid) begin
         scrub_index_q <= scrub_index_q + 2'd1;
-        if (scrub_index_q == 2'd3) phase_q <= PhaseLoad;
+        if (scrub_index_q == 2'(Verts - 1)) phase_q <= PhaseLoad;
       end
       if (init_valid_i) loaded_q[init_index_i] <= 1'b1;
       if (fuse_take || find_take) phase_q <= PhaseRun;
@@ -244,7 +249,7 @@ module sbq_fuse_formal (
   logic       root_legal;
 
   assign root_index = {find_rsp_root.layer[0], find_rsp_root.plaq.jh};
-  assign root_legal = find_rsp_root == index_vtx(root_index);
+  assign root_legal = find_rsp_root == index_vtx(root_index) && 32'(root_index) < Verts;
 
   // ===========================================================================
   // Environment
@@ -290,6 +295,9 @@ module sbq_fuse_formal (
       if (phase_q != PhaseLoad) assume (!init_valid_i);
       if (init_valid_i) assume (!loaded_q[init_index_i] && !clear_i && fuse_idle);
       if (init_valid_i) assume (!fuse_valid_i && !find_valid_i);
+      // only the vertices of the set are used
+      assume (32'(init_index_i) < Verts && 32'(find_index_i) < Verts);
+      assume (32'(fuse_x_index_i) < Verts && 32'(fuse_far_index_i) < Verts);
       // the answer queue of the harness never fills
       assume (expect_count_q < 5'(ExpectDepth));
     end
@@ -307,6 +315,7 @@ module sbq_fuse_formal (
         root_flag : assert (find_rsp_flag == expect_q[0].flag);
         root_in_cluster : assert (root_legal && expect_q[0].members[root_index]);
         reach_pair : cover (expect_q[0].members == 4'b0011 && expect_q[0].parity);
+        reach_pair_even : cover (expect_q[0].members == 4'b0011 && !expect_q[0].parity);
         reach_four : cover (expect_q[0].members == 4'b1111 && !expect_q[0].parity);
       end
     end
