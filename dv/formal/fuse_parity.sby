@@ -7,12 +7,13 @@
 # at most once before the first fusion or find of the window, held requests
 # stable until taken, and clears at any time outside a scrub.
 #
-# Bounded, depth 13: reset, the scrub, loads and the first answers. With four
-# vertices a find of a merged pair is answered at step 12 and a find of four
-# merged vertices at step 13, beyond the proof, and step 13 of the check did
-# not finish within five minutes. With two vertices the shorter scrub brings
-# a merged pair of two defects into the bound, which the four-vertex task
-# cannot reach.
+# Bounded, depth 14 with four vertices and depth 13 with two: reset, the
+# scrub, loads and the first answers. With four vertices a find of a merged
+# pair is answered at step 12 and a find of four merged vertices at step 13,
+# while a find of a pair of two defects lies beyond the bound. With two
+# vertices the shorter scrub brings that case into the bound. Yices took
+# over five minutes for step 13 with four vertices and over 200 s for the
+# two-vertex check, so both tasks run on bitwuzla.
 
 [tasks]
 bmc
@@ -22,7 +23,7 @@ cover_pair
 
 [options]
 bmc: mode bmc
-bmc: depth 13
+bmc: depth 14
 bmc_pair: mode bmc
 bmc_pair: depth 13
 cover: mode cover
@@ -32,7 +33,10 @@ cover_pair: depth 16
 timeout 200
 
 [engines]
-smtbmc yices
+bmc: smtbmc bitwuzla
+bmc_pair: smtbmc bitwuzla
+cover: smtbmc yices
+cover_pair: smtbmc yices
 
 [script]
 bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fuse.sv sbq_fuse_formal.sv --top sbq_fuse_formal
