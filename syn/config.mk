@@ -69,7 +69,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # Corners
 # -----------------------------------------------------------------------------
 
-# The macros have one liberty view, used at both corners.
+# Setup and hold are timed at both corners, WC (SS, 0.63 V, 100 C) and BC
+# (FF, 0.77 V, 25 C). The macros have one liberty view, used at both.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -79,6 +80,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+# -----------------------------------------------------------------------------
+# Timing repair and routing
+# -----------------------------------------------------------------------------
+
+# Repair aims 20 ps past zero, because the placement estimates it works on
+# differ from the extracted parasitics of the routed block.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+
+export MIN_ROUTING_LAYER = M2
+export MAX_ROUTING_LAYER = M7

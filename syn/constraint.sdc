@@ -1,5 +1,5 @@
 # =============================================================================
-# constraint.sdc : core clock and port delays of every synthesis target
+# constraint.sdc : clock and port delays of every flow target
 # =============================================================================
 
 # Times in ps and capacitances in fF, the ASAP7 library units.
@@ -17,6 +17,8 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # -----------------------------------------------------------------------------
 
 # A third of the period is left to the logic on the far side of each port.
+# The minimum input delay is the far side's fastest clock-to-output, and the
+# minimum output delay is the negative of its hold time. Both corners use them.
 set input_delay_max  694
 set input_delay_min  40
 set output_delay_max 694
@@ -35,3 +37,10 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Exceptions
+# -----------------------------------------------------------------------------
+
+# None. The reset pins are timed as data inputs, because besides the
+# synchronizers they gate the APB status and irq_o combinationally.
