@@ -17,10 +17,17 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # -----------------------------------------------------------------------------
 
 # A third of the period is left to the logic on the far side of each port.
-# The minimum input delay is the far side's fastest clock-to-output, and the
-# minimum output delay is the negative of its hold time. Both corners use them.
+#
+# The far side is clocked by the same tree, so its registers launch about one
+# insertion delay after the clock reaches this block's port, where the port
+# delays are referenced. The minimum input delay is therefore the slow
+# corner's insertion delay of a block of this size (about 250 ps) plus the
+# fastest clock-to-output. Without it, hold at the inputs is over-repaired
+# with one buffer chain per input bit. The minimum output delay asks for no
+# more than the far side's hold time, because this block's launch already
+# carries its own insertion delay.
 set input_delay_max  694
-set input_delay_min  40
+set input_delay_min  300
 set output_delay_max 694
 set output_delay_min 20
 
