@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elaboration, mutants and synthesis
+# Makefile : lint, test, elaboration, mutants, synthesis and layout
 # =============================================================================
 
 SHELL       := /bin/bash
@@ -16,7 +16,7 @@ export TMPDIR := /tmp
 BUILDS      := 3:4 5:4 7:4 11:4 17:4 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test elab mutants mutants-draw synth sanity clean
+.PHONY: all ci lint test elab mutants mutants-draw synth pnr gls sanity clean
 
 all: ci
 
@@ -91,6 +91,35 @@ synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(SYN_FLOW) SBQ_UNIT=$* synth
 	$(SYN_FLOW) SBQ_UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
+
+# -----------------------------------------------------------------------------
+# layout (OpenROAD flow scripts in FLOW_HOME) and gate-level run
+# -----------------------------------------------------------------------------
+
+# The top at its layout build (D_MAX 5, two engines) and the default engine;
+# SBQ_DMAX and SBQ_ENGINES on the command line override the build.
+PNR_TARGETS ?= top engine
+PNR_CORES   ?= 4
+
+pnr: $(addprefix pnr-,$(PNR_TARGETS))
+	@for target in $(PNR_TARGETS); do \
+	  cat $(BUILD)/syn/reports/asap7/sbq_$${target}_*/base/layout_check.txt; \
+	done
+
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(SYN_FLOW) SBQ_UNIT=$* NUM_CORES=$(PNR_CORES) finish
+	$(SYN_FLOW) SBQ_UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl
+
+# The netlist of the D_MAX 3 two-engine top: the routed one when it exists,
+# else the synthesized one.
+GLS_DIR     = $(BUILD)/syn/results/asap7/sbq_top_d3_e2/base
+GLS_NETLIST ?= $(firstword $(wildcard $(GLS_DIR)/6_final.v) $(GLS_DIR)/1_2_yosys.v)
+
+gls:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f $(GLS_NETLIST) || $(SYN_FLOW) SBQ_UNIT=top SBQ_DMAX=3 SBQ_ENGINES=2 synth
+	python3 dv/tests/gls_run.py --netlist $(GLS_NETLIST)
 
 # -----------------------------------------------------------------------------
 # decoding sanity: logical failure rates at d = 5 and 7, 1 % noise
