@@ -20,9 +20,10 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 #
 # The far side is clocked by the same tree, so its registers launch about one
 # insertion delay after the clock reaches this block's port, where the port
-# delays are referenced. The minimum input delay is therefore the slow
-# corner's insertion delay of a block of this size (about 250 ps) plus the
-# fastest clock-to-output. Without it, hold at the inputs is over-repaired
+# delays are referenced. The minimum input delay is therefore the far side's
+# insertion delay at the slow corner (153 ps in the frame unit's layout by
+# make pnr, deeper in larger blocks, so 250 ps is allowed) plus its fastest
+# clock-to-output. Without it, hold at the inputs is over-repaired
 # with one buffer chain per input bit. The minimum output delay asks for no
 # more than the far side's hold time, because this block's launch already
 # carries its own insertion delay.
