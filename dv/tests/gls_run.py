@@ -46,30 +46,48 @@ def unknown(dut, names):
 
 
 def controller_flops(netlist):
-    """(instance, register) of every flop of the reset controllers whose
+    """(output net, inverted) of every flop of the reset controllers whose
     state does not follow from a low pin: the fence counter and the
     internal reset."""
-    pattern = re.compile(r"^\s*\S+\s+\\((u_core_rst|u_apb_rst)\."
-                         r"(count_q|reset_q|rst_no)(\[\d+\])?\$\S*)\s")
+    instance = re.compile(r"^\s*\S+\s+\\(u_core_rst|u_apb_rst)\."
+                          r"(count_q|reset_q|rst_no)(\[\d+\])?\$\S*\s")
+    output = re.compile(r"^\s*\.(Q|QN)\((\\\S+|\w+)\s*\)")
     out = []
+    inside = False
     with open(netlist) as handle:
         for line in handle:
-            match = pattern.match(line)
-            if match:
-                out.append((match.group(1), match.group(3)))
+            if instance.match(line):
+                inside = True
+                continue
+            if inside:
+                match = output.match(line)
+                if match:
+                    out.append((match.group(2), match.group(1) == "QN"))
+                    inside = False
+                elif line.strip().startswith(");"):
+                    raise AssertionError("controller flop without Q or QN")
     return out
+
+
+def net(dut, name):
+    """Handle of a netlist net, escaped names included."""
+    if name.startswith("\\"):
+        # Icarus keeps the escape and the closing space in the name
+        return dut._id(name + " ", extended=False)
+    return dut._id(name, extended=False)
 
 
 class NetlistBench(Bench):
     """The top-level bench on a netlist. Every input is driven from time
     zero and every flop starts at X.
 
-    With seed set, the reset controllers are brought to their reset state
-    as the RTL bench does: their fence counter and internal reset flops are
-    loaded with zero by forcing their D pins for one clock edge while both
-    pins are low. Nothing else inside the netlist is touched."""
+    With seed_controllers set, the reset controllers are brought to their
+    reset state as the RTL bench does: the outputs of their fence counter
+    and internal reset flops are forced to zero for one clock edge while
+    both pins are low, so the flops load a known next state. Nothing else
+    inside the netlist is touched."""
 
-    seed = False
+    seed_controllers = False
 
     async def _start(self, reset_cycles):
         dut = self.dut
@@ -93,19 +111,19 @@ class NetlistBench(Bench):
 
         for _ in range(RESET_GRACE):
             await FallingEdge(dut.clk_i)
-        if self.seed:
+        if self.seed_controllers:
             flops = controller_flops(os.environ["SBQ_GLS_NETLIST"])
             if not flops:
                 raise AssertionError("no reset controller flops found in "
                                      "the netlist")
-            pins = [dut._id(name, extended=False).D for name, _ in flops]
-            for pin in pins:
-                pin.value = Force(0)
+            nets = [(net(dut, name), inverted) for name, inverted in flops]
+            for handle, inverted in nets:
+                handle.value = Force(int(inverted))
             await FallingEdge(dut.clk_i)
-            for pin in pins:
-                pin.value = Release()
+            for handle, _ in nets:
+                handle.value = Release()
             dut._log.info("reset controllers seeded through %d flops",
-                          len(pins))
+                          len(nets))
         for _ in range(RESET_CYCLES):
             await FallingEdge(dut.clk_i)
         still = unknown(dut, CONTROL_OUTPUTS)
@@ -140,7 +158,7 @@ class NetlistBench(Bench):
 
 
 class SeededBench(NetlistBench):
-    seed = True
+    seed_controllers = True
 
 
 # The reset controllers load their fence counter only on a fence edge, so
