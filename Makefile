@@ -101,9 +101,15 @@ synth-%:
 PNR_TARGETS ?= top engine
 PNR_CORES   ?= 4
 
+# one line per target, from the build sizes that syn/config.mk picks
 pnr: $(addprefix pnr-,$(PNR_TARGETS))
 	@for target in $(PNR_TARGETS); do \
-	  cat $(BUILD)/syn/reports/asap7/sbq_$${target}_*/base/layout_check.txt; \
+	  if [ $$target = top ]; then \
+	    build=d$(or $(SBQ_DMAX),5)_e$(or $(SBQ_ENGINES),2); \
+	  else \
+	    build=d$(or $(SBQ_DMAX),11)_e$(or $(SBQ_ENGINES),4); \
+	  fi; \
+	  cat $(BUILD)/syn/reports/asap7/sbq_$${target}_$$build/base/layout_check.txt; \
 	done
 
 pnr-%:
