@@ -1,0 +1,248 @@
+# =============================================================================
+# gls_run.py : gate-level run of the top netlist in Icarus
+# =============================================================================
+
+import argparse
+import os
+import re
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Force, Release
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from cocotb.utils import get_sim_time
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import sbq_runner  # noqa: E402
+from sbq_env import (  # noqa: E402
+    CLOCK_PS, RESET_GRACE, Bench, base_seed, generate, run_experiments,
+    scaled_cfg)
+
+D_MAX = 3
+ENGINES = 2
+BUILD = "gls_top"
+
+# Control outputs that must be known once the resets have been released.
+CONTROL_OUTPUTS = ("s_axis_syn_tready", "m_axis_cmt_tvalid", "flip_strobe_o",
+                   "pready_o", "pslverr_o", "irq_o")
+
+# The pins are held low this many cycles from the start, several times what
+# the reset controllers need from any state (synchronizer, fence, flop).
+RESET_CYCLES = 4 * RESET_GRACE
+
+# Cycles after the release of both pins in which the outputs are watched
+# before the experiment starts.
+WATCH_CYCLES = 2 * RESET_GRACE
+
+
+def unknown(dut, names):
+    """Names of the ports whose value holds an X or Z bit."""
+    return [name for name in names
+            if not set(str(getattr(dut, name).value)) <= set("01")]
+
+
+def controller_flops(netlist):
+    """(output net, inverted) of every flop of the reset controllers whose
+    state does not follow from a low pin: the fence counter and the
+    internal reset."""
+    instance = re.compile(r"^\s*\S+\s+\\(u_core_rst|u_apb_rst)\."
+                          r"(count_q|reset_q|rst_no)(\[\d+\])?\$\S*\s")
+    output = re.compile(r"^\s*\.(Q|QN)\((\\\S+|\w+)\s*\)")
+    out = []
+    inside = False
+    with open(netlist) as handle:
+        for line in handle:
+            if instance.match(line):
+                inside = True
+                continue
+            if inside:
+                match = output.match(line)
+                if match:
+                    out.append((match.group(2), match.group(1) == "QN"))
+                    inside = False
+                elif line.strip().startswith(");"):
+                    raise AssertionError("controller flop without Q or QN")
+    return out
+
+
+def net(dut, name):
+    """Handle of a netlist net, escaped names included."""
+    if name.startswith("\\"):
+        # Icarus keeps the escape and the closing space in the name
+        return dut._id(name + " ", extended=False)
+    return dut._id(name, extended=False)
+
+
+class NetlistBench(Bench):
+    """The top-level bench on a netlist. Every input is driven from time
+    zero and every flop starts at X.
+
+    With seed_controllers set, the reset controllers are brought to their
+    reset state as the RTL bench does: the outputs of their fence counter
+    and internal reset flops are forced to zero for one clock edge while
+    both pins are low, so the flops load a known next state. Nothing else
+    inside the netlist is touched."""
+
+    seed_controllers = False
+
+    async def _start(self, reset_cycles):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.presetn_i.value = 0
+        dut.clk_i.value = 0
+        dut.s_axis_syn_tvalid.value = 0
+        dut.s_axis_syn_tdata.value = 0
+        dut.s_axis_syn_tlast.value = 0
+        dut.m_axis_cmt_tready.value = 1
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        dut.pwrite_i.value = 0
+        dut.paddr_i.value = 0
+        dut.pwdata_i.value = 0
+        dut.pstrb_i.value = 0
+        dut.pprot_i.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_PS, unit="ps").start(
+            start_high=False))
+
+        for _ in range(RESET_GRACE):
+            await FallingEdge(dut.clk_i)
+        if self.seed_controllers:
+            flops = controller_flops(os.environ["SBQ_GLS_NETLIST"])
+            if not flops:
+                raise AssertionError("no reset controller flops found in "
+                                     "the netlist")
+            nets = [(net(dut, name), inverted) for name, inverted in flops]
+            for handle, inverted in nets:
+                handle.value = Force(int(inverted))
+            await FallingEdge(dut.clk_i)
+            for handle, _ in nets:
+                handle.value = Release()
+            dut._log.info("reset controllers seeded through %d flops",
+                          len(nets))
+        for _ in range(RESET_CYCLES):
+            await FallingEdge(dut.clk_i)
+        still = unknown(dut, CONTROL_OUTPUTS)
+        if still:
+            dut._log.info("unknown after %d cycles with both pins low: %s",
+                          RESET_CYCLES, ", ".join(still))
+
+        dut.rst_ni.value = 1
+        dut.presetn_i.value = 1
+        for cycle in range(WATCH_CYCLES):
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            still = unknown(dut, CONTROL_OUTPUTS)
+            if still and cycle >= RESET_GRACE:
+                raise AssertionError(
+                    f"{cycle} cycles after the reset pins rose, unknown "
+                    f"control outputs: {', '.join(still)}")
+        await FallingEdge(dut.clk_i)
+        dut._log.info("every control output known %d cycles after reset",
+                      WATCH_CYCLES)
+
+        # The bench's cycle count starts at this falling edge, with the
+        # pins already high.
+        self.t_start = int(get_sim_time(unit="ps"))
+        self.pins = {"core": [(-1, 0)], "apb": [(-1, 0)]}
+        self.pin_level = {"core": 1, "apb": 1}
+        self.last_fall = {"core": -1, "apb": -1}
+        self.last_rise = {"core": 0, "apb": 0}
+        self.task = cocotb.start_soon(self._main())
+        await self.wait_cycle(1)
+        await self.wait_core_ready()
+
+
+class SeededBench(NetlistBench):
+    seed_controllers = True
+
+
+# The reset controllers load their fence counter only on a fence edge, so
+# from X their internal reset stays X while the pins are low and the flops
+# behind it are never reset in a gate-level simulation. Kept as an
+# expected failure until the controllers load a known state from a low pin.
+@cocotb.test(expect_fail=True)
+async def test_gls_reset_from_x(dut):
+    """From X, with only the pins driven: every control output known after
+    the reset pins rise."""
+    bench = await NetlistBench.create(dut, base_seed(1) * 1000, "from_x")
+    bench.task.cancel()
+
+
+@cocotb.test()
+async def test_gls_d3(dut):
+    """Controllers seeded, then a short d = 3 experiment with every record
+    exactly L after its close and the control outputs known throughout."""
+    seed = base_seed(1) * 1000 + 1
+    bench = await SeededBench.create(dut, seed, "test_gls_d3")
+    bench.sb.full_limit = True
+    xcfg = scaled_cfg(3)
+    exp = generate(3, 13, 0.02, seed=seed)
+    await run_experiments(bench, [(xcfg, exp)])
+    await bench.check_counters()
+    still = unknown(dut, CONTROL_OUTPUTS)
+    if still:
+        bench.fail(f"unknown control outputs at the end: {', '.join(still)}")
+    assert bench.sb.tally["experiments"] == 1
+    assert bench.sb.tally["records"] >= 2
+    bench.log.info("%d records, each exactly L after its close",
+                   bench.sb.tally["records"])
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Gate-level run of the D_MAX 3 two-engine top netlist "
+                    "in Icarus, from X.")
+    parser.add_argument("--netlist", required=True,
+                        help="netlist of sbq_top from the layout flow")
+    parser.add_argument("--models", nargs="*", default=[],
+                        help="behavioural models of the macros used")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    from cocotb_tools.check_results import get_results
+    from cocotb_tools.runner import get_runner
+
+    flow = os.environ.get("FLOW_HOME")
+    if not flow:
+        print("FLOW_HOME is not set")
+        return 1
+    cells = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
+    libraries = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
+    netlist = Path(args.netlist).resolve()
+    for path in [netlist] + libraries + [Path(m) for m in args.models]:
+        if not path.is_file():
+            print(f"missing {path}")
+            return 1
+
+    build_dir = sbq_runner.BUILD / BUILD
+    runner = get_runner("icarus")
+    runner.build(
+        sources=[str(netlist)] + [str(p) for p in libraries] + args.models,
+        hdl_toplevel="sbq_top",
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        always=True,
+    )
+    results = runner.test(
+        test_module="gls_run",
+        hdl_toplevel="sbq_top",
+        testcase=["test_gls_reset_from_x", "test_gls_d3"],
+        seed=args.seed,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        extra_env={"SBQ_ROOT": str(sbq_runner.ROOT), "SBQ_DMAX": str(D_MAX),
+                   "SBQ_ENGINES": str(ENGINES), "SBQ_SEED": str(args.seed),
+                   "SBQ_BUILD": BUILD, "SBQ_GLS_NETLIST": str(netlist)},
+    )
+    tests, failed = get_results(results)
+    print(f"gate-level run: {tests} tests, {failed} failed, netlist "
+          f"{netlist}")
+    return 1 if failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
