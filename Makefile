@@ -156,7 +156,7 @@ gls:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(GLS_NETLIST) || $(SYN_FLOW) SBQ_UNIT=top SBQ_DMAX=3 SBQ_ENGINES=2 synth
 	python3 dv/tests/gls_run.py --netlist $(GLS_NETLIST) \
-	  --models $(wildcard dv/tb/fake*_model.sv)
+	  --models $(wildcard dv/tb/asap7/*.sv)
 
 # -----------------------------------------------------------------------------
 # decoding sanity: logical failure rates at d = 5 and 7, 1 % noise

@@ -12,17 +12,17 @@ module sbq_rst_sync #(
     output logic fence_o
 );
 
-  localparam int unsigned CountW = sbq_pkg::sbq_clog2(Fence);
-
-  // These flops have no reset because they make the reset. From any state
-  // they reach a reset within Stages + Fence + 1 cycles of a low pin, so the
-  // pin must stay low for at least 8 cycles.
+  // These flops have no reset because they make the reset. Every one of them
+  // is loaded from the synchronized pin alone, never from its own state, so a
+  // pin held low for Stages + Fence + 1 cycles defines them from any start,
+  // also from unknown values in a gate-level run. The pin must stay low for
+  // at least 8 cycles.
   logic [Stages-1:0] sync_q;
   logic              request;
+  logic [ Fence-1:0] assert_q;
+  logic [ Fence-1:0] release_q;
   logic              fence_q;
   logic              reset_q;
-  logic [CountW-1:0] count_q;
-  logic              count_done;
 
   // ===========================================================================
   // Pin synchronizer
@@ -38,25 +38,20 @@ module sbq_rst_sync #(
   // Fence and internal reset
   // ===========================================================================
 
-  assign count_done = 32'(count_q) >= Fence - 1;
-
+  // The fence rises in the first cycle of a request and the internal reset
+  // follows Fence cycles later. On release the internal reset ends first and
+  // the fence drops Fence cycles later.
   always_ff @(posedge clk_i) begin
     if (request) begin
-      if (!fence_q) begin
-        fence_q <= 1'b1;
-        count_q <= '0;
-      end else if (reset_q) begin
-        if (count_done) reset_q <= 1'b0;
-        else count_q <= count_q + 1'b1;
-      end
+      assert_q  <= {assert_q[Fence-2:0], 1'b1};
+      release_q <= '0;
+      fence_q   <= 1'b1;
+      reset_q   <= !assert_q[Fence-1];
     end else begin
-      if (!reset_q) begin
-        reset_q <= 1'b1;
-        count_q <= '0;
-      end else if (fence_q) begin
-        if (count_done) fence_q <= 1'b0;
-        else count_q <= count_q + 1'b1;
-      end
+      assert_q  <= '0;
+      release_q <= {release_q[Fence-2:0], 1'b1};
+      fence_q   <= !release_q[Fence-1];
+      reset_q   <= 1'b1;
     end
   end
 
@@ -69,8 +64,8 @@ module sbq_rst_sync #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (Fence >= 1 && Stages >= 2)
-    else $fatal(1, "sbq_rst_sync: needs Fence >= 1 and Stages >= 2");
+    assert (Fence >= 2 && Stages >= 2)
+    else $fatal(1, "sbq_rst_sync: needs Fence >= 2 and Stages >= 2");
   end
 
   // The controller's own state is defined once its pin has been low for a

@@ -4,13 +4,11 @@
 
 import argparse
 import os
-import re
 import sys
 from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from cocotb.utils import get_sim_time
 
@@ -45,49 +43,10 @@ def unknown(dut, names):
             if not set(str(getattr(dut, name).value)) <= set("01")]
 
 
-def controller_flops(netlist):
-    """(output net, inverted) of every flop of the reset controllers whose
-    state does not follow from a low pin: the fence counter and the
-    internal reset."""
-    instance = re.compile(r"^\s*\S+\s+\\(u_core_rst|u_apb_rst)\."
-                          r"(count_q|reset_q|rst_no)(\[\d+\])?\$\S*\s")
-    output = re.compile(r"^\s*\.(Q|QN)\((\\\S+|\w+)\s*\)")
-    out = []
-    inside = False
-    with open(netlist) as handle:
-        for line in handle:
-            if instance.match(line):
-                inside = True
-                continue
-            if inside:
-                match = output.match(line)
-                if match:
-                    out.append((match.group(2), match.group(1) == "QN"))
-                    inside = False
-                elif line.strip().startswith(");"):
-                    raise AssertionError("controller flop without Q or QN")
-    return out
-
-
-def net(dut, name):
-    """Handle of a netlist net, escaped names included."""
-    if name.startswith("\\"):
-        # Icarus keeps the escape and the closing space in the name
-        return dut._id(name + " ", extended=False)
-    return dut._id(name, extended=False)
-
-
 class NetlistBench(Bench):
     """The top-level bench on a netlist. Every input is driven from time
-    zero and every flop starts at X.
-
-    With seed_controllers set, the reset controllers are brought to their
-    reset state as the RTL bench does: the outputs of their fence counter
-    and internal reset flops are forced to zero for one clock edge while
-    both pins are low, so the flops load a known next state. Nothing else
-    inside the netlist is touched."""
-
-    seed_controllers = False
+    zero, every flop starts at X and nothing inside the netlist is
+    touched."""
 
     async def _start(self, reset_cycles):
         dut = self.dut
@@ -111,19 +70,6 @@ class NetlistBench(Bench):
 
         for _ in range(RESET_GRACE):
             await FallingEdge(dut.clk_i)
-        if self.seed_controllers:
-            flops = controller_flops(os.environ["SBQ_GLS_NETLIST"])
-            if not flops:
-                raise AssertionError("no reset controller flops found in "
-                                     "the netlist")
-            nets = [(net(dut, name), inverted) for name, inverted in flops]
-            for handle, inverted in nets:
-                handle.value = Force(int(inverted))
-            await FallingEdge(dut.clk_i)
-            for handle, _ in nets:
-                handle.value = Release()
-            dut._log.info("reset controllers seeded through %d flops",
-                          len(nets))
         for _ in range(RESET_CYCLES):
             await FallingEdge(dut.clk_i)
         still = unknown(dut, CONTROL_OUTPUTS)
@@ -157,15 +103,7 @@ class NetlistBench(Bench):
         await self.wait_core_ready()
 
 
-class SeededBench(NetlistBench):
-    seed_controllers = True
-
-
-# The reset controllers load their fence counter only on a fence edge, so
-# from X their internal reset stays X while the pins are low and the flops
-# behind it are never reset in a gate-level simulation. Kept as an
-# expected failure until the controllers load a known state from a low pin.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_gls_reset_from_x(dut):
     """From X, with only the pins driven: every control output known after
     the reset pins rise."""
@@ -175,10 +113,10 @@ async def test_gls_reset_from_x(dut):
 
 @cocotb.test()
 async def test_gls_d3(dut):
-    """Controllers seeded, then a short d = 3 experiment with every record
-    exactly L after its close and the control outputs known throughout."""
+    """From X, a short d = 3 experiment with every record exactly L after
+    its close and the control outputs known throughout."""
     seed = base_seed(1) * 1000 + 1
-    bench = await SeededBench.create(dut, seed, "test_gls_d3")
+    bench = await NetlistBench.create(dut, seed, "test_gls_d3")
     bench.sb.full_limit = True
     xcfg = scaled_cfg(3)
     exp = generate(3, 13, 0.02, seed=seed)

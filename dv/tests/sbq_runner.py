@@ -93,8 +93,9 @@ async def pre_reset(dut, clock="clk_i", resets=("rst_ni",), controllers=()):
     for name in controllers:
         unit = getattr(dut, name)
         unit.sync_q.value = 0
+        unit.assert_q.value = (1 << len(unit.assert_q)) - 1
+        unit.release_q.value = 0
         unit.fence_q.value = 1
-        unit.count_q.value = 0
         unit.reset_q.value = 1
     await Timer(1, unit="ps")
     for name in resets:
