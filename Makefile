@@ -16,11 +16,12 @@ export TMPDIR := /tmp
 BUILDS      := 3:4 5:4 7:4 11:4 17:4 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test elab mutants mutants-draw synth sanity clean
+.PHONY: all ci lint test coverage elab mutants mutants-draw synth sanity clean
 
 all: ci
 
-ci: lint elab mutants test
+# The coverage run is the test run of CI, so the suite runs once.
+ci: lint elab formal mutants coverage
 
 # -----------------------------------------------------------------------------
 # lint
@@ -42,6 +43,18 @@ lint:
 
 test:
 	python3 -m pytest -n $(JOBS) --dist loadfile dv/tests
+
+# -----------------------------------------------------------------------------
+# coverage: the test suite on coverage builds, then the figures
+# -----------------------------------------------------------------------------
+
+COV_BUILD := $(BUILD)/cov
+
+coverage:
+	rm -rf $(COV_BUILD)/data $(COV_BUILD)/merged.dat $(COV_BUILD)/summary.txt
+	SBQ_COVERAGE=1 python3 -m pytest -n $(JOBS) --dist loadfile dv/tests
+	python3 dv/coverage/check_coverage.py --data $(COV_BUILD)/data \
+	  --merged $(COV_BUILD)/merged.dat --report $(COV_BUILD)/summary.txt
 
 # -----------------------------------------------------------------------------
 # elaboration: no latch, loop, undriven or multiply driven net

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import os
+import uuid
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -11,6 +12,20 @@ ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
 TB = ROOT / "dv" / "tb"
 BUILD = ROOT / "build"
+
+# Coverage builds (SBQ_COVERAGE=1, set by make coverage) keep their own build
+# folders and write one data file per simulation run.
+COVERAGE = os.environ.get("SBQ_COVERAGE", "0") == "1"
+COVERAGE_BUILD = BUILD / "cov"
+COVERAGE_DATA = COVERAGE_BUILD / "data"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+# cover-point modules, bound into every build that holds their target
+COVER_BINDS = {
+    "sbq_top.sv": TB / "sbq_top_cover.sv",
+    "sbq_ingest.sv": TB / "sbq_ingest_cover.sv",
+    "sbq_checker.sv": TB / "sbq_checker_cover.sv",
+}
 
 # Verilator options shared by every bench: assertions on, random initial
 # state so that nothing relies on initial values.
@@ -40,13 +55,23 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     """Build once per build_name and run test_module against toplevel."""
     runner = get_runner("verilator")
     build_dir = BUILD / build_name
+    build_args = VERILATOR_ARGS + ["--top-module", toplevel]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    data_file = None
+    if COVERAGE:
+        build_dir = COVERAGE_BUILD / build_name
+        build_args = build_args + COVERAGE_ARGS
+        sources = with_cover_points(sources)
+        COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+        data_file = COVERAGE_DATA / f"{build_name}.{seed}.{uuid.uuid4().hex[:12]}.dat"
+        plusargs.append(f"+verilator+coverage+file+{data_file}")
     runner.build(
         sources=sources,
         includes=[str(RTL)],
         hdl_toplevel=toplevel,
         parameters=parameters or {},
         defines=defines or {},
-        build_args=VERILATOR_ARGS + ["--top-module", toplevel],
+        build_args=build_args,
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
         always=False,
@@ -61,9 +86,19 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         build_dir=build_dir,
         test_dir=build_dir,
         extra_env=env,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
     )
+    if data_file is not None and not data_file.is_file():
+        raise RuntimeError(f"no coverage data written by {build_name}")
     return results
+
+
+def with_cover_points(sources):
+    """Sources with the cover-point modules of their units, placed before the
+    last file, which sets the language of the top level."""
+    names = {Path(s).name for s in sources}
+    binds = [str(path) for name, path in COVER_BINDS.items() if name in names]
+    return list(sources[:-1]) + binds + list(sources[-1:])
 
 
 async def pre_reset(dut, clock="clk_i", resets=("rst_ni",), controllers=()):

@@ -1,0 +1,208 @@
+// =============================================================================
+// sbq_top_cover.sv : decoder cover points of the test plan
+// =============================================================================
+
+module sbq_top_cover #(
+    parameter int unsigned NumEngines = 4
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  presetn_i,
+    // dispatch
+    input logic [NumEngines-1:0] dispatch_valid_i,
+    input logic [           1:0] dispatch_kind_i,
+    input logic                  dispatch_basis_i,
+    // final results
+    input logic                  final_valid_i,
+    input logic [           5:0] final_flags_i,
+    // scheduler withdrawals
+    input logic [NumEngines-1:0] deadline_abort_i,
+    input logic                  drop_valid_i,
+    input logic                  drop_retire_i,
+    // commit stream
+    input logic                  strobe_i,
+    input logic                  cmt_tready_i,
+    // ingest parser
+    input logic [           1:0] ingest_state_i,
+    input logic                  ingest_active_i
+);
+
+  // ===========================================================================
+  // Encodings
+  // ===========================================================================
+
+  localparam logic [1:0] KindA = 2'd0;
+  localparam logic [1:0] KindB = 2'd1;
+  localparam logic [1:0] KindF = 2'd2;
+
+  localparam logic [1:0] StPayload = 2'd1;
+  localparam logic [1:0] StDrop = 2'd2;
+
+  // flag positions of a final result
+  localparam int unsigned FlagOverflow = 0;
+  localparam int unsigned FlagNotDecoded = 1;
+  localparam int unsigned FlagDuplicated = 2;
+  localparam int unsigned FlagVoted = 3;
+  localparam int unsigned FlagMismatch = 4;
+  localparam int unsigned FlagAborted = 5;
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  logic [3:0] copies;
+
+  assign copies = 4'($countones(dispatch_valid_i));
+
+  covergroup cg_dispatch;
+    option.per_instance = 0;
+    cp_kind: coverpoint dispatch_kind_i {bins a = {KindA}; bins b = {KindB}; bins f = {KindF};}
+    cp_basis: coverpoint dispatch_basis_i {bins x = {1'b0}; bins z = {1'b1};}
+    cp_copies: coverpoint copies {bins one = {1}; bins two = {2}; bins three = {3};}
+    x_kind_basis: cross cp_kind, cp_basis;
+  endgroup
+
+  // ===========================================================================
+  // Final results
+  // ===========================================================================
+
+  covergroup cg_final;
+    option.per_instance = 0;
+    cp_overflow: coverpoint final_flags_i[FlagOverflow] {bins hit = {1};}
+    cp_not_decoded: coverpoint final_flags_i[FlagNotDecoded] {bins hit = {1};}
+    cp_duplicated: coverpoint final_flags_i[FlagDuplicated] {bins hit = {1};}
+    cp_voted: coverpoint final_flags_i[FlagVoted] {bins hit = {1};}
+    cp_mismatch: coverpoint final_flags_i[FlagMismatch] {bins hit = {1};}
+    cp_aborted: coverpoint final_flags_i[FlagAborted] {bins hit = {1};}
+  endgroup
+
+  // ===========================================================================
+  // Withdrawn copies
+  // ===========================================================================
+
+  logic deadline_abort;
+  logic preempt;
+  logic retire_drop;
+
+  assign deadline_abort = deadline_abort_i != '0;
+  assign preempt        = drop_valid_i && !drop_retire_i;
+  assign retire_drop    = drop_valid_i && drop_retire_i;
+
+  covergroup cg_withdraw;
+    option.per_instance = 0;
+    cp_deadline_abort: coverpoint deadline_abort {bins hit = {1};}
+    cp_preempt: coverpoint preempt {bins hit = {1};}
+    cp_retire_drop: coverpoint retire_drop {bins hit = {1};}
+  endgroup
+
+  // ===========================================================================
+  // Commit stream at the release cycle
+  // ===========================================================================
+
+  covergroup cg_release;
+    option.per_instance = 0;
+    cp_ready: coverpoint cmt_tready_i {bins ready = {1'b1}; bins stalled = {1'b0};}
+  endgroup
+
+  // ===========================================================================
+  // Resets against the ingest parser
+  // ===========================================================================
+
+  // The parser state is the one of the cycle before the pin fell, because the
+  // core reset clears the parser a few cycles after it.
+  typedef enum logic [1:0] {
+    ResetCore = 2'd0,
+    ResetApb  = 2'd1
+  } reset_kind_e;
+
+  typedef enum logic [1:0] {
+    SeenIdle    = 2'd0,
+    SeenHeader  = 2'd1,
+    SeenPayload = 2'd2,
+    SeenDrop    = 2'd3
+  } parse_seen_e;
+
+  reset_kind_e reset_kind;
+  parse_seen_e parse_seen;
+  logic        armed;
+  logic        core_pin_q;
+  logic        apb_pin_q;
+
+  covergroup cg_reset;
+    option.per_instance = 0;
+    cp_kind: coverpoint reset_kind {bins core = {ResetCore}; bins apb = {ResetApb};}
+    cp_state: coverpoint parse_seen {
+      bins header_idle = {SeenIdle};
+      bins header_active = {SeenHeader};
+      bins payload = {SeenPayload};
+      bins drop = {SeenDrop};
+    }
+    x_kind_state: cross cp_kind, cp_state;
+  endgroup
+
+  cg_dispatch dispatch_cg = new();
+  cg_final    final_cg = new();
+  cg_withdraw withdraw_cg = new();
+  cg_release  release_cg = new();
+  cg_reset    reset_cg = new();
+
+  // Testbench state: armed once both resets have been seen high, so that the
+  // reset at power-up is not counted.
+  initial begin
+    armed      = 1'b0;
+    core_pin_q = 1'b0;
+    apb_pin_q  = 1'b0;
+  end
+
+  // The reset kind is set just before each sample, so it is assigned at once.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i) begin
+    core_pin_q <= rst_ni;
+    apb_pin_q  <= presetn_i;
+    if (rst_ni && presetn_i) armed <= 1'b1;
+    if (armed && core_pin_q && !rst_ni) begin
+      reset_kind = ResetCore;
+      reset_cg.sample();
+    end
+    if (armed && apb_pin_q && !presetn_i) begin
+      reset_kind = ResetApb;
+      reset_cg.sample();
+    end
+    unique case (ingest_state_i)
+      StPayload: parse_seen <= SeenPayload;
+      StDrop:    parse_seen <= SeenDrop;
+      default:   parse_seen <= ingest_active_i ? SeenHeader : SeenIdle;
+    endcase
+  end
+  /* verilator lint_on BLKSEQ */
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (dispatch_valid_i != '0) dispatch_cg.sample();
+      if (final_valid_i) final_cg.sample();
+      if (deadline_abort || drop_valid_i) withdraw_cg.sample();
+      if (strobe_i) release_cg.sample();
+    end
+  end
+
+endmodule
+
+bind sbq_top sbq_top_cover #(
+    .NumEngines(NumEngines)
+) u_top_cover (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .presetn_i       (presetn_i),
+    .dispatch_valid_i(dispatch_valid),
+    .dispatch_kind_i (dispatch.kind),
+    .dispatch_basis_i(dispatch.basis),
+    .final_valid_i   (final_valid),
+    .final_flags_i   (final_result.flags),
+    .deadline_abort_i(u_scheduler.u_engines.deadline_abort),
+    .drop_valid_i    (drop_valid),
+    .drop_retire_i   (|u_scheduler.u_engines.retire_cand),
+    .strobe_i        (flip_strobe_o),
+    .cmt_tready_i    (m_axis_cmt_tready),
+    .ingest_state_i  (u_ingest.state_q),
+    .ingest_active_i (u_ingest.active_q)
+);
