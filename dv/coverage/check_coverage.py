@@ -91,7 +91,7 @@ def load_exclusions(path):
         for row in csv.DictReader(handle, delimiter="\t"):
             if not row.get("reason", "").strip():
                 fail(f"exclusion without a reason: {row}")
-            if row["kind"] not in ("line", "branch", "cover"):
+            if row["kind"] not in ("line", "branch", "function", "cover"):
                 fail(f"unknown exclusion kind: {row}")
             rows.append(row)
     return rows
@@ -142,7 +142,29 @@ def main():
                                         for r in unused):
             fail(f"{name} has no coverage points")
 
+    # a function exclusion covers every line from its header to endfunction
+    spans = []
+    for row in exclusions:
+        if row["kind"] != "function":
+            continue
+        text_of(row["file"], 1)
+        lines = texts[row["file"]]
+        pattern = re.compile(r"^\s*function\b.*\b" + re.escape(row["match"]) + r"\s*\(")
+        for index, text in enumerate(lines):
+            if pattern.search(text):
+                end = index
+                while end < len(lines) and not lines[end].strip().startswith("endfunction"):
+                    end += 1
+                spans.append((row, row["file"], index + 1, end + 1))
+                break
+        else:
+            fail(f"function exclusion matches nothing: {row['file']} {row['match']}")
+
     def excluded(kind, name, number, arm=""):
+        for row, file_name, first, last in spans:
+            if file_name == name and first <= number <= last:
+                row["used"] = True
+                return True
         text = text_of(name, number)
         for row in exclusions:
             if row["kind"] != kind or row["file"] != name:
