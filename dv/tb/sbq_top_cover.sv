@@ -15,10 +15,6 @@ module sbq_top_cover #(
     // final results
     input logic                  final_valid_i,
     input logic [           5:0] final_flags_i,
-    // scheduler withdrawals
-    input logic [NumEngines-1:0] deadline_abort_i,
-    input logic                  drop_valid_i,
-    input logic                  drop_retire_i,
     // commit stream
     input logic                  strobe_i,
     input logic                  cmt_tready_i,
@@ -77,25 +73,6 @@ module sbq_top_cover #(
   endgroup
 
   // ===========================================================================
-  // Withdrawn copies
-  // ===========================================================================
-
-  logic deadline_abort;
-  logic preempt;
-  logic retire_drop;
-
-  assign deadline_abort = deadline_abort_i != '0;
-  assign preempt        = drop_valid_i && !drop_retire_i;
-  assign retire_drop    = drop_valid_i && drop_retire_i;
-
-  covergroup cg_withdraw;
-    option.per_instance = 0;
-    cp_deadline_abort: coverpoint deadline_abort {bins hit = {1};}
-    cp_preempt: coverpoint preempt {bins hit = {1};}
-    cp_retire_drop: coverpoint retire_drop {bins hit = {1};}
-  endgroup
-
-  // ===========================================================================
   // Commit stream at the release cycle
   // ===========================================================================
 
@@ -142,7 +119,6 @@ module sbq_top_cover #(
 
   cg_dispatch dispatch_cg = new();
   cg_final    final_cg = new();
-  cg_withdraw withdraw_cg = new();
   cg_release  release_cg = new();
   cg_reset    reset_cg = new();
 
@@ -180,7 +156,6 @@ module sbq_top_cover #(
     if (rst_ni) begin
       if (dispatch_valid_i != '0) dispatch_cg.sample();
       if (final_valid_i) final_cg.sample();
-      if (deadline_abort || drop_valid_i) withdraw_cg.sample();
       if (strobe_i) release_cg.sample();
     end
   end
@@ -198,9 +173,6 @@ bind sbq_top sbq_top_cover #(
     .dispatch_basis_i(dispatch.basis),
     .final_valid_i   (final_valid),
     .final_flags_i   (final_result.flags),
-    .deadline_abort_i(u_scheduler.u_engines.deadline_abort),
-    .drop_valid_i    (drop_valid),
-    .drop_retire_i   (|u_scheduler.u_engines.retire_cand),
     .strobe_i        (flip_strobe_o),
     .cmt_tready_i    (m_axis_cmt_tready),
     .ingest_state_i  (u_ingest.state_q),

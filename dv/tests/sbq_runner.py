@@ -25,6 +25,7 @@ COVER_BINDS = {
     "sbq_top.sv": TB / "sbq_top_cover.sv",
     "sbq_ingest.sv": TB / "sbq_ingest_cover.sv",
     "sbq_checker.sv": TB / "sbq_checker_cover.sv",
+    "sbq_sched_engines.sv": TB / "sbq_sched_cover.sv",
 }
 
 # Verilator options shared by every bench: assertions on, random initial
