@@ -42,7 +42,7 @@ lint:
 # -----------------------------------------------------------------------------
 
 test:
-	python3 -m pytest -n $(JOBS) --dist loadfile dv/tests
+	python3 -m pytest -n $(JOBS) --dist loadgroup dv/tests
 
 # -----------------------------------------------------------------------------
 # coverage: the test suite on coverage builds, then the figures
@@ -52,7 +52,7 @@ COV_BUILD := $(BUILD)/cov
 
 coverage:
 	rm -rf $(COV_BUILD)/data $(COV_BUILD)/merged.dat $(COV_BUILD)/summary.txt
-	SBQ_COVERAGE=1 python3 -m pytest -n $(JOBS) --dist loadfile dv/tests
+	SBQ_COVERAGE=1 python3 -m pytest -n $(JOBS) --dist loadgroup dv/tests
 	python3 dv/coverage/check_coverage.py --data $(COV_BUILD)/data \
 	  --merged $(COV_BUILD)/merged.dat --report $(COV_BUILD)/summary.txt
 

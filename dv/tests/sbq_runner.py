@@ -51,6 +51,14 @@ def read_filelist(name):
     return files
 
 
+def top_build(d_max, engines):
+    """Build folder of the top at one build. Every top-level test file uses
+    it, so a build compiles once; the pytest functions of one build carry
+    its name as their xdist group and run on one worker, one after the
+    other."""
+    return f"top_d{d_max}_e{engines}"
+
+
 def run(toplevel, sources, test_module, build_name, parameters=None,
         defines=None, testcase=None, seed=1, extra_env=None):
     """Build once per build_name and run test_module against toplevel."""

@@ -1013,27 +1013,33 @@ def run_build(build, d_max, engines):
     sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
     sbq_runner.run(
         "sbq_top", sources, "test_top",
-        f"top_{build}", parameters={"DMax": d_max, "NumEngines": engines},
+        sbq_runner.top_build(d_max, engines),
+        parameters={"DMax": d_max, "NumEngines": engines},
         testcase=tests, seed=base_seed(1),
         extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
                    "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
 
 
+@pytest.mark.xdist_group(sbq_runner.top_build(11, 4))
 def test_top_default():
     run_build("default", 11, 4)
 
 
+@pytest.mark.xdist_group(sbq_runner.top_build(3, 2))
 def test_top_dmax3_e2():
     run_build("dmax3_e2", 3, 2)
 
 
+@pytest.mark.xdist_group(sbq_runner.top_build(5, 4))
 def test_top_dmax5():
     run_build("dmax5", 5, 4)
 
 
+@pytest.mark.xdist_group(sbq_runner.top_build(7, 4))
 def test_top_dmax7():
     run_build("dmax7", 7, 4)
 
 
+@pytest.mark.xdist_group(sbq_runner.top_build(17, 4))
 def test_top_dmax17():
     run_build("dmax17", 17, 4)

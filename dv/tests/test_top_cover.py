@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
@@ -135,11 +136,12 @@ async def test_voted_copies(dut):
 # Build
 # =============================================================================
 
+@pytest.mark.xdist_group(sbq_runner.top_build(3, 6))
 def test_top_cover_dmax3_e6():
     sources = [str(sbq_runner.TB / "sbq_top_force.vlt")] + \
         sbq_runner.read_filelist("sbq.f")
     sbq_runner.run(
-        "sbq_top", sources, "test_top_cover", "top_cover_dmax3_e6",
+        "sbq_top", sources, "test_top_cover", sbq_runner.top_build(3, 6),
         parameters={"DMax": 3, "NumEngines": 6}, seed=base_seed(1),
         extra_env={"SBQ_DMAX": "3", "SBQ_ENGINES": "6",
                    "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": "cover"})

@@ -494,7 +494,8 @@ def run_build(build):
     # of the top level from the last source
     sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
     sbq_runner.run(
-        "sbq_top", sources, "test_top_stuck", f"top_{build}",
+        "sbq_top", sources, "test_top_stuck",
+        sbq_runner.top_build(d_max, engines),
         parameters={"DMax": d_max, "NumEngines": engines},
         testcase=tests, seed=base_seed(1),
         extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
@@ -559,6 +560,7 @@ def test_stuck_bit_probe():
             f"{unit}: {path}.rdata_o[{bit}] held at {value} changed nothing"
 
 
+@pytest.mark.xdist_group(sbq_runner.top_build(11, 4))
 def test_top_stuck_default():
     run_build("topv2_default")
 
@@ -567,10 +569,12 @@ LONG = os.environ.get("SBQ_LONG")
 
 
 @pytest.mark.skipif(not LONG, reason="long build outside CI (make soak-top)")
+@pytest.mark.xdist_group(sbq_runner.top_build(11, 3))
 def test_top_stuck_e3():
     run_build("topv2_e3")
 
 
 @pytest.mark.skipif(not LONG, reason="long build outside CI (make soak-top)")
+@pytest.mark.xdist_group(sbq_runner.top_build(11, 8))
 def test_top_stuck_e8():
     run_build("topv2_e8")

@@ -784,11 +784,7 @@ LONG = bool(os.environ.get("SBQ_LONG"))
 long_run = pytest.mark.skipif(
     not LONG, reason="long run outside CI, set SBQ_LONG (make top-sweep)")
 
-FORCE_VLT = """`verilator_config
-forceable -module "sbq_engine" -var "result_o"
-forceable -module "sbq_engine" -var "result_valid_o"
-forceable -module "sbq_engine" -var "idle_o"
-"""
+FORCE_VLT = sbq_runner.TB / "sbq_top_force.vlt"
 
 
 def run_build(build, tests=None):
@@ -799,23 +795,21 @@ def run_build(build, tests=None):
         tests = [t for t in tests if t in wanted.split(",")]
         if not tests:
             pytest.skip(f"none of {wanted} runs on this build")
-    # The control file is written into the build folder and goes first,
-    # because the runner takes the language of the top from the last source.
-    control = sbq_runner.BUILD / f"top_{build}" / "sweep_force.vlt"
-    control.parent.mkdir(parents=True, exist_ok=True)
-    if not control.exists() or control.read_text() != FORCE_VLT:
-        control.write_text(FORCE_VLT)
-    sources = [str(control)] + sbq_runner.read_filelist("sbq.f")
+    # the control file goes first, because the runner takes the language
+    # of the top level from the last source
+    sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
     sbq_runner.run(
         "sbq_top", sources, "test_top_sweep",
-        f"top_{build}", parameters={"DMax": d_max, "NumEngines": engines},
+        sbq_runner.top_build(d_max, engines),
+        parameters={"DMax": d_max, "NumEngines": engines},
         testcase=tests, seed=base_seed(1),
         extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
                    "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
 
 
 def group(build):
-    return pytest.mark.xdist_group(build)
+    d_max, engines, _ = SWEEP_TESTS[build]
+    return pytest.mark.xdist_group(sbq_runner.top_build(d_max, engines))
 
 
 @group("sweep_e3")
