@@ -33,7 +33,8 @@ The findings are listed below in the order they were raised.
      - F becomes ready only after the checked result of ``A_k`` is handed
        off, like a B window.
      - ``test_top.py::test_closing_after_a``;
-       ``test_scheduler.py::test_closing_after_a_close``
+       ``test_scheduler.py::test_closing_after_a_close``; formal proof
+       ``sched_order`` (bounded, outside ``make formal``)
    * - R2
      - An experiment ends while ``B_1`` waits for ``A_2``, which never comes.
        Its round slots are never freed and a later experiment stalls.
@@ -41,7 +42,8 @@ The findings are listed below in the order they were raised.
      - F takes over the pending ``B_k`` with its table entry, handoff slot
        and dependency on ``A_k``. Every created window reaches a final result.
      - ``test_top.py::test_back_to_back``;
-       ``test_scheduler.py::test_late_closing_takeover``
+       ``test_scheduler.py::test_late_closing_takeover``; that every window
+       reaches a final result is not proved formally
    * - R3
      - At d = 3 with rounds back to back, two records are due 2 cycles apart
        and the second leaves late. The same happens between experiments when
@@ -88,7 +90,9 @@ The findings are listed below in the order they were raised.
        enabled engine has scrubbed.
      - ``test_ingest.py::test_admission_holds``;
        ``test_engine.py::test_reset_mid_window``;
-       ``test_top.py::test_reset_first_cycle`` on the ``D_MAX`` = 17 build
+       ``test_top.py::test_reset_first_cycle`` on the ``D_MAX`` = 17 build;
+       ``test_top_sweep.py::test_d17_end_to_end`` and ``test_below_dmax17``
+       on the same build
    * - R8
      - With four engines the B windows reuse the pairs of their A windows
        every epoch, so a stuck engine never meets a second partner.
@@ -98,7 +102,10 @@ The findings are listed below in the order they were raised.
        are met within three epochs, not two, which is listed as a known issue.
      - ``test_scheduler.py::test_pairing`` (four engines);
        ``test_top.py::test_stuck_engine`` (engine 2 located and retired at
-       d = 11, 0.1 % noise)
+       d = 11, 0.1 % noise); ``test_top_stuck.py::test_stuck_fuse`` and
+       ``test_stuck_peel``; ``test_top_stuck.py::test_stuck_grow`` at three,
+       four and eight engines (retired later than 20 windows on its seed, a
+       known issue)
    * - R9
      - With two engines and heavy last windows, F is left about 975 cycles of
        budget.
@@ -135,7 +142,10 @@ The findings are listed below in the order they were raised.
      - high
      - The hold on the engine count is removed. F is dispatched by deadline
        with the usual limit and flagged overflow if it reaches it.
-     - ``test_top.py::test_retire_timing``
+     - ``test_top.py::test_retire_timing``;
+       ``test_top_sweep.py::test_retire_in_flight_strikes``,
+       ``test_retire_in_flight_software`` and ``test_retire_sole_copy``
+       (an engine retired with two of its windows in flight)
    * - R14
      - After a fusion pass leaves room for one more growth pass by the old
        per-pass rule, the pass itself overruns the deadline, so every copy is
@@ -144,7 +154,9 @@ The findings are listed below in the order they were raised.
      - The reservation is checked before every frontier vertex and holds the
        worst case of that visit, the pending fusions and the peeling.
      - ``test_model.py::test_overflow_mid_pass_peels_even_and_flagged``;
-       ``test_engine.py::test_overflow_prediction``
+       ``test_engine.py::test_overflow_prediction`` and
+       ``test_engine_case`` (a window from the long random run, whose cut
+       growth pass overran its cost)
    * - R15
      - A reset pin falling just before the edge that latches the
        configuration at round 0 makes the running core sample register
@@ -154,7 +166,8 @@ The findings are listed below in the order they were raised.
        into the surviving domain before the internal reset asserts.
      - ``test_wrappers.py::test_wrappers`` (reset controller sequence);
        ``test_ingest.py::test_admission_holds`` (fence at round 0);
-       ``test_top.py::test_apb_reset``
+       ``test_top.py::test_apb_reset``; ``make gls`` (the controllers
+       of the gate-level top leave reset from an unknown state)
    * - R16
      - A stuck bit in an engine's result masks after the peel signature is
        formed passes the duplicate check, so the faulty engine is never
@@ -162,4 +175,5 @@ The findings are listed below in the order they were raised.
      - high
      - The checker compares the delivered data and crossing masks directly.
      - ``test_checker.py::test_stuck_engine`` (stuck data-mask bit with an
-       equal peel signature)
+       equal peel signature); ``test_top_stuck.py::test_stuck_fuse`` (a
+       held fusion bit that changes only the fusion checksum)
