@@ -355,7 +355,7 @@ module sbq_checker_verdict #(
   assign retired_o      = retired_q;
   assign retire_event_o = retire_all != '0;
   assign decoded_o      = chosen != '0;
-  assign duplicated_o   = usable_count == SlotW'(2);
+  assign duplicated_o   = usable_count >= SlotW'(2);
   assign voted_o        = usable_count == SlotW'(3);
   assign mismatch_o     = err != '0;
   assign chosen_o       = chosen_engine;

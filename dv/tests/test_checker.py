@@ -297,7 +297,7 @@ class CheckerModel:
             own |= FLAG["not_decoded"]
         elif win.data[chosen].overflow:
             own |= FLAG["overflow"]
-        if len(usable) == 2:
+        if len(usable) >= 2:
             own |= FLAG["duplicated"]
         if len(usable) == 3:
             own |= FLAG["voted"]
@@ -733,7 +733,8 @@ async def test_three_copies(dut):
     layout = bench.layout
     good = random_payload(bench.rng, layout)
     out = await run_window(bench, 0, [0, 1, 2], [good, good, good])
-    assert flags_of(out) & {"voted", "mismatch", "duplicated"} == {"voted"}
+    assert flags_of(out) & {"voted", "mismatch", "duplicated"} == {
+        "voted", "duplicated"}
     for index, fault in enumerate(FAULTS):
         minority = index % 3
         good = random_payload(bench.rng, layout)
@@ -745,7 +746,7 @@ async def test_three_copies(dut):
             engines = [0, 1, 2]
         primary = engines[minority]
         out = await run_window(bench, 1 + index, engines, payloads, primary=primary)
-        assert {"voted", "mismatch"} <= flags_of(out)
+        assert {"voted", "duplicated", "mismatch"} <= flags_of(out)
         assert out["final"]["data_mask"] == good.data_mask
         assert out["last_err"] & 0x7 == 1 << FAULT_STAGE[fault]
         assert out["last_err"] >> 16 & 1

@@ -291,7 +291,7 @@ async def test_duplicated_d11(dut):
     await bench.drain()
     got = await bench.check_counters()
     windows = got["CNT_WINDOWS"]
-    copies = got["CNT_DUPLICATED"] + got["CNT_VOTED"]
+    copies = got["CNT_DUPLICATED"]
     bench.log.info("windows %d, duplicated %d, voted %d", windows,
                    got["CNT_DUPLICATED"], got["CNT_VOTED"])
     if windows != 8 or 2 * copies < windows:
