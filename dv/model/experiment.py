@@ -388,10 +388,12 @@ def epoch_windows(ec, d_max):
     return chosen
 
 
-def predict_record(ec, d_max, limits=None):
+def predict_record(ec, d_max, limits=None, lost=()):
     """Expected record of an epoch, each window run with the work limit of
     its section (BUDGET when limits is None). Duplicated, voted and mismatch
-    flags are left clear; they depend on scheduling."""
+    flags are left clear; they depend on scheduling. Windows whose index is
+    in `lost` are released not decoded whatever their limit, as when the
+    engine of their only copy is retired before the verdict."""
     run = ec.run
     x = run.xcfg
     windows = epoch_windows(ec, d_max)
@@ -418,7 +420,7 @@ def predict_record(ec, d_max, limits=None):
             desc = desc.replace(art_lo=art_lo, art_hi=art_hi)
         defects = win.stream(layers[win.basis])
         threshold = dispatch_threshold(desc.entries(defects))
-        not_decoded = limits[n] < threshold
+        not_decoded = limits[n] < threshold or n in lost
         result = None if not_decoded else decode(desc, defects, d_max)
         cases[n] = WindowCase(win.name, win.kind, win.basis, desc, defects,
                               limits[n], threshold, not_decoded, result)

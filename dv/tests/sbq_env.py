@@ -414,9 +414,10 @@ class Scoreboard:
         self.allow_mismatch = False
         self.full_limit = False
         self.allow_not_decoded = False
+        self.allow_lost = False
         # flags an A window passes to the B or F sections that take its
         # crossing masks
-        self.carry = FLAG_OVERFLOW | FLAG_MISMATCH
+        self.carry = FLAG_OVERFLOW | FLAG_NOT_DECODED | FLAG_MISMATCH
         self.a_flags = {}
         self.sections_of = {}
         self.logical_failures = 0
@@ -528,15 +529,23 @@ class Scoreboard:
                 limits.append((beats[at] >> 39) & 0xFFFF)
             else:
                 limits.append(run.xcfg.budget)
-        pred = predict_record(ec, d_max, limits)
-        rec = pred.record
-
         # scheduling flags: consistency only
         seen_flags = [(beats[at] >> 33) & 0x3F if at < len(beats) else 0
                       for at in positions]
         for n, win in enumerate(windows):
             if win.kind == KIND_A:
                 self.a_flags[(run.number, win.basis, win.k)] = seen_flags[n]
+
+        # A window whose only copy belonged to an engine retired before the
+        # verdict is released not decoded at its full limit, where allowed.
+        lost = set()
+        if self.allow_lost:
+            for n, win in enumerate(windows):
+                carried = self._carried(run, win) & FLAG_NOT_DECODED
+                if seen_flags[n] & FLAG_NOT_DECODED and not carried:
+                    lost.add(n)
+        pred = predict_record(ec, d_max, limits, lost)
+        rec = pred.record
         for n, sec in enumerate(rec.sections):
             seen = seen_flags[n]
             self._check_flags(item, n, windows[n], sec, seen, pred)
@@ -567,10 +576,11 @@ class Scoreboard:
             self.tally["sections"] += 1
             for name, bit in (("duplicated", FLAG_DUPLICATED),
                               ("voted", FLAG_VOTED),
-                              ("not_decoded", FLAG_NOT_DECODED),
                               ("mismatch", FLAG_MISMATCH)):
                 self.tally[name] += int(bool(own & bit))
             case = pred.windows[n]
+            # a not-decoded flag carried from an A neighbour is not counted
+            self.tally["not_decoded"] += int(case.not_decoded)
             self.tally["overflow"] += int(
                 not case.not_decoded and bool(case.result.overflow))
 

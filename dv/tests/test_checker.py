@@ -1075,6 +1075,42 @@ async def test_retired_engine_result(dut):
     await bench.flush()
 
 
+@cocotb.test()
+async def test_retire_sole_copy_offsets(dut):
+    """Software retirement of the engine of a sole copy from three edges
+    before its result to three edges after. The result is taken up to the
+    edge after the retirement request, which is the rule the scheduler
+    counts copies by, and the window then gets its final result from the
+    model's verdict. A later result is ignored, no final comes, and the
+    window is finished by its relaunch."""
+    bench = await new_bench(dut, seed=16)
+    layout = bench.layout
+    top = bench.engines - 1
+    for offset in range(-3, 4):
+        good = random_payload(bench.rng, layout)
+        win = 6 + offset
+        bench.launch(win, copies_mask(top))
+        await bench.step()
+        await bench.step()
+        for edge in range(min(0, offset), max(0, offset) + 1):
+            if edge == 0:
+                bench.retire(1 << top)
+            if edge == offset:
+                bench.result(top, win, good)
+            await bench.step()
+        if offset <= 1:
+            out = await bench.wait_final(win)
+            dut._log.info("offset %d: flags %s", offset, sorted(flags_of(out)))
+        else:
+            await bench.expect_no_final(12)
+            out = await run_window(bench, win, [0], [good])
+            assert out["final"]["data_mask"] == good.data_mask
+            dut._log.info("offset %d: relaunched", offset)
+        await bench.flush()
+        assert int(dut.retired_o.value) >> top & 1
+        await bench.core_reset()
+
+
 # =============================================================================
 # Stuck engine
 # =============================================================================

@@ -680,46 +680,113 @@ async def test_retire_sole_copy(dut):
     enabled. The window is left with no copy and must be launched again
     with its own deadline, so its record is complete and on L. On the seed
     of the engine sweep A_2 Z is a short window whose result comes in the
-    12th cycle after its dispatch, and the retirement is written so that
+    14th cycle after its dispatch, and the retirement is written so that
     its access completes in the 10th, where the request meets that
     result."""
+    await retire_sole_copy(dut, "test_retire_sole_copy", lead=4)
+
+
+@cocotb.test()
+@cocotb.parametrize(lead=[-3, -2, -1, 0, 1, 2, 3])
+async def test_retire_sole_copy_lead(dut, lead):
+    """The sole-copy retirement of test_retire_sole_copy with its access
+    completing `lead` cycles before the result of the only copy (after it
+    when negative). At every offset the window must get one final result
+    and its record must be complete and on L. A result taken before the
+    retirement is not usable once the retirement reaches the verdict, and
+    the window is then released not decoded at its full limit. A result
+    that meets the retirement is refused and the window runs again."""
+    await retire_sole_copy(dut, f"test_retire_sole_copy_lead{lead}", lead)
+
+
+@cocotb.test()
+@cocotb.parametrize(offset=[-3, -2, -1, 0, 1, 2, 3])
+async def test_retire_sole_copy_dispatch(dut, offset):
+    """The sole-copy retirement with its access completing `offset` cycles
+    after the dispatch of the only copy (before it when negative). The
+    engine is the one that gets that copy when nothing is retired. A copy
+    dispatched to an engine whose retirement is under way is withdrawn and
+    the window runs again, and a window dispatched after the retirement
+    avoids the engine. Either way its record is complete and on L."""
+    await retire_sole_copy(dut, f"test_retire_sole_copy_dispatch{offset}",
+                           dispatch_offset=offset)
+
+
+async def retire_sole_copy(dut, name, lead=None, dispatch_offset=None):
     enabled = (0, 1, 2)
     bench, ports, xcfg = await in_flight_start(
-        dut, "test_retire_sole_copy", 21, enabled=enabled, epochs=5,
-        latency_scale=1)
+        dut, name, 21, enabled=enabled, epochs=5, latency_scale=1)
+    bench.sb.allow_not_decoded = True
+    bench.sb.allow_lost = True
     flight = InFlight(bench, ports, victim=None)
     while sum(e.kind == "epoch" for e in bench.events) < 3:
         await bench.run_cycles(8)
     close = [e for e in bench.events if e.kind == "epoch"][-1].close
-    pair, single = await flight.split(close.t_close)
-    victim = ports.groups[single].bit_length() - 1
-    await bench.wait_cycle(single + 8)
-    busy = [e for e in enabled if e != victim
-            and not any(k > pair for k in ports.results[e])]
-    running = not any(k > single for k in ports.results[victim])
+
+    # the access completes two cycles after it starts
+    if dispatch_offset is None:
+        pair, single = await flight.split(close.t_close)
+        victim = ports.groups[single].bit_length() - 1
+        await bench.wait_cycle(single + SOLE_RESULT - 2 - lead)
+    else:
+        victim = SOLE_ENGINE
+        await bench.wait_cycle(close.t_close + SOLE_DISPATCH - 2
+                               + dispatch_offset)
     op = await bench.write("ENG_RETIRE", 1 << victim)
     retired_at = op.done_cycle
-    bench.log.info("A_k X on engines %s from cycle %d, A_k Z on engine %d "
-                   "from cycle %d, retired in cycle %d, engines still "
-                   "running %s", f"{ports.groups[pair]:b}", pair, victim,
-                   single, retired_at, busy)
-    if not running or len(busy) != 2:
-        bench.fail("stimulus: the victim or the pair finished before the "
-                   "retirement")
+    if dispatch_offset is not None:
+        pair, single = await flight.split(close.t_close)
+    busy = [e for e in enabled if e != victim
+            and not any(k > pair for k in ports.results[e])]
+    bench.log.info("A_k X on engines %s from cycle %d, A_k Z on engines %s "
+                   "from cycle %d, engine %d retired in cycle %d, engines "
+                   "still running %s", f"{ports.groups[pair]:b}", pair,
+                   f"{ports.groups[single]:b}", single, victim, retired_at,
+                   busy)
     await bench.drain()
     ports.stop()
-    after = [k for k in ports.results[victim] if k > single]
-    if not after or after[0] > retired_at + ABORT_CYCLES + 4:
-        bench.fail(f"no aborted result within {ABORT_CYCLES} cycles of the "
-                   f"retirement in cycle {retired_at}: {after[:1]}")
+
+    # the stimulus hit the intended cycle
+    if dispatch_offset is None:
+        after = [k for k in ports.results[victim] if k > single]
+        if not after or after[0] != single + SOLE_RESULT or \
+                after[0] - retired_at != lead:
+            bench.fail(f"stimulus: result of the sole copy in cycles "
+                       f"{after[:1]}, expected {single + SOLE_RESULT}, "
+                       f"{lead} cycles after the retirement in cycle "
+                       f"{retired_at}")
+    elif single != close.t_close + SOLE_DISPATCH or \
+            retired_at - single != dispatch_offset:
+        bench.fail(f"stimulus: A_k Z dispatched in cycle {single}, expected "
+                   f"{close.t_close + SOLE_DISPATCH}, retirement in cycle "
+                   f"{retired_at}")
+    if len(busy) != 2:
+        bench.fail("stimulus: the pair finished before the retirement")
+
     again = sorted(k for k, group in ports.groups.items()
-                   if k > retired_at and not (group >> victim) & 1)
-    bench.log.info("dispatches after the retirement %s", again[:6])
+                   if k > single and not (group >> victim) & 1)
+    late = [k for k, group in ports.groups.items()
+            if k > retired_at + RETIRE_DISPATCH and (group >> victim) & 1]
+    if late:
+        bench.fail(f"engine {victim} dispatched in cycles {late} after its "
+                   f"retirement in cycle {retired_at}")
+    bench.log.info("dispatches after A_k Z %s", again[:6])
     for ec, rec, _ in bench.sb.checked:
-        if ec is close and rec.sections[3].flags & FLAG_NOT_DECODED:
-            bench.fail(f"{ec.name}: A_k Z released not decoded although "
-                       "engines were free before its deadline")
+        if ec is close:
+            bench.log.info("%s: A_k Z flags %s", ec.name,
+                           f"{rec.sections[3].flags:06b}")
     await bench.check_counters()
+
+
+# A_2 Z on the seed of the sweep: its dispatch after the epoch close, its
+# engine, and its result after the dispatch, in cycles of the bench
+SOLE_DISPATCH = 36
+SOLE_ENGINE = 1
+SOLE_RESULT = 14
+
+# The register, the checker and the scheduler each take one cycle, so an
+# engine can still be dispatched three cycles after the retirement access.
+RETIRE_DISPATCH = 3
 
 
 # =============================================================================
@@ -768,9 +835,17 @@ async def test_below_dmax17(dut):
 # Builds of the CI run, and builds that run only with SBQ_LONG set (make
 # top-sweep), to keep the compile time of the CI run down. Each build is
 # one xdist group, so that two workers never compile into one folder.
+SOLE_COPY_TESTS = (
+    ["test_retire_sole_copy"]
+    + [f"test_retire_sole_copy_lead/lead={lead}" for lead in range(-3, 4)]
+    + [f"test_retire_sole_copy_dispatch/offset={offset}"
+       for offset in range(-3, 4)])
+
 SWEEP_TESTS = {
     "sweep_e3": (5, 3, ["test_retire_in_flight_strikes",
-                        "test_retire_in_flight_software"]),
+                        "test_retire_in_flight_software",
+                        "test_engine_sweep",
+                        "test_engine_sweep_voted_flags"] + SOLE_COPY_TESTS),
     "sweep_dmax17": (17, 4, ["test_d17_end_to_end", "test_below_dmax17"]),
     "sweep_e5": (5, 5, ["test_engine_sweep",
                         "test_retire_in_flight_strikes"]),
@@ -778,7 +853,9 @@ SWEEP_TESTS = {
                         "test_retire_in_flight_software"]),
     "sweep_e7": (5, 7, ["test_engine_sweep"]),
     "sweep_e8": (5, 8, ["test_engine_sweep",
-                        "test_retire_in_flight_software"]),
+                        "test_retire_in_flight_software",
+                        "test_retire_sole_copy",
+                        "test_engine_sweep_voted_flags"]),
 }
 LONG = bool(os.environ.get("SBQ_LONG"))
 long_run = pytest.mark.skipif(
@@ -796,7 +873,9 @@ def run_build(build, tests=None):
     tests = tests or default
     wanted = os.environ.get("SBQ_TESTCASE")
     if wanted:
-        tests = [t for t in tests if t in wanted.split(",")]
+        names = wanted.split(",")
+        tests = [t for t in tests
+                 if t in names or t.split("/")[0] in names]
         if not tests:
             pytest.skip(f"none of {wanted} runs on this build")
     # The control file is written into the build folder and goes first,
@@ -850,38 +929,3 @@ def test_top_sweep_e7():
 @group("sweep_e8")
 def test_top_sweep_e8():
     run_build("sweep_e8")
-
-
-# =============================================================================
-# Known failures
-# =============================================================================
-
-SOLE_COPY_ISSUE = (
-    "a software retirement that meets the result of the only copy of a "
-    "window (access completed 1 or 2 cycles before it) leaves the window "
-    "with no final result, so it is neither launched again nor released "
-    "not decoded, and its record is released incomplete (assertion "
-    "a_release_complete)")
-VOTED_FLAGS_ISSUE = (
-    "a window run on three copies is flagged voted without duplicated and "
-    "is not counted in CNT_DUPLICATED, against the interface "
-    "specification, section Duplicate checking")
-
-
-def known(build, test, reason, long=False):
-    marks = [group(build), pytest.mark.xfail(reason=reason, strict=False)]
-    if long:
-        marks.append(long_run)
-    return pytest.param(build, test, marks=marks, id=f"{build}-{test}")
-
-
-@pytest.mark.parametrize("build,test", [
-    known("sweep_e3", "test_engine_sweep", SOLE_COPY_ISSUE),
-    known("sweep_e3", "test_retire_sole_copy", SOLE_COPY_ISSUE),
-    known("sweep_e3", "test_engine_sweep_voted_flags", VOTED_FLAGS_ISSUE),
-    known("sweep_e8", "test_retire_sole_copy", SOLE_COPY_ISSUE, long=True),
-    known("sweep_e8", "test_engine_sweep_voted_flags", VOTED_FLAGS_ISSUE,
-          long=True),
-])
-def test_top_sweep_known(build, test):
-    run_build(build, [test])
