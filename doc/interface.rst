@@ -352,7 +352,15 @@ a header beat, or at a beat that fixes a release cycle, in these cases:
 * a core reset has ended and an enabled engine has not finished its initial
   scrub;
 * the register file is in reset or in its reset fence, at a round-0 header;
-* the unpacking of the previous round is still in progress.
+* the unpacking of the previous round is still in progress;
+* the header beat was not offered in the previous cycle, and either check of
+  section *Spacing* fails in this cycle or the register file is in reset or in
+  its reset fence.
+
+In the last case the header is judged from a registered copy from its second
+cycle on, so it waits exactly one cycle more even when it fixes no
+``T_close`` and is not a round-0 header. Release times count from accepted
+beats, so the wait moves no release relative to its input.
 
 Ingest never holds the stream on the number of enabled engines.
 

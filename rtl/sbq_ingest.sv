@@ -231,9 +231,34 @@ module sbq_ingest #(
   logic fire;
   logic evt_valid_q;
 
+  // While the spacing answer is negative or the register file is fenced, a
+  // header is judged from its registered copy, which keeps the header compare
+  // off the tready path. Such a header waits one extra cycle.
+  logic hdr_held_q;
+  logic hdr_close_q;
+  logic hdr_zero_q;
+  logic header_quick;
+  logic header_judge_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_held_q  <= 1'b0;
+      hdr_close_q <= 1'b0;
+      hdr_zero_q  <= 1'b0;
+    end else begin
+      hdr_held_q  <= in_header && s_axis_tvalid_i && !s_axis_tready_o;
+      hdr_close_q <= fixes_close;
+      hdr_zero_q  <= hdr_zero;
+    end
+  end
+
+  assign header_quick = spacing_ok && !apb_fence_i;
+  assign header_judge_hold = !header_quick && (!hdr_held_q || (hdr_close_q && !spacing_ok) ||
+                                               (hdr_zero_q && apb_fence_i));
+
   assign header_hold = in_header && (unpack_busy || evt_valid_q || !rb_free_i || !win_free_i ||
-                                     !rel_free_i || (hdr_zero && apb_fence_i));
-  assign spacing_hold = fixes_close && !spacing_ok;
+                                     !rel_free_i || header_judge_hold);
+  assign spacing_hold = !in_header && fixes_close && !spacing_ok;
 
   assign s_axis_tready_o = run_q && scrubbed_q && !header_hold && !spacing_hold;
   assign fire = s_axis_tvalid_i && s_axis_tready_o;

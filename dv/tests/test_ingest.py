@@ -379,6 +379,7 @@ class Env:
         self.model.base = self.base
         self.run_seen = False
         self.holding_next = 0
+        self.header_held = False
         self.queue = deque()
         self.offer = None
         self.gap = 0.0
@@ -507,6 +508,7 @@ class Env:
             self.scrubbed = False
             self.run_seen = False
             self.holding_next = 0
+            self.header_held = False
             self.last_reset = c
             return
         self.in_reset = False
@@ -516,6 +518,7 @@ class Env:
         tvalid = self.offer is not None
 
         # admission rules
+        is_header = False
         if tvalid:
             data, last = self.offer
             is_header, fixes, index = m.classify(data, last)
@@ -530,6 +533,12 @@ class Env:
                         reasons.append(key)
                 if index == 0 and now["fence"]:
                     reasons.append("fence")
+                # a negative spacing answer or the fence holds a header for
+                # its first cycle, because it is judged from a registered copy
+                overlap, full = m.own_check(c) if m.own else (False, False)
+                spacing = now["spacing"] and not overlap and not full
+                if (not spacing or now["fence"]) and not self.header_held:
+                    reasons.append("first")
             if fixes:
                 overlap, full = m.own_check(c)
                 if not now["spacing"]:
@@ -546,6 +555,7 @@ class Env:
         if holding != self.holding_next:
             self.fail("holding_o does not match the beat held a cycle earlier")
         self.holding_next = int(tvalid and self.run_seen and not tready)
+        self.header_held = tvalid and is_header and not tready
         if now["ready"]:
             self.ready_seen = True
 
@@ -944,6 +954,23 @@ async def test_admission_holds(dut):
     env.spacing_ok = True
     await env.drain()
     assert any("spacing" in r for _, r in env.held)
+
+    # a header that fixes no release cycle waits exactly one cycle on a
+    # negative spacing answer
+    env.spacing_ok = False
+    for _ in range(3):
+        mark = len(env.held)
+        env.send(exp.round())
+        await env.cycles(20)
+        if env.offer is None:
+            break
+        env.spacing_ok = True
+        await env.drain()
+        env.spacing_ok = False
+    env.spacing_ok = True
+    await env.drain()
+    held = [r for _, r in env.held[mark:]]
+    assert held == [("first",)], held
 
     # own releases: an abort header right after an epoch close waits R_MAX
     while exp.index % 3 != 2:
