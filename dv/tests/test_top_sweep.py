@@ -696,7 +696,8 @@ async def test_retire_sole_copy_lead(dut, lead):
     retirement is not usable once the retirement reaches the verdict, and
     the window is then released not decoded at its full limit. A result
     that meets the retirement is refused and the window runs again."""
-    await retire_sole_copy(dut, f"test_retire_sole_copy_lead{lead}", lead)
+    await retire_sole_copy(dut, f"test_retire_sole_copy_lead/lead={lead}",
+                           lead)
 
 
 @cocotb.test()
@@ -708,8 +709,9 @@ async def test_retire_sole_copy_dispatch(dut, offset):
     dispatched to an engine whose retirement is under way is withdrawn and
     the window runs again, and a window dispatched after the retirement
     avoids the engine. Either way its record is complete and on L."""
-    await retire_sole_copy(dut, f"test_retire_sole_copy_dispatch{offset}",
-                           dispatch_offset=offset)
+    await retire_sole_copy(
+        dut, f"test_retire_sole_copy_dispatch/offset={offset}",
+        dispatch_offset=offset)
 
 
 async def retire_sole_copy(dut, name, lead=None, dispatch_offset=None):
