@@ -1334,6 +1334,47 @@ async def test_retire_at_dispatch(dut):
 
 
 @cocotb.test()
+@cocotb.parametrize(delay=[1, 2, 3])
+async def test_retire_after_dispatch(dut, delay):
+    """An engine retired `delay` cycles after the dispatch of a window it
+    runs alone is withdrawn in the next cycle, is never dispatched again,
+    and the window is relaunched."""
+    bench = await start(dut, 23)
+    bench.eng_en = 0b0111
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 10, period)
+    bench.add_end(exp, "closing", at)
+    state = {}
+
+    def hook(bench):
+        if "retired" in state:
+            return
+        if "now" in state:
+            if signed32(bench.now - state["now"]) == delay:
+                state["retired"] = bench.now
+                bench.retired |= 1 << state["engine"]
+            return
+        dispatch = int(bench.dut.dispatch_valid_o.value)
+        if not dispatch or dispatch & (dispatch - 1):
+            return
+        state.update(now=bench.now, engine=dispatch.bit_length() - 1)
+
+    await run_until_idle(bench, hook=hook)
+    assert "retired" in state, "no dispatch seen"
+    engine = state["engine"]
+    drops = [c for c, e, _ in bench.drops if e == engine]
+    assert drops and drops[0] == (state["retired"] + 1) & MASK32, \
+        f"engine {engine} retired at {state['retired']:#x}, drops {drops}"
+    for c, w, copies in bench.dispatch_log:
+        if (copies >> engine) & 1 and signed32(c - state["retired"]) > 0:
+            bench.error(f"retired engine dispatched {w.name()}")
+        if c == state["now"] and (len(w.launches) != 2 or w.launches[1][1] == 0):
+            bench.error(f"{w.name()} not relaunched: {w.launches}")
+    bench.check_all()
+
+
+@cocotb.test()
 async def test_core_reset(dut):
     """Core reset in mid-traffic, then a clean experiment."""
     bench = await start(dut, 21)
