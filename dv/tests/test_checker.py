@@ -297,7 +297,7 @@ class CheckerModel:
             own |= FLAG["not_decoded"]
         elif win.data[chosen].overflow:
             own |= FLAG["overflow"]
-        if len(usable) == 2:
+        if len(usable) >= 2:
             own |= FLAG["duplicated"]
         if len(usable) == 3:
             own |= FLAG["voted"]
@@ -733,7 +733,8 @@ async def test_three_copies(dut):
     layout = bench.layout
     good = random_payload(bench.rng, layout)
     out = await run_window(bench, 0, [0, 1, 2], [good, good, good])
-    assert flags_of(out) & {"voted", "mismatch", "duplicated"} == {"voted"}
+    assert flags_of(out) & {"voted", "mismatch", "duplicated"} == {
+        "voted", "duplicated"}
     for index, fault in enumerate(FAULTS):
         minority = index % 3
         good = random_payload(bench.rng, layout)
@@ -745,7 +746,7 @@ async def test_three_copies(dut):
             engines = [0, 1, 2]
         primary = engines[minority]
         out = await run_window(bench, 1 + index, engines, payloads, primary=primary)
-        assert {"voted", "mismatch"} <= flags_of(out)
+        assert {"voted", "duplicated", "mismatch"} <= flags_of(out)
         assert out["final"]["data_mask"] == good.data_mask
         assert out["last_err"] & 0x7 == 1 << FAULT_STAGE[fault]
         assert out["last_err"] >> 16 & 1
@@ -1072,6 +1073,42 @@ async def test_retired_engine_result(dut):
     out = await bench.wait_final(5)
     assert "not_decoded" in flags_of(out)
     await bench.flush()
+
+
+@cocotb.test()
+async def test_retire_sole_copy_offsets(dut):
+    """Software retirement of the engine of a sole copy from three edges
+    before its result to three edges after. The result is taken up to the
+    edge after the retirement request, which is the rule the scheduler
+    counts copies by, and the window then gets its final result from the
+    model's verdict. A later result is ignored, no final comes, and the
+    window is finished by its relaunch."""
+    bench = await new_bench(dut, seed=16)
+    layout = bench.layout
+    top = bench.engines - 1
+    for offset in range(-3, 4):
+        good = random_payload(bench.rng, layout)
+        win = 6 + offset
+        bench.launch(win, copies_mask(top))
+        await bench.step()
+        await bench.step()
+        for edge in range(min(0, offset), max(0, offset) + 1):
+            if edge == 0:
+                bench.retire(1 << top)
+            if edge == offset:
+                bench.result(top, win, good)
+            await bench.step()
+        if offset <= 1:
+            out = await bench.wait_final(win)
+            dut._log.info("offset %d: flags %s", offset, sorted(flags_of(out)))
+        else:
+            await bench.expect_no_final(12)
+            out = await run_window(bench, win, [0], [good])
+            assert out["final"]["data_mask"] == good.data_mask
+            dut._log.info("offset %d: relaunched", offset)
+        await bench.flush()
+        assert int(dut.retired_o.value) >> top & 1
+        await bench.core_reset()
 
 
 # =============================================================================
