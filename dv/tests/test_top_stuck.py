@@ -424,10 +424,6 @@ async def test_duplicated_share(dut):
 # Copy flags
 # =============================================================================
 
-class CopyFlagMismatch(Exception):
-    """Voted windows without the duplicated flag or count, a known issue."""
-
-
 def copy_flag_problems(bench, got):
     """A window run on three copies is flagged both duplicated and voted,
     and CNT_DUPLICATED counts every window run on two or more copies."""
@@ -443,9 +439,7 @@ def copy_flag_problems(bench, got):
     return problems
 
 
-# Seen on the eight-engine build: sections with the voted flag alone, and
-# CNT_DUPLICATED 7 against CNT_VOTED 29 in one run.
-@cocotb.test(expect_error=CopyFlagMismatch)
+@cocotb.test()
 async def test_voted_flags(dut):
     """d = 11 at the real rate and 0.1 % noise over three epochs: every
     voted window also carries the duplicated flag and is counted by
@@ -464,8 +458,7 @@ async def test_voted_flags(dut):
         bench.fail("stimulus: no window ran on three copies")
     problems = copy_flag_problems(bench, got)
     if problems:
-        bench.log.error("known issue: %s", "; ".join(problems))
-        raise CopyFlagMismatch(problems[0])
+        bench.fail("; ".join(problems))
 
 
 # =============================================================================
