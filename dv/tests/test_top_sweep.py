@@ -893,6 +893,11 @@ def group(build):
     return pytest.mark.xdist_group(sbq_runner.top_build(d_max, engines))
 
 
+# CI runs the engine sweep on the five-, seven- and eight-engine builds, so
+# every shipped build has a top-level test; make top-sweep runs the rest.
+CI_TESTS = ["test_engine_sweep"]
+
+
 @group("sweep_e3")
 def test_top_sweep_e3():
     run_build("sweep_e3")
@@ -903,10 +908,9 @@ def test_top_sweep_dmax17():
     run_build("sweep_dmax17")
 
 
-@long_run
 @group("sweep_e5")
 def test_top_sweep_e5():
-    run_build("sweep_e5")
+    run_build("sweep_e5", None if LONG else CI_TESTS)
 
 
 @long_run
@@ -915,13 +919,11 @@ def test_top_sweep_e6():
     run_build("sweep_e6")
 
 
-@long_run
 @group("sweep_e7")
 def test_top_sweep_e7():
-    run_build("sweep_e7")
+    run_build("sweep_e7", None if LONG else CI_TESTS)
 
 
-@long_run
 @group("sweep_e8")
 def test_top_sweep_e8():
-    run_build("sweep_e8")
+    run_build("sweep_e8", None if LONG else CI_TESTS)
