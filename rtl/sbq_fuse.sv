@@ -787,6 +787,10 @@ module sbq_fuse #(
   assert property (@(posedge clk_i) 32'(comp_count_q) <= CompDepth);
 
   // cluster parity and flag, accumulated along the unions the unit decides
+
+  // The shadow holds one bit per table word, 8,424 at D_MAX 17, which is past
+  // the simulator's replication warning limit for its clears.
+  /* verilator lint_off WIDTHCONCAT */
   logic [Depth-1:0] shadow_parity_q;
   logic [Depth-1:0] shadow_flag_q;
 
@@ -808,6 +812,7 @@ module sbq_fuse #(
       end
     end
   end
+  /* verilator lint_on WIDTHCONCAT */
 
   // a root's parity is the XOR of its cluster's defects
   root_parity :
