@@ -68,6 +68,7 @@ module sbq_grow #(
   localparam int unsigned OddW = Cfg.DEFECT_W;
   localparam int unsigned FusW = Cfg.DEFECT_W + 3;
   localparam int unsigned StepFuseTree = CostFuse + CostTree;
+  localparam int unsigned RoomW = AccW + 1;
 
   // ===========================================================================
   // Declarations
@@ -78,10 +79,15 @@ module sbq_grow #(
   logic             overflow_q;
   logic [ OddW-1:0] visits_q;
   logic [ FusW-1:0] fusions_q;
-  logic [ AccW-1:0] reserve_q;
+  logic [RoomW-1:0] room_q;
   logic [StepW-1:0] grow_count_q;
 
   logic             halted;
+  logic             short;
+  logic             stop;
+  logic             next_seen;
+  logic             read_busy;
+  logic             pend_any;
   logic             swap;
   logic             growth_idle;
   logic             finds_idle;
@@ -97,7 +103,6 @@ module sbq_grow #(
 
   logic             eval_valid;
   logic             eval_accept;
-  logic             eval_overflow;
   logic [      2:0] eval_inc_count;
   logic [      2:0] eval_full_count;
 
@@ -143,6 +148,7 @@ module sbq_grow #(
       .find_rsp_parity_i(find_rsp_parity_i),
       .find_rsp_flag_i  (find_rsp_flag_i),
       .pend_valid_o     (pend_valid),
+      .pend_any_o       (pend_any),
       .pend_vtx_o       (pend_vtx),
       .pend_active_o    (pend_active),
       .pend_pop_i       (pend_pop)
@@ -174,6 +180,7 @@ module sbq_grow #(
       .pass_start_i     (pass_start_i),
       .halted_i         (halted),
       .busy_o           (eval_busy),
+      .read_busy_o      (read_busy),
       .write_busy_o     (write_busy),
       .pend_valid_i     (pend_valid),
       .pend_vtx_i       (pend_vtx),
@@ -224,9 +231,15 @@ module sbq_grow #(
   // Reservation, the overflow rule
   // ===========================================================================
 
-  assign eval_overflow = eval_valid && (reserve_q > AccW'(limit_i));
-  assign eval_accept   = eval_valid && !eval_overflow;
-  assign halted        = eval_overflow || overflow_q;
+  // The room left for the next vertex is known one cycle after an accept,
+  // while that vertex is still in the read stage. The pass stops there, so a
+  // vertex that the reservation turns away costs no cycle of its own. A pass
+  // only starts on a frontier that is not empty, so its first vertex exists.
+  assign short       = room_q[RoomW-1];
+  assign next_seen   = read_busy || pend_any || visits_q == '0;
+  assign stop        = growing_q && short && next_seen;
+  assign eval_accept = eval_valid;
+  assign halted      = stop || overflow_q;
 
   // ===========================================================================
   // Pass control and counts
@@ -242,7 +255,7 @@ module sbq_grow #(
       overflow_q   <= 1'b0;
       visits_q     <= '0;
       fusions_q    <= '0;
-      reserve_q    <= '0;
+      room_q       <= '0;
       grow_count_q <= '0;
       pass_done_o  <= 1'b0;
     end else begin
@@ -258,13 +271,14 @@ module sbq_grow #(
         overflow_q <= 1'b0;
         visits_q   <= '0;
         fusions_q  <= '0;
-        reserve_q  <= pass_base_i + AccW'(CostPass + CostVisit + VisitFanout * StepFuseTree);
+        room_q     <= RoomW'(limit_i) - RoomW'(pass_base_i) -
+            RoomW'(CostPass + CostVisit + VisitFanout * StepFuseTree);
       end else begin
-        if (eval_overflow) overflow_q <= 1'b1;
+        if (stop) overflow_q <= 1'b1;
         if (eval_accept) begin
           visits_q <= visits_q + OddW'(1);
           fusions_q <= fusions_q + FusW'(eval_full_count);
-          reserve_q <= reserve_q + AccW'(CostVisit) + AccW'(eval_full_count) * AccW'(StepFuseTree);
+          room_q <= room_q - RoomW'(CostVisit) - RoomW'(eval_full_count) * RoomW'(StepFuseTree);
           grow_count_q <= grow_count_q + StepW'(eval_inc_count);
         end
         if (swap) growing_q <= 1'b0;
@@ -294,6 +308,10 @@ module sbq_grow #(
 
   fusion_after_lookups :
   assert property (@(posedge clk_i) fuse_valid_o |-> finds_idle);
+
+  // a vertex reaches evaluation only with room for its visit
+  evaluated_within_room :
+  assert property (@(posedge clk_i) eval_valid |-> !short && !overflow_q);
 `endif
 
 endmodule

@@ -34,6 +34,7 @@ module sbq_grow_eval #(
     input  logic pass_start_i,
     input  logic halted_i,
     output logic busy_o,
+    output logic read_busy_o,
     output logic write_busy_o,
 
     // answered vertices
@@ -562,6 +563,7 @@ module sbq_grow_eval #(
   assign record_full_o  = full_of(hist_q);
 
   assign busy_o         = read_valid_q || eval_valid_q || write_valid_q;
+  assign read_busy_o    = read_valid_q;
   assign write_busy_o   = write_valid_q;
 
   // ===========================================================================

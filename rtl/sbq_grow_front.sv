@@ -48,6 +48,7 @@ module sbq_grow_front #(
 
     // answered vertices toward the evaluation
     output logic pend_valid_o,
+    output logic pend_any_o,
     output vtx_t pend_vtx_o,
     output logic pend_active_o,
     input  logic pend_pop_i
@@ -361,6 +362,7 @@ module sbq_grow_front #(
   end
 
   assign pend_valid_o = pend_ready_q != '0 && !halted_i;
+  assign pend_any_o   = pend_ready_q != '0;
   assign pend_vtx_o = pend_vtx_q[pend_head_q];
   assign pend_active_o = pend_active_q[pend_head_q];
 
