@@ -262,12 +262,12 @@ reservation is::
 
     need = used + (CostPass if m = 0 else 0) + CostVisit
          + VisitFanout * (CostFuse + CostTree)
-         + q * (CostFuse + CostTree) + T * CostTree + CostFinish
+         + q * (CostFuse + CostTree) + T * CostTree + CostStop + CostFinish
 
-If ``need > limit`` the window overflows: the pass stops before ``x``, the
-fusion pass runs on the queue as it stands, no further growth pass starts,
-and peeling follows. A pass that stops before its first vertex is not charged
-``CostPass``. Otherwise ``used`` grows by ``CostPass`` (when ``m = 0``)
+If ``need > limit`` the window overflows: ``used`` grows by ``CostStop``, the
+pass stops before ``x``, the fusion pass runs on the queue as it stands, no
+further growth pass starts, and peeling follows. A pass that stops before its
+first vertex is not charged ``CostPass``. Otherwise ``used`` grows by ``CostPass`` (when ``m = 0``)
 and by ``CostVisit``, and ``x`` is visited:
 
 1. ``x`` is *active* when ``find(x)`` has odd parity and no flag. No union
@@ -429,6 +429,9 @@ dispatch.
    * - ``CostPass``
      - 24
      - turnaround of one growth pass and its fusion pass
+   * - ``CostStop``
+     - 8
+     - stop of a growth pass by the reservation
    * - ``CostVisit``
      - 2
      - one frontier vertex with all its support increments

@@ -423,7 +423,8 @@ module sbq_engine #(
   assign backstop_fire = running && !abort_i && cycles_q == CycW'(desc_q.limit);
   assign pass_base = used_q + AccW'(tree_count_q) * AccW'(CostTree) + AccW'(CostFinish);
   assign pass_cost     = ((pass_visits != '0) ? AccW'(CostPass) : '0) +
-      AccW'(pass_visits) * AccW'(CostVisit) + AccW'(pass_fusions) * AccW'(CostFuse);
+      (pass_overflow ? AccW'(CostStop) : '0) + AccW'(pass_visits) * AccW'(CostVisit) +
+      AccW'(pass_fusions) * AccW'(CostFuse);
 
   assign pass_start = state_q == StDecide && decide_grow;
   assign peel_start = state_q == StDecide && !decide_grow;
@@ -631,7 +632,8 @@ module sbq_engine #(
   assert property (@(posedge clk_i) scrub_valid |-> !grow_busy && fuse_idle);
 
   // Cycles of each step kind against its cost: a growth pass with at least
-  // one visit, peeling with the result, and the whole window.
+  // one visit or stopped by the reservation, peeling with the result, and the
+  // whole window.
   logic [CycW-1:0] pass_cycles_q;
   logic [CycW-1:0] peel_cycles_q;
 
@@ -647,7 +649,7 @@ module sbq_engine #(
 
   pass_within_cost :
   assert property (@(posedge clk_i)
-      state_q == StFuseWait && fuse_idle && pass_visits != '0 |->
+      state_q == StFuseWait && fuse_idle && (pass_visits != '0 || pass_overflow) |->
       AccW'(pass_cycles_q) + AccW'(1) <= pass_cost)
   else $error("pass of %0d cycles, cost %0d", pass_cycles_q + 1, pass_cost);
 

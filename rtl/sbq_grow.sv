@@ -272,7 +272,7 @@ module sbq_grow #(
         visits_q   <= '0;
         fusions_q  <= '0;
         room_q     <= RoomW'(limit_i) - RoomW'(pass_base_i) -
-            RoomW'(CostPass + CostVisit + VisitFanout * StepFuseTree);
+            RoomW'(CostPass + CostVisit + VisitFanout * StepFuseTree + CostStop);
       end else begin
         if (stop) overflow_q <= 1'b1;
         if (eval_accept) begin

@@ -5,8 +5,8 @@
 from dataclasses import dataclass, field, replace
 
 from .constants import (COST_FINISH, COST_FUSE, COST_LOAD, COST_PASS,
-                        COST_START, COST_TREE, COST_VISIT, DIR_TD, KIND_A,
-                        SLOT_TD, VISIT_FANOUT)
+                        COST_START, COST_STOP, COST_TREE, COST_VISIT, DIR_TD,
+                        KIND_A, SLOT_TD, VISIT_FANOUT)
 from .geometry import Geometry, incident_table
 
 MASK16 = 0xFFFF
@@ -246,9 +246,10 @@ def decode(desc, defects, d_max):
         for m, x in enumerate(frontier):
             need = (used + (COST_PASS if m == 0 else 0) + COST_VISIT
                     + VISIT_FANOUT * reserve_fuse + len(queue) * reserve_fuse
-                    + len(tree) * COST_TREE + COST_FINISH)
+                    + len(tree) * COST_TREE + COST_STOP + COST_FINISH)
             if need > desc.limit:
                 overflow = 1
+                used += COST_STOP
                 overflow_pass = counts.passes
                 break
             if m == 0:

@@ -840,10 +840,7 @@ def recorded_cases():
 
 
 # Cases found by the long run. Each stays here, marked while it fails.
-CASE_ISSUES = {
-    "engine_pass_cost_d11.json": "assertion pass_within_cost: a growth pass "
-    "of 387 cycles against a step cost of 386 in an overflow B window",
-}
+CASE_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", [

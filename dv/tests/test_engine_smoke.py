@@ -15,8 +15,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import sbq_runner  # noqa: E402
 from model.constants import (ABORT_CYCLES, COST_FINISH, COST_FUSE,  # noqa: E402
-                             COST_LOAD, COST_PASS, COST_START, COST_TREE,
-                             COST_VISIT, SCRUB_DIVISOR)
+                             COST_LOAD, COST_PASS, COST_START, COST_STOP,
+                             COST_TREE, COST_VISIT, SCRUB_DIVISOR)
 from model.unionfind import decode  # noqa: E402
 import test_engine as bench_lib  # noqa: E402
 
@@ -145,7 +145,9 @@ async def test_step_costs(dut):
                 stopped = model.overflow and index == len(monitor.passes) - 1
                 turn = cycles - COST_VISIT * visits - COST_FUSE * fusions
                 if stopped:
-                    worst_stop = max(worst_stop, turn)
+                    # cycles over the charge of a pass the reservation stopped
+                    charged = (COST_PASS if visits else 0) + COST_STOP
+                    worst_stop = max(worst_stop, turn - charged)
                     continue
                 walk_rows.append([1, visits])
                 walk_cycles.append(walk)
@@ -171,7 +173,7 @@ async def test_step_costs(dut):
             "visit %.2f (walk start %.1f), per fusion %.2f (tail %.1f), per "
             "tree edge %.2f (peel start %.1f); worst pass turnaround %d "
             "(CostPass %d), worst walk fill %d, worst fusion tail %d, worst "
-            "pass stopped by the limit %d; worst "
+            "stopped pass over its charge %d; worst "
             "start and load %d (CostStart %d), worst peel start and result %d "
             "(CostFinish %d)", d, len(walk_rows),
             sum(r[1] for r in walk_rows), sum(r[1] for r in tail_rows),
@@ -179,8 +181,10 @@ async def test_step_costs(dut):
             tree, start,
             worst_turn, COST_PASS, worst_walk, worst_tail, worst_stop, worst_load, COST_START, worst_finish,
             COST_FINISH)
-        if max(worst_turn, worst_stop) > COST_PASS:
+        if worst_turn > COST_PASS:
             problems.append(f"d={d}: pass turnaround {worst_turn}")
+        if worst_stop > 0:
+            problems.append(f"d={d}: stopped pass {worst_stop} cycles over")
         if worst_load > COST_START:
             problems.append(f"d={d}: start and load {worst_load}")
         if worst_finish > COST_FINISH:

@@ -45,9 +45,9 @@ def fold(unions):
 # =============================================================================
 
 def test_costs_match_specification():
-    assert (k.COST_START, k.COST_LOAD, k.COST_PASS, k.COST_VISIT,
-            k.VISIT_FANOUT, k.COST_FUSE, k.COST_TREE,
-            k.COST_FINISH) == (32, 2, 24, 2, 6, 2, 4, 48)
+    assert (k.COST_START, k.COST_LOAD, k.COST_PASS, k.COST_STOP,
+            k.COST_VISIT, k.VISIT_FANOUT, k.COST_FUSE, k.COST_TREE,
+            k.COST_FINISH) == (32, 2, 24, 8, 2, 6, 2, 4, 48)
     assert (k.TAIL, k.SPACING_LEAD, k.DISPATCH_SLACK, k.SCRUB_DIVISOR,
             k.ABORT_CYCLES, k.RESET_FENCE) == (240, 2, 64, 31, 16, 4)
 
@@ -197,7 +197,7 @@ def test_even_cluster_stays_in_frontier():
 
 
 @pytest.mark.parametrize("limit,steps,overflow", [
-    (143, 82, 1), (144, 108, 1), (169, 108, 1), (170, 154, 0)])
+    (151, 90, 1), (152, 116, 1), (177, 116, 1), (178, 154, 0)])
 def test_overflow_point_worked_example(limit, steps, overflow):
     result = decode(one_layer(limit=limit), [(0, 6)], D_MAX)
     assert (result.steps, result.overflow) == (steps, overflow)
@@ -205,13 +205,13 @@ def test_overflow_point_worked_example(limit, steps, overflow):
 
 
 def test_overflow_mid_pass_peels_even_and_flagged():
-    desc = one_layer(weight=1, limit=171)
+    desc = one_layer(weight=1, limit=179)
     result = decode(desc, [(0, 6), (0, 18)], D_MAX)
     assert result.overflow == 1
-    assert result.steps == 130
+    assert result.steps == 138
     assert result.corrections == [Correction(0, 0, SLOT_DR, 1)]
     check_result(desc, [(0, 6), (0, 18)], result, D_MAX)
-    assert decode(desc.replace(limit=172), [(0, 6), (0, 18)],
+    assert decode(desc.replace(limit=180), [(0, 6), (0, 18)],
                   D_MAX).overflow == 0
 
 
@@ -336,7 +336,9 @@ def test_limit_sweep_is_monotonic():
     first = None
     for limit in range(80, full.steps + 400, 7):
         result = decode(desc.replace(limit=limit), defects, 5)
-        assert result.steps <= max(limit, 80 + 2 * desc.entries(defects))
+        # below the load floor a pass stops before its first vertex
+        assert result.steps <= max(limit, 80 + 2 * desc.entries(defects)
+                                   + k.COST_STOP)
         if not result.overflow and first is None:
             first = limit
             assert result.summary() == full.summary()
