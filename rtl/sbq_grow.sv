@@ -245,8 +245,8 @@ module sbq_grow #(
   // Pass control and counts
   // ===========================================================================
 
-  assign growth_idle   = finds_idle && !pend_valid && !eval_busy;
-  assign swap          = growing_q && growth_idle && !pass_start_i && !clear_i;
+  assign growth_idle = finds_idle && !pend_valid && !eval_busy;
+  assign swap        = growing_q && growth_idle && !pass_start_i && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,11 +266,11 @@ module sbq_grow #(
         overflow_q   <= 1'b0;
         grow_count_q <= '0;
       end else if (pass_start_i) begin
-        growing_q  <= 1'b1;
-        feeding_q  <= 1'b1;
+        growing_q <= 1'b1;
+        feeding_q <= 1'b1;
         overflow_q <= 1'b0;
-        visits_q   <= '0;
-        fusions_q  <= '0;
+        visits_q <= '0;
+        fusions_q <= '0;
         room_q     <= RoomW'(limit_i) - RoomW'(pass_base_i) -
             RoomW'(CostPass + CostVisit + VisitFanout * StepFuseTree + CostStop);
       end else begin

@@ -362,7 +362,7 @@ module sbq_grow_front #(
   end
 
   assign pend_valid_o = pend_ready_q != '0 && !halted_i;
-  assign pend_any_o   = pend_ready_q != '0;
+  assign pend_any_o = pend_ready_q != '0;
   assign pend_vtx_o = pend_vtx_q[pend_head_q];
   assign pend_active_o = pend_active_q[pend_head_q];
 
