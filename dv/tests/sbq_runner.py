@@ -51,6 +51,14 @@ def read_filelist(name):
     return files
 
 
+def build_dir(build_name):
+    """Folder of a bench build, made if missing: coverage builds have their
+    own."""
+    folder = (COVERAGE_BUILD if COVERAGE else BUILD) / build_name
+    folder.mkdir(parents=True, exist_ok=True)
+    return folder
+
+
 def top_build(d_max, engines):
     """Build folder of the top at one build. Every top-level test file uses
     it, so a build compiles once; the pytest functions of one build carry

@@ -806,7 +806,7 @@ def engine_sources():
 def run_build(d_max, windows, testcase=None, seed=1, soak=None,
               dump_name="engine_failures.jsonl", extra=None):
     build = f"engine_d{d_max}"
-    dump = sbq_runner.BUILD / build / dump_name
+    dump = sbq_runner.build_dir(build) / dump_name
     if dump.exists():
         dump.unlink()
     env = {"SBQ_DMAX": str(d_max), "SBQ_ENGINES": "4", "SBQ_SEED": str(seed),

@@ -311,7 +311,7 @@ async def test_abort_phases(dut):
 @pytest.mark.parametrize("d_max", [17])
 def test_engine_smoke(d_max):
     build = f"engine_smoke_d{d_max}"
-    dump = sbq_runner.BUILD / build / "engine_failures.jsonl"
+    dump = sbq_runner.build_dir(build) / "engine_failures.jsonl"
     if dump.exists():
         dump.unlink()
     sbq_runner.run(

@@ -507,7 +507,7 @@ def test_stuck_bit_probe():
     import test_engine as eng
     sources = [str(FORCE_VLT)] + eng.engine_sources()
     build = "topv2_engine_probe"
-    log = sbq_runner.BUILD / build / "probe.jsonl"
+    log = sbq_runner.build_dir(build) / "probe.jsonl"
     widths = {}
     rows = []
     units = os.environ.get("SBQ_PROBE_UNITS", ",".join(PROBE_RAMS))
