@@ -9,9 +9,14 @@
 # queries, completion and the sink are free, and the record body is never
 # written.
 #
-# bmc is bounded at depth 18 from reset, so releases up to 16 cycles ahead
-# are followed to their strobe and the counter never wraps. prove (k-induction) stays undecided within
-# its timeout, so make formal runs only bmc.
+# prove is unbounded (k-induction, depth 3) with the SBQ_FORMAL_INDUCTION
+# invariants. Pending entries are due one to 2^31 - 1 cycles ahead of the
+# counter and R_MAX apart from each other, and the output buffer, the beat
+# generator and the order queue hold released records only. Depth 2 is not
+# inductive (a queued record that has already started), and yices stays
+# undecided within the timeout where bitwuzla closes the proof. bmc is the
+# earlier bounded run, depth 18 from reset, kept outside make formal because
+# prove covers the same assertions.
 
 [tasks]
 prove
@@ -22,10 +27,11 @@ prove: mode prove
 prove: depth 3
 bmc: mode bmc
 bmc: depth 18
-timeout 240
+prove: timeout 400
+bmc: timeout 240
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 bmc: smtbmc yices
 
 [script]
