@@ -9,11 +9,11 @@
 # queries, completion and the sink are free, and the record body is never
 # written.
 #
-# prove is unbounded (k-induction, depth 3) with the SBQ_FORMAL_INDUCTION
+# prove is unbounded (k-induction, depth 2) with the SBQ_FORMAL_INDUCTION
 # invariants. Pending entries are due one to 2^31 - 1 cycles ahead of the
-# counter and R_MAX apart from each other, and the output buffer, the beat
-# generator and the order queue hold released records only. Depth 2 is not
-# inductive (a queued record that has already started), and yices stays
+# counter and R_MAX apart from each other, the output buffer and the beat
+# generator hold released records only, the order queue holds records that
+# have already fired, and a body read leaves room for its beat. Yices stays
 # undecided within the timeout where bitwuzla closes the proof. bmc is the
 # earlier bounded run, depth 18 from reset, kept outside make formal because
 # prove covers the same assertions.
@@ -24,7 +24,7 @@ bmc
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 2
 bmc: mode bmc
 bmc: depth 18
 prove: timeout 400

@@ -142,6 +142,7 @@ module sbq_release_formal (
       .ocount_q       (ocount_q),
       .gen_busy_q     (gen_busy_q),
       .gen_rel_q      (gen_rel_q),
+      .gen_beat_q     (gen_beat_q),
       .read_q         (read_q),
       .read_rel_q     (read_rel_q),
       .read_last_q    (read_last_q),

@@ -29,6 +29,7 @@ module sbq_release_props #(
     input logic [    ObufW-1:0]             ocount_q,
     input logic                             gen_busy_q,
     input logic [     RelW-1:0]             gen_rel_q,
+    input logic [          5:0]             gen_beat_q,
     input logic                             read_q,
     input logic [     RelW-1:0]             read_rel_q,
     input logic                             read_last_q,
@@ -100,7 +101,7 @@ module sbq_release_props #(
       beat_ok[k] = ObufW'(k) >= ocount_q || released(beat_rel(obuf_q[k]));
     end
     for (int k = 0; k < Entries; k++) begin
-      order_ok[k] = QueueW'(k) >= order_count_q || released(order_q[k]);
+      order_ok[k] = QueueW'(k) >= order_count_q || (used_q[order_q[k]] && fired_q[order_q[k]]);
     end
     // Beats after the last beat of a record belong to other records.
     for (int k = 0; k < ObufDepth; k++) begin
@@ -144,9 +145,9 @@ module sbq_release_props #(
       due_ahead : assert (&ahead_ok);
 
 `ifdef SBQ_FORMAL_INDUCTION
-      // Induction needs these as well: output beats, the beat generator and
-      // the order queue hold released records only, and pending releases
-      // keep their spacing.
+      // Induction needs these as well: output beats and the beat generator
+      // hold released records only, the order queue holds records that have
+      // fired already, and pending releases keep their spacing.
       beats_bound : assert (32'(ocount_q) + 32'(read_q) <= ObufDepth);
       start_room : assert (gen_busy_q || read_q || 32'(ocount_q) <= ObufDepth - 1);
       beats_released : assert (&beat_ok);
@@ -160,6 +161,10 @@ module sbq_release_props #(
       fire_not_started : assert (&fire_fresh);
 
       pending_spaced : assert (&pending_apart);
+      read_room : assert (!read_q || 32'(ocount_q) <= ObufDepth - 2);
+      read_last_idle : assert (!read_q || gen_busy_q || read_last_q);
+      on_time_start :
+      assert (!on_time_q || (gen_busy_q && gen_beat_q == 6'd1 && !read_q && ocount_q == ObufW'(1)));
 `endif
 
       // a record due on a free stream is presented in its release cycle
