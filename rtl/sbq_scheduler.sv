@@ -917,6 +917,77 @@ module sbq_scheduler
   // Assertions
   // ===========================================================================
 
+  // The order invariants below also carry the B and F order through
+  // k-induction, where the proof reads the design with SBQ_FORMAL.
+`ifndef SYNTHESIS
+  `define SBQ_SCHED_ORDER_CHECKS
+`elsif SBQ_FORMAL
+  `define SBQ_SCHED_ORDER_CHECKS
+`endif
+
+`ifdef SBQ_SCHED_ORDER_CHECKS
+  logic [   Entries-1:0] order_deps_held;
+  logic [           1:0] order_pending_held;
+  logic [FreeCountW+1:0] order_free_count;
+  logic                  order_room_busy;
+  logic                  order_room_offered;
+  logic                  order_launch_held;
+  logic                  order_issue_held;
+  logic                  order_b_launch;
+  logic                  order_f_launch;
+
+  // B and F entries past their wait keep the flags they qualified on
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      order_deps_held[w] = 1'b1;
+      if (state_q[w] inside {EntQualify, EntReady, EntPicked, EntLaunched}) begin
+        if (entry_q[w].kind == WinB) order_deps_held[w] = lo_ok_i[w] && hi_ok_i[w];
+        if (entry_q[w].kind == WinF && !entry_q[w].alone) order_deps_held[w] = lo_ok_i[w];
+      end
+    end
+  end
+
+  // pending B entries wait for their epoch
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      order_pending_held[b] = !pending ||
+          (state_q[pending_win[b]] inside {EntClear, EntWait} &&
+           entry_q[pending_win[b]].kind == WinB && !entry_q[pending_win[b]].has_epoch);
+    end
+  end
+
+  // free entries promised to ingest
+  assign order_free_count = (FreeCountW + 2)'($countones(free_mask));
+  assign order_room_busy = !evt_busy || order_free_count >= (FreeCountW + 2)'(NewWindows);
+  assign order_room_offered = !win_free_o || order_free_count >= (FreeCountW + 2)'(NewWindows) +
+      (evt_busy ? (FreeCountW + 2)'(NewWindows) : '0);
+
+  // the launched and the issued window
+  assign order_launch_held = !launch_valid_o ||
+      (state_q[launch_o.win] == EntLaunched && launch_o.kind == entry_q[launch_o.win].kind);
+  assign order_issue_held = issue_state_q == IssIdle || state_q[issue_win_q] == EntPicked;
+
+  assign order_b_launch = !(launch_valid_o && entry_q[launch_o.win].kind == WinB) ||
+      (lo_ok_i[launch_o.win] && hi_ok_i[launch_o.win]);
+  assign order_f_launch = !(launch_valid_o && entry_q[launch_o.win].kind == WinF &&
+                            !entry_q[launch_o.win].alone) || lo_ok_i[launch_o.win];
+`endif
+
+`ifdef SBQ_FORMAL
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      f_b_after_both : assert (order_b_launch);
+      f_f_after_lower : assert (order_f_launch);
+      f_deps_held : assert (&order_deps_held);
+      f_pending_held : assert (&order_pending_held);
+      f_room_busy : assert (order_room_busy);
+      f_room_offered : assert (order_room_offered);
+      f_launch_held : assert (order_launch_held);
+      f_issue_held : assert (order_issue_held);
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
 
@@ -940,14 +1011,10 @@ module sbq_scheduler
 
   // B waits for both A neighbours, F for the lower one
   a_b_after_both :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    launch_valid_o && entry_q[launch_o.win].kind == WinB |->
-      lo_ok_i[launch_o.win] && hi_ok_i[launch_o.win]);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_b_launch);
 
   a_f_after_lower :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    launch_valid_o && entry_q[launch_o.win].kind == WinF && !entry_q[launch_o.win].alone |->
-      lo_ok_i[launch_o.win]);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_f_launch);
 
   // dispatch inside the deadline with the specified limit
   a_dispatch_limit :
@@ -977,6 +1044,26 @@ module sbq_scheduler
   a_rd_req_taken :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     (rd_req_valid_o & ~rd_req_ready_i) == '0);
+
+  // order invariants
+  a_deps_held :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) &order_deps_held);
+
+  a_pending_held :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) &order_pending_held);
+
+  a_room_busy :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_room_busy);
+
+  a_room_offered :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_room_offered);
+
+  a_launch_held :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_launch_held);
+
+  a_issue_held :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_issue_held);
 `endif
+  `undef SBQ_SCHED_ORDER_CHECKS
 
 endmodule
