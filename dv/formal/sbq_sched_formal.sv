@@ -243,8 +243,33 @@ module sbq_sched_formal (
 
   always_ff @(posedge clk_i) first_q <= 1'b0;
 
+  // The cover run starts from any state that the order invariants allow,
+  // with table entries already in place, instead of building them up from
+  // reset through rounds.
+`ifdef SBQ_FORMAL_FREE_START
+  always @* begin
+    if (first_q) begin
+      assume (rst_ni);
+      assume (&u_scheduler.order_deps_held && &u_scheduler.order_pending_held);
+      assume (u_scheduler.order_room_busy && u_scheduler.order_room_offered);
+      assume (u_scheduler.order_launch_held && u_scheduler.order_issue_held);
+      // no flag set and nothing in flight, so every launch below has waited
+      // for its flags and passed qualify, pick and issue within the run
+      assume (lo_ok_q == '0 && hi_ok_q == '0 && !launch_valid);
+      assume (!u_scheduler.read_stage_q.valid && !u_scheduler.count_stage_q.valid);
+      assume (!u_scheduler.sum_stage_q.valid && !u_scheduler.need_stage_q.valid);
+      assume (!u_scheduler.done_stage_q.valid && !u_scheduler.pick_busy_q);
+      assume (u_scheduler.u_pick.u_edf.stage_valid_q == '0 && !u_scheduler.u_pick.done_o);
+      assume (u_scheduler.issue_state_q == 2'd0);
+    end
+  end
+`else
   always @* begin
     if (first_q) assume (!rst_ni);
+  end
+`endif
+
+  always @* begin
     if (!first_q) assume (rst_ni);
     if (evt_go_i) begin
       assume (win_free && rel_free_i && !ended_q && evt_end_i != 2'd3);
@@ -258,20 +283,20 @@ module sbq_sched_formal (
   // Properties
   // ===========================================================================
 
+  // The F order and the invariants that carry both orders through induction
+  // sit in the scheduler's own assertion section (SBQ_FORMAL).
   always @(posedge clk_i) begin
     if (rst_ni && !first_q && launch_valid) begin
-`ifndef SBQ_FORMAL_F_ONLY
       if (launch.kind == WinB) begin
         b_after_both : assert (lo_ok_q[launch.win] && hi_ok_q[launch.win]);
       end
-`endif
-`ifndef SBQ_FORMAL_B_ONLY
-      if (launch.kind == WinF && a_closed_q) begin
-        f_after_lower : assert (lo_ok_q[launch.win]);
-      end
-`endif
       reach_b_launch : cover (launch.kind == WinB && launch.copies != '0);
+`ifdef SBQ_FORMAL_FREE_START
+      reach_f_launch :
+      cover (launch.kind == WinF && !u_scheduler.entry_q[launch.win].alone && launch.copies != '0);
+`else
       reach_f_launch : cover (launch.kind == WinF && a_closed_q && launch.copies != '0);
+`endif
     end
   end
 

@@ -7,43 +7,54 @@
 # event only when ingest would admit it, scrubbed engines with free idle and
 # result signals, free round buffer and checker answers (a final result only
 # for a launched window), and handoff arrival flags that rise at any time and
-# fall only at the clear of their entry.
+# fall only at the clear of their entry, as the handoff unit's flags do.
 #
-# bmc is bounded at depth 23, so it holds the first F launch, which the cover
-# task reaches at step 22. No B launch was reached within 26 steps, so the B
-# property is not exercised by this depth. bmc takes longer than the time
-# make formal allows, and prove_b and prove_f (abc pdr) stay undecided within
-# their timeout, so make formal runs none of these tasks.
+# The properties are the scheduler's own SBQ_FORMAL assertions: a B launch
+# has both flags and an F launch that follows an A window has its lower flag.
+# Six invariants carry them through induction. B and F entries past their
+# wait still hold their flags, pending B entries wait in the clear or wait
+# state without an epoch, the free entries cover every event in flight, and
+# the issued and the launched window are in the picked and launched state.
+#
+# prove is unbounded (k-induction, depth 2). cover_free starts from any state
+# the invariants allow, with every flag low and nothing in qualify, pick or
+# issue, and reaches a B launch and an F launch behind an A window, so both
+# properties are exercised. cover starts from reset and reaches the first F
+# launch at step 22. bmc (depth 23) is the earlier bounded run, kept outside
+# make formal for its run time.
 
 [tasks]
-prove_b
-prove_f
+prove
+cover_free
 bmc
 cover
 
 [options]
-prove_b: mode prove
-prove_f: mode prove
+prove: mode prove
+prove: depth 2
+cover_free: mode cover
+cover_free: depth 20
+cover_free: skip 16
 bmc: mode bmc
 bmc: depth 23
 cover: mode cover
 cover: depth 40
 bmc: timeout 900
-prove_b: timeout 240
-prove_f: timeout 240
+prove: timeout 240
+cover_free: timeout 900
 cover: timeout 240
 
 [engines]
-prove_b: abc pdr
-prove_f: abc pdr
+prove: smtbmc yices
+cover_free: smtbmc yices
 bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove_b: read_slang -DSYNTHESIS -DSBQ_FORMAL_B_ONLY sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
-prove_f: read_slang -DSYNTHESIS -DSBQ_FORMAL_F_ONLY sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
-bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
-cover: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+prove: read_slang -DSYNTHESIS -DSBQ_FORMAL sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+cover_free: read_slang -DSYNTHESIS -DSBQ_FORMAL -DSBQ_FORMAL_FREE_START sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+bmc: read_slang -DSYNTHESIS -DSBQ_FORMAL sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+cover: read_slang -DSYNTHESIS -DSBQ_FORMAL sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
 prep -top sbq_sched_formal
 async2sync
 memory_map
