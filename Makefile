@@ -71,7 +71,8 @@ elab:
 # -----------------------------------------------------------------------------
 
 # file:task pairs, each with its own timeout in its .sby file
-FORMAL_TASKS ?= fuse_parity:bmc fuse_parity:bmc_pair control:bmc release_timing:bmc
+FORMAL_TASKS ?= release_timing:prove release_timing:bmc fuse_parity:bmc fuse_parity:bmc_pair \
+                control:bmc sched_order:prove
 FORMAL_JOBS  ?= 2
 
 formal:

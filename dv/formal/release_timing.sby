@@ -15,8 +15,8 @@
 # generator hold released records only, the order queue holds records that
 # have already fired, and a body read leaves room for its beat. Yices stays
 # undecided within the timeout where bitwuzla closes the proof. bmc is the
-# earlier bounded run, depth 18 from reset, kept outside make formal because
-# prove covers the same assertions.
+# earlier bounded run, depth 18 from reset, on the assertions without the
+# induction invariants.
 
 [tasks]
 prove
