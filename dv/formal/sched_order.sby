@@ -16,12 +16,14 @@
 # state without an epoch, the free entries cover every event in flight, and
 # the issued and the launched window are in the picked and launched state.
 #
-# prove is unbounded (k-induction, depth 2). cover_free starts from any state
-# the invariants allow, with every flag low and nothing in qualify, pick or
-# issue, and reaches a B launch and an F launch behind an A window, so both
-# properties are exercised. cover starts from reset and reaches the first F
-# launch at step 22. bmc (depth 23) is the earlier bounded run, kept outside
-# make formal for its run time.
+# prove is unbounded (k-induction, depth 2) and takes about 15 s. cover_free
+# starts from any state the invariants allow, with every flag low and nothing
+# in qualify, pick or issue, and reaches a B launch and an F launch behind an
+# A window at step 17 (about 2 minutes), so both properties are exercised.
+# The launch cannot come earlier, so the steps before 17 are skipped. cover
+# starts from reset and reaches the first F launch at step 22. bmc (depth 23)
+# is the earlier bounded run. cover_free, cover and bmc stay outside make
+# formal for their run time.
 
 [tasks]
 prove
@@ -34,7 +36,7 @@ prove: mode prove
 prove: depth 2
 cover_free: mode cover
 cover_free: depth 20
-cover_free: skip 16
+cover_free: skip 17
 bmc: mode bmc
 bmc: depth 23
 cover: mode cover
