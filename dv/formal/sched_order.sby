@@ -20,10 +20,11 @@
 # starts from any state the invariants allow, with every flag low and nothing
 # in qualify, pick or issue, and reaches a B launch and an F launch behind an
 # A window at step 17 (about 2 minutes), so both properties are exercised.
-# The launch cannot come earlier, so the steps before 17 are skipped. cover
-# starts from reset and reaches the first F launch at step 22. bmc (depth 23)
-# is the earlier bounded run. cover_free, cover and bmc stay outside make
-# formal for their run time.
+# A launch needs 16 cycles from a low flag through qualify, the pick tree and
+# issue, and the cover sees it a step later, so the steps before 17 are
+# skipped. cover starts from reset and reaches the first F launch at step 22.
+# bmc (depth 23) is the earlier bounded run. cover_free, cover and bmc stay
+# outside make formal for their run time.
 
 [tasks]
 prove
