@@ -23,7 +23,7 @@
 # A launch needs 16 cycles from a low flag through qualify, the pick tree and
 # issue, and the cover sees it a step later, so the steps before 17 are
 # skipped. cover starts from reset and reaches the first F launch at step 22,
-# while no B launch from reset was reached within 28 steps. bmc checks the
+# while no B launch from reset was reached within 29 steps. bmc checks the
 # same assertions from reset to depth 23 in about 6 minutes. cover_free, cover
 # and bmc stay outside make formal for their run time.
 
