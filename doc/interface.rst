@@ -795,7 +795,7 @@ The map follows.
      - ``LIVE``
      - RO
      - 0
-     - 0 experiment active, 1 core ready, 2 stream held
+     - 0 experiment active, 1 core ready, 2 a beat was held in the previous cycle
    * - 0x03C
      - ``CNT_CLEAR``
      - WO
