@@ -146,9 +146,8 @@ Engine step rates, measured by `make test`
 (`dv/tests/test_engine_smoke.py::test_step_costs`, `D_MAX` = 17 build). The
 targets are one frontier vertex, one fusion and one peeled edge per two cycles
 or better. The frontier figure is the slope of pass cycles over visits, so it
-includes the fill of each pass; at d = 5 the pass count is small and the fill
-raises the slope, while the gap between two evaluations in a pass is 2 cycles
-in 405 of 417 cases.
+includes the fill of each pass. At d = 5 the fit rests on 11 passes with 53
+visits, so the fill of about 14 cycles per pass raises the slope.
 
 | d | Cycles per frontier vertex | Per fusion | Per tree edge (leaf search and peel) | Worst pass turnaround |
 |---|---|---|---|---|
@@ -175,9 +174,9 @@ each side of every port). Cells include flops and macros.
 | top, `D_MAX` 3, two engines | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 159,819 | | not timed |
 | top, `D_MAX` 11, four engines | `make synth-full` | 398,756 | 422 | +127.3 port to port, +267.3 register to register |
 
-The engine and both reduced tops were taken on the final RTL except the
-growth unit's stopped-pass change and the scheduler's assertion section, and
-each unit after its own last change. The default top was taken before the
+The engine and the `D_MAX` 5 top were taken on the final RTL except the
+growth unit's stopped-pass change and the scheduler's assertion section, the
+`D_MAX` 3 top on the final RTL, and each unit after its timing changes. The default top was taken before the
 engine's area rework and the scheduler's registered engine interface. In the
 `D_MAX` 5 top the scheduler holds 56,471 cells and each engine about 31,100,
 of which 13,100 are in the fusion unit.
@@ -185,7 +184,9 @@ of which 13,100 are in the fusion unit.
 Layout at 2,083 ps, measured by `make pnr PNR_TARGETS=<unit>` on four cores at
 both corners. Neither target of the requirements fits what the flow routes on
 these machines (about 60,000 cells), so units of the default build were laid
-out in their place. Every net was routed with no router DRC violation.
+out in their place. Every net was routed with no router DRC violation. The
+release unit was laid out before its spacing query was registered, and has
+not been laid out again.
 
 | Target | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | Run time |
 |---|---|---|---|---|
