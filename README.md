@@ -130,13 +130,13 @@ These counts were taken before the checker was corrected to flag and count a
 window run on three copies as duplicated too, so the voted windows are
 counted in the second column only.
 
-Long engine run, measured by `make soak-engine SOAK_WINDOWS=1000` on the
-final engine RTL: 1,000 random windows at each `D_MAX` of 3, 5, 11 and 17
-(767 of them overflow windows) and another 1,000 at `D_MAX` 11 from the seed
-that found the overflow case of the known issues, every window checked per
+Long engine run, measured by `make soak-engine` (2,000 windows per `D_MAX`,
+seeds 101 to 108) on the final RTL: 2,000 random windows at each `D_MAX` of 3,
+5, 11 and 17, 1,556 of the 8,000 overflow windows, every window checked per
 corrected edge against the model, with no failure. On the engine RTL before
 its area rework the same run took 4,000 windows at `D_MAX` 3 and 5, 5,750 at
-11 and 3,250 at 17 and found that case only.
+11 and 3,250 at 17 and found only the overflow case that
+`test_engine.py::test_engine_case` now keeps.
 
 Mutants, measured by `make mutants`: of the 29 rows, 25 are killed by their
 tests, one (M27) is proved equivalent with eqy, two (M17, M30) are waived as
