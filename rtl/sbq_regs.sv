@@ -244,8 +244,28 @@ module sbq_regs #(
     endcase
   end
 
-  assign prdata_o  = (access && !pwrite_i) ? read_word : '0;
-  assign pslverr_o = access & ~mapped;
+  // ===========================================================================
+  // Read and error capture
+  // ===========================================================================
+
+  // The word and the error are taken in every cycle that precedes the
+  // completing access phase (the setup phase and any access cycle held by the
+  // reset), so the ports are driven from flops. These flops have no reset and
+  // load in every cycle, so a transfer held through the reset takes the reset
+  // values of its register in the last cycle of the reset.
+  logic             capture;
+  logic [WordW-1:0] read_q;
+  logic             error_q;
+
+  assign capture = psel_i & ~(penable_i & pready_o);
+
+  always_ff @(posedge clk_i) begin
+    read_q  <= (capture && !pwrite_i) ? read_word : '0;
+    error_q <= capture & ~mapped;
+  end
+
+  assign prdata_o  = read_q;
+  assign pslverr_o = error_q & pready_o;
 
   // ===========================================================================
   // Write decode
@@ -456,6 +476,23 @@ module sbq_regs #(
   a_read_data_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       psel_i && penable_i && !pwrite_i |-> !$isunknown(prdata_o));
+
+  // Read word and error of the cycle before completion
+  a_read_data_captured :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      psel_i && penable_i && !pwrite_i |-> prdata_o == $past(read_word));
+
+  a_error_captured :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      psel_i && penable_i |-> pslverr_o == $past(!mapped));
+
+  a_read_data_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      !(psel_i && penable_i && !pwrite_i) |-> prdata_o == '0);
+
+  a_error_idle :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      !(psel_i && penable_i && pready_o) |-> !pslverr_o);
 
   // Interrupt tracks its sources
   a_irq_matches :

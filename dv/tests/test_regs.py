@@ -214,6 +214,7 @@ class Transfer:
         self.prot = prot
         self.rdata = None
         self.err = None
+        self.expect = None
         self.setup_cycle = None
         self.done_cycle = None
         self.reset_seen = False
@@ -400,6 +401,11 @@ class Bench:
             self._check_outputs(phase, rst, hw)
         self.irq_history.append(int(dut.irq_o.value))
 
+        # a read returns the register as it was in the cycle before the
+        # access phase completes, the setup phase or a cycle held by reset
+        if phase == "setup" or (phase == "access" and not rst):
+            self.current.expect = self.model.read(self.current.addr, hw)
+
         # rising edge
         completing = phase == "access" and rst
         write = None
@@ -426,7 +432,7 @@ class Bench:
         assert int(dut.pready_o.value) == rst, f"{where}: pready_o"
         if phase == "access" and rst:
             transfer = self.current
-            data, err = model.read(transfer.addr, hw)
+            data, err = transfer.expect
             got_err = int(dut.pslverr_o.value)
             assert got_err == int(err), (
                 f"{where}: pslverr_o {got_err} at 0x{transfer.addr:03x}")
