@@ -122,7 +122,7 @@ mutants-draw:
 
 # units at the default build, the top at the reduced layout build and at the
 # default build (full)
-SYN_UNITS ?= engine ingest round_buffer scheduler checker release frame top full
+SYN_UNITS ?= engine ingest round_buffer scheduler checker release frame handoff regs top full
 SYN_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
 synth: $(addprefix synth-,$(SYN_UNITS)) synth-engine-d5

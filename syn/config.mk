@@ -7,8 +7,9 @@
 # -----------------------------------------------------------------------------
 
 # SBQ_UNIT names one target: engine, ingest, round_buffer, scheduler, checker,
-# release, frame, top or full. The units default to the full-size build, top
-# to the reduced build that goes through layout and full to the default build.
+# release, frame, handoff, regs, top or full. The units default to the
+# full-size build, top to the reduced build that goes through layout and full
+# to the default build.
 SBQ_UNIT ?= engine
 
 ifeq ($(SBQ_UNIT),top)
