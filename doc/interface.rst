@@ -182,7 +182,7 @@ port below.
    * - ``prdata_o``
      - out
      - 32
-     - APB read data
+     - APB read data, driven from a flop
    * - ``pready_o``
      - out
      - 1
@@ -190,7 +190,7 @@ port below.
    * - ``pslverr_o``
      - out
      - 1
-     - APB error, set on an unmapped address
+     - APB error, set on an unmapped address, driven from a flop
    * - ``irq_o``
      - out
      - 1
@@ -701,8 +701,10 @@ Registers
 
 The register file is reached over APB4 with a 12-bit byte address. Every
 register is 32 bits wide. Every transfer completes in its first access-phase
-cycle, so ``pready_o`` is high in every access phase outside reset. An address
-is mapped only when it is listed in the map below, so ``0x064`` to ``0x06C``,
+cycle, so ``pready_o`` is high in every access phase outside reset. The address
+is decoded in the setup phase, and the read word and the error are registered
+at its end, so ``prdata_o`` and ``pslverr_o`` never depend on an input in the
+same cycle. An address is mapped only when it is listed in the map below, so ``0x064`` to ``0x06C``,
 every address above ``0x070`` and every address whose bits 1:0 are not 0 are
 unmapped. An access to an unmapped address completes with ``pslverr_o`` and
 reads 0, and ``pslverr_o`` is low in every other cycle. Writes to read-only
@@ -795,7 +797,7 @@ The map follows.
      - ``LIVE``
      - RO
      - 0
-     - 0 experiment active, 1 core ready, 2 a beat was held in the previous cycle
+     - 0 experiment active, 1 core ready, 2 a syndrome beat was held
    * - 0x03C
      - ``CNT_CLEAR``
      - WO
@@ -854,13 +856,24 @@ The map follows.
        15:12 copy 2, 16 three copies
 
 A write takes effect at the end of its access phase. A read returns the
-register as it was at the start of its access phase, and ``ENG_RETIRED``,
-``ENG_READY`` and ``LIVE`` as the core drives them in that cycle. An event
-reported by the core sets its ``STATUS`` bit, adds one to its counter or loads
-``LAST_ERR`` at the end of the cycle in which it is reported. ``irq_o`` is
-driven from a flop and is high exactly when a ``STATUS`` bit and its
-``IRQ_EN`` bit are both set. A write of 1 to ``ENG_RETIRE`` bit ``e`` sends the
-core one retirement request for engine ``e``. Bits of ``ENG_EN``,
+register as it was in the cycle before the access-phase cycle that completes
+it. Outside reset that cycle is the setup phase, so the earliest transfer after
+a write, which starts its setup phase in the next cycle, reads the written
+value. An event reported by the core sets its ``STATUS`` bit, adds one to its
+counter or loads ``LAST_ERR`` at the end of the cycle in which it is reported,
+so an event reported in the setup or access phase of a read is not in the word
+read, and the next read returns it. Reads have no side effect.
+
+``ENG_RETIRED``, ``ENG_READY`` and ``LIVE`` pass one flop on their way from
+the core to the register file, so a read that completes in cycle ``a`` returns
+them as the core drove them in cycle ``a - 2``. The core registers ``LIVE``
+bit 2 once more, so it reads 1 exactly when ``s_axis_syn_tvalid`` was high and
+``s_axis_syn_tready`` low in cycle ``a - 3``. Around a core reset these levels
+are held as described in section *Resets*.
+
+``irq_o`` is driven from a flop and is high exactly when a ``STATUS`` bit and
+its ``IRQ_EN`` bit are both set. A write of 1 to ``ENG_RETIRE`` bit ``e`` sends
+the core one retirement request for engine ``e``. Bits of ``ENG_EN``,
 ``ENG_RETIRE``, ``ENG_RETIRED`` and ``ENG_READY`` at and above ``NUM_ENGINES``
 read 0 and ignore writes. A load of ``LAST_ERR`` overwrites bits 16:0 and sets
 bit 3, which then stays set until the next load or APB reset. ``ENG_EN`` may be
@@ -894,6 +907,12 @@ The outcome of requests that meet in one cycle is fixed below.
      - the copy completes, the engine gets no new dispatch
    * - ``ENG_RETIRE`` while the engine runs a copy
      - the copy is aborted and counts as lost
+   * - read, and an event reported in its setup or access phase
+     - the read returns the value before the event
+   * - W1C write of ``STATUS``, or ``CNT_CLEAR`` of a counter, then at once a
+       read of that register
+     - the read returns the value after the clear, with the events of the
+       write's access phase applied
 
 Resets
 ======
@@ -923,8 +942,10 @@ followed by another start beat before ``tlast``.
 An APB reset alone returns every register to its reset value and completes no
 APB transfer while it lasts (``pready_o`` low). A transfer whose setup or access
 phase has started waits through the internal reset and completes in the first
-cycle after it is released, against the reset values. Transfers complete
-normally during the fence cycles around the internal reset. The running experiment keeps
+cycle after it is released, against the reset values, because its read word and
+error are taken again in every cycle of the wait. A transfer whose setup phase
+is the first cycle after the release also reads the reset values. Transfers
+complete normally during the fence cycles around the internal reset. The running experiment keeps
 its latched configuration, and retirement state, which lives in the core,
 is kept. A round 0 is not admitted while the register file is fenced or in
 reset.

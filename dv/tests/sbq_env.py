@@ -812,7 +812,7 @@ class Bench:
             await self.wait_cycle(self.cycle + 64)
 
     async def scrub_watch(self):
-        """Polls ENG_READY after a core reset. Returns the completion cycle
+        """Polls ENG_READY after a core reset. Returns the sampling cycle
         of the last read that still showed an enabled engine scrubbing."""
         # ENG_READY holds its old value while the core domain is fenced
         await self.wait_cycle(self.last_rise["core"] + RESET_GRACE)
@@ -823,7 +823,8 @@ class Bench:
             op = await self.access(REG["ENG_READY"])
             if op.rdata & enabled == enabled:
                 return busy
-            busy = op.done_cycle
+            # the read word is taken in the cycle before completion
+            busy = op.done_cycle - 1
             await self.run_cycles(16)
         self.fail(f"engines not ready {self.scrub_max + 200} cycles after "
                   "a core reset")
