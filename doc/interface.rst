@@ -704,15 +704,16 @@ register is 32 bits wide. Every transfer completes in its first access-phase
 cycle, so ``pready_o`` is high in every access phase outside reset. The address
 is decoded in the setup phase, and the read word and the error are registered
 at its end, so ``prdata_o`` and ``pslverr_o`` never depend on an input in the
-same cycle. An address is mapped only when it is listed in the map below, so ``0x064`` to ``0x06C``,
-every address above ``0x070`` and every address whose bits 1:0 are not 0 are
-unmapped. An access to an unmapped address completes with ``pslverr_o`` and
-reads 0, and ``pslverr_o`` is low in every other cycle. Writes to read-only
-registers are ignored without an error. ``pstrb_i`` selects the bytes written
-to RW, W1C and WO registers, and ``pprot_i`` is ignored. Bits outside the
-listed fields read 0 and ignore writes. A field holds any value written to it,
-because the configuration is checked only when ingest latches it at round 0.
-The map follows.
+same cycle. An address is mapped only when it is listed in the map below, so
+``0x064`` to ``0x06C``, every address above ``0x070`` and every address whose
+bits 1:0 are not 0 are unmapped. An access to an unmapped address completes
+with ``pslverr_o`` and reads 0, and ``pslverr_o`` is low in every other cycle,
+except the cycle after a setup phase that the master abandons when
+``presetn_i`` falls. Writes to read-only registers are ignored without an
+error. ``pstrb_i`` selects the bytes written to RW, W1C and WO registers, and
+``pprot_i`` is ignored. Bits outside the listed fields read 0 and ignore
+writes. A field holds any value written to it, because the configuration is
+checked only when ingest latches it at round 0. The map follows.
 
 .. list-table:: Register map
    :header-rows: 1

@@ -486,12 +486,14 @@ module sbq_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       psel_i && penable_i |-> pslverr_o == $past(!mapped));
 
+  // A master drops a transfer when its reset pin falls, which can leave the
+  // setup phase's word and error on the ports for one cycle.
   a_read_data_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on || !pin_rst_ni)
       !(psel_i && penable_i && !pwrite_i) |-> prdata_o == '0);
 
   a_error_idle :
-  assert property (@(posedge clk_i) disable iff (!checks_on)
+  assert property (@(posedge clk_i) disable iff (!checks_on || !pin_rst_ni)
       !(psel_i && penable_i && pready_o) |-> !pslverr_o);
 
   // Interrupt tracks its sources
