@@ -665,6 +665,67 @@ async def test_last_err(dut):
 
 
 @cocotb.test()
+async def test_read_sampling(dut):
+    """A read returns the register of its setup phase: events of the setup
+    and access phases show in the next read, core levels are those of the
+    setup phase, and a read right after a write sees the write."""
+    bench = await new_bench(dut, seed=10)
+    status = OFFSETS["STATUS"]
+    windows = OFFSETS["CNT_WINDOWS"]
+    live = OFFSETS["LIVE"]
+
+    def during(transfer, setup, access):
+        def hw_fn(b):
+            if b.current is transfer and b.phase == "setup":
+                return setup
+            if b.current is transfer and b.phase == "access":
+                return access
+            return {}
+        return hw_fn
+
+    # status bits set in the setup and in the access phase
+    read = bench.submit(status)
+    bench.hw_fn = during(read, {"status_set": 1 << 0}, {"status_set": 1 << 5})
+    await bench.drain()
+    bench.hw_fn = None
+    assert read.rdata == 0, f"STATUS 0x{read.rdata:03x}"
+    again = await bench.read(status)
+    assert again.rdata == (1 << 0) | (1 << 5), f"STATUS 0x{again.rdata:03x}"
+
+    # counter events in the setup and in the access phase
+    read = bench.submit(windows)
+    bench.hw_fn = during(read, {"count": 1}, {"count": 1})
+    await bench.drain()
+    bench.hw_fn = None
+    assert read.rdata == 0, f"CNT_WINDOWS {read.rdata}"
+    again = await bench.read(windows)
+    assert again.rdata == 2, f"CNT_WINDOWS {again.rdata}"
+
+    # core levels of the setup phase
+    read = bench.submit(live)
+    bench.hw_fn = during(read, {"live": 0b101}, {"live": 0b010})
+    await bench.drain()
+    bench.hw_fn = None
+    assert read.rdata == 0b101, f"LIVE 0x{read.rdata:x}"
+
+    # write, then a read in the next cycle
+    write = bench.submit(OFFSETS["DIST"], True, 0x9)
+    read = bench.submit(OFFSETS["DIST"])
+    await bench.drain()
+    assert read.setup_cycle == write.done_cycle + 1
+    assert read.rdata == 0x9, f"DIST {read.rdata}"
+
+    # W1C clear against a set in its access phase, then a read at once
+    clear = bench.submit(status, True, (1 << 0) | (1 << 5))
+    read = bench.submit(status)
+    bench.hw_fn = during(clear, {}, {"status_set": 1 << 7})
+    await bench.drain()
+    bench.hw_fn = None
+    assert read.setup_cycle == clear.done_cycle + 1
+    assert read.rdata == 1 << 7, f"STATUS 0x{read.rdata:03x}"
+
+
+@cocotb.test()
 async def test_reset_mid_access(dut):
     """Reset asserted alone in the middle of transfers."""
     bench = await new_bench(dut, seed=8)
