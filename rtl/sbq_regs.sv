@@ -248,11 +248,11 @@ module sbq_regs #(
   // Read and error capture
   // ===========================================================================
 
-  // The word and the error are taken in every cycle that precedes the
-  // completing access phase (the setup phase and any access cycle held by the
-  // reset), so the ports are driven from flops. These flops have no reset and
-  // load in every cycle, so a transfer held through the reset takes the reset
-  // values of its register in the last cycle of the reset.
+  // The read word and the error are loaded in the setup phase and in every
+  // access cycle held by the reset, and the ports are driven from them. These
+  // two flops have no reset and load in every cycle, so a transfer held
+  // through the reset picks up the reset values of its register in the last
+  // cycle of the reset.
   logic             capture;
   logic [WordW-1:0] read_q;
   logic             error_q;
