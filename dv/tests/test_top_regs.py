@@ -1,0 +1,1189 @@
+# =============================================================================
+# test_top_regs.py : register file, interrupt and resets at the top ports
+# =============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.utils import get_sim_time
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import sbq_runner  # noqa: E402
+from sbq_env import (  # noqa: E402
+    CLOCK_PS, COUNTERS, ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Bench,
+    Packet, base_seed, generate, packets_of, scaled_cfg)
+from model.experiment import scaled_rates  # noqa: E402
+from model.record import (  # noqa: E402
+    FLAG_DUPLICATED, FLAG_NOT_DECODED, FLAG_VOTED)
+
+D_MAX = int(os.environ.get("SBQ_DMAX", "3"))
+ENGINES = int(os.environ.get("SBQ_ENGINES", "2"))
+HERE = Path(__file__).name
+
+WORD = 0xFFFF_FFFF
+ENGINE_MASK = (1 << ENGINES) - 1
+STATUS_ALL = (1 << len(STATUS_BIT)) - 1
+COUNT_ALL = (1 << len(COUNTERS)) - 1
+NAMES = {offset: name for name, offset in REG.items()}
+
+# Access types and field masks of the register map
+ACCESS = {
+    "ID": "RO", "BUILD": "RO", "DIST": "RW", "WINDOW": "RW",
+    "LATENCY": "RW", "BUDGET": "RW", "WEIGHT": "RW", "BASIS": "RW",
+    "ENG_EN": "RW", "ENG_RETIRE": "WO", "ENG_RETIRED": "RO",
+    "ENG_READY": "RO", "STATUS": "W1C", "IRQ_EN": "RW", "LIVE": "RO",
+    "CNT_CLEAR": "WO", **{name: "RO" for name in COUNTERS},
+    "LAST_ERR": "RO",
+}
+FIELDS = {
+    "DIST": 0x1F, "WINDOW": 0x1F1F, "LATENCY": 0xF_FFFF, "BUDGET": 0xFFFF,
+    "WEIGHT": 0x0F0F, "BASIS": 0x3, "ENG_EN": ENGINE_MASK,
+    "IRQ_EN": STATUS_ALL,
+}
+CONFIG = ["DIST", "WINDOW", "LATENCY", "BUDGET", "WEIGHT", "BASIS"]
+
+# LIVE fields
+LIVE_ACTIVE = 1 << 0
+LIVE_READY = 1 << 1
+LIVE_HELD = 1 << 2
+
+# Read timing of the register map: a read that completes in cycle a returns
+# a register as it was in cycle a - READ_DELAY, the core levels ENG_RETIRED,
+# ENG_READY and LIVE as the core drove them in cycle a - LEVEL_DELAY, and
+# LIVE bit 2 for a beat held in cycle a - HELD_DELAY.
+READ_DELAY = 1
+LEVEL_DELAY = 2
+HELD_DELAY = 3
+
+# Cycles around a state change of the core (experiment start or end, an
+# event reaching a counter) that the specification leaves to the design.
+MARGIN = 16
+
+
+def byte_mask(strb):
+    return sum(0xFF << (8 * n) for n in range(4) if (strb >> n) & 1)
+
+
+def reset_values(bench):
+    """Register map reset values, except ENG_READY and LIVE, which show
+    the engines scrubbed and the core ready with no beat held."""
+    cfg = bench.cfg
+    dist = min(11, D_MAX)
+    values = {name: 0 for name in REG}
+    values.update({
+        "ID": ID_VALUE,
+        "BUILD": D_MAX | (ENGINES << 8) | (cfg.R_MAX << 16),
+        "DIST": dist, "WINDOW": dist | (dist << 8), "LATENCY": 10_560,
+        "BUDGET": 5_000, "WEIGHT": 0x0202, "ENG_EN": ENGINE_MASK,
+        "ENG_READY": ENGINE_MASK, "LIVE": LIVE_READY,
+    })
+    return values
+
+
+def unmapped(addr):
+    return (addr & 3) != 0 or addr not in NAMES
+
+
+# =============================================================================
+# Bench and port monitor
+# =============================================================================
+
+class RegBench(Bench):
+    """The common bench, with a rerun line that names this file."""
+
+    def fail(self, message):
+        build = os.environ.get("SBQ_BUILD", "regs")
+        text = (f"[{self.name} seed {self.seed} cycle {self.cycle}] "
+                f"{message}\n  rerun: SBQ_SEED={self.seed // 1000} "
+                f"SBQ_TESTCASE={self.name} python3 -m pytest -q "
+                f"dv/tests/{HERE} -k {build}")
+        self.log.error(text)
+        self.errors.append(text)
+        for _, event in self.waiters:
+            event.set()
+        raise AssertionError(text)
+
+
+class PortWatch:
+    """Checks every cycle what the specification fixes at the pins:
+
+    * s_axis_syn_tready, m_axis_cmt_tvalid and flip_strobe_o are low in
+      every cycle with rst_ni low, and irq_o in every cycle with presetn_i
+      low;
+    * pslverr_o is high only in the completing cycle of an access to an
+      unmapped address, and then high;
+    * irq_o is low while IRQ_EN is 0, falls only in the cycle after a write
+      to STATUS or IRQ_EN, and for every STATUS read equals the OR of the
+      word read and IRQ_EN in the cycle the word was taken;
+    * LIVE bit 2 read in cycle a shows whether a syndrome beat was held
+      (tvalid high, tready low) in cycle a - HELD_DELAY.
+
+    IRQ_EN is followed from the writes seen at the pins. Around an APB
+    reset it is taken as 0 from the cycle the pin rises, and the checks
+    that need it pause until RESET_GRACE cycles after that."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.irq = bytearray()
+        self.held = bytearray()
+        self.irq_en_at = []
+        self.checked_at = bytearray()
+        self.irq_en = 0
+        self.irq_en_from = 0
+        self.core_quiet_from = 0
+        self.apb_fall = None
+        self.writes = []
+        self.live_reads = []
+        self.live_wrong = []
+        self.status_reads = 0
+        self.task = cocotb.start_soon(self._run())
+
+    def cycle_now(self):
+        now = int(get_sim_time(unit="ps"))
+        return (now - self.bench.t_start) // CLOCK_PS
+
+    def check_live(self):
+        """LIVE reads whose bit 2 disagreed with the pins, with the held
+        flags of cycles k - 4 to k."""
+        if self.live_wrong:
+            self.bench.fail(
+                f"LIVE bit 2 differs from a beat held (tvalid high, tready "
+                f"low) in cycle a - {HELD_DELAY} in {len(self.live_wrong)} of "
+                f"{len(self.live_reads)} reads, (cycle, LIVE, held in "
+                f"k - 4 .. k): {self.live_wrong[:8]}")
+
+    def irq_at(self, k):
+        return self.irq[k] if k < len(self.irq) else None
+
+    async def _run(self):
+        dut = self.dut
+        bench = self.bench
+        falling = FallingEdge(dut.clk_i)
+        read_only = ReadOnly()
+        previous_irq = 0
+        while True:
+            await falling
+            k = self.cycle_now()
+            await read_only
+            rst = int(dut.rst_ni.value)
+            presetn = int(dut.presetn_i.value)
+            irq = int(dut.irq_o.value)
+            tvalid = int(dut.s_axis_syn_tvalid.value)
+            tready = int(dut.s_axis_syn_tready.value)
+            held = int(tvalid and not tready)
+            while len(self.irq) < k:
+                self.irq.append(previous_irq)
+                self.held.append(0)
+                self.irq_en_at.append(self.irq_en)
+                self.checked_at.append(self.checked_at[-1]
+                                       if self.checked_at else 0)
+            self.irq.append(irq)
+            self.held.append(held if rst else 0)
+
+            # pins that close the outputs directly
+            if not rst:
+                self.core_quiet_from = k + RESET_GRACE + 1
+                outputs = (int(dut.s_axis_syn_tready.value),
+                           int(dut.m_axis_cmt_tvalid.value),
+                           int(dut.flip_strobe_o.value))
+                if any(outputs):
+                    bench.fail(f"rst_ni low and (tready, tvalid, strobe) = "
+                               f"{outputs}")
+            if not presetn:
+                if self.apb_fall is None:
+                    self.apb_fall = k
+                self.irq_en_from = None
+                if irq:
+                    bench.fail("irq_o high while presetn_i is low")
+            elif self.irq_en_from is None:
+                self.irq_en = 0
+                self.irq_en_from = k + RESET_GRACE
+                self.apb_fall = None
+
+            # APB completion in this cycle
+            psel = int(dut.psel_i.value)
+            penable = int(dut.penable_i.value)
+            pready = int(dut.pready_o.value)
+            pslverr = int(dut.pslverr_o.value)
+            done = psel and penable and pready
+            addr = int(dut.paddr_i.value) if done else None
+            expect_err = int(bool(done) and unmapped(addr))
+            if pslverr != expect_err:
+                where = f"address 0x{addr:03x}" if done else "no completion"
+                bench.fail(f"pslverr_o {pslverr} in a cycle with {where}")
+            write = done and int(dut.pwrite_i.value)
+            checking = self.irq_en_from is not None and \
+                k >= self.irq_en_from
+            self.irq_en_at.append(self.irq_en)
+            self.checked_at.append(int(checking))
+
+            # interrupt against IRQ_EN
+            if checking and not self.irq_en and irq:
+                bench.fail("irq_o high with IRQ_EN 0")
+            if checking and previous_irq and not irq:
+                last = self.writes[-1] if self.writes else None
+                if last is None or last[0] != k - 1 or \
+                        last[1] not in (REG["STATUS"], REG["IRQ_EN"]):
+                    bench.fail("irq_o fell with no write to STATUS or "
+                               "IRQ_EN in the previous cycle")
+            taken = k - READ_DELAY
+            if done and not write and addr == REG["STATUS"] and \
+                    self.checked_at[taken]:
+                value = int(dut.prdata_o.value)
+                self.status_reads += 1
+                if self.irq[taken] != int(bool(value & self.irq_en_at[taken])):
+                    bench.fail(f"irq_o {self.irq[taken]} in cycle {taken}, "
+                               f"where a STATUS read took 0x{value:03x} "
+                               f"with IRQ_EN 0x{self.irq_en_at[taken]:03x}")
+            if done and not write and addr == REG["LIVE"] and \
+                    rst and k - HELD_DELAY >= self.core_quiet_from:
+                value = int(dut.prdata_o.value)
+                self.live_reads.append((k, value))
+                if bool(value & LIVE_HELD) != bool(self.held[k - HELD_DELAY]):
+                    self.live_wrong.append(
+                        (k, value, bytes(self.held[k - 4:k + 1]).hex()))
+
+            # writes take effect at the end of the cycle
+            if write:
+                data = int(dut.pwdata_i.value)
+                strb = int(dut.pstrb_i.value)
+                self.writes.append((k, addr, data, strb))
+                if addr == REG["IRQ_EN"] and presetn:
+                    mask = byte_mask(strb)
+                    self.irq_en = ((self.irq_en & ~mask) | (data & mask)) \
+                        & STATUS_ALL
+            previous_irq = irq
+
+
+async def new_bench(dut, name, salt):
+    seed = base_seed(1) * 1000 + salt
+    bench = await RegBench.create(dut, seed, name)
+    bench.watch = PortWatch(bench)
+    bench.done_items = []
+    complete = bench.sb.complete
+
+    def keep(item, obs):
+        complete(item, obs)
+        bench.done_items.append(item)
+
+    bench.sb.complete = keep
+    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
+                   ENGINES)
+    return bench
+
+
+# =============================================================================
+# Common steps
+# =============================================================================
+
+async def read_all(bench):
+    """Every mapped register, read without an error."""
+    out = {}
+    for name, addr in REG.items():
+        op = await bench.access(addr)
+        if op.err:
+            bench.fail(f"read of {name} answered pslverr")
+        out[name] = op.rdata
+    return out
+
+
+def compare(bench, what, got, expected, names=None):
+    wrong = [f"{n} 0x{got[n]:x} (expected 0x{expected[n]:x})"
+             for n in (names or expected) if got[n] != expected[n]]
+    if wrong:
+        bench.fail(f"{what}: " + ", ".join(wrong))
+
+
+def clear_tally(bench):
+    for key in bench.sb.tally:
+        if key != "experiments":
+            bench.sb.tally[key] = 0
+
+
+async def clear_sticky(bench, irq_en=0):
+    """STATUS and the counters cleared, the tallies with them."""
+    await bench.write("STATUS", STATUS_ALL)
+    await bench.write("CNT_CLEAR", COUNT_ALL)
+    await bench.write("IRQ_EN", irq_en)
+    clear_tally(bench)
+
+
+def stray_packet(index, beats=2, label="stray"):
+    """A packet that no experiment takes, dropped at its header."""
+    words = [index | (0x1234 << 16)] + [0x0F0F_0000_0000_0005] * (beats - 1)
+    return Packet(words, label=label)
+
+
+def expected_drops(bench):
+    """Packets ingest drops: headers outside an experiment that are not a
+    good round 0, and round-0 packets of the wrong length."""
+    return sum(1 for e in bench.events if e.kind in ("drop", "length"))
+
+
+async def poll(bench, names, log, until, every=0):
+    """Reads the named registers in turn until `until()` holds, logging
+    (completion cycle, name, value)."""
+    while not until():
+        for name in names:
+            op = await bench.access(REG[name])
+            if op.err:
+                bench.fail(f"read of {name} answered pslverr")
+            log.append((op.done_cycle, name, op.rdata))
+        if every:
+            await bench.run_cycles(every)
+
+
+def sections_after(bench, cycle):
+    return [(ec, sec) for ec, rec, _ in bench.sb.checked
+            if ec.t_close > cycle for sec in rec.sections]
+
+
+def check_copies(bench, pairs, allowed):
+    """No section ran on more copies than `allowed` engines allow."""
+    for ec, sec in pairs:
+        if allowed < 2 and sec.flags & (FLAG_DUPLICATED | FLAG_VOTED):
+            bench.fail(f"{ec.name}: section flags {sec.flags:06b} show "
+                       f"copies with {allowed} engine in service")
+
+
+# =============================================================================
+# Register map
+# =============================================================================
+
+@cocotb.test()
+async def test_reg_map(dut):
+    """Reset value, field mask and access type of every register with every
+    pstrb pattern, writes to read-only registers ignored without an error,
+    then an experiment with every register read and the configuration and
+    read-only registers written while it runs (the running experiment keeps
+    its latched configuration), then every unmapped and unaligned address
+    read and written with STATUS and the counters nonzero: pslverr_o, read
+    data 0 and no register changed."""
+    bench = await new_bench(dut, "test_reg_map", 1)
+    rng = bench.rng
+    bench.sb.full_limit = True
+    reset = reset_values(bench)
+
+    # reset values after power-up
+    got = await read_all(bench)
+    compare(bench, "reset values", got, reset)
+
+    # field masks and byte strobes of the read-write registers
+    for name, mask in FIELDS.items():
+        value = reset[name]
+        for strb in range(16):
+            for pattern in (WORD, 0, rng.getrandbits(32)):
+                await bench.write(name, pattern, strb)
+                value = ((value & ~byte_mask(strb))
+                         | (pattern & byte_mask(strb))) & mask
+                read = await bench.read(name)
+                if read != value:
+                    bench.fail(f"{name} reads 0x{read:x} after writing "
+                               f"0x{pattern:08x} with pstrb {strb:x}, "
+                               f"expected 0x{value:x}")
+        await bench.write(name, reset[name])
+
+    # read-only registers ignore writes without an error
+    for name, access in ACCESS.items():
+        if access != "RO":
+            continue
+        await bench.write(name, WORD)
+        await bench.write(name, rng.getrandbits(32), rng.randrange(16))
+    # write-only registers read 0, and bits above the engines do nothing
+    await bench.write("ENG_RETIRE", WORD & ~ENGINE_MASK)
+    await bench.write("CNT_CLEAR", WORD & ~COUNT_ALL)
+    await bench.write("STATUS", WORD)
+    got = await read_all(bench)
+    compare(bench, "after writes to read-only and write-only registers",
+            got, reset)
+
+    # traffic, with every register read and some written meanwhile
+    xcfg = scaled_cfg(3)
+    await bench.configure(xcfg)
+    exp = generate(3, 4 * xcfg.period + 1, 0.02, seed=bench.seed)
+    packets = bench.send_experiment(exp, xcfg)
+    shadow = dict(reset)
+    shadow.update({name: bench.regs.values[name] for name in CONFIG})
+    counts = {name: 0 for name in COUNTERS}
+    accesses = 0
+    while not packets[-1].accepted:
+        name = rng.choice(list(REG))
+        op = await bench.access(REG[name])
+        accesses += 1
+        if op.err:
+            bench.fail(f"read of {name} answered pslverr")
+        if name in counts:
+            if op.rdata < counts[name]:
+                bench.fail(f"{name} went down from {counts[name]} to "
+                           f"{op.rdata} with no clear")
+            counts[name] = op.rdata
+        elif name != "LIVE" and op.rdata != shadow[name]:
+            bench.fail(f"{name} reads 0x{op.rdata:x} in traffic, expected "
+                       f"0x{shadow[name]:x}")
+        roll = rng.random()
+        if roll < 0.3:
+            target = rng.choice(CONFIG)
+            data, strb = rng.getrandbits(32), rng.randrange(16)
+            await bench.write(target, data, strb)
+            shadow[target] = bench.regs.values[target]
+        elif roll < 0.5:
+            target = rng.choice([n for n, a in ACCESS.items() if a == "RO"])
+            await bench.write(target, rng.getrandbits(32))
+    await bench.drain()
+    bench.log.info("%d reads in traffic", accesses)
+    await bench.check_counters(exact_drop=0)
+
+    # unmapped and unaligned addresses, with STATUS and counters nonzero
+    bench.send([stray_packet(5)])
+    await bench.drain()
+    await bench.write("IRQ_EN", 1 << STATUS_BIT["drop"])
+    before = await read_all(bench)
+    if not before["CNT_WINDOWS"] or not before["STATUS"]:
+        bench.fail("stimulus: counters or STATUS still 0")
+    addresses = [a for a in range(0x000, 0x1000, 4) if unmapped(a)]
+    addresses += [REG[n] + b for n in REG for b in (1, 2, 3)]
+    addresses += [rng.randrange(0x1000) | 1 for _ in range(16)]
+    for addr in addresses:
+        op = await bench.access(addr)
+        if not op.err or op.rdata != 0:
+            bench.fail(f"read of unmapped 0x{addr:03x}: pslverr {op.err}, "
+                       f"data 0x{op.rdata:x}")
+        op = await bench.access(addr, True, WORD, rng.randrange(1, 16))
+        if not op.err:
+            bench.fail(f"write of unmapped 0x{addr:03x} without pslverr")
+    after = await read_all(bench)
+    compare(bench, f"after {len(addresses)} unmapped addresses", after,
+            before)
+
+
+# =============================================================================
+# Reads in traffic and back-to-back transfers
+# =============================================================================
+
+@cocotb.test()
+async def test_reads_in_traffic(dut):
+    """STATUS, the counters, LIVE and the engine registers read while an
+    experiment runs with commit back-pressure, in back-to-back transfers
+    and with idle cycles between them, and LIVE read while the closing beat
+    is held by the release spacing rule. Each read is compared with what
+    the records and the stream let the specification predict at its
+    cycle."""
+    bench = await new_bench(dut, "test_reads_in_traffic", 2)
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await clear_sticky(bench, irq_en=1 << STATUS_BIT["late"])
+
+    # four epochs, the closing packet straight after the last A close
+    exp = generate(d, 4 * xcfg.period, 0.02, seed=bench.seed)
+    packets = bench.send_experiment(exp, xcfg)
+    packets[-1].at = packets[-2].at + len(packets[-2].beats)
+    bench.sink.ready_prob = 0.6
+    first_release = packets[xcfg.period - 1].at + xcfg.latency
+    bench.sink.stalls.append((first_release + 2 * d * period - 4,
+                              first_release + 3 * 2 * d * period))
+
+    names = ["STATUS", "CNT_WINDOWS", "CNT_LATE", "CNT_DUPLICATED",
+             "CNT_VOTED", "CNT_OVERFLOW", "CNT_NOT_DECODED", "CNT_MISMATCH",
+             "CNT_ABORT", "CNT_DROP", "LAST_ERR", "LIVE", "ENG_READY",
+             "ENG_RETIRED"]
+    log = []
+    burst_at = packets[-1].at - 6
+    burst = False
+    phase = 0
+    while not (burst and bench.sb.idle() and not bench.syn.busy()):
+        # LIVE back to back across the held closing beat
+        if not burst and bench.cycle + 80 > burst_at:
+            await bench.wait_cycle(burst_at - 2)
+            bench.apb.max_gap = 0
+            ops = [bench.apb_submit(REG["LIVE"], at=burst_at)
+                   for _ in range(40)]
+            await ops[-1].event.wait()
+            log += [(op.done_cycle, "LIVE", op.rdata) for op in ops]
+            burst = True
+            continue
+
+        # back to back in even phases, idle cycles between in odd ones
+        bench.apb.max_gap = 0 if phase % 2 == 0 else 3
+        batch = [bench.apb_submit(REG[name]) for name in names]
+        await batch[-1].event.wait()
+        for op, name in zip(batch, names):
+            if op.err:
+                bench.fail(f"read of {name} answered pslverr")
+            if op.done_cycle != op.setup_cycle + 1:
+                bench.fail(f"read of {name} took "
+                           f"{op.done_cycle - op.setup_cycle} cycles")
+            log.append((op.done_cycle, name, op.rdata))
+        if phase % 2 == 0:
+            for first, second in zip(batch, batch[1:]):
+                if second.setup_cycle != first.done_cycle + 1:
+                    bench.fail("idle cycle between back-to-back reads: "
+                               f"completion in {first.done_cycle}, next "
+                               f"setup in {second.setup_cycle}")
+        phase += 1
+        await bench.run_cycles(bench.rng.randrange(8, 64))
+    await bench.drain()
+    bench.sink.ready_prob = 1.0
+    await bench.check_counters(exact_drop=0)
+    check_reads_against_records(bench, log)
+    bench.watch.check_live()
+    if not any(v & LIVE_HELD for _, v in bench.watch.live_reads):
+        bench.fail("stimulus: no LIVE read saw the closing beat held")
+    if not bench.watch.irq_at(bench.cycle - 1):
+        bench.fail("irq_o low after late records with IRQ_EN.late set")
+    bench.log.info("%d reads, %d late records, %d STATUS reads checked "
+                   "against irq_o, LIVE reads with a held beat in cycles %s",
+                   len(log), bench.sb.tally["late"],
+                   bench.watch.status_reads,
+                   [k for k, v in bench.watch.live_reads if v & LIVE_HELD])
+
+
+# Cycles allowed between a record's release or first transfer and the
+# late event reaching CNT_LATE and STATUS.late.
+LATE_MARGIN = 4
+
+
+def check_reads_against_records(bench, log):
+    """Reads of a clean run, judged once every record is known. A window
+    has its final result after its epoch closes and before its record is
+    released. A late record is counted after its release cycle and by
+    LATE_MARGIN cycles after its first beat transferred."""
+    items = bench.done_items
+    closes = [(item.ec.t_close, item.release, item.ec.sections)
+              for item in items]
+    late = [(item.release, item.record.first_transfer) for item in items
+            if item.record.first_transfer != item.release]
+    if len(late) < 2:
+        bench.fail(f"stimulus: only {len(late)} late records")
+    start = [e.cycle for e in bench.events if e.kind == "start"]
+    end = [e.close.t_close for e in bench.events
+           if e.kind == "epoch" and e.close.final]
+    counts = {}
+    for cycle, name, value in sorted(log):
+        if name in COUNTERS:
+            if value < counts.get(name, 0):
+                bench.fail(f"{name} read {value} in cycle {cycle} after "
+                           f"{counts[name]}")
+            counts[name] = value
+        late_low = sum(1 for _, first in late
+                       if first + LATE_MARGIN < cycle)
+        late_high = sum(1 for release, _ in late if release < cycle)
+        if name == "CNT_WINDOWS":
+            low = sum(n for _, release, n in closes if release <= cycle)
+            high = sum(n for t_close, _, n in closes if t_close < cycle)
+            if not low <= value <= high:
+                bench.fail(f"CNT_WINDOWS {value} in cycle {cycle}, expected "
+                           f"{low} to {high} from the records")
+        elif name == "CNT_DUPLICATED":
+            high = sum(n for t_close, _, n in closes if t_close < cycle)
+            if value > high:
+                bench.fail(f"CNT_DUPLICATED {value} in cycle {cycle}, more "
+                           f"than the {high} windows closed")
+        elif name == "CNT_LATE":
+            if not late_low <= value <= late_high:
+                bench.fail(f"CNT_LATE {value} in cycle {cycle}, expected "
+                           f"{late_low} to {late_high} from the late "
+                           f"records {late}")
+        elif name == "STATUS":
+            bit = (value >> STATUS_BIT["late"]) & 1
+            if value & ~(1 << STATUS_BIT["late"]):
+                bench.fail(f"STATUS 0x{value:03x} in cycle {cycle}, only "
+                           "late may be set in this run")
+            if (late_low and not bit) or (not late_high and bit):
+                bench.fail(f"STATUS.late {bit} in cycle {cycle}, late "
+                           f"records {late}")
+        elif name in ("CNT_VOTED", "CNT_OVERFLOW", "CNT_NOT_DECODED",
+                      "CNT_MISMATCH", "CNT_ABORT", "CNT_DROP", "LAST_ERR",
+                      "ENG_RETIRED"):
+            if value != 0:
+                bench.fail(f"{name} {value} in cycle {cycle} in a clean "
+                           "run on two engines")
+        elif name == "ENG_READY" and value != ENGINE_MASK:
+            bench.fail(f"ENG_READY 0x{value:x} in cycle {cycle}")
+        elif name == "LIVE":
+            active = any(s + MARGIN < cycle < e - MARGIN
+                         for s, e in zip(start, end))
+            idle = cycle < start[0] - MARGIN or cycle > end[-1] + MARGIN
+            if (active and not value & LIVE_ACTIVE) or \
+                    (idle and value & LIVE_ACTIVE):
+                bench.fail(f"LIVE 0x{value:x} in cycle {cycle}, experiment "
+                           f"from {start} to {end}")
+            if not value & LIVE_READY:
+                bench.fail(f"LIVE 0x{value:x} in cycle {cycle}, core not "
+                           "ready in traffic")
+
+
+# =============================================================================
+# STATUS, interrupt and counters
+# =============================================================================
+
+async def irq_step(bench, name, data, strb=0xF):
+    """A write, then irq_o in its completion cycle and the next one."""
+    op = await bench.write(name, data, strb)
+    await bench.run_cycles(2)
+    return bench.watch.irq_at(op.done_cycle), \
+        bench.watch.irq_at(op.done_cycle + 1)
+
+
+async def expect_status(bench, value, what):
+    await bench.run_cycles(MARGIN)
+    got = await bench.read("STATUS")
+    if got != value:
+        bench.fail(f"STATUS 0x{got:03x} {what}, expected 0x{value:03x}")
+
+
+@cocotb.test()
+async def test_status_irq(dut):
+    """STATUS bits set by real events (dropped packets, a rejected round 0,
+    a round 0 of the wrong length, an abort, late records), write-1-to-clear
+    with every byte strobe, irq_o from the cycle after each write to
+    IRQ_EN or STATUS, exact drop, abort and late counts, and CNT_CLEAR of
+    single counters and by byte strobe."""
+    from test_top import retag, set_index
+    bench = await new_bench(dut, "test_status_irq", 3)
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    bit = {name: 1 << n for name, n in STATUS_BIT.items()}
+
+    # dropped packets, no interrupt enabled
+    bench.send([stray_packet(5), stray_packet(9, beats=3)])
+    await bench.drain()
+    await expect_status(bench, bit["drop"], "after two dropped packets")
+    if bench.watch.irq_at(bench.cycle):
+        bench.fail("irq_o high with IRQ_EN 0")
+
+    # enable, clear other bits and other bytes, then the bit itself
+    before, after = await irq_step(bench, "IRQ_EN", bit["drop"])
+    if (before, after) != (0, 1):
+        bench.fail(f"irq_o {before} then {after} around enabling the set "
+                   "drop bit, expected 0 then 1")
+    await irq_step(bench, "STATUS", STATUS_ALL & ~bit["drop"])
+    await irq_step(bench, "STATUS", STATUS_ALL, strb=0xE)
+    await expect_status(bench, bit["drop"], "after W1C of other bits and "
+                        "bytes")
+    before, after = await irq_step(bench, "STATUS", bit["drop"], strb=0x1)
+    if (before, after) != (1, 0):
+        bench.fail(f"irq_o {before} then {after} around clearing the drop "
+                   "bit, expected 1 then 0")
+    await expect_status(bench, 0, "after W1C of the drop bit")
+
+    # rejected round 0, then the next packet dropped
+    await bench.configure(scaled_cfg(d, budget=100))
+    rejected = packets_of(generate(d, 3, 0.02, seed=bench.seed), period)
+    bench.send(retag(rejected[:2]))
+    await bench.drain()
+    await expect_status(bench, bit["reject"] | bit["drop"],
+                        "after a rejected round 0")
+
+    # a round 0 of the wrong length counts as a dropped packet
+    await bench.configure(xcfg)
+    short = generate(d, 3, 0.02, seed=bench.seed + 1)
+    bench.send([Packet(short.packets[0][:1], label="round 0, one beat")])
+    await bench.drain()
+
+    # an abort at a round gap; the packet after it is dropped
+    exp = generate(d, 10, 0.02, seed=bench.seed + 2)
+    packets = retag(packets_of(exp, period, label="gap"))
+    set_index(packets[8], 10)
+    bench.send(packets[:10])
+    await bench.drain()
+    await expect_status(bench, bit["reject"] | bit["drop"] | bit["abort"],
+                        "after an abort")
+
+    # late records
+    exp = generate(d, 2 * xcfg.period + 1, 0.02, seed=bench.seed + 3)
+    packets = bench.send_experiment(exp, xcfg)
+    release = packets[xcfg.period - 1].at + xcfg.latency
+    bench.sink.stalls.append((release - 2, release + 3 * period))
+    await bench.drain()
+    await expect_status(bench, bit["reject"] | bit["drop"] | bit["abort"]
+                        | bit["late"], "after late records")
+    drops = expected_drops(bench)
+    got = await bench.check_counters(exact_drop=drops)
+    if got["CNT_ABORT"] != 1 or not got["CNT_LATE"]:
+        bench.fail(f"counters {got} after one abort and late records")
+
+    # interrupt per bit: set bits raise irq_o, clear ones do not
+    status = await bench.read("STATUS")
+    for n in range(len(STATUS_BIT)):
+        before, after = await irq_step(bench, "IRQ_EN", 1 << n)
+        want = (status >> n) & 1
+        if after != want:
+            bench.fail(f"irq_o {after} with IRQ_EN bit {n} alone and "
+                       f"STATUS 0x{status:03x}")
+        await irq_step(bench, "IRQ_EN", 0)
+    await irq_step(bench, "IRQ_EN", STATUS_ALL)
+    await irq_step(bench, "STATUS", status & 0xFF, strb=0x1)
+    await expect_status(bench, 0, "after clearing every set bit")
+
+    # counter clears: a bit in an unselected byte, a byte, single counters
+    counts = await bench.counters()
+    await bench.write("CNT_CLEAR", 1 << 8, strb=0x1)
+    await bench.write("CNT_CLEAR", COUNT_ALL, strb=0x2)
+    counts["CNT_DROP"] = 0
+    got = await bench.counters()
+    compare(bench, "after CNT_CLEAR of byte 1", got, counts)
+    for n, name in enumerate(COUNTERS):
+        if counts[name]:
+            await bench.write("CNT_CLEAR", 1 << n)
+            counts[name] = 0
+            got = await bench.counters()
+            compare(bench, f"after CNT_CLEAR of {name}", got, counts)
+    if any(counts.values()):
+        bench.fail(f"counters left after clearing each: {counts}")
+    clear_tally(bench)
+
+
+# =============================================================================
+# Engine enable and retirement
+# =============================================================================
+
+async def run_one(bench, xcfg, rounds, salt, p=0.02):
+    mark = bench.cycle
+    exp = generate(xcfg.d, rounds, p, seed=bench.seed + salt)
+    bench.send_experiment(exp, xcfg)
+    await bench.drain()
+    return sections_after(bench, mark)
+
+
+async def wait_epochs(bench, count):
+    while sum(e.kind == "epoch" for e in bench.events) < count:
+        await bench.run_cycles(16)
+    return [e.close for e in bench.events if e.kind == "epoch"][count - 1]
+
+
+@cocotb.test()
+async def test_engine_regs(dut):
+    """ENG_EN with one engine, each in turn, and with none, where every
+    window is released not decoded with limit 0; ENG_EN changed while
+    windows run; ENG_RETIRE with byte strobes and bits above the engines,
+    a retirement in mid-run and the refused retirement of the last enabled
+    engine; retirement kept by an APB reset and cleared by a core reset."""
+    bench = await new_bench(dut, "test_engine_regs", 4)
+    d = 3
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+
+    # one engine at a time
+    for enabled in (0b01, 0b10):
+        await bench.write("ENG_EN", enabled)
+        pairs = await run_one(bench, xcfg, 2 * xcfg.period + 1, enabled)
+        check_copies(bench, pairs, 1)
+    got = await bench.check_counters(exact_drop=0)
+    if got["CNT_DUPLICATED"]:
+        bench.fail(f"CNT_DUPLICATED {got['CNT_DUPLICATED']} with one "
+                   "engine enabled")
+
+    # no engine: every window not decoded
+    await bench.write("ENG_EN", 0)
+    bench.sb.allow_not_decoded = True
+    pairs = await run_one(bench, xcfg, 2 * xcfg.period + 1, 3)
+    bench.sb.allow_not_decoded = False
+    for ec, sec in pairs:
+        if not sec.flags & FLAG_NOT_DECODED or sec.limit != 0:
+            bench.fail(f"{ec.name}: section flags {sec.flags:06b} limit "
+                       f"{sec.limit} with ENG_EN 0")
+    await bench.run_cycles(MARGIN)
+    count = await bench.read("CNT_NOT_DECODED")
+    status = await bench.read("STATUS")
+    if count != len(pairs) or not (status >> STATUS_BIT["not_decoded"]) & 1:
+        bench.fail(f"CNT_NOT_DECODED {count} for {len(pairs)} windows, "
+                   f"STATUS 0x{status:03x}, with ENG_EN 0")
+    await clear_sticky(bench)
+
+    # enables changed while windows run
+    await bench.write("ENG_EN", ENGINE_MASK)
+    exp = generate(d, 5 * xcfg.period + 1, 0.02, seed=bench.seed + 4)
+    start = len([e for e in bench.events if e.kind == "epoch"])
+    bench.send_experiment(exp, xcfg)
+    close = await wait_epochs(bench, start + 2)
+    await bench.wait_cycle(close.t_close + 6)
+    await bench.write("ENG_EN", 0b01)
+    close = await wait_epochs(bench, start + 3)
+    await bench.wait_cycle(close.t_close + 3)
+    await bench.write("ENG_EN", ENGINE_MASK)
+
+    # retirement requests that must do nothing, then one that must act,
+    # between the windows of an epoch
+    close = await wait_epochs(bench, start + 4)
+    await bench.wait_cycle(close.t_close + 700)
+    for data, strb in ((0b10, 0x0), (0b10, 0xE), (WORD & ~ENGINE_MASK, 0xF),
+                       (0, 0xF)):
+        await bench.write("ENG_RETIRE", data, strb)
+    await bench.run_cycles(MARGIN)
+    retired = await bench.read("ENG_RETIRED")
+    if retired:
+        bench.fail(f"ENG_RETIRED 0x{retired:x} after writes that select "
+                   "no engine")
+    op = await bench.write("ENG_RETIRE", 0b10, strb=0x1)
+    retired_at = op.done_cycle
+    await bench.run_cycles(MARGIN)
+    retired = await bench.read("ENG_RETIRED")
+    status = await bench.read("STATUS")
+    if retired != 0b10 or not (status >> STATUS_BIT["retired"]) & 1:
+        bench.fail(f"ENG_RETIRED 0x{retired:x}, STATUS 0x{status:03x} "
+                   "after retiring engine 1")
+    await bench.write("ENG_RETIRE", 0b01)
+    await bench.run_cycles(MARGIN)
+    retired = await bench.read("ENG_RETIRED")
+    if retired != 0b10:
+        bench.fail(f"ENG_RETIRED 0x{retired:x} after a retirement request "
+                   "for the last engine in service, expected it refused")
+    await bench.drain()
+    check_copies(bench, sections_after(bench, retired_at + MARGIN), 1)
+    await bench.check_counters(exact_drop=0)
+
+    # an APB reset keeps the retirement
+    fall = bench.cycle + 4
+    bench.pulse_reset("apb", fall, 12)
+    await bench.wait_cycle(fall + 12 + RESET_GRACE)
+    got = await read_all(bench)
+    if got["ENG_RETIRED"] != 0b10 or got["ENG_EN"] != ENGINE_MASK:
+        bench.fail(f"ENG_RETIRED 0x{got['ENG_RETIRED']:x}, ENG_EN "
+                   f"0x{got['ENG_EN']:x} after an APB reset")
+    await bench.configure(xcfg)
+    pairs = await run_one(bench, xcfg, 2 * xcfg.period + 1, 5)
+    check_copies(bench, pairs, 1)
+
+    # a core reset returns the engine to service
+    fall = bench.cycle + 4
+    bench.pulse_reset("core", fall, 12)
+    await bench.wait_cycle(fall + 12 + RESET_GRACE)
+    await bench.wait_core_ready()
+    retired = await bench.read("ENG_RETIRED")
+    if retired:
+        bench.fail(f"ENG_RETIRED 0x{retired:x} after a core reset")
+    await run_one(bench, xcfg, 2 * xcfg.period + 1, 6)
+
+
+# =============================================================================
+# Resets
+# =============================================================================
+
+@cocotb.test()
+async def test_core_reset_regs(dut):
+    """Core reset alone while a record is being sent and a packet is half
+    accepted: the streams and the strobe are low in every cycle of the pin,
+    every register keeps its value (STATUS, IRQ_EN and irq_o, counters and
+    configuration included), accesses during the reset and in the first
+    cycle after it complete at once, a round 0 offered in that cycle waits
+    for the scrub with LIVE showing it held, and the next experiment is
+    decoded exactly."""
+    from test_top import retag
+    bench = await new_bench(dut, "test_core_reset_regs", 5)
+    d = 3
+    xcfg = scaled_cfg(d, w_space=3, w_time=1, init_basis=1, readout_basis=1)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await clear_sticky(bench, irq_en=(1 << STATUS_BIT["drop"])
+                       | (1 << STATUS_BIT["late"]))
+    bench.send([stray_packet(7)])
+    await bench.drain()
+
+    exp = generate(d, 4 * xcfg.period, 0.02, seed=bench.seed, init_basis=1,
+                   readout_basis=1)
+    packets = retag(packets_of(exp, period))
+    bench.send(packets[:xcfg.period])
+    while not bench.sb.queue:
+        await bench.run_cycles(32)
+    release = bench.sb.queue[0].release
+    last = xcfg.period + (release - bench.cycle) // period
+    more = packets[xcfg.period:last]
+    for n, packet in enumerate(more):
+        packet.at = packets[xcfg.period - 1].at + (n + 1) * period
+    bench.send(more, start=0)
+    victim = packets[last]
+    head = Packet(victim.beats[:1], lasts=[0], at=release + 4,
+                  tag=victim.tag, label="head")
+    bench.send([head], start=0)
+    bench.sink.stalls.append((release + 3, release + 200))
+    # every window of epoch 0 has its result and nothing is counted
+    # from here until the reset
+    await bench.wait_cycle(release - 150)
+    bench.apb.max_gap = 0
+    snapshot = await read_all(bench)
+    if not snapshot["STATUS"] or not snapshot["CNT_WINDOWS"]:
+        bench.fail("stimulus: STATUS or CNT_WINDOWS 0 before the reset")
+    fall = release + 12
+    length = 16
+    rise = fall + length
+    bench.pulse_reset("core", fall, length)
+    await bench.wait_cycle(fall - 1)
+    if bench.sink.record is None or not bench.sink.record.beats:
+        bench.fail("stimulus: no record in progress at the reset")
+    if len(head.accepted) != 1:
+        bench.fail("stimulus: packet head not accepted before the reset")
+
+    # accesses during the reset complete at once with the kept values
+    during = {}
+    for name in ("STATUS", "IRQ_EN", "CNT_WINDOWS", "CNT_DROP", "LATENCY",
+                 "WEIGHT"):
+        op = await bench.access(REG[name])
+        if op.done_cycle != op.setup_cycle + 1 or op.done_cycle >= rise:
+            bench.fail(f"read of {name} in the core reset from cycle "
+                       f"{op.setup_cycle} to {op.done_cycle}")
+        during[name] = op.rdata
+    compare(bench, "during a core reset", during, snapshot, list(during))
+
+    # first cycle after the reset: an access and a round 0
+    await bench.wait_cycle(rise - 2)
+    first = bench.apb_submit(REG["DIST"], at=rise)
+    fresh = generate(d, 2 * xcfg.period + 1, 0.02, seed=bench.seed + 1,
+                     init_basis=1, readout_basis=1)
+    sent = bench.send_experiment(fresh, xcfg, start=rise)
+    await first.event.wait()
+    if first.setup_cycle != rise or first.done_cycle != rise + 1 or \
+            first.rdata != xcfg.d:
+        bench.fail(f"DIST read set up in {first.setup_cycle}, done in "
+                   f"{first.done_cycle}, 0x{first.rdata:x}, the core reset "
+                   f"pin rose in {rise}")
+    await bench.wait_cycle(rise + RESET_GRACE)
+    for _ in range(12):
+        await bench.access(REG["LIVE"])
+    busy = await bench.scrub_watch()
+    after = await read_all(bench)
+    kept = [n for n in REG if n not in ("ENG_READY", "ENG_RETIRED", "LIVE")]
+    compare(bench, "after a core reset", after, snapshot, kept)
+    await bench.drain()
+    accepted = sent[0].accepted[0]
+    if busy is not None and accepted <= busy:
+        bench.fail(f"round 0 accepted in cycle {accepted} while ENG_READY "
+                   f"showed a scrubbing engine in cycle {busy}")
+    held = [k for k, v in bench.watch.live_reads
+            if rise < k < accepted and v & LIVE_HELD]
+    bench.log.info("round 0 offered in cycle %d, accepted in %d, LIVE "
+                   "showed it held in %d reads", rise, accepted, len(held))
+    if accepted > rise + bench.scrub_max + 32:
+        bench.fail(f"round 0 held {accepted - rise} cycles after the reset")
+    if bench.sb.tally["experiments"] != 1:
+        bench.fail("the cut experiment or the packet tail left a record")
+    if not bench.watch.irq_at(bench.cycle - 1):
+        bench.fail("irq_o low after a core reset with STATUS.drop enabled")
+
+
+async def caught_transfers(bench, make, fall, length):
+    """Back-to-back transfers from `make(n)` from two cycles before an APB
+    reset pin falls until one has waited through the internal reset.
+    Returns (ops, the caught op)."""
+    bench.apb.max_gap = 0
+    await bench.wait_cycle(fall - 3)
+    ops = []
+    n = 0
+    while True:
+        op = make(n)
+        ops.append(op)
+        await op.event.wait()
+        if op.done_cycle - op.setup_cycle > 1:
+            return ops, op
+        if op.done_cycle > fall + length + RESET_GRACE:
+            bench.fail("stimulus: no transfer waited through the APB reset")
+        n += 1
+
+
+@cocotb.test()
+async def test_apb_reset_regs(dut):
+    """APB reset alone in mid-traffic. A read that waits through the
+    internal reset returns the reset value, and a write that waits lands on
+    the reset values. irq_o is low while the pin is low, every register
+    returns to its reset value except the retirement, which the core keeps,
+    the running experiment keeps its latched configuration, the counters
+    restart from 0, and a round 0 and an access offered in the first cycle
+    after the pin rises are handled as the specification says."""
+    bench = await new_bench(dut, "test_apb_reset_regs", 6)
+    d = 3
+    xcfg = scaled_cfg(d, w_space=1, w_time=3)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await bench.write("WEIGHT", 0x0701)
+    await clear_sticky(bench, irq_en=1 << STATUS_BIT["drop"])
+    bench.send([stray_packet(3)])
+    await bench.drain()
+    await bench.write("ENG_RETIRE", 0b10)
+    await bench.run_cycles(MARGIN)
+    if await bench.read("ENG_RETIRED") != 0b10:
+        bench.fail("stimulus: engine 1 not retired")
+    await bench.configure(xcfg)
+
+    # a write caught by the reset in mid-traffic, during a release
+    exp = generate(d, 4 * xcfg.period + 1, 0.02, seed=bench.seed)
+    packets = bench.send_experiment(exp, xcfg)
+    fall = packets[xcfg.period - 1].at + xcfg.latency + 1
+    length = 12
+
+    def write_weight(n):
+        return bench.apb_submit(REG["WEIGHT"], True, 0x0F00 | (n % 15 + 1),
+                                0x1)
+
+    bench.pulse_reset("apb", fall, length)
+    ops, caught = await caught_transfers(bench, write_weight, fall, length)
+    bench.apb.max_gap = 2
+    weight = await bench.read("WEIGHT")
+    expect = 0x0200 | (caught.data & 0xF)
+    if weight != expect:
+        bench.fail(f"WEIGHT 0x{weight:x} after a byte-0 write of "
+                   f"0x{caught.data:x} that waited through the APB reset "
+                   f"(set up in {caught.setup_cycle}, done in "
+                   f"{caught.done_cycle}), expected 0x{expect:x}")
+    bench.log.info("write set up in %d waited to %d, pin %d to %d",
+                   caught.setup_cycle, caught.done_cycle, fall, fall + length)
+
+    # a read caught by the next reset, and a read set up as the pin rises
+    await bench.write("LATENCY", 1234)
+    close = await wait_epochs(bench, 3)
+    fall = close.t_close + 100
+    bench.pulse_reset("apb", fall, length)
+    first = None
+
+    def read_latency(n):
+        return bench.apb_submit(REG["LATENCY"])
+
+    ops, caught = await caught_transfers(bench, read_latency, fall, length)
+    bench.apb.max_gap = 2
+    early = [op.rdata for op in ops[:-1]]
+    if caught.rdata != 10_560 or any(v not in (1234, 10_560) for v in early):
+        bench.fail(f"LATENCY reads {early} then {caught.rdata} across an "
+                   "APB reset, the read that waited must return 10560")
+    rise = fall + length
+    await bench.wait_cycle(rise + 2 * RESET_GRACE)
+    first = bench.apb_submit(REG["BUDGET"], at=bench.cycle + 2)
+    await first.event.wait()
+    got = await read_all(bench)
+    expect = reset_values(bench)
+    expect["ENG_RETIRED"] = 0b10
+    skip = {"CNT_WINDOWS", "CNT_DUPLICATED", "LIVE"}
+    compare(bench, "after an APB reset in traffic", got, expect,
+            [n for n in REG if n not in skip])
+    if not got["LIVE"] & LIVE_ACTIVE:
+        bench.fail(f"LIVE 0x{got['LIVE']:x}: the experiment ended at an "
+                   "APB reset")
+    await bench.drain()
+    high = sum(e.sections for e in (i.ec for i in bench.done_items)
+               if e.release > fall)
+    low = sum(e.sections for e in (i.ec for i in bench.done_items)
+              if e.t_close > rise)
+    windows = await bench.read("CNT_WINDOWS")
+    if not low <= windows <= high:
+        bench.fail(f"CNT_WINDOWS {windows} after an APB reset in traffic, "
+                   f"expected {low} to {high}")
+    check_copies(bench, sections_after(bench, 0), 1)
+
+    # round 0 and an access offered as the pin rises; the reset values
+    # (d = 3, L = 10560) are latched
+    fall = bench.cycle + 8
+    bench.pulse_reset("apb", fall, length)
+    rise = fall + length
+    default = scaled_cfg(3, latency=10_560, budget=5_000)
+    exp = generate(3, 7, 0.02, seed=bench.seed + 1)
+    first = bench.apb_submit(REG["DIST"], at=rise)
+    sent = bench.send_experiment(exp, default, start=rise, period=period)
+    await first.event.wait()
+    if first.rdata != 3:
+        bench.fail(f"DIST read set up as the APB reset pin rose reads "
+                   f"0x{first.rdata:x}")
+    await bench.drain()
+    run = bench.stream.runs[-1]
+    if run.xcfg != default:
+        bench.fail(f"round 0 after an APB reset latched {run.xcfg}")
+    bench.log.info("round 0 offered in %d, accepted in %d, pin rose in %d",
+                   rise, sent[0].accepted[0], rise)
+
+
+# =============================================================================
+# Configuration write against the round 0 that latches it
+# =============================================================================
+
+async def config_latch(dut, name, salt, offsets):
+    """LATENCY written with its access phase `offset` cycles from the
+    acceptance of a round-0 header, for each offset. A write that has taken
+    effect before the header cycle is latched, one in that cycle or later
+    is not, and the records leave at the L that was latched."""
+    bench = await new_bench(dut, name, salt)
+    d = 3
+    xcfg = scaled_cfg(d)
+    bench.apb.max_gap = 0
+    for n, offset in enumerate(offsets):
+        old = xcfg.latency + 40 * n
+        new = old + 160
+        await bench.configure(scaled_cfg(d, latency=old))
+        await bench.run_cycles(8)
+        header = bench.cycle + 20
+        op = bench.apb_submit(REG["LATENCY"], True, new,
+                              at=header + offset - 1)
+        exp = generate(d, xcfg.period + 1, 0.02, seed=bench.seed + n)
+        packets = bench.send_experiment(exp, xcfg, start=header)
+        await op.event.wait()
+        await bench.drain()
+        accepted = packets[0].accepted[0]
+        if op.done_cycle != accepted + offset:
+            bench.fail(f"stimulus: write done in {op.done_cycle}, round 0 "
+                       f"accepted in {accepted}, offset {offset} wanted")
+        latched = bench.stream.runs[-1].xcfg.latency
+        want = new if offset < 0 else old
+        if latched != want:
+            bench.fail(f"model latched L {latched} for offset {offset}")
+        bench.log.info("write at round 0 %+d: L %d latched", offset, latched)
+
+
+@cocotb.test()
+async def test_config_latch(dut):
+    """A LATENCY write two cycles before, in the cycle of and in the cycle
+    after the acceptance of a round-0 header."""
+    await config_latch(dut, "test_config_latch", 7, (-2, 0, 1))
+
+
+@cocotb.test()
+async def test_config_latch_previous_cycle(dut):
+    """A LATENCY write whose access phase is the cycle just before the
+    acceptance of a round-0 header has taken effect when the header is
+    accepted, so its value is latched."""
+    await config_latch(dut, "test_config_latch_previous_cycle", 8, (-1,))
+
+
+# =============================================================================
+# Build
+# =============================================================================
+
+TOP_TESTS = {
+    "apbv_dmax3_e2": ["test_reg_map", "test_reads_in_traffic",
+                      "test_status_irq", "test_engine_regs",
+                      "test_core_reset_regs", "test_apb_reset_regs",
+                      "test_config_latch",
+                      "test_config_latch_previous_cycle"],
+}
+
+
+def run_build(build, d_max, engines):
+    tests = TOP_TESTS[build]
+    wanted = os.environ.get("SBQ_TESTCASE")
+    if wanted:
+        tests = [t for t in tests if t in wanted.split(",")]
+        if not tests:
+            pytest.skip(f"none of {wanted} runs on this build")
+    # the control file goes first, because the runner takes the language
+    # of the top level from the last source
+    sources = [str(sbq_runner.TB / "sbq_top_force.vlt")] + \
+        sbq_runner.read_filelist("sbq.f")
+    sbq_runner.run(
+        "sbq_top", sources, "test_top_regs",
+        sbq_runner.top_build(d_max, engines),
+        parameters={"DMax": d_max, "NumEngines": engines},
+        testcase=tests, seed=base_seed(1),
+        extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
+                   "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
+
+
+@pytest.mark.xdist_group(sbq_runner.top_build(3, 2))
+def test_top_regs_dmax3_e2():
+    run_build("apbv_dmax3_e2", 3, 2)
