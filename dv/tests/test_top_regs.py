@@ -386,20 +386,30 @@ async def test_reg_map(dut):
     got = await read_all(bench)
     compare(bench, "reset values", got, reset)
 
-    # field masks and byte strobes of the read-write registers
+    # field masks and byte strobes of the read-write registers, each write
+    # read back by the transfer that follows it at once
+    bench.apb.max_gap = 0
     for name, mask in FIELDS.items():
         value = reset[name]
         for strb in range(16):
             for pattern in (WORD, 0, rng.getrandbits(32)):
-                await bench.write(name, pattern, strb)
+                write = bench.apb_submit(REG[name], True, pattern, strb)
+                read = bench.apb_submit(REG[name])
+                await read.event.wait()
                 value = ((value & ~byte_mask(strb))
                          | (pattern & byte_mask(strb))) & mask
-                read = await bench.read(name)
-                if read != value:
-                    bench.fail(f"{name} reads 0x{read:x} after writing "
-                               f"0x{pattern:08x} with pstrb {strb:x}, "
-                               f"expected 0x{value:x}")
+                if write.err or read.err or \
+                        read.setup_cycle != write.done_cycle + 1:
+                    bench.fail(f"{name}: write and read back answered "
+                               f"pslverr {write.err}, {read.err}, or were "
+                               f"not back to back ({write.done_cycle}, "
+                               f"{read.setup_cycle})")
+                if read.rdata != value:
+                    bench.fail(f"{name} reads 0x{read.rdata:x} after "
+                               f"writing 0x{pattern:08x} with pstrb "
+                               f"{strb:x}, expected 0x{value:x}")
         await bench.write(name, reset[name])
+    bench.apb.max_gap = 2
 
     # read-only registers ignore writes without an error
     for name, access in ACCESS.items():
@@ -738,8 +748,10 @@ async def test_status_irq(dut):
     await irq_step(bench, "STATUS", status & 0xFF, strb=0x1)
     await expect_status(bench, 0, "after clearing every set bit")
 
-    # counter clears: a bit in an unselected byte, a byte, single counters
+    # counter clears: a bit in an unselected byte, a byte, single counters,
+    # each read back by the transfers that follow at once
     counts = await bench.counters()
+    bench.apb.max_gap = 0
     await bench.write("CNT_CLEAR", 1 << 8, strb=0x1)
     await bench.write("CNT_CLEAR", COUNT_ALL, strb=0x2)
     counts["CNT_DROP"] = 0
@@ -972,8 +984,13 @@ async def test_core_reset_regs(dut):
     if busy is not None and accepted <= busy:
         bench.fail(f"round 0 accepted in cycle {accepted} while ENG_READY "
                    f"showed a scrubbing engine in cycle {busy}")
-    held = [k for k, v in bench.watch.live_reads
-            if rise < k < accepted and v & LIVE_HELD]
+    after_reset = [(k, v) for k, v in bench.watch.live_reads
+                   if rise < k < accepted]
+    held = [k for k, v in after_reset if v & LIVE_HELD]
+    active = [k for k, v in after_reset if v & LIVE_ACTIVE]
+    if active:
+        bench.fail(f"LIVE shows an experiment active in cycles {active} "
+                   "after a core reset, before any round 0")
     bench.log.info("round 0 offered in cycle %d, accepted in %d, LIVE "
                    "showed it held in %d reads", rise, accepted, len(held))
     if accepted > rise + bench.scrub_max + 32:
@@ -1068,8 +1085,6 @@ async def test_apb_reset_regs(dut):
                    "APB reset, the read that waited must return 10560")
     rise = fall + length
     await bench.wait_cycle(rise + 2 * RESET_GRACE)
-    first = bench.apb_submit(REG["BUDGET"], at=bench.cycle + 2)
-    await first.event.wait()
     got = await read_all(bench)
     expect = reset_values(bench)
     expect["ENG_RETIRED"] = 0b10
@@ -1089,6 +1104,20 @@ async def test_apb_reset_regs(dut):
         bench.fail(f"CNT_WINDOWS {windows} after an APB reset in traffic, "
                    f"expected {low} to {high}")
     check_copies(bench, sections_after(bench, 0), 1)
+
+    # an unmapped read that waits through the reset still errs
+    fall = bench.cycle + 8
+    bench.pulse_reset("apb", fall, length)
+
+    def read_unmapped(n):
+        return bench.apb_submit(0x064 + 4 * (n % 3))
+
+    ops, caught = await caught_transfers(bench, read_unmapped, fall, length)
+    bench.apb.max_gap = 2
+    if not all(op.err and op.rdata == 0 for op in ops):
+        bench.fail("unmapped reads across an APB reset: "
+                   f"{[(op.err, op.rdata) for op in ops]}")
+    await bench.wait_cycle(fall + length + 2 * RESET_GRACE)
 
     # round 0 and an access offered as the pin rises; the reset values
     # (d = 3, L = 10560) are latched
