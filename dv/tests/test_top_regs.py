@@ -149,7 +149,6 @@ class PortWatch:
         self.irq_en = 0
         self.irq_en_from = 0
         self.core_quiet_from = 0
-        self.apb_fall = None
         self.writes = []
         self.live_reads = []
         self.live_wrong = []
@@ -208,15 +207,12 @@ class PortWatch:
                     bench.fail(f"rst_ni low and (tready, tvalid, strobe) = "
                                f"{outputs}")
             if not presetn:
-                if self.apb_fall is None:
-                    self.apb_fall = k
                 self.irq_en_from = None
                 if irq:
                     bench.fail("irq_o high while presetn_i is low")
             elif self.irq_en_from is None:
                 self.irq_en = 0
                 self.irq_en_from = k + RESET_GRACE
-                self.apb_fall = None
 
             # APB completion in this cycle
             psel = int(dut.psel_i.value)
@@ -336,19 +332,6 @@ def expected_drops(bench):
     """Packets ingest drops: headers outside an experiment that are not a
     good round 0, and round-0 packets of the wrong length."""
     return sum(1 for e in bench.events if e.kind in ("drop", "length"))
-
-
-async def poll(bench, names, log, until, every=0):
-    """Reads the named registers in turn until `until()` holds, logging
-    (completion cycle, name, value)."""
-    while not until():
-        for name in names:
-            op = await bench.access(REG[name])
-            if op.err:
-                bench.fail(f"read of {name} answered pslverr")
-            log.append((op.done_cycle, name, op.rdata))
-        if every:
-            await bench.run_cycles(every)
 
 
 def sections_after(bench, cycle):
@@ -482,6 +465,7 @@ async def test_reg_map(dut):
     after = await read_all(bench)
     compare(bench, f"after {len(addresses)} unmapped addresses", after,
             before)
+    bench.watch.check_live()
 
 
 # =============================================================================
@@ -630,9 +614,10 @@ def check_reads_against_records(bench, log):
         elif name == "ENG_READY" and value != ENGINE_MASK:
             bench.fail(f"ENG_READY 0x{value:x} in cycle {cycle}")
         elif name == "LIVE":
-            active = any(s + MARGIN < cycle < e - MARGIN
+            seen = cycle - LEVEL_DELAY
+            active = any(s + MARGIN < seen < e - MARGIN
                          for s, e in zip(start, end))
-            idle = cycle < start[0] - MARGIN or cycle > end[-1] + MARGIN
+            idle = seen < start[0] - MARGIN or seen > end[-1] + MARGIN
             if (active and not value & LIVE_ACTIVE) or \
                     (idle and value & LIVE_ACTIVE):
                 bench.fail(f"LIVE 0x{value:x} in cycle {cycle}, experiment "
@@ -766,6 +751,7 @@ async def test_status_irq(dut):
     if any(counts.values()):
         bench.fail(f"counters left after clearing each: {counts}")
     clear_tally(bench)
+    bench.watch.check_live()
 
 
 # =============================================================================
@@ -889,6 +875,7 @@ async def test_engine_regs(dut):
     if retired:
         bench.fail(f"ENG_RETIRED 0x{retired:x} after a core reset")
     await run_one(bench, xcfg, 2 * xcfg.period + 1, 6)
+    bench.watch.check_live()
 
 
 # =============================================================================
@@ -999,6 +986,7 @@ async def test_core_reset_regs(dut):
         bench.fail("the cut experiment or the packet tail left a record")
     if not bench.watch.irq_at(bench.cycle - 1):
         bench.fail("irq_o low after a core reset with STATUS.drop enabled")
+    bench.watch.check_live()
 
 
 async def caught_transfers(bench, make, fall, length):
@@ -1138,6 +1126,7 @@ async def test_apb_reset_regs(dut):
         bench.fail(f"round 0 after an APB reset latched {run.xcfg}")
     bench.log.info("round 0 offered in %d, accepted in %d, pin rose in %d",
                    rise, sent[0].accepted[0], rise)
+    bench.watch.check_live()
 
 
 # =============================================================================
