@@ -20,7 +20,7 @@ from sbq_env import (  # noqa: E402
     Packet, base_seed, generate, packets_of, scaled_cfg)
 from model.experiment import scaled_rates  # noqa: E402
 from model.record import (  # noqa: E402
-    FLAG_DUPLICATED, FLAG_NOT_DECODED, FLAG_VOTED)
+    FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "3"))
 ENGINES = int(os.environ.get("SBQ_ENGINES", "2"))
@@ -730,7 +730,14 @@ async def test_status_irq(dut):
                        f"STATUS 0x{status:03x}")
         await irq_step(bench, "IRQ_EN", 0)
     await irq_step(bench, "IRQ_EN", STATUS_ALL)
-    await irq_step(bench, "STATUS", status & 0xFF, strb=0x1)
+    bench.apb.max_gap = 0
+    clear = bench.apb_submit(REG["STATUS"], True, status & 0xFF, 0x1)
+    read = bench.apb_submit(REG["STATUS"])
+    await read.event.wait()
+    if read.setup_cycle != clear.done_cycle + 1 or read.rdata:
+        bench.fail(f"STATUS 0x{read.rdata:03x} read at once after clearing "
+                   f"every set bit (write done in {clear.done_cycle}, read "
+                   f"set up in {read.setup_cycle})")
     await expect_status(bench, 0, "after clearing every set bit")
 
     # counter clears: a bit in an unselected byte, a byte, single counters,
@@ -866,15 +873,117 @@ async def test_engine_regs(dut):
     pairs = await run_one(bench, xcfg, 2 * xcfg.period + 1, 5)
     check_copies(bench, pairs, 1)
 
-    # a core reset returns the engine to service
+    # a core reset returns the engine to service; until the pin rises the
+    # register file still shows the retirement and the scrubbed engines
     fall = bench.cycle + 4
-    bench.pulse_reset("core", fall, 12)
-    await bench.wait_cycle(fall + 12 + RESET_GRACE)
+    bench.pulse_reset("core", fall, 24)
+    await bench.wait_cycle(fall)
+    bench.apb.max_gap = 0
+    while bench.cycle < fall + 16:
+        retired = await bench.read("ENG_RETIRED")
+        ready = await bench.read("ENG_READY")
+        if (retired, ready) != (0b10, ENGINE_MASK):
+            bench.fail(f"ENG_RETIRED 0x{retired:x}, ENG_READY 0x{ready:x} "
+                       "in a core reset, expected the levels held")
+    bench.apb.max_gap = 2
+    await bench.wait_cycle(fall + 24 + RESET_GRACE)
     await bench.wait_core_ready()
     retired = await bench.read("ENG_RETIRED")
     if retired:
         bench.fail(f"ENG_RETIRED 0x{retired:x} after a core reset")
     await run_one(bench, xcfg, 2 * xcfg.period + 1, 6)
+    bench.watch.check_live()
+
+
+# =============================================================================
+# Last error buffer
+# =============================================================================
+
+LAST_ERR_VALID = 1 << 3
+STUCK_ENGINE = 1
+
+
+@cocotb.test()
+async def test_last_err(dut):
+    """Bit 0 of the data mask of engine 1's result held at 1 by the
+    testbench, on an experiment whose Z windows carry measurement-error
+    chains and whose X windows are empty, so that B windows of basis Z run
+    on both engines once the X windows are done, and disagree in their
+    peel output. LAST_ERR then holds
+    the error buffer with bit 2 alone, the valid bit and the two engines,
+    STATUS.mismatch raises irq_o, and LAST_ERR stays through a W1C of
+    STATUS, CNT_CLEAR and a core reset until an APB reset clears it. Masks
+    may differ from the model only in sections flagged mismatch or run on
+    one copy, and every record is checked at exactly L."""
+    from test_top import StuckResultBit, StuckTolerance, time_chain
+    bench = await new_bench(dut, "test_last_err", 9)
+    bench.sb.allow_mismatch = True
+    bench.mismatch = StuckTolerance(bench)
+    d = 3
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    await clear_sticky(bench, irq_en=1 << STATUS_BIT["mismatch"])
+    exp = generate(d, 5 * xcfg.period + 1, 0.0, seed=bench.seed)
+    for epoch in range(5):
+        first = epoch * xcfg.period + 1
+        time_chain(exp, 1, first, first + 1)
+    exp.tag.clean = False
+    stuck = StuckResultBit(dut, STUCK_ENGINE, 2 * bench.cfg.VPL)
+    stuck.start()
+    bench.send_experiment(exp, xcfg)
+    await bench.drain()
+    await stuck.stop()
+
+    own = [(ec, sec) for ec, sec in sections_after(bench, 0)
+           if sec.flags & FLAG_MISMATCH
+           and sec.flags & (FLAG_DUPLICATED | FLAG_VOTED)]
+    flagged = [(ec, sec) for ec, sec in sections_after(bench, 0)
+               if sec.flags & FLAG_MISMATCH]
+    bench.log.info("engine %d results forced %d, changed %d; sections run "
+                   "on two copies with a mismatch: %s", STUCK_ENGINE,
+                   stuck.results, stuck.changed,
+                   [f"{ec.name} {'ABF'[sec.kind]}{'XZ'[sec.basis]}"
+                    for ec, sec in own])
+    if not own:
+        bench.fail("stimulus: no window ran on both engines with the "
+                   "forced bit")
+    await bench.run_cycles(MARGIN)
+    value = await bench.read("LAST_ERR")
+    engines = {(value >> 4) & 0xF, (value >> 8) & 0xF}
+    if value & 0x7 != 0b100 or not value & LAST_ERR_VALID or \
+            engines != {0, 1} or value >> 16:
+        bench.fail(f"LAST_ERR 0x{value:05x}, expected error buffer 0b100, "
+                   "valid, engines 0 and 1 and two copies")
+    bench.log.info("LAST_ERR 0x%05x", value)
+    status = await bench.read("STATUS")
+    count = await bench.read("CNT_MISMATCH")
+    if status != 1 << STATUS_BIT["mismatch"] or \
+            not 1 <= count <= len(flagged):
+        bench.fail(f"STATUS 0x{status:03x}, CNT_MISMATCH {count} for "
+                   f"{len(own)} disagreeing windows and {len(flagged)} "
+                   "flagged sections")
+    if not bench.watch.irq_at(bench.cycle - 1):
+        bench.fail("irq_o low with STATUS.mismatch enabled")
+
+    # kept by a W1C of STATUS, a counter clear and a core reset
+    await bench.write("STATUS", STATUS_ALL)
+    await bench.write("CNT_CLEAR", COUNT_ALL)
+    fall = bench.cycle + 4
+    bench.pulse_reset("core", fall, 12)
+    await bench.wait_cycle(fall + 12 + RESET_GRACE)
+    await bench.wait_core_ready()
+    kept = await bench.read("LAST_ERR")
+    if kept != value:
+        bench.fail(f"LAST_ERR 0x{kept:05x} after a W1C of STATUS, "
+                   f"CNT_CLEAR and a core reset, was 0x{value:05x}")
+
+    # cleared by an APB reset
+    fall = bench.cycle + 4
+    bench.pulse_reset("apb", fall, 12)
+    await bench.wait_cycle(fall + 12 + RESET_GRACE)
+    cleared = await bench.read("LAST_ERR")
+    if cleared:
+        bench.fail(f"LAST_ERR 0x{cleared:05x} after an APB reset")
     bench.watch.check_live()
 
 
@@ -927,7 +1036,7 @@ async def test_core_reset_regs(dut):
     if not snapshot["STATUS"] or not snapshot["CNT_WINDOWS"]:
         bench.fail("stimulus: STATUS or CNT_WINDOWS 0 before the reset")
     fall = release + 12
-    length = 16
+    length = 24
     rise = fall + length
     bench.pulse_reset("core", fall, length)
     await bench.wait_cycle(fall - 1)
@@ -939,7 +1048,7 @@ async def test_core_reset_regs(dut):
     # accesses during the reset complete at once with the kept values
     during = {}
     for name in ("STATUS", "IRQ_EN", "CNT_WINDOWS", "CNT_DROP", "LATENCY",
-                 "WEIGHT"):
+                 "WEIGHT", "ENG_READY", "ENG_RETIRED", "LAST_ERR"):
         op = await bench.access(REG[name])
         if op.done_cycle != op.setup_cycle + 1 or op.done_cycle >= rise:
             bench.fail(f"read of {name} in the core reset from cycle "
@@ -1197,6 +1306,7 @@ async def test_config_latch_previous_cycle(dut):
 TOP_TESTS = {
     "apbv_dmax3_e2": ["test_reg_map", "test_reads_in_traffic",
                       "test_status_irq", "test_engine_regs",
+                      "test_last_err",
                       "test_core_reset_regs", "test_apb_reset_regs",
                       "test_config_latch",
                       "test_config_latch_previous_cycle"],
