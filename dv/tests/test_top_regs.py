@@ -766,10 +766,21 @@ async def test_status_irq(dut):
 # =============================================================================
 
 async def run_one(bench, xcfg, rounds, salt, p=0.02):
+    """One experiment at the scaled round period, whose beats must all be
+    taken in the cycle they are offered, because ingest never holds the
+    stream on the engines. Returns its sections."""
     mark = bench.cycle
     exp = generate(xcfg.d, rounds, p, seed=bench.seed + salt)
-    bench.send_experiment(exp, xcfg)
+    packets = bench.send_experiment(exp, xcfg)
     await bench.drain()
+    late = [(packet.label, packet.at, packet.accepted[0])
+            for packet in packets
+            if packet.accepted != list(range(packet.at, packet.at
+                                             + len(packet.beats)))]
+    if late:
+        enabled = bench.regs.values["ENG_EN"]
+        bench.fail(f"beats held with ENG_EN 0x{enabled:x} (packet, "
+                   f"offered, accepted): {late[:4]}")
     return sections_after(bench, mark)
 
 
