@@ -694,18 +694,20 @@ async def test_status_irq(dut):
 
     # a round 0 of the wrong length counts as a dropped packet
     await bench.configure(xcfg)
+    await bench.write("STATUS", STATUS_ALL)
     short = generate(d, 3, 0.02, seed=bench.seed + 1)
     bench.send([Packet(short.packets[0][:1], label="round 0, one beat")])
     await bench.drain()
+    await expect_status(bench, bit["drop"], "after a round 0 of one beat")
 
     # an abort at a round gap; the packet after it is dropped
+    await bench.write("STATUS", STATUS_ALL)
     exp = generate(d, 10, 0.02, seed=bench.seed + 2)
     packets = retag(packets_of(exp, period, label="gap"))
     set_index(packets[8], 10)
     bench.send(packets[:10])
     await bench.drain()
-    await expect_status(bench, bit["reject"] | bit["drop"] | bit["abort"],
-                        "after an abort")
+    await expect_status(bench, bit["drop"] | bit["abort"], "after an abort")
 
     # late records
     exp = generate(d, 2 * xcfg.period + 1, 0.02, seed=bench.seed + 3)
@@ -713,8 +715,8 @@ async def test_status_irq(dut):
     release = packets[xcfg.period - 1].at + xcfg.latency
     bench.sink.stalls.append((release - 2, release + 3 * period))
     await bench.drain()
-    await expect_status(bench, bit["reject"] | bit["drop"] | bit["abort"]
-                        | bit["late"], "after late records")
+    await expect_status(bench, bit["drop"] | bit["abort"] | bit["late"],
+                        "after late records")
     drops = expected_drops(bench)
     got = await bench.check_counters(exact_drop=drops)
     if got["CNT_ABORT"] != 1 or not got["CNT_LATE"]:
@@ -1135,8 +1137,9 @@ async def test_apb_reset_regs(dut):
     the reset values. irq_o is low while the pin is low, every register
     returns to its reset value except the retirement, which the core keeps,
     the running experiment keeps its latched configuration, the counters
-    restart from 0, and a round 0 and an access offered in the first cycle
-    after the pin rises are handled as the specification says."""
+    restart from 0, a round header first offered in the reset waits exactly
+    one cycle, and a round 0 and an access offered in the first cycle after
+    the pin rises wait for the register file and see its reset values."""
     bench = await new_bench(dut, "test_apb_reset_regs", 6)
     d = 3
     xcfg = scaled_cfg(d, w_space=1, w_time=3)
@@ -1175,12 +1178,11 @@ async def test_apb_reset_regs(dut):
     bench.log.info("write set up in %d waited to %d, pin %d to %d",
                    caught.setup_cycle, caught.done_cycle, fall, fall + length)
 
-    # a read caught by the next reset, and a read set up as the pin rises
+    # a read caught by the next reset
     await bench.write("LATENCY", 1234)
     close = await wait_epochs(bench, 3)
     fall = close.t_close + 100
     bench.pulse_reset("apb", fall, length)
-    first = None
 
     def read_latency(n):
         return bench.apb_submit(REG["LATENCY"])
@@ -1202,6 +1204,18 @@ async def test_apb_reset_regs(dut):
     if not got["LIVE"] & LIVE_ACTIVE:
         bench.fail(f"LIVE 0x{got['LIVE']:x}: the experiment ended at an "
                    "APB reset")
+
+    # a round header first offered while the register file is in reset
+    # waits exactly one cycle
+    header = next(p for p in packets if p.at > bench.cycle + 40)
+    fall = header.at - 8
+    rise = fall + 16
+    bench.pulse_reset("apb", fall, 16)
+    await bench.wait_cycle(header.at + 4)
+    if header.accepted[:1] != [header.at + 1]:
+        bench.fail(f"{header.label} offered in cycle {header.at} in an APB "
+                   f"reset (pin {fall} to {rise}) accepted in "
+                   f"{header.accepted[:1]}, expected one cycle later")
     await bench.drain()
     high = sum(e.sections for e in (i.ec for i in bench.done_items)
                if e.release > fall)
