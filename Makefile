@@ -143,21 +143,26 @@ synth-%:
 # layout (OpenROAD flow scripts in FLOW_HOME) and gate-level run
 # -----------------------------------------------------------------------------
 
-# The top at its layout build (D_MAX 5, two engines) and the default engine;
-# SBQ_DMAX and SBQ_ENGINES on the command line override the build.
-PNR_TARGETS ?= top engine
-PNR_CORES   ?= 4
+# The D_MAX 5 two-engine build is past what the flow routes here whole, so its
+# units are laid out one by one at that build (sbq_top's own glue, the FIFO and
+# the reset controllers are in no unit), then the default engine whole.
+# PNR_UNITS narrows the list, and pnr-<unit> with SBQ_DMAX and SBQ_ENGINES
+# lays out one target at any build.
+PNR_UNITS ?= ingest round_buffer scheduler checker handoff regs release frame engine
+PNR_CORES ?= 4
+PNR_CHECK  = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt
 
-# one line per target, from the build sizes that syn/config.mk picks
-pnr: $(addprefix pnr-,$(PNR_TARGETS))
-	@for target in $(PNR_TARGETS); do \
-	  if [ $$target = top ]; then \
-	    build=d$(or $(SBQ_DMAX),5)_e$(or $(SBQ_ENGINES),2); \
-	  else \
-	    build=d$(or $(SBQ_DMAX),11)_e$(or $(SBQ_ENGINES),4); \
-	  fi; \
-	  cat $(BUILD)/syn/reports/asap7/sbq_$${target}_$$build/base/layout_check.txt; \
-	done
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr-$$unit SBQ_DMAX=5 SBQ_ENGINES=2 || status=1; \
+	done; \
+	$(MAKE) pnr-engine SBQ_DMAX=11 SBQ_ENGINES=4 || status=1; \
+	for unit in $(PNR_UNITS); do \
+	  cat $(call PNR_CHECK,$$unit,5,2) || status=1; \
+	done; \
+	cat $(call PNR_CHECK,engine,11,4) || status=1; \
+	exit $$status
 
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }

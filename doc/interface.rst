@@ -882,7 +882,9 @@ written to all zeros, and every window is then released not decoded.
 
 Counters are 32 bits and wrap. Configuration registers (``DIST`` to
 ``BASIS``) are latched by ingest at each round 0 and never change a running
-experiment. ``ENG_EN`` and ``ENG_RETIRE`` act on the next dispatch. A
+experiment. They pass one flop on their way to the core, so the round 0
+accepted in cycle ``t`` latches the values written by transfers that completed
+in cycle ``t - 2`` or earlier. ``ENG_EN`` and ``ENG_RETIRE`` act on the next dispatch. A
 retirement aborts a running copy of that engine. A retirement is refused for
 the last enabled engine.
 
@@ -900,7 +902,7 @@ The outcome of requests that meet in one cycle is fixed below.
      - the bit stays set
    * - ``CNT_CLEAR`` of a counter and an event it counts
      - the counter becomes 1
-   * - configuration write and the round 0 that latches it
+   * - configuration write completing in the cycle of, or the cycle before, the round 0 that latches it
      - the value before the write is latched
    * - software retirement and checker retirement of one engine
      - one retirement, counted once

@@ -136,6 +136,14 @@ if {[llength $internal] > 0} {
   set internal_row "no register to register path"
 }
 
+set through [find_timing_paths -path_delay max -corner $corner \
+               -from [all_inputs -no_clocks] -to [all_outputs] -group_path_count 1]
+if {[llength $through] > 0} {
+  set through_row [path_row [lindex $through 0]]
+} else {
+  set through_row "no port to port path"
+}
+
 # hold at the fast corner, for information only before clock tree synthesis
 set hold [find_timing_paths -path_delay min -corner BC -group_path_count 1]
 if {[llength $hold] > 0} {
@@ -188,6 +196,7 @@ puts $out [format "tns_ps         %.1f" $tns]
 puts $out [format "failing_ends   %d" [llength $failing]]
 puts $out "worst_path     $worst_row"
 puts $out "worst_internal $internal_row"
+puts $out "worst_port     $through_row"
 puts $out "worst_hold_bc  $hold_row"
 puts $out ""
 puts $out "failing groups: worst slack, levels, endpoints, start -> end"

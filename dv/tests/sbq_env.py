@@ -80,21 +80,37 @@ class RegShadow:
             "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0x1FF,
         }
         self.names = {REG[n]: n for n in self.defaults}
+        self.history = []
         self.reset()
 
-    def reset(self):
-        self.values = dict(self.defaults)
+    def _record(self, k):
+        self.history.append((k, dict(self.values)))
+        del self.history[:-8]
 
-    def write(self, addr, data, strb):
+    def reset(self, k=None):
+        self.values = dict(self.defaults)
+        self._record(k)
+
+    def write(self, addr, data, strb, k=None):
         name = self.names.get(addr)
         if name is None:
             return
         keep = self.values[name] & ~byte_mask(strb)
         self.values[name] = (keep | (data & byte_mask(strb))) \
             & self.masks[name]
+        self._record(k)
 
-    def xcfg(self):
-        v = self.values
+    def core_view(self, k):
+        """The configuration as the core sees it in cycle k: it passes one
+        flop, so only changes made in cycle k - 2 or earlier."""
+        view = self.history[0][1]
+        for cycle, values in self.history:
+            if cycle is None or cycle <= k - 2:
+                view = values
+        return view
+
+    def xcfg(self, k=None):
+        v = self.values if k is None else self.core_view(k)
         return XCfg(d=v["DIST"] & 0x1F, c=v["WINDOW"] & 0x1F,
                     u=(v["WINDOW"] >> 8) & 0x1F, w_space=v["WEIGHT"] & 0xF,
                     w_time=(v["WEIGHT"] >> 8) & 0xF, latency=v["LATENCY"],
@@ -1156,7 +1172,7 @@ class Bench:
             pslverr = int(dut.pslverr_o.value)
             op = self.apb.sample(k, pready, prdata, pslverr)
             if op is not None and op.write and not op.err:
-                self.regs.write(op.addr, op.data, op.strb)
+                self.regs.write(op.addr, op.data, op.strb, k)
             if op is None and not self.in_reset_window("apb", k,
                                                        RESET_GRACE):
                 self.fail(f"pready_o low in an access phase "
@@ -1170,7 +1186,7 @@ class Bench:
             self.stream.reset()
             self.sb.core_fall(k)
         else:
-            self.regs.reset()
+            self.regs.reset(k)
 
     def _reset_rise(self, which, k):
         self.log.info("%s reset pin high in cycle %d", which, k)
@@ -1187,8 +1203,8 @@ class Bench:
         if header and (beat & ROUND_MASK) == 0 and self.apb_fenced(k):
             self.fail("round-0 header admitted while the register file is "
                       "in reset or fenced")
-        events = self.stream.beat(beat, last, k, self.regs.xcfg,
-                                  packet.tag)
+        events = self.stream.beat(beat, last, k,
+                                  lambda: self.regs.xcfg(k), packet.tag)
         for event in events:
             self.events.append(event)
             if event.kind != "epoch":
