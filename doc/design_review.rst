@@ -81,7 +81,8 @@ The findings are listed below in the order they were raised.
      - ``tuser[0]`` marks the first beat of a record. An experiment starts
        only on a round-0 packet that passes its length check.
      - ``test_ingest.py::test_reset_tail``;
-       ``test_record.py::reset_mid_record``; ``test_top.py::test_core_reset``
+       ``test_record.py::reset_mid_record``; ``test_top.py::test_core_reset``;
+       ``test_top_regs.py::test_core_reset_regs``
    * - R7
      - On the ``D_MAX`` = 17 build the initial scrub after a core reset
        outlasts the first window's deadline.
@@ -166,7 +167,9 @@ The findings are listed below in the order they were raised.
        into the surviving domain before the internal reset asserts.
      - ``test_wrappers.py::test_wrappers`` (reset controller sequence);
        ``test_ingest.py::test_admission_holds`` (fence at round 0);
-       ``test_top.py::test_apb_reset``; ``make gls`` (the controllers
+       ``test_top.py::test_apb_reset``;
+       ``test_top_regs.py::test_apb_reset_regs`` (round 0 offered in and
+       just after an APB reset); ``make gls`` (the controllers
        of the gate-level top leave reset from an unknown state)
    * - R16
      - A stuck bit in an engine's result masks after the peel signature is
