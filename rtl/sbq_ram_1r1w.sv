@@ -115,23 +115,24 @@ module sbq_ram_1r1w #(
     localparam int unsigned Cols = (Width * Lanes + TileWidth - 1) / TileWidth;
     localparam int unsigned RowW = sbq_pkg::sbq_clog2(Rows);
     localparam int unsigned WideW = Cols * TileWidth;
+    // one AND-OR input per row and lane, and one for the held word
+    localparam int unsigned Terms = Rows * Lanes + 1;
 
     // Word address bits past the last row and the pad bits of the last column
     // are left unused.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [AddrW-1:0] write_word;
     logic [AddrW-1:0] read_word;
-    logic [WideW-1:0] rdata_wide;
+    logic [WideW-1:0] rdata_masked  [ Rows];
     /* verilator lint_on UNUSEDSIGNAL */
     logic [ RowW-1:0] write_row;
     logic [ RowW-1:0] read_row;
-    logic [ RowW-1:0] read_row_q;
-    logic             read_q;
+    logic [LaneW-1:0] read_lane;
     logic [WideW-1:0] wdata_wide;
     logic [WideW-1:0] wmask_wide;
-    logic [WideW-1:0] rdata_rows [Rows];
-    logic [Width-1:0] rdata_lane;
     logic [Width-1:0] hold_q;
+    logic             hold_select_q;
+    logic [Terms-1:0] read_terms    [Width];
 
     assign write_word = waddr_i >> Fold;
     assign read_word  = raddr_i >> Fold;
@@ -142,6 +143,12 @@ module sbq_ram_1r1w #(
     end else begin : g_one_row
       assign write_row = '0;
       assign read_row  = '0;
+    end
+
+    if (Fold > 0) begin : g_lane_select
+      assign read_lane = LaneW'(raddr_i);
+    end else begin : g_one_lane
+      assign read_lane = '0;
     end
 
     // write data copied into every lane, mask on the addressed lane
@@ -164,17 +171,46 @@ module sbq_ram_1r1w #(
       assign tile_re = re_i && (read_row == RowW'(r));
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
+        // lanes with bits in this tile
+        localparam int unsigned FirstLane = c * TileWidth / Width;
+        localparam int unsigned LastBit = (c + 1) * TileWidth - 1;
+        localparam int unsigned LastLane = LastBit / Width < Lanes ? LastBit / Width : Lanes - 1;
+        localparam int unsigned TileLanes = LastLane - FirstLane + 1;
+
         logic [TileAddrW-1:0] tile_waddr;
         logic [TileAddrW-1:0] tile_raddr;
         logic [TileWidth-1:0] tile_wdata;
         logic [TileWidth-1:0] tile_wmask;
         logic [TileWidth-1:0] tile_rdata;
+        logic [TileLanes-1:0] lane_select_q;
+        logic [TileWidth-1:0] tile_select;
 
         assign tile_waddr = TileAddrW'(write_word);
         assign tile_raddr = TileAddrW'(read_word);
         assign tile_wdata = wdata_wide[c*TileWidth+:TileWidth];
         assign tile_wmask = wmask_wide[c*TileWidth+:TileWidth];
-        assign rdata_rows[r][c*TileWidth+:TileWidth] = tile_rdata;
+
+        // Read selects of the lanes in this tile. Each tile has its own flops
+        // beside its macro, and keep stops synthesis from merging them with
+        // the equal flops of the next tile.
+        (* keep *)
+        always_ff @(posedge clk_i) begin
+          for (int unsigned lane = 0; lane < TileLanes; lane++) begin
+            lane_select_q[lane] <= tile_re && 32'(read_lane) == FirstLane + lane;
+          end
+        end
+
+        // pad bits past the last lane read as zero
+        always_comb begin
+          for (int unsigned bit_index = 0; bit_index < TileWidth; bit_index++) begin
+            int unsigned lane;
+            lane = (c * TileWidth + bit_index) / Width;
+            if (lane < Lanes) tile_select[bit_index] = lane_select_q[lane-FirstLane];
+            else tile_select[bit_index] = 1'b0;
+          end
+        end
+
+        assign rdata_masked[r][c*TileWidth+:TileWidth] = tile_rdata & tile_select;
 
         case (Shape)
           0: begin : g_32x46
@@ -221,32 +257,28 @@ module sbq_ram_1r1w #(
       end
     end
 
-    // Read row and hold. A macro output is only defined after a read,
-    // so the last read word is kept in flops to give the same hold as the
-    // array. A read of the word being written returns the old word, as in the
-    // flop array. The platform views leave that case open, and the macro
-    // models follow the flop array.
+    // Read data and hold. A macro output is only defined after a read, so
+    // the last read word is kept in flops to give the same hold as the array.
+    // The held word is one more input of the AND-OR behind the lane selects,
+    // which keeps the path from clock to read data short. A read of the word
+    // being written returns the old word, as in the flop array. The platform
+    // views leave that case open, and the macro models follow the flop array.
     always_ff @(posedge clk_i) begin
-      read_q <= re_i;
-      if (re_i) read_row_q <= read_row;
-      hold_q <= rdata_o;
+      hold_select_q <= !re_i;
+      hold_q        <= rdata_o;
     end
 
-    assign rdata_wide = rdata_rows[read_row_q];
-
-    if (Fold == 0) begin : g_no_fold
-      assign rdata_lane = rdata_wide[Width-1:0];
-    end else begin : g_fold
-      logic [LaneW-1:0] read_lane_q;
-
-      always_ff @(posedge clk_i) begin
-        if (re_i) read_lane_q <= LaneW'(raddr_i);
+    always_comb begin
+      for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
+        read_terms[bit_index][0] = hold_select_q && hold_q[bit_index];
+        for (int unsigned row = 0; row < Rows; row++) begin
+          for (int unsigned lane = 0; lane < Lanes; lane++) begin
+            read_terms[bit_index][1+row*Lanes+lane] = rdata_masked[row][lane*Width+bit_index];
+          end
+        end
+        rdata_o[bit_index] = |read_terms[bit_index];
       end
-
-      assign rdata_lane = rdata_wide[read_lane_q*Width+:Width];
     end
-
-    assign rdata_o = read_q ? rdata_lane : hold_q;
 `endif
   end
 

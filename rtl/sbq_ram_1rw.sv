@@ -107,16 +107,17 @@ module sbq_ram_1rw #(
     localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned RowW = sbq_pkg::sbq_clog2(Rows);
 
-    logic [          RowW-1:0] row;
-    logic [          RowW-1:0] read_row_q;
-    logic                      read_q;
-    logic [Cols*TileWidth-1:0] wdata_wide;
-    logic [Cols*TileWidth-1:0] rdata_rows [Rows];
-    logic [         Width-1:0] hold_q;
+    localparam int unsigned WideW = Cols * TileWidth;
+
+    logic [ RowW-1:0] row;
+    logic [WideW-1:0] wdata_wide;
     // the pad bits of the last column are left unused
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [Cols*TileWidth-1:0] rdata_wide;
+    logic [WideW-1:0] rdata_masked  [ Rows];
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [Width-1:0] hold_q;
+    logic             hold_select_q;
+    logic [   Rows:0] read_terms    [Width];
 
     if (Rows > 1) begin : g_row_select
       assign row = RowW'(addr_i >> TileAddrW);
@@ -124,7 +125,7 @@ module sbq_ram_1rw #(
       assign row = '0;
     end
 
-    assign wdata_wide = (Cols * TileWidth)'(wdata_i);
+    assign wdata_wide = WideW'(wdata_i);
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       logic tile_ce;
@@ -135,10 +136,19 @@ module sbq_ram_1rw #(
         logic [TileAddrW-1:0] tile_addr;
         logic [TileWidth-1:0] tile_wdata;
         logic [TileWidth-1:0] tile_rdata;
+        logic                 tile_select_q;
 
-        assign tile_addr = TileAddrW'(addr_i);
+        assign tile_addr  = TileAddrW'(addr_i);
         assign tile_wdata = wdata_wide[c*TileWidth+:TileWidth];
-        assign rdata_rows[r][c*TileWidth+:TileWidth] = tile_rdata;
+        // Read select of this tile. Each tile has its own flop beside its
+        // macro, and keep stops synthesis from merging it with the equal flops
+        // of the other tiles in the row.
+        (* keep *)
+        always_ff @(posedge clk_i) begin
+          tile_select_q <= tile_ce && !we_i;
+        end
+
+        assign rdata_masked[r][c*TileWidth+:TileWidth] = tile_rdata & {TileWidth{tile_select_q}};
 
         case (Shape)
           0: begin : g_64x21
@@ -236,16 +246,24 @@ module sbq_ram_1rw #(
       end
     end
 
-    // Read row and hold. A macro output is only defined after a read, so the
-    // last read word is kept in flops to give the same hold as the array.
+    // Read data and hold. A macro output is only defined after a read, so the
+    // last read word is kept in flops to give the same hold as the array. The
+    // held word is one more input of the AND-OR behind the tile selects, which
+    // keeps the path from clock to read data short.
     always_ff @(posedge clk_i) begin
-      read_q <= req_i && !we_i;
-      if (req_i && !we_i) read_row_q <= row;
-      hold_q <= rdata_o;
+      hold_select_q <= !(req_i && !we_i);
+      hold_q        <= rdata_o;
     end
 
-    assign rdata_wide = rdata_rows[read_row_q];
-    assign rdata_o = read_q ? rdata_wide[Width-1:0] : hold_q;
+    always_comb begin
+      for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
+        read_terms[bit_index][0] = hold_select_q && hold_q[bit_index];
+        for (int unsigned row_index = 0; row_index < Rows; row_index++) begin
+          read_terms[bit_index][1+row_index] = rdata_masked[row_index][bit_index];
+        end
+        rdata_o[bit_index] = |read_terms[bit_index];
+      end
+    end
 `endif
   end
 
