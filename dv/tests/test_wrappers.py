@@ -400,10 +400,12 @@ PARAMETERS = {"RamDepth": RAM_DEPTH, "RamWidth": RAM_WIDTH, "FifoDepth": FIFO_DE
               "BigFifoDepth": BIG_FIFO_DEPTH, "BigFifoWidth": BIG_FIFO_WIDTH}
 
 
-# The macro branch is built at three RAM sizes, so that the wrappers pick one
-# tile, several rows and columns, and folded words over several rows.
+# The macro branch is built at four RAM sizes, so that the wrappers pick one
+# tile, several rows and columns, and folded words over several rows. The
+# last is the link table of the fusion unit at D_MAX 11, whose folded words
+# have lanes split across two tile columns.
 MODELS = sorted(str(path) for path in (sbq_runner.TB / "asap7").glob("*.sv"))
-MACRO_SIZES = [(RAM_DEPTH, RAM_WIDTH), (300, 70), (3000, 5)]
+MACRO_SIZES = [(RAM_DEPTH, RAM_WIDTH), (300, 70), (3000, 5), (2448, 18)]
 MACRO_CASES = ["ram_macro_branch", "ram_1rw_random", "ram_1r1w_random", "fifo_ram_random"]
 
 
