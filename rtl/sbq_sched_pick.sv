@@ -11,27 +11,28 @@ module sbq_sched_pick
     localparam int unsigned NumEngines = Cfg.NUM_ENGINES,
     localparam int unsigned Entries    = Cfg.WIN_ENTRIES,
     localparam int unsigned WinW       = Cfg.WIN_W,
-    localparam int unsigned EngW       = Cfg.ENG_W
+    localparam int unsigned EngW       = Cfg.ENG_W,
+    localparam int unsigned TimeW      = LatencyW + 2
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              start_i,
-    input  logic [   Entries-1:0]             cand_i,
-    input  logic [   Entries-1:0][CycleW-1:0] deadline_i,
-    input  logic [   Entries-1:0]             basis_z_i,
-    input  logic [   Entries-1:0][  EngW-1:0] first_engine_i,
-    input  logic [    CycleW-1:0]             cycle_i,
-    input  logic [NumEngines-1:0]             avail_i,
-    input  logic [NumEngines-1:0]             soon_i,
-    input  logic [   Entries-1:0]             patient_i,
-    output logic                              done_o,
-    output logic                              found_o,
-    output logic [      WinW-1:0]             win_o,
-    output logic                              no_engine_o,
-    output logic                              hold_o,
-    output logic [NumEngines-1:0]             copies_o,
-    output logic [      EngW-1:0]             primary_o,
-    output logic [NumEngines-1:0][       1:0] rank_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             start_i,
+    input  logic [   Entries-1:0]            cand_i,
+    input  logic [   Entries-1:0][TimeW-1:0] deadline_i,
+    input  logic [   Entries-1:0]            basis_z_i,
+    input  logic [   Entries-1:0][ EngW-1:0] first_engine_i,
+    input  logic [     TimeW-1:0]            cycle_i,
+    input  logic [NumEngines-1:0]            avail_i,
+    input  logic [NumEngines-1:0]            soon_i,
+    input  logic [   Entries-1:0]            patient_i,
+    output logic                             done_o,
+    output logic                             found_o,
+    output logic [      WinW-1:0]            win_o,
+    output logic                             no_engine_o,
+    output logic                             hold_o,
+    output logic [NumEngines-1:0]            copies_o,
+    output logic [      EngW-1:0]            primary_o,
+    output logic [NumEngines-1:0][      1:0] rank_o
 );
 
   // deadline distance in cycles, then the basis as tie-break (X first)
@@ -48,8 +49,9 @@ module sbq_sched_pick
   // Candidates are never past their deadline, so the distance is positive and
   // below L. Anything wider saturates instead of wrapping. The distance is
   // taken from last cycle's count, which adds one to every key and keeps the
-  // order.
-  logic [ CycleW-1:0]           cycle_q;
+  // order. Deadlines and the cycle come as their low TimeW bits, which hold
+  // the sign of every difference within L.
+  logic [  TimeW-1:0]           cycle_q;
   logic [Entries-1:0][KeyW-1:0] key;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -59,9 +61,9 @@ module sbq_sched_pick
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      logic [CycleW-1:0] distance;
+      logic [TimeW-1:0] distance;
       distance = deadline_i[e] - cycle_q;
-      if (distance[CycleW-1:DistanceW] != '0) begin
+      if (distance[TimeW-1:DistanceW] != '0) begin
         key[e] = {{DistanceW{1'b1}}, basis_z_i[e]};
       end else begin
         key[e] = {distance[DistanceW-1:0], basis_z_i[e]};

@@ -87,6 +87,11 @@ module sbq_scheduler
   localparam int unsigned NeedBase = CostStart + CostFinish + DispatchSlack;
   localparam int unsigned NewWindows = 4;
 
+  // Deadlines and latest dispatch cycles are kept in the table as their low
+  // TimeW bits. Every one that is read lies within L of the cycle counter, so
+  // the low bits give the full value and the sign of every difference.
+  localparam int unsigned TimeW = LatencyW + 2;
+
   // Expiry looks this many cycles ahead, which covers the pick and issue
   // stages, so a window taken by the pick can still go out within its limit.
   localparam int unsigned Lookahead = 12;
@@ -138,10 +143,36 @@ module sbq_scheduler
     logic [EngW-1:0]    first_engine;
   } entry_t;
 
+  // table entry: a window record with its deadline in TimeW bits
+  typedef struct packed {
+    basis_e             basis;
+    win_kind_e          kind;
+    logic               alone;
+    logic               a_first;
+    logic               lower_open;
+    logic               upper_open;
+    logic [LayerW-1:0]  layers;
+    logic [SlotW-1:0]   first_slot;
+    logic [RoundW-1:0]  first_round;
+    logic [RoundW-1:0]  last_round;
+    xcfg_t              xcfg;
+    logic [DefectW-1:0] defects;
+    logic               has_epoch;
+    logic [RelW-1:0]    rel;
+    logic [1:0]         section;
+    logic [TimeW-1:0]   deadline;
+    logic               aborted;
+    logic               lo_target_en;
+    logic [WinW-1:0]    lo_target;
+    logic               hi_target_en;
+    logic [WinW-1:0]    hi_target;
+    logic [EngW-1:0]    first_engine;
+  } slot_t;
+
   entry_state_e               state_q      [Entries];
-  entry_t                     entry_q      [Entries];
+  slot_t                      entry_q      [Entries];
   logic         [  NeedW-1:0] need_q       [Entries];
-  logic         [ CycleW-1:0] latest_q     [Entries];
+  logic         [  TimeW-1:0] latest_q     [Entries];
   win_flags_t                 carry_q      [Entries];
   logic         [Entries-1:0] hopeless_q;
   logic         [Entries-1:0] expired_q;
@@ -169,9 +200,17 @@ module sbq_scheduler
     end
   endfunction
 
+  // full cycle of a table time, from the current cycle
+  function automatic logic [CycleW-1:0] widen(logic [TimeW-1:0] time_low, logic [CycleW-1:0] now);
+    logic [TimeW-1:0] ahead;
+    ahead = time_low - now[TimeW-1:0];
+    widen = now + {{(CycleW - TimeW) {ahead[TimeW-1]}}, ahead};
+  endfunction
+
   // waiver: the launch carries only some fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic win_info_t launch_info(logic [WinW-1:0] win, entry_t entry, win_flags_t carry);
+  function automatic win_info_t launch_info(logic [WinW-1:0] win, slot_t entry, win_flags_t carry,
+                                            logic [CycleW-1:0] now);
     /* verilator lint_on UNUSEDSIGNAL */
     launch_info              = '0;
     launch_info.win          = win;
@@ -182,7 +221,7 @@ module sbq_scheduler
     launch_info.first_round  = entry.first_round;
     launch_info.last_round   = entry.last_round;
     launch_info.d            = entry.xcfg.d;
-    launch_info.deadline     = entry.deadline;
+    launch_info.deadline     = widen(entry.deadline, now);
     launch_info.carry        = carry;
     launch_info.lo_target_en = entry.lo_target_en;
     launch_info.lo_target    = entry.lo_target;
@@ -379,7 +418,7 @@ module sbq_scheduler
   logic                                       read_load;
   logic           [  WinW-1:0]                qualify_win;
   logic                                       qualify_take;
-  logic           [CycleW-1:0]                latest_new;
+  logic           [ TimeW-1:0]                latest_new;
   logic                                       hopeless_new;
   win_flags_t                                 carry_new;
 
@@ -456,7 +495,7 @@ module sbq_scheduler
 
   // latest dispatch cycle
   always_comb begin
-    latest_new   = entry_q[done_stage_q.win].deadline - CycleW'(need_total_q);
+    latest_new   = entry_q[done_stage_q.win].deadline - TimeW'(need_total_q);
     hopeless_new = need_total_q > NeedW'(entry_q[done_stage_q.win].xcfg.budget);
     carry_new    = carry_done_q;
     if (entry_q[done_stage_q.win].aborted) begin
@@ -484,17 +523,17 @@ module sbq_scheduler
   // Expiry and not-decoded release
   // ===========================================================================
 
-  logic [CycleW-1:0] cycle_ahead_q;
-  logic [CycleW-1:0] cycle_wait_q;
-  logic [Entries-1:0][CycleW-1:0] room;
-  logic [Entries-1:0][CycleW-1:0] wait_room;
-  logic [Entries-1:0] patient;
+  logic [  TimeW-1:0]            cycle_ahead_q;
+  logic [  TimeW-1:0]            cycle_wait_q;
+  logic [Entries-1:0][TimeW-1:0] room;
+  logic [Entries-1:0][TimeW-1:0] wait_room;
+  logic [Entries-1:0]            patient;
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
       room[w]      = latest_q[w] - cycle_ahead_q;
       wait_room[w] = latest_q[w] - cycle_wait_q;
-      patient[w]   = !wait_room[w][CycleW-1];
+      patient[w]   = !wait_room[w][TimeW-1];
     end
   end
   logic            undecoded_launch;
@@ -507,10 +546,10 @@ module sbq_scheduler
       cycle_wait_q  <= '0;
       expired_q     <= '0;
     end else begin
-      cycle_ahead_q <= cycle_i + CycleW'(Lookahead);
-      cycle_wait_q  <= cycle_i + CycleW'(WaitMargin + 1);
+      cycle_ahead_q <= cycle_i[TimeW-1:0] + TimeW'(Lookahead);
+      cycle_wait_q  <= cycle_i[TimeW-1:0] + TimeW'(WaitMargin + 1);
       for (int w = 0; w < Entries; w++) begin
-        expired_q[w] <= ready_mask[w] && (hopeless_q[w] || room[w][CycleW-1]);
+        expired_q[w] <= ready_mask[w] && (hopeless_q[w] || room[w][TimeW-1]);
       end
     end
   end
@@ -522,31 +561,31 @@ module sbq_scheduler
   // Pick
   // ===========================================================================
 
-  logic                              pick_busy_q;
-  logic                              pick_start;
-  logic [   Entries-1:0]             pick_cand;
-  logic [   Entries-1:0][CycleW-1:0] pick_deadline;
-  logic [   Entries-1:0]             pick_basis_z;
-  logic [   Entries-1:0][  EngW-1:0] pick_first_engine;
-  logic [NumEngines-1:0]             running;
-  logic [NumEngines-1:0]             avail;
-  logic                              pick_done;
-  logic                              pick_found;
-  logic [      WinW-1:0]             pick_win;
-  logic                              pick_no_engine;
-  logic                              pick_hold;
-  logic [NumEngines-1:0]             soon;
-  logic [NumEngines-1:0]             pick_copies;
-  logic [      EngW-1:0]             pick_primary;
-  logic [NumEngines-1:0][       1:0] pick_rank;
-  logic                              pick_valid;
-  logic                              pick_issue;
-  logic                              preempt;
-  logic                              issue_end;
+  logic                             pick_busy_q;
+  logic                             pick_start;
+  logic [   Entries-1:0]            pick_cand;
+  logic [   Entries-1:0][TimeW-1:0] pick_deadline;
+  logic [   Entries-1:0]            pick_basis_z;
+  logic [   Entries-1:0][ EngW-1:0] pick_first_engine;
+  logic [NumEngines-1:0]            running;
+  logic [NumEngines-1:0]            avail;
+  logic                             pick_done;
+  logic                             pick_found;
+  logic [      WinW-1:0]            pick_win;
+  logic                             pick_no_engine;
+  logic                             pick_hold;
+  logic [NumEngines-1:0]            soon;
+  logic [NumEngines-1:0]            pick_copies;
+  logic [      EngW-1:0]            pick_primary;
+  logic [NumEngines-1:0][      1:0] pick_rank;
+  logic                             pick_valid;
+  logic                             pick_issue;
+  logic                             preempt;
+  logic                             issue_end;
 
   // Windows that qualify together, such as the X and Z windows of one close,
   // are taken into one snapshot so that they share the idle engines evenly.
-  logic                              qualify_busy;
+  logic                             qualify_busy;
 
   always_comb begin
     qualify_busy = |qualify_mask;
@@ -578,7 +617,7 @@ module sbq_scheduler
       .deadline_i    (pick_deadline),
       .basis_z_i     (pick_basis_z),
       .first_engine_i(pick_first_engine),
-      .cycle_i       (cycle_i),
+      .cycle_i       (cycle_i[TimeW-1:0]),
       .avail_i       (avail),
       .soon_i        (soon),
       .patient_i     (patient),
@@ -680,12 +719,14 @@ module sbq_scheduler
 
   // waiver: the issue stage copies only some fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t              pick_entry;
+  slot_t              pick_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [LayerW-1:0] pick_base;
+  logic  [LayerW-1:0] pick_base;
+  logic  [ TimeW-1:0] pick_slack;
 
   assign pick_entry = entry_q[pick_win];
   assign pick_base  = pick_entry.a_first ? '0 : LayerW'(pick_entry.xcfg.u);
+  assign pick_slack = pick_entry.deadline + ~cycle_i[TimeW-1:0];
 
   always_ff @(posedge clk_i) begin
     if (pick_issue) begin
@@ -697,9 +738,9 @@ module sbq_scheduler
       issue_art_hi_q        <= pick_entry.kind == WinB;
       issue_need_q          <= need_q[pick_win];
       issue_budget_q        <= pick_entry.xcfg.budget;
-      slack_q               <= pick_entry.deadline + ~cycle_i;
+      slack_q               <= {{(CycleW - TimeW) {pick_slack[TimeW-1]}}, pick_slack};
       issue_first_slot_q    <= pick_entry.first_slot;
-      issue_deadline_q      <= pick_entry.deadline;
+      issue_deadline_q      <= widen(pick_entry.deadline, cycle_i);
 
       dispatch_q            <= '0;
       dispatch_q.win        <= pick_win;
@@ -774,14 +815,19 @@ module sbq_scheduler
     end
   end
 
+  // one table read serves both kinds of launch
+  logic [WinW-1:0] launch_win;
+
+  assign launch_win = fire ? issue_win_q : undecoded_win;
+
   always_ff @(posedge clk_i) begin
-    if (fire) begin
-      launch_o         <= launch_info(issue_win_q, entry_q[issue_win_q], carry_q[issue_win_q]);
-      launch_o.limit   <= limit_q;
-      launch_o.copies  <= issue_copies_q;
-      launch_o.primary <= issue_primary_q;
-    end else if (undecoded_launch) begin
-      launch_o <= launch_info(undecoded_win, entry_q[undecoded_win], carry_q[undecoded_win]);
+    if (fire || undecoded_launch) begin
+      launch_o <= launch_info(launch_win, entry_q[launch_win], carry_q[launch_win], cycle_i);
+      if (fire) begin
+        launch_o.limit   <= limit_q;
+        launch_o.copies  <= issue_copies_q;
+        launch_o.primary <= issue_primary_q;
+      end
     end
   end
 
@@ -875,21 +921,104 @@ module sbq_scheduler
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Write selects. An entry takes at most one record per cycle: the new A
+  // and B windows of a close come from free entries, the epoch of the
+  // pending B windows goes to entries in wait, and an end comes alone.
+  logic [        1:0][WinW-1:0] f_win;
+  logic [Entries-1:0]           write_a;
+  logic [Entries-1:0]           write_b;
+  logic [Entries-1:0]           write_f;
+  logic [Entries-1:0]           write_epoch;
+  logic [Entries-1:0]           write_z;
+
+  always_comb begin
+    write_a     = '0;
+    write_b     = '0;
+    write_f     = '0;
+    write_epoch = '0;
+    write_z     = '0;
     for (int b = 0; b < 2; b++) begin
+      f_win[b] = pending ? pending_win[b] : new_a_win[b];
       if (a_close) begin
-        entry_q[new_a_win[b]] <= rec_a[b];
-        entry_q[new_b_win[b]] <= rec_b[b];
+        write_a[new_a_win[b]] = 1'b1;
+        write_b[new_b_win[b]] = 1'b1;
+        write_z[new_a_win[b]] = write_z[new_a_win[b]] | (b == 1);
+        write_z[new_b_win[b]] = write_z[new_b_win[b]] | (b == 1);
         if (pending) begin
-          entry_q[pending_win[b]].has_epoch    <= 1'b1;
-          entry_q[pending_win[b]].rel          <= pending_rel;
-          entry_q[pending_win[b]].section      <= 2'(b);
-          entry_q[pending_win[b]].deadline     <= pending_deadline;
-          entry_q[pending_win[b]].first_engine <= pending_first_engine;
+          write_epoch[pending_win[b]] = 1'b1;
+          write_z[pending_win[b]]     = write_z[pending_win[b]] | (b == 1);
         end
       end
       if (is_end) begin
-        entry_q[pending?pending_win[b] : new_a_win[b]] <= rec_f[b];
+        write_f[f_win[b]] = 1'b1;
+        write_z[f_win[b]] = write_z[f_win[b]] | (b == 1);
+      end
+    end
+  end
+
+  // New entry contents. A field that the records of one event share is
+  // taken from one record, so that each table bit has one write source per
+  // window kind. The epoch fields are written with the epoch of a pending B
+  // window and with every A or F record, and a new B window takes them too,
+  // although it reads them only once its own epoch has been written.
+  slot_t [Entries-1:0] entry_new;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      logic z;
+      z = write_z[w];
+      entry_new[w] = '0;
+      entry_new[w].basis = basis_e'(z);
+      entry_new[w].kind = write_a[w] ? WinA : (write_b[w] ? WinB : WinF);
+      entry_new[w].alone = write_f[w] && rec_f[0].alone;
+      entry_new[w].a_first = write_a[w] && rec_a[0].a_first;
+      entry_new[w].lower_open   = write_a[w] ? rec_a[z].lower_open : write_f[w] && rec_f[z].lower_open;
+      entry_new[w].upper_open   = write_a[w] ? rec_a[0].upper_open : write_f[w] && rec_f[z].upper_open;
+      entry_new[w].xcfg = rec_a[0].xcfg;
+      entry_new[w].aborted = write_f[w] && rec_f[0].aborted;
+      entry_new[w].lo_target_en = write_a[w] && rec_a[0].lo_target_en;
+      entry_new[w].lo_target = write_a[w] ? rec_a[z].lo_target : '0;
+      entry_new[w].hi_target_en = write_a[w] && rec_a[0].hi_target_en;
+      entry_new[w].hi_target = write_a[w] ? rec_a[z].hi_target : '0;
+      if (write_a[w]) begin
+        entry_new[w].layers      = rec_a[0].layers;
+        entry_new[w].first_slot  = rec_a[0].first_slot;
+        entry_new[w].first_round = rec_a[0].first_round;
+        entry_new[w].last_round  = rec_a[0].last_round;
+        entry_new[w].defects     = rec_a[z].defects;
+      end else if (write_b[w]) begin
+        entry_new[w].layers      = rec_b[0].layers;
+        entry_new[w].first_slot  = rec_b[0].first_slot;
+        entry_new[w].first_round = rec_b[0].first_round;
+        entry_new[w].last_round  = rec_b[0].last_round;
+        entry_new[w].defects     = rec_b[z].defects;
+      end else begin
+        entry_new[w].layers      = rec_f[z].layers;
+        entry_new[w].first_slot  = rec_f[0].first_slot;
+        entry_new[w].first_round = rec_f[0].first_round;
+        entry_new[w].last_round  = rec_f[z].last_round;
+        entry_new[w].defects     = rec_f[z].defects;
+      end
+
+      // epoch fields
+      entry_new[w].has_epoch    = !write_b[w];
+      entry_new[w].rel          = pending_rel;
+      entry_new[w].section      = {write_a[w], z};
+      entry_new[w].deadline     = TimeW'(write_a[w] ? rec_a[0].deadline : pending_deadline);
+      entry_new[w].first_engine = write_a[w] ? rec_a[0].first_engine : pending_first_engine;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < Entries; w++) begin
+      if (write_a[w] || write_b[w] || write_f[w]) begin
+        entry_q[w] <= entry_new[w];
+      end else if (write_epoch[w]) begin
+        entry_q[w].has_epoch    <= entry_new[w].has_epoch;
+        entry_q[w].rel          <= entry_new[w].rel;
+        entry_q[w].section      <= entry_new[w].section;
+        entry_q[w].deadline     <= entry_new[w].deadline;
+        entry_q[w].first_engine <= entry_new[w].first_engine;
       end
     end
   end
@@ -1019,12 +1148,14 @@ module sbq_scheduler
   // dispatch inside the deadline with the specified limit
   a_dispatch_limit :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) fire |-> $signed(
-      entry_q[issue_win_q].deadline - cycle_i
+      issue_deadline_q - cycle_i
   ) >= $signed(
       {15'b0, issue_need_q}
-  ) && CycleW'(limit_q) == ((entry_q[issue_win_q].deadline - cycle_i < CycleW'(issue_budget_q)) ?
-                            entry_q[issue_win_q].deadline - cycle_i : CycleW'(issue_budget_q)) &&
-      NeedW'(limit_q) >= issue_need_q);
+  ) && CycleW'(limit_q) == ((issue_deadline_q - cycle_i < CycleW'(issue_budget_q)) ?
+                            issue_deadline_q - cycle_i : CycleW'(issue_budget_q)) &&
+      NeedW'(limit_q) >= issue_need_q && issue_deadline_q == widen(
+      entry_q[issue_win_q].deadline, cycle_i
+  ));
 
   a_dispatch_copies :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
@@ -1033,12 +1164,68 @@ module sbq_scheduler
   // a window waiting for scrubbing engines is still far from its expiry
   a_hold_in_time :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    pick_valid && pick_hold |-> !room[pick_win][CycleW-1]);
+    pick_valid && pick_hold |-> !room[pick_win][TimeW-1]);
 
   for (genvar e = 0; e < NumEngines; e++) begin : gen_engine_assert
     a_dispatch_enabled :
     assert property (@(posedge clk_i) disable iff (!sbq_checking)
       dispatch_valid_o[e] |-> eligible_q[e] && idle_i[e] && ready_i[e]);
+  end
+
+  // records of one event agree on the fields the table takes from one of them
+  a_records_shared :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    a_close |-> rec_a[1].a_first == rec_a[0].a_first && rec_a[1].upper_open == rec_a[0].upper_open &&
+      rec_a[1].layers == rec_a[0].layers && rec_a[1].first_slot == rec_a[0].first_slot &&
+      rec_a[1].first_round == rec_a[0].first_round && rec_a[1].last_round == rec_a[0].last_round &&
+      rec_a[1].xcfg == rec_a[0].xcfg && rec_a[1].deadline == rec_a[0].deadline &&
+      rec_a[1].lo_target_en == rec_a[0].lo_target_en &&
+      rec_a[1].hi_target_en == rec_a[0].hi_target_en &&
+      rec_a[1].first_engine == rec_a[0].first_engine && rec_a[0].rel == pending_rel &&
+      rec_a[1].rel == pending_rel && rec_b[1].layers == rec_b[0].layers &&
+      rec_b[1].first_slot == rec_b[0].first_slot && rec_b[1].first_round == rec_b[0].first_round &&
+      rec_b[1].last_round == rec_b[0].last_round && rec_b[0].xcfg == rec_a[0].xcfg &&
+      rec_b[1].xcfg == rec_a[0].xcfg && rec_b[0].first_engine == pending_first_engine &&
+      rec_b[1].first_engine == pending_first_engine);
+
+  a_f_records_shared :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    is_end |-> rec_f[1].alone == rec_f[0].alone && rec_f[1].first_slot == rec_f[0].first_slot &&
+      rec_f[1].first_round == rec_f[0].first_round && rec_f[1].aborted == rec_f[0].aborted &&
+      rec_f[0].xcfg == rec_a[0].xcfg && rec_f[1].xcfg == rec_a[0].xcfg &&
+      rec_f[0].rel == pending_rel && rec_f[1].rel == pending_rel &&
+      rec_f[0].deadline == pending_deadline && rec_f[1].deadline == pending_deadline &&
+      rec_f[0].first_engine == pending_first_engine &&
+      rec_f[1].first_engine == pending_first_engine);
+
+  // Table times against their full values. Only entries with an epoch are
+  // checked, because a B window takes its deadline with its epoch.
+  logic [CycleW-1:0] deadline_full_q[Entries];
+  logic [CycleW-1:0] latest_full_q  [Entries];
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < Entries; w++) begin
+      if (write_a[w] || write_b[w] || write_f[w] || write_epoch[w]) begin
+        deadline_full_q[w] <= write_a[w] ? rec_a[0].deadline : pending_deadline;
+      end
+    end
+    if (done_stage_q.valid) begin
+      latest_full_q[done_stage_q.win] <= deadline_full_q[done_stage_q.win] - CycleW'(need_total_q);
+    end
+  end
+
+  for (genvar w = 0; w < Entries; w++) begin : gen_time_assert
+    a_deadline_low :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+      state_q[w] inside {EntQualify, EntReady, EntPicked, EntLaunched} |->
+        widen(
+        entry_q[w].deadline, cycle_i
+    ) == deadline_full_q[w]);
+
+    a_latest_low :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking) state_q[w] == EntReady |-> widen(
+        latest_q[w], cycle_i
+    ) == latest_full_q[w]);
   end
 
   a_rd_req_taken :
