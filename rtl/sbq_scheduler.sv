@@ -815,19 +815,15 @@ module sbq_scheduler
     end
   end
 
-  // one table read serves both kinds of launch
-  logic [WinW-1:0] launch_win;
-
-  assign launch_win = fire ? issue_win_q : undecoded_win;
-
   always_ff @(posedge clk_i) begin
-    if (fire || undecoded_launch) begin
-      launch_o <= launch_info(launch_win, entry_q[launch_win], carry_q[launch_win], cycle_i);
-      if (fire) begin
-        launch_o.limit   <= limit_q;
-        launch_o.copies  <= issue_copies_q;
-        launch_o.primary <= issue_primary_q;
-      end
+    if (fire) begin
+      launch_o <= launch_info(issue_win_q, entry_q[issue_win_q], carry_q[issue_win_q], cycle_i);
+      launch_o.limit <= limit_q;
+      launch_o.copies <= issue_copies_q;
+      launch_o.primary <= issue_primary_q;
+    end else if (undecoded_launch) begin
+      launch_o <=
+          launch_info(undecoded_win, entry_q[undecoded_win], carry_q[undecoded_win], cycle_i);
     end
   end
 
