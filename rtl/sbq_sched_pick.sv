@@ -28,6 +28,7 @@ module sbq_sched_pick
     output logic                             done_o,
     output logic                             found_o,
     output logic [      WinW-1:0]            win_o,
+    output logic [   Entries-1:0]            win_onehot_o,
     output logic                             no_engine_o,
     output logic                             hold_o,
     output logic [NumEngines-1:0]            copies_o,
@@ -215,13 +216,14 @@ module sbq_sched_pick
 
   always_ff @(posedge clk_i) begin
     if (tree_done) begin
-      found_o     <= tree_found;
-      win_o       <= tree_index;
-      no_engine_o <= (free_count_q == '0);
-      hold_o      <= hold_d;
-      copies_o    <= copies_d;
-      primary_o   <= primary_d;
-      rank_o      <= rank_d;
+      found_o      <= tree_found;
+      win_o        <= tree_index;
+      win_onehot_o <= Entries'(1) << tree_index;
+      no_engine_o  <= (free_count_q == '0);
+      hold_o       <= hold_d;
+      copies_o     <= copies_d;
+      primary_o    <= primary_d;
+      rank_o       <= rank_d;
     end
   end
 

@@ -572,6 +572,8 @@ module sbq_scheduler
   logic                             pick_done;
   logic                             pick_found;
   logic [      WinW-1:0]            pick_win;
+  logic [   Entries-1:0]            pick_onehot;
+  logic [      WinW-1:0]            pick_port_win;
   logic                             pick_no_engine;
   logic                             pick_hold;
   logic [NumEngines-1:0]            soon;
@@ -624,6 +626,7 @@ module sbq_scheduler
       .done_o        (pick_done),
       .found_o       (pick_found),
       .win_o         (pick_win),
+      .win_onehot_o  (pick_onehot),
       .no_engine_o   (pick_no_engine),
       .hold_o        (pick_hold),
       .copies_o      (pick_copies),
@@ -631,12 +634,22 @@ module sbq_scheduler
       .rank_o        (pick_rank)
   );
 
-  assign pick_valid = pick_done && pick_found && state_q[pick_win] == EntReady &&
-                      !expired_q[pick_win] && !hopeless_q[pick_win];
+  // The binary index selects the issue fields from the table, a load that
+  // puts it far behind its register. The checks and the handoff port use the
+  // one-hot copy instead, which keeps them short.
+  always_comb begin
+    pick_port_win = '0;
+    for (int w = 0; w < Entries; w++) begin
+      if (pick_onehot[w]) pick_port_win = pick_port_win | WinW'(w);
+    end
+  end
+
+  assign pick_valid = pick_done && pick_found &&
+                      |(pick_onehot & ready_mask & ~expired_q & ~hopeless_q);
   assign pick_issue = pick_valid && !pick_no_engine && !pick_hold;
   assign preempt = pick_valid && pick_no_engine && !pick_hold;
   assign pick_port = pick_done && pick_found;
-  assign art_win_o = pick_port ? pick_win : read_stage_q.win;
+  assign art_win_o = pick_port ? pick_port_win : read_stage_q.win;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -898,7 +911,7 @@ module sbq_scheduler
             if (done_stage_q.valid && done_stage_q.win == WinW'(w)) state_q[w] <= EntReady;
           end
           EntReady: begin
-            if (pick_issue && pick_win == WinW'(w)) state_q[w] <= EntPicked;
+            if (pick_issue && pick_onehot[w]) state_q[w] <= EntPicked;
             else if (undecoded_launch && undecoded_win == WinW'(w)) state_q[w] <= EntLaunched;
           end
           EntPicked: begin
@@ -1058,6 +1071,7 @@ module sbq_scheduler
   logic                  order_room_offered;
   logic                  order_launch_held;
   logic                  order_issue_held;
+  logic                  order_pick_held;
   logic                  order_b_launch;
   logic                  order_f_launch;
 
@@ -1092,6 +1106,9 @@ module sbq_scheduler
       (state_q[launch_o.win] == EntLaunched && launch_o.kind == entry_q[launch_o.win].kind);
   assign order_issue_held = issue_state_q == IssIdle || state_q[issue_win_q] == EntPicked;
 
+  // the one-hot and the binary pick result name the same entry
+  assign order_pick_held = !pick_done || pick_onehot == Entries'(1) << pick_win;
+
   assign order_b_launch = !(launch_valid_o && entry_q[launch_o.win].kind == WinB) ||
       (lo_ok_i[launch_o.win] && hi_ok_i[launch_o.win]);
   assign order_f_launch = !(launch_valid_o && entry_q[launch_o.win].kind == WinF &&
@@ -1109,6 +1126,7 @@ module sbq_scheduler
       f_room_offered : assert (order_room_offered);
       f_launch_held : assert (order_launch_held);
       f_issue_held : assert (order_issue_held);
+      f_pick_held : assert (order_pick_held);
     end
   end
 `endif
@@ -1246,6 +1264,9 @@ module sbq_scheduler
 
   a_issue_held :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) order_issue_held);
+
+  a_pick_held :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_pick_held);
 `endif
   `undef SBQ_SCHED_ORDER_CHECKS
 

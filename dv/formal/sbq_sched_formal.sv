@@ -253,6 +253,7 @@ module sbq_sched_formal (
       assume (&u_scheduler.order_deps_held && &u_scheduler.order_pending_held);
       assume (u_scheduler.order_room_busy && u_scheduler.order_room_offered);
       assume (u_scheduler.order_launch_held && u_scheduler.order_issue_held);
+      assume (u_scheduler.order_pick_held);
       // no flag set and nothing in flight, so every launch below has waited
       // for its flags and passed qualify, pick and issue within the run
       assume (lo_ok_q == '0 && hi_ok_q == '0 && !launch_valid);

@@ -11,10 +11,11 @@
 #
 # The properties are the scheduler's own SBQ_FORMAL assertions: a B launch
 # has both flags and an F launch that follows an A window has its lower flag.
-# Six invariants carry them through induction. B and F entries past their
+# Seven invariants carry them through induction. B and F entries past their
 # wait still hold their flags, pending B entries wait in the clear or wait
-# state without an epoch, the free entries cover every event in flight, and
-# the issued and the launched window are in the picked and launched state.
+# state without an epoch, the free entries cover every event in flight, the
+# issued and the launched window are in the picked and launched state, and
+# the one-hot copy of a pick result names the same entry as its index.
 #
 # prove is unbounded (k-induction, depth 2) and takes about 15 s. cover_free
 # starts from any state the invariants allow, with every flag low and nothing
