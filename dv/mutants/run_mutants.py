@@ -47,6 +47,32 @@ def apply(row, copy):
     return True
 
 
+def run_miter(miter, copy):
+    """Run every task of a miter in turn; True when each one passes."""
+    tasks = []
+    section = None
+    for line in miter.read_text().splitlines():
+        text = line.split("#")[0].strip()
+        if text.startswith("["):
+            section = text
+        elif section == "[tasks]" and text:
+            tasks.append(text.split()[0])
+    if not tasks:
+        return False
+    for task in tasks:
+        work = copy / f"sby_{task}"
+        try:
+            subprocess.run(
+                ["sby", "-f", "-d", str(work), str(miter), task],
+                cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return False
+        status = work / "status"
+        if not status.exists() or status.read_text().split()[:1] != ["PASS"]:
+            return False
+    return True
+
+
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -68,14 +94,17 @@ def run_one(row):
     output = result.stdout + result.stderr
     log.write_text(output)
     if result.returncode == 0:
+        # an equivalent mutant carries its proof, run on the real tree
         proof = ROOT / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
+        miter = ROOT / "dv" / "formal" / f"mutant_{row['id']}.sby"
         if proof.exists():
-            # an equivalent mutant carries its proof, run on the real tree
             done = subprocess.run(
                 ["eqy", "-f", "-d", str(copy / "eqy"), str(proof)],
                 cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
             if done.returncode == 0:
                 return row["id"], "equivalent (eqy)", ""
+        elif miter.exists() and run_miter(miter, copy):
+            return row["id"], "equivalent (sby)", ""
         return row["id"], "survived", ""
     # the runner names the simulation command only once the build succeeded
     if "+verilator+rand+reset" not in output:

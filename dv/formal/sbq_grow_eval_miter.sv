@@ -1,0 +1,379 @@
+// =============================================================================
+// sbq_grow_eval_miter.sv : growth evaluation against its M12 mutant
+// =============================================================================
+
+// The mutant copy is the same module renamed sbq_grow_eval_mutant. Both copies
+// take the same inputs and start from the same state. They may differ only in
+// the visited words written by the vertex whose second write-back cycle is
+// running, and in visited read data that the forwarding history overrides.
+
+module sbq_grow_eval_miter
+  import sbq_pkg::*;
+#(
+    localparam sbq_cfg_t    Cfg    = sbq_cfg(3, 2),
+    localparam int unsigned LayerW = Cfg.LAYER_W,
+    localparam int unsigned RowW   = Cfg.ROW_W,
+    localparam int unsigned ColW   = Cfg.COL_W,
+    localparam int unsigned VtxW   = LayerW + RowW + ColW
+) (
+    input logic clk_i,
+
+    // free stimulus
+    input logic                 clear_i,
+    input logic   [ TagW-1:0]   tag_next_i,
+    input logic   [DistW-1:0]   d_next_i,
+    input basis_e               basis_next_i,
+    input logic   [LayerW-1:0]  layers_next_i,
+    input logic                 lower_open_next_i,
+    input logic                 upper_open_next_i,
+    input logic   [WeightW-1:0] w_space_next_i,
+    input logic   [WeightW-1:0] w_time_next_i,
+    input logic                 scrub_valid_i,
+    input logic   [  VtxW-1:0]  scrub_vtx_i,
+    input logic                 load_valid_i,
+    input logic   [  VtxW-1:0]  load_vtx_i,
+    input logic                 pass_start_i,
+    input logic                 halted_i,
+    input logic                 pend_valid_i,
+    input logic   [  VtxW-1:0]  pend_vtx_i,
+    input logic                 pend_active_i
+);
+
+  // ===========================================================================
+  // Sizes, as in sbq_grow_eval
+  // ===========================================================================
+
+  localparam int unsigned Half = Cfg.HALF;
+  localparam int unsigned SupDepth = (Cfg.LAYERS_MAX + 1) * Cfg.VPL;
+  localparam int unsigned TdDepth = (Cfg.LAYERS_MAX + 1) / 2 * Cfg.VPL;
+  localparam int unsigned RowsBank = 2 * ((Cfg.D_MAX + 4) / 4);
+  localparam int unsigned VisDepth = (Cfg.LAYERS_MAX + 1) / 2 * RowsBank * Half;
+
+  typedef struct packed {
+    logic [LayerW-1:0] layer;
+    logic [RowW-1:0]   i;
+    logic [ColW-1:0]   jh;
+  } vertex_t;
+
+  // ===========================================================================
+  // Reset and window
+  // ===========================================================================
+
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  // The engine latches the window at dispatch, with a clear, while the stage
+  // is idle. The vertex offered in that cycle is dropped by the clear.
+  logic   [   TagW-1:0] tag_q;
+  logic   [  DistW-1:0] d_q;
+  basis_e               basis_q;
+  logic   [ LayerW-1:0] layers_q;
+  logic                 lower_open_q;
+  logic                 upper_open_q;
+  logic   [WeightW-1:0] w_space_q;
+  logic   [WeightW-1:0] w_time_q;
+  logic                 busy;
+  logic                 write_busy;
+
+  always_ff @(posedge clk_i) begin
+    if (clear_i && !busy) begin
+      tag_q        <= tag_next_i;
+      d_q          <= d_next_i;
+      basis_q      <= basis_next_i;
+      layers_q     <= layers_next_i;
+      lower_open_q <= lower_open_next_i;
+      upper_open_q <= upper_open_next_i;
+      w_space_q    <= w_space_next_i;
+      w_time_q     <= w_time_next_i;
+    end
+  end
+
+  // ===========================================================================
+  // The two copies
+  // ===========================================================================
+
+  logic                   gold_busy;
+  logic                   gold_read_busy;
+  logic                   gold_write_busy;
+  logic                   gold_pend_pop;
+  logic                   gold_eval_valid;
+  logic [            2:0] gold_inc_count;
+  logic [            2:0] gold_full_count;
+  logic                   gold_record_valid;
+  logic [       VtxW-1:0] gold_record_x;
+  logic [      DirDr-1:0] gold_record_take;
+  logic                   gold_record_self;
+  logic [      DirDr-1:0] gold_record_full;
+
+  logic                   mutant_busy;
+  logic                   mutant_read_busy;
+  logic                   mutant_write_busy;
+  logic                   mutant_pend_pop;
+  logic                   mutant_eval_valid;
+  logic [            2:0] mutant_inc_count;
+  logic [            2:0] mutant_full_count;
+  logic                   mutant_record_valid;
+  logic [       VtxW-1:0] mutant_record_x;
+  logic [      DirDr-1:0] mutant_record_take;
+  logic                   mutant_record_self;
+  logic [      DirDr-1:0] mutant_record_full;
+
+  assign busy       = gold_busy;
+  assign write_busy = gold_write_busy;
+
+  // the growth unit accepts every evaluated vertex
+  sbq_grow_eval #(
+      .Cfg(Cfg)
+  ) u_gold (
+      .clk_i            (clk_i),
+      .rst_ni           (!first_q),
+      .clear_i          (clear_i),
+      .tag_i            (tag_q),
+      .d_i              (d_q),
+      .basis_i          (basis_q),
+      .layers_i         (layers_q),
+      .lower_open_i     (lower_open_q),
+      .upper_open_i     (upper_open_q),
+      .w_space_i        (w_space_q),
+      .w_time_i         (w_time_q),
+      .scrub_valid_i    (scrub_valid_i),
+      .scrub_vtx_i      (scrub_vtx_i),
+      .load_valid_i     (load_valid_i),
+      .load_vtx_i       (load_vtx_i),
+      .pass_start_i     (pass_start_i),
+      .halted_i         (halted_i),
+      .busy_o           (gold_busy),
+      .read_busy_o      (gold_read_busy),
+      .write_busy_o     (gold_write_busy),
+      .pend_valid_i     (pend_valid_i),
+      .pend_vtx_i       (pend_vtx_i),
+      .pend_active_i    (pend_active_i),
+      .pend_pop_o       (gold_pend_pop),
+      .eval_valid_o     (gold_eval_valid),
+      .eval_accept_i    (gold_eval_valid),
+      .eval_inc_count_o (gold_inc_count),
+      .eval_full_count_o(gold_full_count),
+      .record_valid_o   (gold_record_valid),
+      .record_x_o       (gold_record_x),
+      .record_take_o    (gold_record_take),
+      .record_self_o    (gold_record_self),
+      .record_full_o    (gold_record_full)
+  );
+
+  sbq_grow_eval_mutant #(
+      .Cfg(Cfg)
+  ) u_mutant (
+      .clk_i            (clk_i),
+      .rst_ni           (!first_q),
+      .clear_i          (clear_i),
+      .tag_i            (tag_q),
+      .d_i              (d_q),
+      .basis_i          (basis_q),
+      .layers_i         (layers_q),
+      .lower_open_i     (lower_open_q),
+      .upper_open_i     (upper_open_q),
+      .w_space_i        (w_space_q),
+      .w_time_i         (w_time_q),
+      .scrub_valid_i    (scrub_valid_i),
+      .scrub_vtx_i      (scrub_vtx_i),
+      .load_valid_i     (load_valid_i),
+      .load_vtx_i       (load_vtx_i),
+      .pass_start_i     (pass_start_i),
+      .halted_i         (halted_i),
+      .busy_o           (mutant_busy),
+      .read_busy_o      (mutant_read_busy),
+      .write_busy_o     (mutant_write_busy),
+      .pend_valid_i     (pend_valid_i),
+      .pend_vtx_i       (pend_vtx_i),
+      .pend_active_i    (pend_active_i),
+      .pend_pop_o       (mutant_pend_pop),
+      .eval_valid_o     (mutant_eval_valid),
+      .eval_accept_i    (mutant_eval_valid),
+      .eval_inc_count_o (mutant_inc_count),
+      .eval_full_count_o(mutant_full_count),
+      .record_valid_o   (mutant_record_valid),
+      .record_x_o       (mutant_record_x),
+      .record_take_o    (mutant_record_take),
+      .record_self_o    (mutant_record_self),
+      .record_full_o    (mutant_record_full)
+  );
+
+  // ===========================================================================
+  // State of the two copies
+  // ===========================================================================
+
+  logic ports_same;
+  logic regs_same;
+  logic support_same;
+  logic visited_same;
+  logic all_same;
+
+  assign ports_same = {
+    gold_busy,
+    gold_read_busy,
+    gold_write_busy,
+    gold_pend_pop,
+    gold_eval_valid,
+    gold_inc_count,
+    gold_full_count,
+    gold_record_valid,
+    gold_record_x,
+    gold_record_take,
+    gold_record_self,
+    gold_record_full
+  } == {
+    mutant_busy,
+    mutant_read_busy,
+    mutant_write_busy,
+    mutant_pend_pop,
+    mutant_eval_valid,
+    mutant_inc_count,
+    mutant_full_count,
+    mutant_record_valid,
+    mutant_record_x,
+    mutant_record_take,
+    mutant_record_self,
+    mutant_record_full
+  };
+
+  // every register except the captured first-cycle visited words
+  assign regs_same = u_gold.read_valid_q == u_mutant.read_valid_q &&
+      u_gold.read_phase_q == u_mutant.read_phase_q &&
+      u_gold.eval_valid_q == u_mutant.eval_valid_q && u_gold.read_q == u_mutant.read_q &&
+      u_gold.eval_q == u_mutant.eval_q && u_gold.early_sup_q == u_mutant.early_sup_q &&
+      u_gold.hist_q == u_mutant.hist_q && u_gold.hist_old_q == u_mutant.hist_old_q &&
+      u_gold.write_valid_q == u_mutant.write_valid_q &&
+      u_gold.write_phase_q == u_mutant.write_phase_q;
+
+  logic [1:0][SupDepth-1:0] space_word_same;
+  logic [1:0][ TdDepth-1:0] time_word_same;
+  logic [3:0][VisDepth-1:0] visit_word_same;
+  logic [3:0]               support_rdata_same;
+  logic [3:0]               visit_rdata_same;
+
+  for (genvar b = 0; b < 2; b++) begin : g_space_same
+    for (genvar w = 0; w < SupDepth; w++) begin : g_word
+      assign space_word_same[b][w] = u_gold.g_space_bank[b].u_ram.g_flops.mem_q[w] ==
+          u_mutant.g_space_bank[b].u_ram.g_flops.mem_q[w];
+    end
+    assign support_rdata_same[b] = u_gold.sup_rdata[b] == u_mutant.sup_rdata[b];
+  end
+
+  for (genvar b = 2; b < 4; b++) begin : g_time_same
+    for (genvar w = 0; w < TdDepth; w++) begin : g_word
+      assign time_word_same[b-2][w] = u_gold.g_time_bank[b].u_ram.g_flops.mem_q[w] ==
+          u_mutant.g_time_bank[b].u_ram.g_flops.mem_q[w];
+    end
+    assign support_rdata_same[b] = u_gold.sup_rdata[b] == u_mutant.sup_rdata[b];
+  end
+
+  for (genvar b = 0; b < 4; b++) begin : g_visit_same
+    for (genvar w = 0; w < VisDepth; w++) begin : g_word
+      assign visit_word_same[b][w] = u_gold.g_visit_bank[b].u_ram.g_flops.mem_q[w] ==
+          u_mutant.g_visit_bank[b].u_ram.g_flops.mem_q[w];
+    end
+    assign visit_rdata_same[b] = u_gold.vis_rdata[b] == u_mutant.vis_rdata[b];
+  end
+
+  assign support_same = (&space_word_same) && (&time_word_same) && (&support_rdata_same);
+  assign visited_same = &visit_word_same;
+  assign all_same = regs_same && support_same && visited_same && (&visit_rdata_same) &&
+      u_gold.early_vis_q == u_mutant.early_vis_q;
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  function automatic logic vertex_in_window(logic [VtxW-1:0] vtx);
+    vertex_t          v;
+    logic    [ColW:0] col;
+    v   = vertex_t'(vtx);
+    col = {v.jh, (basis_q == BasisX) ? v.i[0] : !v.i[0]};
+    return v.layer < layers_q && 32'(v.i) <= 32'(d_q) && 32'(col) <= 32'(d_q);
+  endfunction
+
+  function automatic logic vertex_in_memory(logic [VtxW-1:0] vtx);
+    vertex_t v;
+    v = vertex_t'(vtx);
+    return 32'(v.layer) <= Cfg.LAYERS_MAX && 32'(v.i) <= Cfg.D_MAX && 32'(v.jh) < Half;
+  endfunction
+
+  always_comb begin
+    if (first_q) begin
+      assume (all_same);
+    end
+
+    // window: an odd distance up to D_MAX, one to LAYERS_MAX layers
+    assume (d_q[0] && d_q >= DistW'(3) && 32'(d_q) <= Cfg.D_MAX);
+    assume (layers_q != '0 && 32'(layers_q) <= Cfg.LAYERS_MAX);
+
+    // Frontier vertices lie in the window. Scrubs and loads come only while
+    // the stage is idle, and a pass starts only from rest.
+    if (pend_valid_i) assume (vertex_in_window(pend_vtx_i));
+    if (scrub_valid_i) assume (!busy && vertex_in_memory(scrub_vtx_i));
+    if (load_valid_i) assume (!busy && !scrub_valid_i && vertex_in_window(load_vtx_i));
+    if (pass_start_i) assume (!busy);
+
+    // An abort clear during a write-back leaves words of the aborted tag,
+    // which the engine rewrites before that tag comes round again.
+    if (clear_i) assume (!write_busy);
+  end
+
+  // ===========================================================================
+  // Equivalence and its invariants
+  // ===========================================================================
+
+  always_comb begin
+    if (!first_q) begin
+      assert (ports_same);
+      assert (regs_same);
+      assert (support_same);
+      // visited words differ only while the second write-back cycle runs
+      if (!(u_gold.write_valid_q && u_gold.write_phase_q)) assert (visited_same);
+    end
+  end
+
+  // memory addresses stay within each array
+  always_comb begin
+    if (!first_q) begin
+      for (int b = 0; b < 4; b++) begin
+        if (u_gold.sup_re[b]) assert (32'(u_gold.sup_raddr[b]) < ((b < 2) ? SupDepth : TdDepth));
+        if (u_gold.sup_we[b]) assert (32'(u_gold.sup_waddr[b]) < ((b < 2) ? SupDepth : TdDepth));
+        if (u_gold.vis_re[b]) assert (32'(u_gold.vis_raddr[b]) < VisDepth);
+        if (u_gold.vis_we[b]) assert (32'(u_gold.vis_waddr[b]) < VisDepth);
+        if (u_mutant.vis_we[b]) assert (32'(u_mutant.vis_waddr[b]) < VisDepth);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+  // raw visited word of each direction at the evaluation, before forwarding
+  logic [DirDr-1:0] raw_differ;
+
+  always_comb begin
+    logic [TagW:0] gold_word;
+    logic [TagW:0] mutant_word;
+    for (int unsigned k = 0; k < DirDr; k++) begin
+      if (k % 2 == 1) begin
+        gold_word   = u_gold.vis_rdata[u_gold.eval_q.vis_bank[k]];
+        mutant_word = u_mutant.vis_rdata[u_mutant.eval_q.vis_bank[k]];
+      end else begin
+        gold_word   = u_gold.early_vis_q[k];
+        mutant_word = u_mutant.early_vis_q[k];
+      end
+      raw_differ[k] = u_gold.eval_q.far_real[k] && gold_word != mutant_word;
+    end
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      cover (!visited_same);
+      cover (gold_eval_valid && raw_differ != '0);
+    end
+  end
+
+endmodule
