@@ -48,6 +48,9 @@ read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_nbr.sv sbq_grow_eval.sv sb
 prep -top sbq_grow_eval_miter
 async2sync
 memory_map
+# Read data past the depth of an array is free. The miter asserts that no
+# enabled port leaves its array.
+setundef -undriven -anyseq
 opt_clean
 
 [files]
