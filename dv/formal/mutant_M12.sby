@@ -8,10 +8,10 @@
 # copies leave one reset cycle from the same arbitrary register and memory
 # state. Assumed, as the engine drives the stage: every evaluated vertex is
 # accepted, frontier vertices and loads lie in a window of odd d up to D_MAX
-# and one to LAYERS_MAX layers, scrubs and loads come only while the stage is
-# idle, a pass starts only from rest, the window changes only with a clear
-# while the stage is idle, and no clear falls in a write-back. The reset pin is
-# low in the first cycle only.
+# and one to LAYERS_MAX layers, scrub and load writes never meet a growth
+# write-back, a pass starts only from rest, the window changes only with a
+# clear while the stage is idle, and no clear falls in a write-back. The reset
+# pin is low in the first cycle only.
 #
 # prove is unbounded (k-induction, depth 8). Ports, every register but the
 # captured first-cycle visited words, the support memories and their read

@@ -20,22 +20,22 @@ module sbq_grow_eval_miter
 
     // free stimulus
     input logic                 clear_i,
-    input logic   [ TagW-1:0]   tag_next_i,
-    input logic   [DistW-1:0]   d_next_i,
+    input logic   [   TagW-1:0] tag_next_i,
+    input logic   [  DistW-1:0] d_next_i,
     input basis_e               basis_next_i,
-    input logic   [LayerW-1:0]  layers_next_i,
+    input logic   [ LayerW-1:0] layers_next_i,
     input logic                 lower_open_next_i,
     input logic                 upper_open_next_i,
     input logic   [WeightW-1:0] w_space_next_i,
     input logic   [WeightW-1:0] w_time_next_i,
     input logic                 scrub_valid_i,
-    input logic   [  VtxW-1:0]  scrub_vtx_i,
+    input logic   [   VtxW-1:0] scrub_vtx_i,
     input logic                 load_valid_i,
-    input logic   [  VtxW-1:0]  load_vtx_i,
+    input logic   [   VtxW-1:0] load_vtx_i,
     input logic                 pass_start_i,
     input logic                 halted_i,
     input logic                 pend_valid_i,
-    input logic   [  VtxW-1:0]  pend_vtx_i,
+    input logic   [   VtxW-1:0] pend_vtx_i,
     input logic                 pend_active_i
 );
 
@@ -93,31 +93,31 @@ module sbq_grow_eval_miter
   // The two copies
   // ===========================================================================
 
-  logic                   gold_busy;
-  logic                   gold_read_busy;
-  logic                   gold_write_busy;
-  logic                   gold_pend_pop;
-  logic                   gold_eval_valid;
-  logic [            2:0] gold_inc_count;
-  logic [            2:0] gold_full_count;
-  logic                   gold_record_valid;
-  logic [       VtxW-1:0] gold_record_x;
-  logic [      DirDr-1:0] gold_record_take;
-  logic                   gold_record_self;
-  logic [      DirDr-1:0] gold_record_full;
+  logic             gold_busy;
+  logic             gold_read_busy;
+  logic             gold_write_busy;
+  logic             gold_pend_pop;
+  logic             gold_eval_valid;
+  logic [      2:0] gold_inc_count;
+  logic [      2:0] gold_full_count;
+  logic             gold_record_valid;
+  logic [ VtxW-1:0] gold_record_x;
+  logic [DirDr-1:0] gold_record_take;
+  logic             gold_record_self;
+  logic [DirDr-1:0] gold_record_full;
 
-  logic                   mutant_busy;
-  logic                   mutant_read_busy;
-  logic                   mutant_write_busy;
-  logic                   mutant_pend_pop;
-  logic                   mutant_eval_valid;
-  logic [            2:0] mutant_inc_count;
-  logic [            2:0] mutant_full_count;
-  logic                   mutant_record_valid;
-  logic [       VtxW-1:0] mutant_record_x;
-  logic [      DirDr-1:0] mutant_record_take;
-  logic                   mutant_record_self;
-  logic [      DirDr-1:0] mutant_record_full;
+  logic             mutant_busy;
+  logic             mutant_read_busy;
+  logic             mutant_write_busy;
+  logic             mutant_pend_pop;
+  logic             mutant_eval_valid;
+  logic [      2:0] mutant_inc_count;
+  logic [      2:0] mutant_full_count;
+  logic             mutant_record_valid;
+  logic [ VtxW-1:0] mutant_record_x;
+  logic [DirDr-1:0] mutant_record_take;
+  logic             mutant_record_self;
+  logic [DirDr-1:0] mutant_record_full;
 
   assign busy       = gold_busy;
   assign write_busy = gold_write_busy;
@@ -308,11 +308,11 @@ module sbq_grow_eval_miter
     assume (d_q[0] && d_q >= DistW'(3) && 32'(d_q) <= Cfg.D_MAX);
     assume (layers_q != '0 && 32'(layers_q) <= Cfg.LAYERS_MAX);
 
-    // Frontier vertices lie in the window. Scrubs and loads come only while
-    // the stage is idle, and a pass starts only from rest.
+    // Frontier vertices lie in the window. Scrub and load writes never meet a
+    // growth write-back, and a pass starts only from rest.
     if (pend_valid_i) assume (vertex_in_window(pend_vtx_i));
-    if (scrub_valid_i) assume (!busy && vertex_in_memory(scrub_vtx_i));
-    if (load_valid_i) assume (!busy && !scrub_valid_i && vertex_in_window(load_vtx_i));
+    if (scrub_valid_i) assume (!write_busy && vertex_in_memory(scrub_vtx_i));
+    if (load_valid_i) assume (!write_busy && !scrub_valid_i && vertex_in_window(load_vtx_i));
     if (pass_start_i) assume (!busy);
 
     // An abort clear during a write-back leaves words of the aborted tag,
