@@ -6,8 +6,11 @@
 
 Each row is applied to a copy of rtl/, dv/ and doc/ under build/mutants/<id> and its
 test is run there. A mutant is killed when the test fails after a successful
-build. A build error or a wall-clock time-out is no kill. Rows of units listed
-in the pending file have not joined the run yet and are reported as pending.
+build. A build error or a wall-clock time-out is no kill. A survivor counts as
+equivalent only when its proof passes: an eqy file in dv/mutants/eqy, or a
+SymbiYosys miter dv/formal/mutant_<id>.sby whose every task ends in PASS. Rows
+of units listed in the pending file have not joined the run yet and are
+reported as pending.
 """
 
 import argparse
