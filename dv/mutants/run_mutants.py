@@ -6,8 +6,11 @@
 
 Each row is applied to a copy of rtl/, dv/ and doc/ under build/mutants/<id> and its
 test is run there. A mutant is killed when the test fails after a successful
-build. A build error or a wall-clock time-out is no kill. Rows of units listed
-in the pending file have not joined the run yet and are reported as pending.
+build. A build error or a wall-clock time-out is no kill. A survivor counts as
+equivalent only when its proof passes: an eqy file in dv/mutants/eqy, or a
+SymbiYosys miter dv/formal/mutant_<id>.sby whose every task ends in PASS. Rows
+of units listed in the pending file have not joined the run yet and are
+reported as pending.
 """
 
 import argparse
@@ -47,6 +50,32 @@ def apply(row, copy):
     return True
 
 
+def run_miter(miter, copy):
+    """Run every task of a miter in turn; True when each one passes."""
+    tasks = []
+    section = None
+    for line in miter.read_text().splitlines():
+        text = line.split("#")[0].strip()
+        if text.startswith("["):
+            section = text
+        elif section == "[tasks]" and text:
+            tasks.append(text.split()[0])
+    if not tasks:
+        return False
+    for task in tasks:
+        work = copy / f"sby_{task}"
+        try:
+            subprocess.run(
+                ["sby", "-f", "-d", str(work), str(miter), task],
+                cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return False
+        status = work / "status"
+        if not status.exists() or status.read_text().split()[:1] != ["PASS"]:
+            return False
+    return True
+
+
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -68,14 +97,17 @@ def run_one(row):
     output = result.stdout + result.stderr
     log.write_text(output)
     if result.returncode == 0:
+        # an equivalent mutant carries its proof, run on the real tree
         proof = ROOT / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
+        miter = ROOT / "dv" / "formal" / f"mutant_{row['id']}.sby"
         if proof.exists():
-            # an equivalent mutant carries its proof, run on the real tree
             done = subprocess.run(
                 ["eqy", "-f", "-d", str(copy / "eqy"), str(proof)],
                 cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
             if done.returncode == 0:
                 return row["id"], "equivalent (eqy)", ""
+        elif miter.exists() and run_miter(miter, copy):
+            return row["id"], "equivalent (sby)", ""
         return row["id"], "survived", ""
     # the runner names the simulation command only once the build succeeded
     if "+verilator+rand+reset" not in output:
