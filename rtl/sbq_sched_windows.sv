@@ -100,17 +100,15 @@ module sbq_sched_windows
   logic       evt_valid_q;
   round_evt_t evt_q;
 
+  // The event is reset too, because the epoch built from it reaches the
+  // release timer's spacing compare before the first event arrives.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_valid_q <= 1'b0;
+      evt_q       <= '0;
     end else begin
       evt_valid_q <= evt_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (evt_valid_i) begin
-      evt_q <= evt_i;
+      if (evt_valid_i) evt_q <= evt_i;
     end
   end
 
