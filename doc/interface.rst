@@ -884,9 +884,9 @@ Counters are 32 bits and wrap. Configuration registers (``DIST`` to
 ``BASIS``) are latched by ingest at each round 0 and never change a running
 experiment. They pass one flop on their way to the core, so the round 0
 accepted in cycle ``t`` latches the values written by transfers that completed
-in cycle ``t - 2`` or earlier. ``ENG_EN`` and ``ENG_RETIRE`` act on the next dispatch. A
-retirement aborts a running copy of that engine. A retirement is refused for
-the last enabled engine.
+in cycle ``t - 2`` or earlier. ``ENG_EN`` and ``ENG_RETIRE`` act on the next
+dispatch. A retirement aborts a running copy of that engine. A retirement is
+refused for the last enabled engine.
 
 Concurrent requests
 -------------------

@@ -33,7 +33,8 @@ cycles (L) after the closing beat of the last round it depends on.
 - Release timer that presents every record and pulses the strobe exactly `L`
   cycles after its closing beat, with release spacing and back-pressure.
 - APB4 register file with sticky status, interrupt, counters and the last
-  error buffer, and a C header in `sw/sbq_regs.h`.
+  error buffer, no wait states and read data and error driven from flops,
+  and a C header in `sw/sbq_regs.h`.
 - Separate core and register resets with synchronized assertion and release.
 - Arrays behind one-read one-write RAM wrappers that map to the ASAP7
   fakeregfile macros in the layout flow wherever that takes less area than
@@ -76,8 +77,8 @@ Outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make synth` | synthesis of the units, the `D_MAX` 5 engine, the `D_MAX` 5 two-engine top and the default top with the OpenROAD flow scripts, with cells per kept module and slow-corner timing before placement |
-| `make pnr` | layout of each target of `PNR_TARGETS` (default: the `D_MAX` 5 two-engine top and the default engine) from `syn/config.mk` and `syn/constraint.sdc`, then `syn/layout_check.tcl`, which fails on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner |
+| `make synth` | synthesis of the units, the `D_MAX` 5 engine, the `D_MAX` 5 two-engine top and the default top with the OpenROAD flow scripts, with cells per kept module and slow-corner timing before placement (worst path, worst register-to-register path and worst port-to-port path) |
+| `make pnr` | layout of the units of the `D_MAX` 5 two-engine build one by one (`PNR_UNITS`), then of the default engine whole, from `syn/config.mk` and `syn/constraint.sdc`, each followed by `syn/layout_check.tcl`, which fails on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner; `make pnr-<unit>` with `SBQ_DMAX` and `SBQ_ENGINES` lays out one target |
 | `make gls` | the `D_MAX` 3 two-engine top netlist in Icarus from unknown state |
 | `make sanity` | logical failure rates at 1 % noise, d = 5 and 7 |
 | `make top-sweep` | the engine-count builds of `dv/tests/test_top_sweep.py` with every test |
@@ -113,25 +114,28 @@ Duplicate checker, measured by `make test` on the default build at d = 11 and
 | `test_top_stuck.py::test_stuck_grow` | growth support read bit of engine 1 at 1 | retired 22 windows after the fault (known issue) |
 
 No healthy engine was retired and every record left on time in each run.
+The `test_top_stuck.py` counts were taken again on the scheduler's table
+rework of this release, with the same outcome. The `test_top.py` count dates
+from the release before, and CI checks only that the engine is retired within
+the test's limit.
 `test_top_stuck.py::test_duplicated_share` found 44 of 44 windows run on two or
 more copies.
 
-Engine-count sweep, measured by `make top-sweep` (`D_MAX` 5, d = 5, 0.5 %
-noise, 20 windows, one engine retired by software in mid-run).
+Engine-count sweep, measured by `make top-sweep` on the final RTL (`D_MAX` 5,
+d = 5, 0.5 % noise, 20 windows, one engine retired by software in mid-run),
+with every test of the sweep passing. A window run on three copies counts in
+both columns.
 
 | Engines | Duplicated windows | Voted windows |
 |---|---|---|
-| 5 | 14 | 6 |
-| 6 | 6 | 14 |
-| 7 | 1 | 19 |
-| 8 | 1 | 19 |
-
-These counts were taken before the checker was corrected to flag and count a
-window run on three copies as duplicated too, so the voted windows are
-counted in the second column only.
+| 5 | 20 | 6 |
+| 6 | 20 | 14 |
+| 7 | 20 | 19 |
+| 8 | 20 | 19 |
 
 Long engine run, measured by `make soak-engine` (2,000 windows per `D_MAX`,
-seeds 101 to 108) on the final RTL: 2,000 random windows at each `D_MAX` of 3,
+seeds 101 to 108) on the engine RTL of this release (the RAM wrappers' macro
+read path, changed afterwards, is used only in the layout flow): 2,000 random windows at each `D_MAX` of 3,
 5, 11 and 17, 1,556 of the 8,000 overflow windows, every window checked per
 corrected edge against the model, with no failure. On the engine RTL before
 its area rework the same run took 4,000 windows at `D_MAX` 3 and 5, 5,750 at
@@ -157,49 +161,75 @@ visits, so the fill of about 14 cycles per pass raises the slope.
 | 17 | 2.00 | 1.10 | 2.16 | 17 |
 
 Slow-corner timing before placement at 2,083 ps, measured by
-`make synth-UNIT` (units at `D_MAX` 11 with four engines, zero wire load,
-high-fanout nets buffered in memory before timing, a third of the period on
-each side of every port). Cells include flops and macros.
+`make synth-UNIT` on the final RTL (units at `D_MAX` 11 with four engines
+unless stated, zero wire load, high-fanout nets buffered in memory before
+timing, a third of the period on each side of every port). Cells include
+flops and macros. The slack is that of the worst path, with its kind where
+the worst register-to-register path differs.
 
 | Target | Make target | Cells | Macros | Setup slack (ps) |
 |---|---|---|---|---|
-| engine, `D_MAX` 11 | `make synth-engine` | 49,216 | 93 | +211.6 |
-| scheduler | `make synth-scheduler` | 44,546 | 0 | +325.5 |
-| checker | `make synth-checker` | 29,280 | | +703.3 |
-| round buffer | `make synth-round_buffer` | 14,795 | 10 | +753.5 |
-| ingest | `make synth-ingest` | 12,508 | 0 | +349.3 |
-| release | `make synth-release` | 11,438 | 4 | +363.7 |
-| frame | `make synth-frame` | 5,117 | 0 | +923.6 |
-| top, `D_MAX` 5, two engines | `make synth-top` | 171,526 | 52 | +93.0 port to port (APB read), +508.1 register to register |
-| top, `D_MAX` 3, two engines | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 159,819 | | not timed |
-| top, `D_MAX` 11, four engines | `make synth-full` | 398,756 | 422 | +127.3 port to port, +267.3 register to register |
+| engine, `D_MAX` 11 | `make synth-engine` | 43,533 | 93 | +273.1 |
+| scheduler | `make synth-scheduler` | 39,744 | 0 | +476.5 input to register, +723.1 register to register |
+| scheduler, `D_MAX` 5, two engines | `make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2` | 36,621 | 0 | +494.7 input to register, +715.0 register to register |
+| checker | `make synth-checker` | 26,064 | 32 | +572.8 |
+| round buffer | `make synth-round_buffer` | 14,047 | 10 | +711.3 input to register |
+| ingest | `make synth-ingest` | 12,508 | 0 | +349.3 port to port, +1,032.4 register to register |
+| release | `make synth-release` | 10,530 | 4 | +321.8 input to register, +680.8 register to register |
+| frame | `make synth-frame` | 4,833 | 0 | +949.8 input to register |
+| handoff | `make synth-handoff` | 981 | 4 | +1,061.6 macro to output |
+| register file | `make synth-regs` | 2,457 | 0 | +557.1 port to port (reset pin to `pslverr_o`) |
+| top, `D_MAX` 5, two engines | `make synth-top` | TOPD5_CELLS | 52 | TOPD5_SLACK |
+| top, `D_MAX` 3, two engines | `make gls` (synthesis step) | 137,802 | | not timed |
+| top, `D_MAX` 11, four engines | `make synth-full` | FULL_CELLS | 422 | FULL_SLACK |
 
-The engine and the `D_MAX` 5 top were taken on the final RTL except the
-growth unit's stopped-pass change and the scheduler's assertion section, the
-`D_MAX` 3 top on the final RTL, and each unit after its timing changes. The default top was taken before the
-engine's area rework and the scheduler's registered engine interface. In the
-`D_MAX` 5 top the scheduler holds 56,471 cells and each engine about 31,100,
-of which 13,100 are in the fusion unit.
+TOPFULL_NOTE In the `D_MAX` 5 top the scheduler holds 36,755 cells and each
+engine about 30,200, of which 12,660 are in the fusion unit.
 
-Layout at 2,083 ps, measured by `make pnr PNR_TARGETS=<unit>` on four cores at
-both corners. Neither target of the requirements fits what the flow routes on
-these machines (about 60,000 cells), so units of the default build were laid
-out in their place. Every net was routed with no router DRC violation. The
-release unit was laid out before its spacing query was registered, and has
-not been laid out again.
+Layout at 2,083 ps, measured by `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` (two
+cores each) and `make pnr-engine` (four cores), the targets that `make pnr`
+runs, at both corners. The `D_MAX` 5 two-engine top synthesizes to
+TOPD5_CELLS cells, past the 40,000 above which the requirements allow layout
+unit by unit and past the roughly 60,000 that the flow routes in this
+machine's memory, so the units of that build are laid out one by one. The
+default engine (43,533 cells and 93 macros) is laid out whole. Every unit in
+the table is the final RTL except the checker, which was laid out before the
+RAM wrappers' read path change.
 
-| Target | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | Run time |
-|---|---|---|---|---|
-| frame, `D_MAX` 11 | 5,876 | +625.1 / +1,089.8 | +82.4 / +37.0 | 43 min |
-| release, `D_MAX` 11 | 12,749 | +331.8 / +981.8 | +89.6 / +18.0 | 48 min |
+| Target | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC, unrouted | Result | Run time |
+|---|---|---|---|---|---|---|
+| ingest | 11,199 | +387.2 / +555.4 | +61.6 / +25.0 | 0, 0 | pass | 33 min |
+| round buffer | 6,576 | +787.5 / +1,124.1 | +83.8 / +12.6 | 0, 0 | pass | 26 min |
+| scheduler | SCHED_ROW |
+| checker | 13,856 | +738.8 / +1,100.6 | +49.7 / +29.0 | 0, 0 | pass | 64 min |
+| handoff | 3,633 | +891.0 / +1,151.8 | +82.4 / +37.3 | 0, 0 | pass | 13 min |
+| register file | 2,848 | +527.7 / +610.1 | +81.9 / +36.5 | 0, 0 | pass | 10 min |
+| release | RELEASE_ROW |
+| frame | FRAME_ROW |
+| engine, `D_MAX` 5 | not run | | | | | |
+| engine, `D_MAX` 11 | 43,533 before placement | -169.8 / not reached (after clock tree synthesis) | repaired at clock tree synthesis | not reached | failed in global routing | 74 min |
+
+The default engine failed after global routing, which itself finished with no
+overflow (22 % of the routing resources used). The repair after it inserted
+932 buffers on long wires, most of them on the read data of the fusion unit's
+link tables, and 20 of those could not be legalized between the macros
+(detailed placement error DPL-0036). Its setup slack at the slow corner was
+-169.8 ps after clock tree synthesis, with 598 failing endpoints, all of them
+the fusion unit's `side_q` flops behind the link table read (see known
+issues).
 
 Gate-level run, measured by `make gls` on the synthesized (not laid-out)
-`D_MAX` 3 two-engine top of the final RTL (159,819 cells) in Icarus from
+`D_MAX` 3 two-engine top of the final RTL (137,802 cells) in Icarus from
 unknown state, with only the pins driven. Every control output
 (`s_axis_syn_tready`, `m_axis_cmt_tvalid`, `flip_strobe_o`, `pready_o`,
 `pslverr_o`, `irq_o`) was known 18 cycles after the reset pins rose, and a
 d = 3 experiment released 3 records, each exactly `L` after its close and
-equal to the model. The run took 24 minutes.
+equal to the model. The run took 18 minutes, of which 7 were synthesis. The
+first run of this release failed: `s_axis_syn_tready` went unknown 60 cycles
+after reset. The release timer's spacing compare, as synthesized, passed the
+unknown bits of the offered epoch to its result although no epoch was
+offered, and that epoch is built from the scheduler's round event register,
+which had no reset. That register is now reset.
 
 Formal proofs, measured by `make formal`. Each proof file in `dv/formal`
 states what it contains, what it assumes and why its depth was chosen, and
@@ -237,26 +267,32 @@ run.
 
 ## Known issues
 
-- `make pnr` has not laid out either target of the requirements. After the
-  macro mapping and the engine's area rework the `D_MAX` 5 two-engine top
-  synthesizes to 171,526 cells (469,275 before) and the default engine to
-  49,216 cells with 93 macros (144,878 before), both past the roughly 60,000
-  cells that route here. The `D_MAX` 3 two-engine top is 159,819 cells. The
-  scheduler (56,471 cells at `D_MAX` 5) and the fusion unit (about 13,100 per
-  engine at `D_MAX` 5) are the largest blocks of logic. Only the frame and
-  release units have been laid out. Ingest, the round buffer, the scheduler
-  and the checker have not.
-- The default engine leaves +211.6 ps of setup slack before placement
-  (`make synth-engine`), below the 300 ps aim for every unit. The worst path
-  runs from the loader's artificial mask to the peeling unit's state macro in
-  28 levels. The `D_MAX` 5 top leaves +93.0 ps port to port on the APB read
-  path, and the default top, taken before the last reworks, +127.3 ps.
+- Layout, after two attempts: neither target of the requirements is laid out
+  whole and clean. The `D_MAX` 5 two-engine top (TOPD5_CELLS cells) is past
+  what routes here, so its units are laid out one by one. Of those, the
+  engine at `D_MAX` 5 (about 30,200 cells) has not been laid out, SCHED_ISSUE
+  the checker's layout predates the RAM wrappers' read path change, and the
+  top's own glue (about 4,300 cells of domain crossing, reset control and the
+  commit FIFO) is in no unit. The default engine (43,533 cells) failed after
+  global routing: 20 repair buffers on the fusion unit's link table read
+  wires could not be legalized between the macros, and its setup slack was
+  -169.8 ps at the slow corner after clock tree synthesis (`make pnr-engine`).
+  The link table of each fusion port is nine macros (2,448 words of 18 bits,
+  folded eight words to a macro word), so every read data bit gathers from
+  all nine and crosses the macro array before the fusion unit's compare and
+  update logic. The fix is in the RTL (a register stage after the link and
+  root table reads, with the step costs of the model to match, or an unfolded
+  shape at more area), and has not been made.
+- The default engine leaves +273.1 ps of setup slack before placement
+  (`make synth-engine`) and the default top FULL_REG (`make synth-full`), below
+  the 300 ps aim for every unit. The worst path runs from the loader's
+  artificial mask to the peeling unit's state macro in 28 to 30 levels.
 - The gate-level run uses the synthesized netlist, because no top layout
   exists. A routed netlist with clock buffers has not been simulated.
 - The minimum input delay of the SDC assumes the far side's clock insertion
   delay is at most about 250 ps at the slow corner. The frame unit's is
-  153 ps. The release unit's hold slack at the fast corner is +18.0 ps, below
-  the flow's 20 ps repair margin.
+  153 ps at `D_MAX` 11. The round buffer's hold slack at the fast corner is
+  +12.6 ps, below the flow's 20 ps repair margin.
 - A read and a write of the same word of a 1R1W macro in one cycle is not
   defined by the platform views. The RAM wrappers and the macro models assume
   the old word is read.
@@ -273,14 +309,17 @@ run.
 - The release timer starts only one record when two entries fall due in the
   same cycle, and the other is never sent. The spacing rule prevents this and
   an assertion checks it, but the timer does not tolerate it.
-- Mutant row M12 (`rtl/sbq_grow_eval.sv`, the write phase of the visited bits)
-  survives its test and is equivalent by analysis. Its eqy harness
-  `dv/mutants/eqy/M12.eqy` ran without a counterexample but did not finish
-  within its 25-minute limit, so the row waits in
-  `dv/mutants/pending_units.txt`. Rows M17 and M30 are waived as equivalent,
-  with their reasons in `dv/mutants/waived.tsv`, and M27 is proved equivalent
-  by `dv/mutants/eqy/M27.eqy`. Row M21 left the table because its line was
-  dead logic and was removed.
+- Mutant row M12 (`rtl/sbq_grow_eval.sv`, the write phase of the visited
+  bits) is proved equivalent by k-induction at depth 8 on the `D_MAX` 3 build
+  (`dv/formal/mutant_M12.sby`), under the engine's drive rules only. At the
+  growth evaluator's own ports it is not equivalent, because a clear that cuts
+  a write-back leaves a different visited word in each version. The engine
+  does this only on an abort, and that the scrub rewrites such a word before
+  its tag returns is checked by an assertion in simulation, not proved. Rows
+  M17 and M30 are waived as equivalent, with their reasons in
+  `dv/mutants/waived.tsv`, and M27 is proved equivalent by
+  `dv/mutants/eqy/M27.eqy`. Row M21 left the table because its line was dead
+  logic and was removed.
 - A growth support bit held in one engine changes few windows at 0.1 % noise,
   so on its seed the engine is retired 22 windows after the fault at four
   engines, 21 at eight engines, and not within 34 windows at three engines,
@@ -310,3 +349,14 @@ run.
 - The decoding sanity figures rest on 100 trials per distance. A model-only
   estimate over 1,000 trials gives 65 failures at d = 5 against 23 at d = 7, so
   another seed could, with a chance of a few per cent, not show d = 7 lower.
+- The scheduler keeps window deadlines and latest dispatch cycles in 22 bits
+  and rebuilds full cycle values from the cycle counter, which holds while
+  every stored time lies within 2^21 cycles of the counter (`L` is a 20-bit
+  field). Simulation assertions compare them with full-width copies, and no
+  proof covers it.
+- The APB read word and error flops of the register file have no reset. They
+  load in every cycle from driven inputs and reach the ports only through an
+  access phase (`pslverr_o` is gated by `pready_o`), so the gate-level run
+  leaves reset with both known. `pslverr_o` can be high for one cycle outside
+  an access phase when a master abandons a setup phase as `presetn_i` falls,
+  as the interface specification states.
