@@ -121,9 +121,10 @@ the test's limit.
 `test_top_stuck.py::test_duplicated_share` found 44 of 44 windows run on two or
 more copies.
 
-Engine-count sweep, measured by `make top-sweep` on the final RTL (`D_MAX` 5,
-d = 5, 0.5 % noise, 20 windows, one engine retired by software in mid-run),
-with every test of the sweep passing. A window run on three copies counts in
+Engine-count sweep, measured by `make top-sweep` (`D_MAX` 5, d = 5, 0.5 %
+noise, 20 windows, one engine retired by software in mid-run) on the final
+RTL except the reset value of the scheduler's round event register, with
+every test of the sweep passing. A window run on three copies counts in
 both columns.
 
 | Engines | Duplicated windows | Voted windows |
@@ -142,9 +143,10 @@ its area rework the same run took 4,000 windows at `D_MAX` 3 and 5, 5,750 at
 11 and 3,250 at 17 and found only the overflow case that
 `test_engine.py::test_engine_case` now keeps.
 
-Mutants, measured by `make mutants`: of the 29 rows, 25 are killed by their
-tests, one (M27) is proved equivalent with eqy, two (M17, M30) are waived as
-equivalent with their reasons, and one (M12) waits (see known issues).
+Mutants, measured by `make mutants` in the CI run below: of the 29 rows, 25
+are killed by their tests, two are proved equivalent (M27 with eqy, M12 with
+the SymbiYosys miter `dv/formal/mutant_M12.sby`), and two (M17, M30) are
+waived as equivalent with their reasons.
 
 Engine step rates, measured by `make test`
 (`dv/tests/test_engine_smoke.py::test_step_costs`, `D_MAX` = 17 build). The
@@ -179,33 +181,36 @@ the worst register-to-register path differs.
 | frame | `make synth-frame` | 4,833 | 0 | +949.8 input to register |
 | handoff | `make synth-handoff` | 981 | 4 | +1,061.6 macro to output |
 | register file | `make synth-regs` | 2,457 | 0 | +557.1 port to port (reset pin to `pslverr_o`) |
-| top, `D_MAX` 5, two engines | `make synth-top` | TOPD5_CELLS | 52 | TOPD5_SLACK |
+| top, `D_MAX` 5, two engines | `make synth-top` | 150,020 | 52 | +315.3 register to register (growth unit), +355.6 port to port |
 | top, `D_MAX` 3, two engines | `make gls` (synthesis step) | 137,802 | | not timed |
-| top, `D_MAX` 11, four engines | `make synth-full` | FULL_CELLS | 422 | FULL_SLACK |
+| top, `D_MAX` 11, four engines | `make synth-full` | 296,075 | 422 | +184.7 register to register (engine loader to peeling state macro), +332.8 port to port |
 
-TOPFULL_NOTE In the `D_MAX` 5 top the scheduler holds 36,755 cells and each
+In the `D_MAX` 5 top the scheduler holds 36,378 cells and each
 engine about 30,200, of which 12,660 are in the fusion unit.
 
 Layout at 2,083 ps, measured by `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` (two
 cores each) and `make pnr-engine` (four cores), the targets that `make pnr`
 runs, at both corners. The `D_MAX` 5 two-engine top synthesizes to
-TOPD5_CELLS cells, past the 40,000 above which the requirements allow layout
+150,020 cells, past the 40,000 above which the requirements allow layout
 unit by unit and past the roughly 60,000 that the flow routes in this
 machine's memory, so the units of that build are laid out one by one. The
-default engine (43,533 cells and 93 macros) is laid out whole. Every unit in
+default engine (43,533 cells and 93 macros) was run whole. Every unit in
 the table is the final RTL except the checker, which was laid out before the
-RAM wrappers' read path change.
+RAM wrappers' read path change. The scheduler's layout was still in detailed
+routing (13,187 router violations after the first pass, 2,363 after the
+second) when this release was made, so its row gives the figures after
+global routing.
 
 | Target | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC, unrouted | Result | Run time |
 |---|---|---|---|---|---|---|
 | ingest | 11,199 | +387.2 / +555.4 | +61.6 / +25.0 | 0, 0 | pass | 33 min |
 | round buffer | 6,576 | +787.5 / +1,124.1 | +83.8 / +12.6 | 0, 0 | pass | 26 min |
-| scheduler | SCHED_ROW |
+| scheduler | 36,621 before placement | +140.7 / not reported (after global routing, estimated wires) | not reported | routing not finished | not finished | over 80 min |
 | checker | 13,856 | +738.8 / +1,100.6 | +49.7 / +29.0 | 0, 0 | pass | 64 min |
 | handoff | 3,633 | +891.0 / +1,151.8 | +82.4 / +37.3 | 0, 0 | pass | 13 min |
 | register file | 2,848 | +527.7 / +610.1 | +81.9 / +36.5 | 0, 0 | pass | 10 min |
-| release | RELEASE_ROW |
-| frame | FRAME_ROW |
+| release | 12,222 | +337.5 / +1,021.2 | +95.6 / +20.7 | 0, 0 | pass | 47 min |
+| frame | 2,995 | +933.1 / +1,177.0 | +82.9 / +37.0 | 0, 0 | pass | 25 min |
 | engine, `D_MAX` 5 | not run | | | | | |
 | engine, `D_MAX` 11 | 43,533 before placement | -169.8 / not reached (after clock tree synthesis) | repaired at clock tree synthesis | not reached | failed in global routing | 74 min |
 
@@ -214,9 +219,11 @@ overflow (22 % of the routing resources used). The repair after it inserted
 932 buffers on long wires, most of them on the read data of the fusion unit's
 link tables, and 20 of those could not be legalized between the macros
 (detailed placement error DPL-0036). Its setup slack at the slow corner was
--169.8 ps after clock tree synthesis, with 598 failing endpoints, all of them
-the fusion unit's `side_q` flops behind the link table read (see known
-issues).
+-169.8 ps after clock tree synthesis, with 598 failing endpoints, the worst
+of them the fusion unit's `side_q` flops behind the link table read (see
+known issues). A first run of this attempt, on the RTL before the RAM
+wrappers' read path change, had -415.4 ps after detailed placement on the
+same path and was stopped during clock tree synthesis to start this one.
 
 Gate-level run, measured by `make gls` on the synthesized (not laid-out)
 `D_MAX` 3 two-engine top of the final RTL (137,802 cells) in Icarus from
@@ -245,32 +252,35 @@ every property is also a concurrent assertion in the RTL, checked by
 | `fuse_parity` bmc_pair | the same | fusion unit, two vertices | smtbmc bitwuzla | 13 cycles | pass |
 | `control` bmc | each epoch reserved once, at `T_close + L` (dispatch, results and handoff lie past this depth) | scheduler, checker, handoff and release timer with two abstract engines | smtbmc yices | 16 cycles | pass |
 
-The six tasks of `make formal` took 8 to 115 s each in the CI run below. Outside `make formal`,
+The six tasks of `make formal` took 17 to 139 s each in the CI run below. Outside `make formal`,
 `sched_order` cover_free reaches a B launch and an F launch from a free table
 state that satisfies the invariants (step 17), and `sched_order` bmc holds from
 reset to 23 cycles (349 s).
 
-Coverage, measured by `make coverage` in the CI run below: 3,534 of 3,552
-RTL lines (99.5 %) and 1,103 of 1,112 branches (99.2 %), with 63 lines and 4
+Coverage, measured by `make coverage` in the CI run below: 3,626 of 3,644
+RTL lines (99.5 %) and 1,123 of 1,132 branches (99.2 %), with 63 lines and 4
 branches excluded as functions that run only at elaboration, and 63 of 63
 cover points of `dv/tb/sbq_*_cover.sv` hit. The exclusions and their reasons
 are in `dv/coverage/exclusions.tsv`.
 
-CI time, measured by `.ci/run` on a clean clone with an empty home folder.
-On six cores (`taskset -c 2-7`, with a gate-level run on the same cores) the
-whole run passed in 1,333 s (22 minutes), of which the coverage suite took
-12 minutes. Pinned to two cores (`taskset -c 0,1`, the other work of the
-machine kept off them) it took 2,918 s (49 minutes), on a commit before the
-last fixes, where five engine bench cases failed at the end of their run on
-a wrong dump folder, so the final coverage check (under a minute) did not
-run.
+CI time, measured by `.ci/run` on a clean clone of the final commit with an
+empty home folder, on the eight cores of this machine while two layout runs
+(six threads) used the same cores: the whole run passed in 1,965 s
+(33 minutes), of which the coverage suite (111 tests passed, 8 skipped) took
+19 minutes. On the release before, a run pinned to two cores took 2,918 s
+(49 minutes), with five engine bench cases failing on a dump folder that was
+fixed afterwards. The two-core figure has not been taken on this release,
+which adds about 3 minutes of register tests and a 4-minute proof of mutant
+M12 on one core.
 
 ## Known issues
 
 - Layout, after two attempts: neither target of the requirements is laid out
-  whole and clean. The `D_MAX` 5 two-engine top (TOPD5_CELLS cells) is past
+  whole and clean. The `D_MAX` 5 two-engine top (150,020 cells) is past
   what routes here, so its units are laid out one by one. Of those, the
-  engine at `D_MAX` 5 (about 30,200 cells) has not been laid out, SCHED_ISSUE
+  engine at `D_MAX` 5 (about 30,200 cells) has not been laid out, the
+  scheduler's detailed routing had not finished when this release was made
+  (+140.7 ps of setup slack at the slow corner after global routing),
   the checker's layout predates the RAM wrappers' read path change, and the
   top's own glue (about 4,300 cells of domain crossing, reset control and the
   commit FIFO) is in no unit. The default engine (43,533 cells) failed after
@@ -284,7 +294,7 @@ run.
   root table reads, with the step costs of the model to match, or an unfolded
   shape at more area), and has not been made.
 - The default engine leaves +273.1 ps of setup slack before placement
-  (`make synth-engine`) and the default top FULL_REG (`make synth-full`), below
+  (`make synth-engine`) and the default top +184.7 ps (`make synth-full`), below
   the 300 ps aim for every unit. The worst path runs from the loader's
   artificial mask to the peeling unit's state macro in 28 to 30 levels.
 - The gate-level run uses the synthesized netlist, because no top layout
