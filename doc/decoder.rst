@@ -230,7 +230,7 @@ State
    * - fusion queue, tree-edge list
      - window
      - empty
-   * - ``used``, ``grow_count``, ``fuse_check``
+   * - ``used``, ``grow_sig``, ``fuse_check``
      - window
      - ``CostStart``, 0, 0
    * - ``odd``
@@ -274,13 +274,48 @@ and by ``CostVisit``, and ``x`` is visited:
    happens during a growth pass, so this reads the state at the start of the
    pass.
 2. For each incident edge ``e`` of ``x`` in direction order: when ``x`` is
-   active and ``support[e] < weight(e)``, ``support[e]`` grows by 1 and
-   ``grow_count`` by 1. When this increment brings ``support[e]`` to
+   active and ``support[e] < weight(e)``, ``support[e]`` grows by 1. When this increment brings ``support[e]`` to
    ``weight(e)``, the pair ``(x, direction)`` is appended to the fusion queue, and a far end that
    is a real, unvisited vertex is marked visited and appended to the next
    frontier.
 3. When, after step 2, any incident edge of ``x`` is still below its weight,
    ``x`` itself is appended to the next frontier, active or not.
+
+Growth signature
+----------------
+
+``grow_sig`` folds every step that the growth pass charges, in the order
+charged, so a fault that changes which edges grow or which vertices are
+visited changes it even where ``used`` does not change. Each step folds one
+32-bit word::
+
+    fold(s, w):  x = s XOR w
+                 32 times: x = (x << 1) XOR 0x04C11DB7 when x[31] = 1,
+                           else x << 1        (all modulo 2^32)
+                 return x
+
+This is the CRC-32 polynomial applied to the word, most significant bit
+first, with no reflection and no final inversion. The words are listed below.
+
+.. list-table:: Growth signature words
+   :header-rows: 1
+
+   * - Step
+     - Word
+   * - ``CostPass`` charged
+     - ``0x80000000``
+   * - ``CostVisit`` charged for ``x``
+     - ``0x40000000 | inc << 24 | reach << 16 | addr(x)``
+   * - ``CostStop`` charged before ``x``
+     - ``0xC0000000 | addr(x)``
+
+``addr(x)`` is the vertex address ``t * VPL + p``. ``inc`` and ``reach`` are
+6-bit masks in which bit ``c - 1`` stands for direction code ``c``: ``inc``
+marks the edges that got an increment in step 2 and ``reach`` those that
+reached their weight and were appended to the fusion queue. The pass word is
+folded before the visit word of the same vertex, and the fusion-queue entries
+of one visit are the set bits of ``reach`` in direction order, so the
+signature also fixes the fusion queue of every pass.
 
 An edge whose two ends are both visited in one pass sees both increments in
 frontier order, so the second visit reads the support written by the first.
@@ -355,9 +390,9 @@ The engine result holds the fields below.
    * - ``steps``
      - 16
      - final ``used``
-   * - ``grow_count``
-     - 16
-     - number of support increments, modulo 2^16
+   * - ``grow_sig``
+     - 32
+     - growth signature
    * - ``fuse_check``
      - 32
      - checksum of all unions

@@ -546,8 +546,8 @@ Duplicate checking
 
 The checker waits until every copy of a window has delivered its result or
 has been withdrawn. A copy is usable when it finished without an abort and its
-engine is not retired. Two usable copies are compared on the growth-step
-count (error bit 0), the fusion checksum (bit 1) and the peel output, which is
+engine is not retired. Two usable copies are compared on the growth
+signature (error bit 0), the fusion checksum (bit 1) and the peel output, which is
 the peel signature and the delivered data and crossing masks (bit 2). Three
 usable copies are voted stage by stage, and an engine in the minority of any
 stage is outvoted. When a stage has three different values nobody is outvoted.
