@@ -201,6 +201,38 @@ Both streams follow AXI4-Stream: a beat transfers at a rising edge where
 transfers. Cycle numbers in this document count rising edges of ``clk_i``. A
 beat *accepted in cycle n* transferred at edge ``n``.
 
+Port timing
+-----------
+
+Every port except ``clk_i`` is synchronous to ``clk_i``, and the reset pins
+are timed as data inputs. The block is laid out with the port delays below,
+measured from the rising edge of ``clk_i`` at the block's clock pin. The
+surrounding logic must meet them, and in particular must hold every input for
+at least the minimum input delay after the edge. That figure covers the far
+side's own clock insertion delay (about 250 ps at the slow corner in the
+reference flow) plus its fastest clock-to-output time. A far side with a
+shorter insertion delay relative to this block's clock pin needs hold buffering
+on its side.
+
+.. list-table:: Port delays at 480 MHz (period 2,083 ps)
+   :header-rows: 1
+
+   * - Delay
+     - Value (ps)
+     - Meaning
+   * - maximum input delay
+     - 694
+     - an input is valid at most this long after the edge
+   * - minimum input delay
+     - 300
+     - an input holds at least this long after the edge
+   * - maximum output delay
+     - 694
+     - the logic after an output may take this long before the next edge
+   * - minimum output delay
+     - 20
+     - the hold time that the logic after an output may ask for
+
 Syndrome stream
 ===============
 
