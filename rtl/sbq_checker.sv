@@ -26,6 +26,8 @@ module sbq_checker #(
     output logic                       final_valid_o,
     output logic      [ Cfg.WIN_W-1:0] final_win_o,
     output final_t                     final_o,
+    output logic                       requeue_valid_o,
+    output logic      [ Cfg.WIN_W-1:0] requeue_win_o,
     output logic      [NumEngines-1:0] retired_o,
 
     // Registers
@@ -378,6 +380,7 @@ module sbq_checker #(
   logic                    duplicated;
   logic                    voted;
   logic                    mismatch;
+  logic                    requeue;
   logic     [    EngW-1:0] chosen_engine;
   logic     [LastErrW-1:0] last_err;
   logic                    retire_event;
@@ -403,6 +406,7 @@ module sbq_checker #(
       .duplicated_o   (duplicated),
       .voted_o        (voted),
       .mismatch_o     (mismatch),
+      .requeue_o      (requeue),
       .chosen_o       (chosen_engine),
       .last_err_o     (last_err)
   );
@@ -419,6 +423,7 @@ module sbq_checker #(
   win_info_t                d_info_q;
   logic      [    EngW-1:0] d_chosen_q;
   verdict_t                 d_verdict_q;
+  logic                     d_requeue_q;
   logic      [LastErrW-1:0] d_last_err_q;
   logic                     retired_evt_q;
 
@@ -438,6 +443,7 @@ module sbq_checker #(
       d_info_q     <= c_info_q;
       d_chosen_q   <= chosen_engine;
       d_verdict_q  <= verdict;
+      d_requeue_q  <= requeue;
       d_last_err_q <= last_err;
     end
   end
@@ -460,6 +466,7 @@ module sbq_checker #(
   win_info_t                e_info_q;
   logic      [    EngW-1:0] e_chosen_q;
   verdict_t                 e_verdict_q;
+  logic                     e_requeue_q;
   logic      [LastErrW-1:0] e_last_err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -476,6 +483,7 @@ module sbq_checker #(
       e_info_q     <= d_info_q;
       e_chosen_q   <= d_chosen_q;
       e_verdict_q  <= d_verdict_q;
+      e_requeue_q  <= d_requeue_q;
       e_last_err_q <= d_last_err_q;
     end
   end
@@ -484,8 +492,12 @@ module sbq_checker #(
   // Stage O: final result
   // ===========================================================================
 
+  // A window sent back to the scheduler gets no final result and no counts.
+  logic                e_final;
   sbq_pkg::win_flags_t own_flags;
   final_t              final_d;
+
+  assign e_final = e_valid_q && !e_requeue_q;
 
   always_comb begin
     own_flags = '{
@@ -508,6 +520,7 @@ module sbq_checker #(
   end
 
   logic                    final_valid_q;
+  logic                    requeue_valid_q;
   final_t                  final_q;
   verdict_t                stat_verdict_q;
   logic                    stat_overflow_q;
@@ -517,14 +530,16 @@ module sbq_checker #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       final_valid_q    <= 1'b0;
+      requeue_valid_q  <= 1'b0;
       stat_verdict_q   <= '0;
       stat_overflow_q  <= 1'b0;
       last_err_valid_q <= 1'b0;
     end else begin
-      final_valid_q    <= e_valid_q;
-      stat_verdict_q   <= e_valid_q ? e_verdict_q : '0;
-      stat_overflow_q  <= e_valid_q && own_flags.overflow;
-      last_err_valid_q <= e_valid_q && e_verdict_q.mismatch;
+      final_valid_q    <= e_final;
+      requeue_valid_q  <= e_valid_q && e_requeue_q;
+      stat_verdict_q   <= e_final ? e_verdict_q : '0;
+      stat_overflow_q  <= e_final && own_flags.overflow;
+      last_err_valid_q <= e_final && e_verdict_q.mismatch;
     end
   end
 
@@ -538,6 +553,8 @@ module sbq_checker #(
   assign final_valid_o      = final_valid_q;
   assign final_o            = final_q;
   assign final_win_o        = final_q.info.win;
+  assign requeue_valid_o    = requeue_valid_q;
+  assign requeue_win_o      = final_q.info.win;
   assign retired_o          = retired;
 
   assign stat_window_o      = final_valid_q;
@@ -688,6 +705,11 @@ module sbq_checker #(
   a_final_has_copy :
   assert property (@(posedge clk_i) disable iff (!checking)
       pick_valid |-> reported_q[pick_win] != '0 || info_q[pick_win].copies == '0);
+
+  // only a window that ran on an engine goes back to the scheduler
+  a_requeue_had_copy :
+  assert property (@(posedge clk_i) disable iff (!checking)
+      e_valid_q && e_requeue_q |-> e_info_q.copies != '0 && !e_verdict_q.decoded);
 
   a_chosen_not_retired :
   assert property (@(posedge clk_i) disable iff (!checking) reread_valid |-> !retired[d_chosen_q]);

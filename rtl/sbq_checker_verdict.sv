@@ -34,6 +34,7 @@ module sbq_checker_verdict #(
     output logic                 duplicated_o,
     output logic                 voted_o,
     output logic                 mismatch_o,
+    output logic                 requeue_o,
     output logic [Cfg.ENG_W-1:0] chosen_o,
     output logic [ LastErrW-1:0] last_err_o
 );
@@ -348,6 +349,18 @@ module sbq_checker_verdict #(
     end
   end
 
+  // A window with no copy to use, where a finished copy was left out only
+  // because its engine is retired, goes back to the scheduler to run again.
+  // Its result was taken before the retirement reached this stage.
+  logic [NumSlots-1:0] stranded;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      stranded[k] = valid_i && slot_reported_i[k] && !slot_aborted_i[k] &&
+          retired_d[slot_engine_i[k]];
+    end
+  end
+
   // ===========================================================================
   // Outputs
   // ===========================================================================
@@ -358,6 +371,7 @@ module sbq_checker_verdict #(
   assign duplicated_o   = usable_count >= SlotW'(2);
   assign voted_o        = usable_count == SlotW'(3);
   assign mismatch_o     = err != '0;
+  assign requeue_o      = (chosen == '0) && (stranded != '0);
   assign chosen_o       = chosen_engine;
   assign last_err_o     = last_err;
 

@@ -306,6 +306,19 @@ module sbq_sched_engines
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     |retire_cand && !(|(retire_cand & result_valid_i)) |-> drop_valid_o);
 
+  // a window goes out again only once every earlier copy has been withdrawn
+  // or has delivered
+  logic [NumEngines-1:0] live_on_fire;
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      live_on_fire[e] = live[e] && win_q[e] == fire_win_i;
+    end
+  end
+
+  a_fire_no_live :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) fire_i |-> live_on_fire == '0);
+
   // a copy either counts or ends without a result, once
   a_outcome_once :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)

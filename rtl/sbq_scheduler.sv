@@ -51,6 +51,8 @@ module sbq_scheduler
     output logic       [ Cfg.WIN_W-1:0] drop_win_o,
     input  logic                        final_valid_i,
     input  logic       [ Cfg.WIN_W-1:0] final_win_i,
+    input  logic                        requeue_valid_i,
+    input  logic       [ Cfg.WIN_W-1:0] requeue_win_i,
     input  logic       [NumEngines-1:0] retired_i,
     // handoff
     input  logic       [   Entries-1:0] lo_ok_i,
@@ -868,6 +870,16 @@ module sbq_scheduler
       .requeue_o      (requeue)
   );
 
+  // Windows the checker sends back, with every copy delivered but none it
+  // could use, queue again like a window left with no copy.
+  logic [Entries-1:0] sent_back;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      sent_back[w] = requeue_valid_i && requeue_win_i == WinW'(w);
+    end
+  end
+
   // ===========================================================================
   // Table update
   // ===========================================================================
@@ -919,7 +931,7 @@ module sbq_scheduler
             else if (issue_cancel) state_q[w] <= EntReady;
           end
           EntLaunched: begin
-            if (requeue[w]) state_q[w] <= EntReady;
+            if (requeue[w] || sent_back[w]) state_q[w] <= EntReady;
             else if (final_valid_i && final_win_i == WinW'(w)) state_q[w] <= EntRelease;
           end
           default: begin
@@ -1141,6 +1153,12 @@ module sbq_scheduler
   a_final_not_requeued :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     final_valid_i |-> !requeue[final_win_i]);
+
+  // the checker sends back a window whose copies all delivered
+  a_checker_requeue_launched :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    requeue_valid_i |-> state_q[requeue_win_i] == EntLaunched && !requeue[requeue_win_i] &&
+      !final_valid_i);
 
   for (genvar w = 0; w < Entries; w++) begin : gen_entry_assert
     a_requeue_launched :

@@ -297,6 +297,8 @@ module sbq_top #(
   logic                             final_valid;
   logic       [      Cfg.WIN_W-1:0] final_win;
   final_t                           final_result;
+  logic                             requeue_valid;
+  logic       [      Cfg.WIN_W-1:0] requeue_win;
   logic       [Cfg.WIN_ENTRIES-1:0] lo_ok;
   logic       [Cfg.WIN_ENTRIES-1:0] hi_ok;
   logic       [      Cfg.WIN_W-1:0] art_win;
@@ -343,6 +345,8 @@ module sbq_top #(
       .drop_win_o      (drop_win),
       .final_valid_i   (final_valid),
       .final_win_i     (final_win),
+      .requeue_valid_i (requeue_valid),
+      .requeue_win_i   (requeue_win),
       .retired_i       (eng_retired),
       .lo_ok_i         (lo_ok),
       .hi_ok_i         (hi_ok),
@@ -486,6 +490,8 @@ module sbq_top #(
       .final_valid_o     (final_valid),
       .final_win_o       (final_win),
       .final_o           (final_result),
+      .requeue_valid_o   (requeue_valid),
+      .requeue_win_o     (requeue_win),
       .retired_o         (eng_retired),
       .eng_en_i          (eng_en_core_q),
       .retire_i          (retire_core),

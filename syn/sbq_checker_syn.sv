@@ -19,6 +19,8 @@ module sbq_checker_syn (
     final_valid_o,
     final_win_o,
     final_o,
+    requeue_valid_o,
+    requeue_win_o,
     retired_o,
     eng_en_i,
     retire_i,
@@ -52,6 +54,8 @@ module sbq_checker_syn (
   output logic final_valid_o;
   output logic [Cfg.WIN_W-1:0] final_win_o;
   output final_t final_o;
+  output logic requeue_valid_o;
+  output logic [Cfg.WIN_W-1:0] requeue_win_o;
   output logic [NumEngines-1:0] retired_o;
   input logic [NumEngines-1:0] eng_en_i;
   input logic [NumEngines-1:0] retire_i;
@@ -91,6 +95,8 @@ module sbq_checker_syn (
       .final_valid_o     (final_valid_o),
       .final_win_o       (final_win_o),
       .final_o           (final_o),
+      .requeue_valid_o   (requeue_valid_o),
+      .requeue_win_o     (requeue_win_o),
       .retired_o         (retired_o),
       .eng_en_i          (eng_en_i),
       .retire_i          (retire_i),

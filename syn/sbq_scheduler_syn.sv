@@ -35,6 +35,8 @@ module sbq_scheduler_syn (
     drop_win_o,
     final_valid_i,
     final_win_i,
+    requeue_valid_i,
+    requeue_win_i,
     retired_i,
     lo_ok_i,
     hi_ok_i,
@@ -83,6 +85,8 @@ module sbq_scheduler_syn (
   output logic [Cfg.WIN_W-1:0] drop_win_o;
   input logic final_valid_i;
   input logic [Cfg.WIN_W-1:0] final_win_i;
+  input logic requeue_valid_i;
+  input logic [Cfg.WIN_W-1:0] requeue_win_i;
   input logic [NumEngines-1:0] retired_i;
   input logic [Cfg.WIN_ENTRIES-1:0] lo_ok_i;
   input logic [Cfg.WIN_ENTRIES-1:0] hi_ok_i;
@@ -132,6 +136,8 @@ module sbq_scheduler_syn (
       .drop_win_o      (drop_win_o),
       .final_valid_i   (final_valid_i),
       .final_win_i     (final_win_i),
+      .requeue_valid_i (requeue_valid_i),
+      .requeue_win_i   (requeue_win_i),
       .retired_i       (retired_i),
       .lo_ok_i         (lo_ok_i),
       .hi_ok_i         (hi_ok_i),

@@ -79,6 +79,8 @@ module sbq_control_formal (
   logic                        final_valid;
   logic       [      WinW-1:0] final_win;
   final_t                      final_result;
+  logic                        requeue_valid;
+  logic       [      WinW-1:0] requeue_win;
   logic       [NumEngines-1:0] retired;
   logic       [   Entries-1:0] lo_ok;
   logic       [   Entries-1:0] hi_ok;
@@ -228,6 +230,8 @@ module sbq_control_formal (
       .drop_win_o      (drop_win),
       .final_valid_i   (final_valid),
       .final_win_i     (final_win),
+      .requeue_valid_i (requeue_valid),
+      .requeue_win_i   (requeue_win),
       .retired_i       (retired),
       .lo_ok_i         (lo_ok),
       .hi_ok_i         (hi_ok),
@@ -308,6 +312,8 @@ module sbq_control_formal (
       .final_valid_o     (final_valid),
       .final_win_o       (final_win),
       .final_o           (final_result),
+      .requeue_valid_o   (requeue_valid),
+      .requeue_win_o     (requeue_win),
       .retired_o         (retired),
       .eng_en_i          ('1),
       .retire_i          ('0),

@@ -26,6 +26,8 @@ module sbq_sched_formal (
     input logic                [ 1:0] result_valid_i,
     input logic                       final_valid_i,
     input logic                [ 3:0] final_win_i,
+    input logic                       requeue_valid_i,
+    input logic                [ 3:0] requeue_win_i,
     input logic                [15:0] lo_set_i,
     input logic                [15:0] hi_set_i,
     input logic                [ 7:0] art_lo_i,
@@ -195,6 +197,8 @@ module sbq_sched_formal (
       .drop_win_o      (drop_win),
       .final_valid_i   (final_valid_i),
       .final_win_i     (final_win_i),
+      .requeue_valid_i (requeue_valid_i),
+      .requeue_win_i   (requeue_win_i),
       .retired_i       ('0),
       .lo_ok_i         (lo_ok_q),
       .hi_ok_i         (hi_ok_q),
@@ -231,6 +235,7 @@ module sbq_sched_formal (
         if (hi_set_i[w]) hi_ok_q[w] <= 1'b1;
         if (launch_valid && launch.win == WinW'(w)) waiting_q[w] <= 1'b1;
         if (final_valid_i && final_win_i == WinW'(w)) waiting_q[w] <= 1'b0;
+        if (requeue_valid_i && requeue_win_i == WinW'(w)) waiting_q[w] <= 1'b0;
       end
     end
   end
@@ -278,6 +283,7 @@ module sbq_sched_formal (
     end
     // the checker answers launched windows only
     if (final_valid_i) assume (waiting_q[final_win_i]);
+    if (requeue_valid_i) assume (waiting_q[requeue_win_i] && !final_valid_i);
   end
 
   // ===========================================================================

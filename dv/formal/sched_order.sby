@@ -5,8 +5,8 @@
 # Inside: the scheduler as built, two engines. Assumed: round events of one
 # experiment in order (C and U free from 1 to 3, L = 1,440, BUDGET = 440), an
 # event only when ingest would admit it, scrubbed engines with free idle and
-# result signals, free round buffer and checker answers (a final result only
-# for a launched window), and handoff arrival flags that rise at any time and
+# result signals, free round buffer and checker answers (a final result or a
+# requeue only for a launched window), and handoff arrival flags that rise at any time and
 # fall only at the clear of their entry, as the handoff unit's flags do.
 #
 # The properties are the scheduler's own SBQ_FORMAL assertions: a B launch

@@ -34,6 +34,8 @@ module sbq_checker_tb #(
     output logic                   final_valid_o,
     output logic [TbCfg.WIN_W-1:0] final_win_o,
     output logic [     FinalW-1:0] final_o,
+    output logic                   requeue_valid_o,
+    output logic [TbCfg.WIN_W-1:0] requeue_win_o,
     output logic [ NumEngines-1:0] retired_o,
 
     input  logic [NumEngines-1:0] eng_en_i,
@@ -80,6 +82,8 @@ module sbq_checker_tb #(
       .final_valid_o     (final_valid_o),
       .final_win_o       (final_win_o),
       .final_o           (final_result),
+      .requeue_valid_o   (requeue_valid_o),
+      .requeue_win_o     (requeue_win_o),
       .retired_o         (retired_o),
       .eng_en_i          (eng_en_i),
       .retire_i          (retire_i),
