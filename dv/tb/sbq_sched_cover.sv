@@ -9,7 +9,8 @@ module sbq_sched_cover #(
     input logic                  rst_ni,
     input logic [NumEngines-1:0] deadline_abort_i,
     input logic                  drop_valid_i,
-    input logic                  drop_retire_i
+    input logic                  drop_retire_i,
+    input logic                  fire_counted_i
 );
 
   logic deadline_abort;
@@ -19,6 +20,18 @@ module sbq_sched_cover #(
   assign deadline_abort = deadline_abort_i != '0;
   assign preempt        = drop_valid_i && !drop_retire_i;
   assign retire_drop    = drop_valid_i && drop_retire_i;
+
+  // dispatch of a window that the checker sent back after a counted result
+  covergroup cg_requeue;
+    option.per_instance = 0;
+    cp_counted_relaunch: coverpoint fire_counted_i {bins hit = {1};}
+  endgroup
+
+  cg_requeue requeue_cg = new();
+
+  always @(posedge clk_i) begin
+    if (rst_ni && fire_counted_i) requeue_cg.sample();
+  end
 
   covergroup cg_withdraw;
     option.per_instance = 0;
@@ -42,5 +55,6 @@ bind sbq_sched_engines sbq_sched_cover #(
     .rst_ni          (rst_ni),
     .deadline_abort_i(deadline_abort),
     .drop_valid_i    (drop_fire),
-    .drop_retire_i   (|retire_cand)
+    .drop_retire_i   (|retire_cand),
+    .fire_counted_i  (fire_i && has_result_q[fire_win_i])
 );

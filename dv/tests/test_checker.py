@@ -176,6 +176,7 @@ class Expected:
     stats: dict
     last_err: int
     chosen: int
+    requeue: bool = False
 
 
 class CheckerModel:
@@ -290,6 +291,13 @@ class CheckerModel:
         chosen = min(remaining, key=rank) if remaining else None
 
         retire_all = sw | ((1 << retire) if retire is not None else 0)
+        # A window with no copy to use goes back to the scheduler when a
+        # copy that finished without an abort was left out only because its
+        # engine is retired by now.
+        retired_now = retired_pre | retire_all
+        requeue = chosen is None and any(
+            win.reported >> e & 1 and not win.aborted >> e & 1
+            and retired_now >> e & 1 for e in slots)
         self.apply_retirement(retire_all, partners, lone)
 
         own = 0
@@ -314,7 +322,7 @@ class CheckerModel:
         stats = {name: int(bool(own & FLAG[name])) for name in
                  ("duplicated", "voted", "overflow", "not_decoded",
                   "mismatch")}
-        return Expected(final, stats, last_err, chosen), retire_all, retire
+        return Expected(final, stats, last_err, chosen, requeue), retire_all, retire
 
     def apply_retirement(self, retire_all, partners, lone):
         for e in range(self.n):
@@ -408,6 +416,15 @@ class CheckerModel:
 # Bench
 # =============================================================================
 
+def out_window(out):
+    """Window of a final result or a requeue on the port, or None."""
+    if out.get("final_valid"):
+        return out["final"]["info"]["win"]
+    if out.get("requeue_valid"):
+        return out["requeue_win"]
+    return None
+
+
 def idle_inputs(engines, eng_en):
     return {"results": {}, "launch": None, "drop": None, "retire": 0,
             "eng_en": eng_en}
@@ -430,6 +447,7 @@ class Bench:
         self.records = deque()
         self.finals = []          # (edge, final dict) seen on the port
         self.finals_checked = 0
+        self.requeues_checked = 0
         self.chosen = []          # (edge, window, chosen engine) from the model
         self.retire_events = 0
         self.stat_retired = 0
@@ -494,6 +512,7 @@ class Bench:
     def sample(self):
         dut = self.dut
         out = {"final_valid": int(dut.final_valid_o.value),
+               "requeue_valid": int(dut.requeue_valid_o.value),
                "retired": int(dut.retired_o.value),
                "stat_window": int(dut.stat_window_o.value),
                "stat_duplicated": int(dut.stat_duplicated_o.value),
@@ -509,6 +528,9 @@ class Bench:
             final["info"] = Layout.unpack(self.layout.info, final["info"])
             assert int(dut.final_win_o.value) == final["info"]["win"]
             out["final"] = final
+        if out["requeue_valid"]:
+            assert not out["final_valid"], "final result and requeue together"
+            out["requeue_win"] = int(dut.requeue_win_o.value)
         return out
 
     # ----------------------------------------------------------------- step
@@ -533,13 +555,9 @@ class Bench:
     def advance_model(self):
         k, inputs, out = self.records.popleft()
         later = {edge: o for edge, _, o in self.records}
-        pick = decide = final_win = None
-        if later.get(k + PICK_TO_FINAL, {}).get("final_valid"):
-            pick = later[k + PICK_TO_FINAL]["final"]["info"]["win"]
-        if later.get(k + DECIDE_TO_FINAL, {}).get("final_valid"):
-            decide = later[k + DECIDE_TO_FINAL]["final"]["info"]["win"]
-        if out["final_valid"]:
-            final_win = out["final"]["info"]["win"]
+        pick = out_window(later.get(k + PICK_TO_FINAL, {}))
+        decide = out_window(later.get(k + DECIDE_TO_FINAL, {}))
+        final_win = out_window(out)
         expected, retire_all = self.model.edge(k, inputs, pick, decide, final_win)
         assert out["retired"] == self.model.retired, (
             f"edge {k}: retired 0x{out['retired']:x}, model 0x{self.model.retired:x}")
@@ -557,9 +575,14 @@ class Bench:
             assert out["last_err_valid"] == 0, f"edge {k}: last_err_valid without a final"
 
     def check_final(self, edge, out, expected):
-        final = out["final"]
         want = expected.final
         tag = f"edge {edge} window {want['info']['win']}"
+        assert out["requeue_valid"] == int(expected.requeue), f"{tag}: requeue"
+        if expected.requeue:
+            assert out["stat_window"] == 0, tag
+            self.requeues_checked += 1
+            return
+        final = out["final"]
         assert final["info"] == want["info"], f"{tag}: info {final['info']} != {want['info']}"
         assert final["flags"] == want["flags"], (
             f"{tag}: flags {final['flags']:06b} != {want['flags']:06b}")
@@ -627,6 +650,15 @@ class Bench:
             if out["final_valid"] and out["final"]["info"]["win"] == win:
                 return out
         raise AssertionError(f"no final result for window {win}")
+
+    async def wait_outcome(self, win, limit=12):
+        """The final result or the requeue of a window, or None when neither
+        comes within limit edges."""
+        for _ in range(limit):
+            out = await self.step()
+            if out_window(out) == win:
+                return out
+        return None
 
     async def expect_no_final(self, cycles=20):
         for _ in range(cycles):
@@ -1046,8 +1078,8 @@ async def test_software_and_checker_retirement(dut):
 async def test_retired_engine_result(dut):
     """A result that arrives once its engine shows as retired is ignored, so
     a window whose only copy ran there waits for its relaunch. A result in
-    the cycle of the retirement itself still counts as delivered and the
-    window goes out not decoded."""
+    the cycle of the retirement itself is still taken, and the window is
+    sent back to the scheduler when the retirement reaches the verdict."""
     bench = await new_bench(dut, seed=15)
     layout = bench.layout
     top = bench.engines - 1
@@ -1070,8 +1102,10 @@ async def test_retired_engine_result(dut):
     bench.retire(1 << top)
     await bench.step()
     bench.result(top, 5, good)
-    out = await bench.wait_final(5)
-    assert "not_decoded" in flags_of(out)
+    out = await bench.wait_outcome(5)
+    assert out is not None and out["requeue_valid"], "window not sent back"
+    out = await run_window(bench, 5, [0], [good])
+    assert out["final"]["data_mask"] == good.data_mask
     await bench.flush()
 
 
@@ -1080,9 +1114,10 @@ async def test_retire_sole_copy_offsets(dut):
     """Software retirement of the engine of a sole copy from three edges
     before its result to three edges after. The result is taken up to the
     edge after the retirement request, which is the rule the scheduler
-    counts copies by, and the window then gets its final result from the
-    model's verdict. A later result is ignored, no final comes, and the
-    window is finished by its relaunch."""
+    counts copies by. A result taken early enough is used, and one that
+    the retirement reaches before the verdict sends the window back to the
+    scheduler. A later result is ignored and no outcome comes. Every window
+    is decoded, by its own copy or by its relaunch."""
     bench = await new_bench(dut, seed=16)
     layout = bench.layout
     top = bench.engines - 1
@@ -1098,11 +1133,13 @@ async def test_retire_sole_copy_offsets(dut):
             if edge == offset:
                 bench.result(top, win, good)
             await bench.step()
-        if offset <= 1:
-            out = await bench.wait_final(win)
+        out = await bench.wait_outcome(win)
+        if out is not None and out["final_valid"]:
             dut._log.info("offset %d: flags %s", offset, sorted(flags_of(out)))
+            assert "not_decoded" not in flags_of(out)
+            assert out["final"]["data_mask"] == good.data_mask
         else:
-            await bench.expect_no_final(12)
+            assert (out is not None) == (offset <= 1), f"offset {offset}: {out}"
             out = await run_window(bench, win, [0], [good])
             assert out["final"]["data_mask"] == good.data_mask
             dut._log.info("offset %d: relaunched", offset)
@@ -1321,6 +1358,11 @@ class Traffic:
             bench.eng_en = rng.randrange(1, bench.full + 1)
 
     def observe(self, out):
+        if out["requeue_valid"]:
+            # sent back by the checker, relaunched like a window with no copy
+            w = out["requeue_win"]
+            assert self.window[w] is not None, f"requeue of free window {w}"
+            self.window[w]["delivered"] = False
         if out["final_valid"]:
             w = out["final"]["info"]["win"]
             assert self.window[w] is not None, f"final result of free window {w}"

@@ -307,6 +307,9 @@ class Bench:
         self.launched = {}            # win id -> Window
         self.checker = {}             # win id -> copy record
         self.finals = []              # (cycle, win id)
+        self.requeues = []            # (cycle, win id) sent back by the checker
+        self.requeue_log = []         # (cycle, Window)
+        self.strand = lambda w: False
         self.handoff = [dict(lo_ok=0, hi_ok=0, art_lo=0, art_hi=0, carry=0)
                         for _ in range(WIN_ENTRIES)]
         self.handoff_next = []        # updates applied next cycle
@@ -421,6 +424,15 @@ class Bench:
         if final is not None:
             self.put("final_win_i", final)
         self.final_now = final
+
+        # checker requeues, never with a final in the same cycle
+        requeue = None
+        if final is None and self.requeues and self.requeues[0][0] <= self.tick:
+            requeue = self.requeues.pop(0)[1]
+        self.put("requeue_valid_i", int(requeue is not None))
+        if requeue is not None:
+            self.put("requeue_win_i", requeue)
+        self.requeue_now = requeue
 
         # handoff masks and the registered read port
         lo_ok = hi_ok = 0
@@ -562,6 +574,8 @@ class Bench:
     def after_sample(self):
         if self.final_now is not None:
             self.on_final(self.final_now)
+        if self.requeue_now is not None:
+            self.on_requeue(self.requeue_now)
         self.check_deadline_aborts()
         # release timer frees entries after their record
         if self.rel_busy:
@@ -855,9 +869,27 @@ class Bench:
                 eng["state"] = "idle"
 
     def schedule_final(self, win):
-        at = self.tick + self.final_delay(self.checker[win]["window"])
+        rec = self.checker[win]
+        at = self.tick + self.final_delay(rec["window"])
+        # The checker sends a window back when every delivered copy is
+        # unusable because its engine was retired after the result, which the
+        # strand hook stands for. Aborted copies are never stranded.
+        delivered = [e for e, aborted in rec["results"].items() if not aborted]
+        if delivered and self.strand(rec["window"]):
+            self.requeues.append((at, win))
+            self.requeues.sort(key=lambda item: item[0])
+            return
         self.finals.append((at, win))
         self.finals.sort(key=lambda item: item[0])
+
+    def on_requeue(self, win):
+        rec = self.checker.get(win)
+        if rec is None or rec["relaunch"]:
+            self.error(f"requeue of window {win} not waiting for its verdict")
+            return
+        rec["relaunch"] = True
+        self.pending_relaunch.add(win)
+        self.requeue_log.append((self.now, rec["window"]))
 
     def on_final(self, win):
         rec = self.checker.pop(win, None)
@@ -980,6 +1012,7 @@ def idle_inputs(dut):
                  "xcfg_budget_i", "xcfg_init_basis_i", "xcfg_readout_basis_i",
                  "rd_req_ready_i", "rel_free_i", "rel_free_id_i", "idle_i",
                  "ready_i", "result_valid_i", "final_valid_i", "final_win_i",
+                 "requeue_valid_i", "requeue_win_i",
                  "retired_i", "lo_ok_i", "hi_ok_i", "art_lo_i", "art_hi_i",
                  "carry_i", "eng_en_i"):
         getattr(dut, name).value = 0
@@ -1001,7 +1034,8 @@ async def run_until_idle(bench, limit=60000, hook=None):
     """Run until every event is sent and every window has its final."""
     for _ in range(limit // 100):
         await step(bench, 100, hook)
-        busy = bench.events or bench.checker or bench.finals or bench.pending_relaunch
+        busy = (bench.events or bench.checker or bench.finals or bench.requeues
+                or bench.pending_relaunch)
         open_windows = False
         for exp in bench.experiments:
             if exp.end is None:
@@ -1295,6 +1329,51 @@ async def test_retire_in_flight(dut):
 
 
 @cocotb.test()
+async def test_checker_requeue(dut):
+    """Windows that the checker sends back after their copies delivered, as it
+    does when the engine of a window's only copy is retired between the
+    result and the verdict. Each goes back to the queue with its original
+    deadline and runs again on a free engine. One window is sent back after
+    every run, so it runs until no dispatch fits before its deadline and is
+    then released not decoded."""
+    bench = await start(dut, 24)
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 4 * exp.p, period)
+    bench.add_end(exp, "closing", at)
+
+    def once(w):
+        return (w.kind, w.k, w.basis) in ((KIND_A, 1, 0), (KIND_B, 0, 1))
+
+    def always(w):
+        return (w.kind, w.k, w.basis) == (KIND_A, 2, 1)
+
+    engine_time = bench.engine_time
+    bench.engine_time = lambda w, e: 150 if always(w) else engine_time(w, e)
+    bench.strand = lambda w: always(w) or (once(w) and len(w.launches) == 1)
+    await run_until_idle(bench)
+    sent_back = {w for _, w in bench.requeue_log}
+    assert len(sent_back) == 3, f"windows sent back: {[w.name() for w in sent_back]}"
+    for w in sent_back:
+        times = [c for c, x in bench.requeue_log if x is w]
+        dut._log.info(f"{w.name()} sent back at {[hex(c) for c in times]}, "
+                      f"launches {w.launches}")
+        if len(w.launches) != len(times) + 1:
+            bench.error(f"{w.name()} launches {w.launches} after requeues {times}")
+            continue
+        for c, (launched, _) in zip(times, w.launches[1:]):
+            if signed32(launched - c) <= 0:
+                bench.error(f"{w.name()} launched at {launched:#x} before its "
+                            f"requeue at {c:#x}")
+        decoded = [copies != 0 for _, copies in w.launches]
+        if once(w) and not all(decoded):
+            bench.error(f"{w.name()} released not decoded after its requeue")
+        if always(w) and (decoded[-1] or not all(decoded[:-1]) or len(times) < 2):
+            bench.error(f"{w.name()} launches {w.launches}")
+    bench.check_all()
+
+
+@cocotb.test()
 async def test_retire_at_dispatch(dut):
     """An engine retired in the cycle of its dispatch is withdrawn next cycle,
     and the window it ran alone is relaunched."""
@@ -1442,7 +1521,7 @@ ALL_TESTS = None
 TWO_ENGINE_TESTS = [
     "test_d3_end_to_end", "test_closing_after_a_close", "test_abort",
     "test_preemption", "test_deadline_abort", "test_late_dispatch",
-    "test_pairing",
+    "test_pairing", "test_checker_requeue",
     "test_random"]
 
 
