@@ -539,7 +539,10 @@ within three epochs, because two pairs among three engines always share one.
 A window is released not decoded when, with its dependencies met, the time to
 its deadline is less than its dispatch need plus 12 cycles of pick and issue
 latency, or at once when ``BUDGET`` is below its need. Its section carries a
-limit of 0. The F windows of an aborted experiment carry the abort flag.
+limit of 0. The F windows of an aborted experiment carry the abort flag. A
+window that returns to the queue (its last copy withdrawn, or sent back by the
+checker) keeps its deadline and is dispatched again by the same rules, so it
+is released not decoded only when no dispatch fits before that deadline.
 
 Duplicate checking
 ------------------
@@ -557,17 +560,26 @@ strikes (outvoted, or its copy aborted at a deadline), which saturates at 2.
 Its strikes are the partners plus the lone count. The copy used is the one
 with the fewest strikes before the window, then the primary, then the lower
 engine, and never the copy of an engine retired by this window or earlier.
-With no usable copy the window is not decoded.
+With no usable copy the window is not decoded, unless a copy finished without
+an abort and was left out only because its engine was retired by this window
+or earlier. That window gets no final result and is not counted. The checker
+sends it back to the scheduler, which queues it again like a window left with
+no copy, so a retirement costs a window its result only when its deadline
+leaves no room to run it again. An ``ENG_RETIRE`` write that completes in
+cycle ``a`` applies to every verdict from cycle ``a + 2`` on, and the verdict
+on a window comes four or more cycles after the result of its last copy. The
+sole copy of a window whose result came in cycle ``a - 3`` or earlier is
+therefore used when nothing delays its verdict, and a later one is run again.
 
 An engine with two partners or two lone strikes is retired when at least
 three enabled engines that are not retired remain, so with two engines
 nothing is retired. At most one engine is retired per window. A retirement
 removes the engine from every partner set. Retirement state is kept until a
 core reset. The checker withdraws the pending copies of a retired engine, and
-the scheduler relaunches a window that is left with no copy. The flags of a
-final result are its own flags ORed with the flags carried from its A
-neighbours (overflow, not decoded and mismatch), and its masks are zero when it
-is not decoded. A window run on three copies is flagged both duplicated and
+the scheduler relaunches a window that is left with no copy or sent back. The
+flags of a final result are its own flags ORed with the flags carried from its
+A neighbours (overflow, not decoded and mismatch), and its masks are zero when
+it is not decoded. A window run on three copies is flagged both duplicated and
 voted.
 
 Scaled test rates
