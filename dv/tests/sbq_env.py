@@ -431,6 +431,8 @@ class Scoreboard:
         self.full_limit = False
         self.allow_not_decoded = False
         self.allow_lost = False
+        # sections that must not carry their own not-decoded flag
+        self.require_decoded = ()
         # flags an A window passes to the B or F sections that take its
         # crossing masks
         self.carry = FLAG_OVERFLOW | FLAG_NOT_DECODED | FLAG_MISMATCH
@@ -551,6 +553,16 @@ class Scoreboard:
         for n, win in enumerate(windows):
             if win.kind == KIND_A:
                 self.a_flags[(run.number, win.basis, win.k)] = seen_flags[n]
+
+        # A window named in require_decoded ("A_2Z") must not be released
+        # not decoded by itself, whatever its limit.
+        for n, win in enumerate(windows):
+            carried = self._carried(run, win) & FLAG_NOT_DECODED
+            if win.name in self.require_decoded and not carried and \
+                    seen_flags[n] & FLAG_NOT_DECODED:
+                bench.fail(f"{ec.name} section {n} ({win.name}): released "
+                           f"not decoded (flags {seen_flags[n]:06b}, limit "
+                           f"{limits[n]}), which this test does not allow")
 
         # A window whose only copy belonged to an engine retired before the
         # verdict is released not decoded at its full limit, where allowed.

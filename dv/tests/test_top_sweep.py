@@ -9,8 +9,9 @@ from pathlib import Path
 import cocotb
 import pytest
 from cocotb.handle import Force, Release
-from cocotb.triggers import FallingEdge, RisingEdge, ValueChange
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, ValueChange
 from cocotb.utils import get_sim_time
+from cocotb_tools.runner import get_results
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
@@ -19,10 +20,12 @@ import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
     CLOCK_PS, COUNTERS, STATUS_BIT, Bench, base_seed, generate,
     run_experiments, scaled_cfg)
-from model.constants import ABORT_CYCLES  # noqa: E402
+from model.constants import (  # noqa: E402
+    ABORT_CYCLES, BASIS_Z, KIND_A, KIND_F, TAIL)
 from model.experiment import XCfg  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
+from model.structs import Types  # noqa: E402
 from test_top import StuckTolerance  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
@@ -73,6 +76,8 @@ class EnginePorts:
     presents it, with idle_o held low so that the engine looks busy, and is
     presented unchanged when the test lets it go. This makes a copy finish
     later than its partners, which identical engines never do on their own.
+    The descriptor of every dispatch is kept in `words`, as (cycle, fields)
+    per engine.
     """
 
     def __init__(self, bench, dut, engines, stuck_bit):
@@ -81,6 +86,8 @@ class EnginePorts:
         self.engines = [dut.g_engine[e].u_engine for e in range(engines)]
         self.stuck_bit = stuck_bit
         self.dispatches = [[] for _ in range(engines)]
+        self.words = [[] for _ in range(engines)]
+        self.dispatch_t = Types(bench.cfg)["dispatch_t"]
         self.results = [[] for _ in range(engines)]
         self.natural = [[] for _ in range(engines)]
         self.groups = {}
@@ -111,6 +118,23 @@ class EnginePorts:
             return None, 0
         return before[-1], self.groups[before[-1]]
 
+    def copies(self, after=None):
+        """Dispatches after cycle `after`, one per window and dispatch cycle,
+        in dispatch order: the cycle, the descriptor fields of the first
+        copy and the engines of every copy. Copies of one window carry one
+        descriptor and start in one cycle, so a window run again later is a
+        dispatch of its own."""
+        out = {}
+        for e in range(len(self.engines)):
+            for k, f in self.words[e]:
+                if after is not None and k <= after:
+                    continue
+                key = (k, f["kind"], f["basis"], f["win"])
+                entry = out.setdefault(key, {"cycle": k, "fields": f,
+                                             "engines": []})
+                entry["engines"].append(e)
+        return [out[key] for key in sorted(out)]
+
     def last_dispatch(self, engine):
         return self.dispatches[engine][-1] if self.dispatches[engine] \
             else None
@@ -125,6 +149,10 @@ class EnginePorts:
                 self.groups[k] = self.groups.get(k, 0) | (1 << e)
                 self.bench.log.debug("engine %d dispatched in cycle %d", e,
                                      k)
+                await ReadOnly()
+                word = self.engines[e].dispatch_i.value
+                self.words[e].append(
+                    (k, self.dispatch_t.unpack(int(word), nested=False)))
 
     async def _result(self, e):
         eng = self.engines[e]
@@ -678,11 +706,11 @@ async def test_retire_sole_copy(dut):
     window while the other enabled engines run the other basis' A window
     on two copies, at d = 5 on the D_MAX = 5 builds with three engines
     enabled. The window is left with no copy and must be launched again
-    with its own deadline, so its record is complete and on L. On the seed
-    of the engine sweep A_2 Z is a short window whose result comes in the
-    14th cycle after its dispatch, and the retirement is written so that
-    its access completes in the 10th, where the request meets that
-    result."""
+    with its own deadline on an engine of the pair once it is free, so its
+    record is decoded, equal to the model and on L. On the seed of the
+    engine sweep A_2 Z is a short window whose result comes in the 14th
+    cycle after its dispatch, and the retirement is written so that its
+    access completes in the 10th."""
     await retire_sole_copy(dut, "test_retire_sole_copy", lead=4)
 
 
@@ -691,11 +719,12 @@ async def test_retire_sole_copy(dut):
 async def test_retire_sole_copy_lead(dut, lead):
     """The sole-copy retirement of test_retire_sole_copy with its access
     completing `lead` cycles before the result of the only copy (after it
-    when negative). At every offset the window must get one final result
-    and its record must be complete and on L. A result taken before the
-    retirement is not usable once the retirement reaches the verdict, and
-    the window is then released not decoded at its full limit. A result
-    that meets the retirement is refused and the window runs again."""
+    when negative). At every offset the window is decoded, equal to the
+    model, and its record is on L. Up to two cycles after the result the
+    retirement comes before the copy is used, so the window runs again on
+    a free engine before its original deadline, with the limit that its
+    section carries. Three cycles after the result the copy may already
+    have been used."""
     await retire_sole_copy(dut, f"test_retire_sole_copy_lead/lead={lead}",
                            lead)
 
@@ -707,8 +736,9 @@ async def test_retire_sole_copy_dispatch(dut, offset):
     after the dispatch of the only copy (before it when negative). The
     engine is the one that gets that copy when nothing is retired. A copy
     dispatched to an engine whose retirement is under way is withdrawn and
-    the window runs again, and a window dispatched after the retirement
-    avoids the engine. Either way its record is complete and on L."""
+    the window runs again on another engine, and a window dispatched after
+    the retirement avoids the engine. Either way it is decoded, equal to
+    the model, and its record is on L."""
     await retire_sole_copy(
         dut, f"test_retire_sole_copy_dispatch/offset={offset}",
         dispatch_offset=offset)
@@ -718,12 +748,12 @@ async def retire_sole_copy(dut, name, lead=None, dispatch_offset=None):
     enabled = (0, 1, 2)
     bench, ports, xcfg = await in_flight_start(
         dut, name, 21, enabled=enabled, epochs=5, latency_scale=1)
-    bench.sb.allow_not_decoded = True
-    bench.sb.allow_lost = True
     flight = InFlight(bench, ports, victim=None)
     while sum(e.kind == "epoch" for e in bench.events) < 3:
         await bench.run_cycles(8)
     close = [e for e in bench.events if e.kind == "epoch"][-1].close
+    sole = f"A_{close.epoch}Z"
+    bench.sb.require_decoded = {sole}
 
     # the access completes two cycles after it starts
     if dispatch_offset is None:
@@ -773,10 +803,60 @@ async def retire_sole_copy(dut, name, lead=None, dispatch_offset=None):
         bench.fail(f"engine {victim} dispatched in cycles {late} after its "
                    f"retirement in cycle {retired_at}")
     bench.log.info("dispatches after A_k Z %s", again[:6])
+
+    # the window of the sole copy, and where it ran again
+    first = [c for c in ports.copies() if c["cycle"] == single]
+    if len(first) != 1 or first[0]["fields"]["kind"] != KIND_A or \
+            first[0]["fields"]["basis"] != BASIS_Z:
+        bench.fail(f"stimulus: dispatch of cycle {single} is not A_k Z "
+                   f"alone: {first}")
+    key = [first[0]["fields"][f] for f in ("kind", "basis", "win")]
+    reruns = [c for c in ports.copies(after=single)
+              if [c["fields"][f] for f in ("kind", "basis", "win")] == key
+              and c["cycle"] < close.release]
+    section = None
     for ec, rec, _ in bench.sb.checked:
         if ec is close:
-            bench.log.info("%s: A_k Z flags %s", ec.name,
-                           f"{rec.sections[3].flags:06b}")
+            section = rec.sections[3]
+    if section is None:
+        bench.fail(f"no record checked for {close.name}")
+    budget = xcfg.budget
+    deadline = close.release - TAIL - budget
+    bench.log.info("%s: %s flags %s limit %d, run again %s", close.name,
+                   sole, f"{section.flags:06b}", section.limit,
+                   [(c["cycle"], c["engines"], c["fields"]["limit"])
+                    for c in reruns])
+    if section.flags & FLAG_NOT_DECODED:
+        bench.fail(f"{sole} released not decoded after the retirement of "
+                   f"engine {victim}")
+    if dispatch_offset is None:
+        needed = lead >= -SOLE_RACE
+    else:
+        needed = victim in first[0]["engines"]
+    if needed and not reruns:
+        bench.fail(f"{sole} was not run again after the retirement of "
+                   f"engine {victim} in cycle {retired_at}, which met its "
+                   f"only copy (result {lead} cycles after it)"
+                   if dispatch_offset is None else
+                   f"{sole} was not run again after its copy on engine "
+                   f"{victim} was withdrawn")
+    if reruns:
+        last = reruns[-1]
+        if victim in last["engines"]:
+            bench.fail(f"{sole} run again in cycle {last['cycle']} on the "
+                       f"retired engine {victim}")
+        if last["cycle"] >= deadline:
+            bench.fail(f"{sole} run again in cycle {last['cycle']}, at or "
+                       f"after its deadline {deadline}")
+        if last["fields"]["limit"] != section.limit:
+            bench.fail(f"{sole} ran again with limit "
+                       f"{last['fields']['limit']}, its section carries "
+                       f"{section.limit}")
+        room = deadline - last["cycle"]
+        if room > budget + SOLE_LIMIT_SLACK and section.limit != budget:
+            bench.fail(f"{sole} ran again in cycle {last['cycle']}, "
+                       f"{room} cycles before its deadline, with limit "
+                       f"{section.limit} instead of BUDGET {budget}")
     await bench.check_counters()
 
 
@@ -786,9 +866,127 @@ SOLE_DISPATCH = 36
 SOLE_ENGINE = 1
 SOLE_RESULT = 14
 
+# A retirement that meets the result of the only copy from this many cycles
+# before to this many after it must not leave the window without a result.
+SOLE_RACE = 2
+
+# Cycles between a dispatch on the engine ports and the cycle from which
+# the scheduler counts the limit, allowed either way
+SOLE_LIMIT_SLACK = 8
+
 # The register, the checker and the scheduler each take one cycle, so an
 # engine can still be dispatched three cycles after the retirement access.
 RETIRE_DISPATCH = 3
+
+
+# =============================================================================
+# Pairing across epochs
+# =============================================================================
+
+def pairing_engines(count):
+    """Enabled engines of a pairing run: all of them, or on a larger build
+    engines 0, 1 and the last, so that the enabled set has a hole."""
+    if count == ENGINES:
+        return tuple(range(ENGINES))
+    return tuple(range(count - 1)) + (ENGINES - 1,)
+
+
+def epoch_dispatches(bench, ports):
+    """Dispatches of each epoch of the run: those from the close of the
+    epoch to the next close, which at the scaled rate hold the A windows
+    of the epoch and the B windows released with them."""
+    closes = [e.close.t_close for e in bench.events if e.kind == "epoch"]
+    per_epoch = [[] for _ in closes]
+    for copy in ports.copies():
+        n = sum(t <= copy["cycle"] for t in closes) - 1
+        if n < 0:
+            bench.fail(f"dispatch in cycle {copy['cycle']} before the first "
+                       "epoch close")
+        per_epoch[n].append(copy)
+    return per_epoch
+
+
+def copy_name(copy):
+    fields = copy["fields"]
+    return f"{'ABF?'[fields['kind']]}{'XZ'[fields['basis']]}"
+
+
+async def pairing_run(dut, name, count):
+    bench = await new_bench(dut, name, 51)
+    enabled = pairing_engines(count)
+    d = 5 if D_MAX >= 5 else 3
+    xcfg = scaled_cfg(d)
+    exp = generate(d, PAIRING_EPOCHS * xcfg.period + 3, 0.005,
+                   seed=bench.seed)
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    await bench.write("ENG_EN", sum(1 << e for e in enabled))
+    ports = EnginePorts(bench, dut, ENGINES, stuck_bit_of(bench))
+    ports.start()
+    bench.send_experiment(exp, xcfg)
+    await bench.drain()
+    ports.stop()
+    await bench.check_counters()
+
+    # copies of every window of the epochs before the final one
+    per_epoch = epoch_dispatches(bench, ports)[:-1]
+    if len(per_epoch) < PAIRING_EPOCHS:
+        bench.fail(f"stimulus: {len(per_epoch)} epochs before the final "
+                   f"one, expected {PAIRING_EPOCHS}")
+    flags = {}
+    for ec, rec, _ in bench.sb.checked:
+        for sec in rec.sections:
+            flags[(ec.epoch, sec.kind, sec.basis)] = sec.flags
+    met = []
+    for n, copies in enumerate(per_epoch):
+        partners = {e: set() for e in enabled}
+        for copy in copies:
+            engines = copy["engines"]
+            stray = [e for e in engines if e not in enabled]
+            if stray:
+                bench.fail(f"epoch {n}: disabled engines {stray} dispatched "
+                           f"in cycle {copy['cycle']}")
+            key = (n, copy["fields"]["kind"], copy["fields"]["basis"])
+            copied = flags.get(key, 0) & (FLAG_DUPLICATED | FLAG_VOTED)
+            if bool(copied) != (len(engines) > 1):
+                bench.fail(f"epoch {n}: {copy_name(copy)} dispatched in "
+                           f"cycle {copy['cycle']} to engines {engines}, "
+                           f"section flags {flags.get(key, 0):06b}")
+            for e in engines:
+                partners[e] |= set(engines) - {e}
+        met.append(partners)
+        bench.log.info("epoch %d: %s", n, ", ".join(
+            f"{copy_name(c)} {c['engines']}" for c in copies))
+
+    # every engine meets two partners in any two consecutive epochs
+    short = []
+    for n in range(len(met) - 1):
+        for e in enabled:
+            seen = met[n][e] | met[n + 1][e]
+            if len(seen) < 2:
+                short.append(f"epochs {n} and {n + 1}: engine {e} met "
+                             f"{sorted(seen)}")
+    if short:
+        bench.fail(f"with {count} enabled engines {enabled}, an engine "
+                   f"met fewer than two partners in two consecutive "
+                   f"epochs: " + "; ".join(short))
+
+
+@cocotb.test()
+@cocotb.parametrize(count=[n for n in (3, 4) if n <= ENGINES])
+async def test_pairing_epochs(dut, count):
+    """d = 5 at the scaled rate and 0.5 % noise over eight epochs, with
+    `count` engines enabled (all of them, or engines 0, 1 and the last on a
+    larger build). The copies of every window are taken from the dispatch
+    ports and checked against the duplicated and voted flags of its
+    section. With three or more enabled engines every engine must run
+    copies with at least two different partners within every two
+    consecutive epochs."""
+    await pairing_run(dut, f"test_pairing_epochs/count={count}", count)
+
+
+# Epochs of the pairing run before the final one
+PAIRING_EPOCHS = 8
 
 
 # =============================================================================
@@ -847,7 +1045,10 @@ SWEEP_TESTS = {
     "sweep_e3": (5, 3, ["test_retire_in_flight_strikes",
                         "test_retire_in_flight_software",
                         "test_engine_sweep",
-                        "test_engine_sweep_voted_flags"] + SOLE_COPY_TESTS),
+                        "test_engine_sweep_voted_flags",
+                        "test_pairing_epochs/count=3"] + SOLE_COPY_TESTS),
+    "sweep_e4": (5, 4, ["test_pairing_epochs/count=3",
+                        "test_pairing_epochs/count=4"]),
     "sweep_dmax17": (17, 4, ["test_d17_end_to_end", "test_below_dmax17"]),
     "sweep_e5": (5, 5, ["test_engine_sweep",
                         "test_retire_in_flight_strikes"]),
@@ -879,13 +1080,17 @@ def run_build(build, tests=None):
     # the control file goes first, because the runner takes the language
     # of the top level from the last source
     sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
-    sbq_runner.run(
+    results = sbq_runner.run(
         "sbq_top", sources, "test_top_sweep",
         sbq_runner.top_build(d_max, engines),
         parameters={"DMax": d_max, "NumEngines": engines},
         testcase=tests, seed=base_seed(1),
         extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
                    "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
+    # a name that matches no test runs nothing, which must not pass
+    ran, _ = get_results(results)
+    assert ran == len(tests), \
+        f"{ran} of the {len(tests)} tests {tests} ran on build {build}"
 
 
 def group(build):
@@ -901,6 +1106,11 @@ CI_TESTS = ["test_engine_sweep"]
 @group("sweep_e3")
 def test_top_sweep_e3():
     run_build("sweep_e3")
+
+
+@group("sweep_e4")
+def test_top_sweep_e4():
+    run_build("sweep_e4")
 
 
 @group("sweep_dmax17")
