@@ -372,6 +372,7 @@ class CmtSink:
         self.record = None
         self.pending = None        # beat presented and not yet transferred
         self.strobes = []
+        self.last_low = None       # last cycle driven with tready low
 
     def active(self):
         return self.record is not None or self.pending is not None
@@ -392,6 +393,8 @@ class CmtSink:
             ready = 0
         elif self.ready_prob < 1.0 and self.rng.random() >= self.ready_prob:
             ready = 0
+        if not ready:
+            self.last_low = k
         if ready != self.tready:
             self.tready = ready
             self.bench.dut.m_axis_cmt_tready.value = ready
@@ -433,6 +436,9 @@ class Scoreboard:
         self.allow_lost = False
         # sections that must not carry their own not-decoded flag
         self.require_decoded = ()
+        # a record after its release cycle only behind a stalled sink
+        self.late_needs_stall = False
+        self.chain_start = None
         # flags an A window passes to the B or F sections that take its
         # crossing masks
         self.carry = FLAG_OVERFLOW | FLAG_NOT_DECODED | FLAG_MISMATCH
@@ -510,6 +516,19 @@ class Scoreboard:
             bench.fail(f"{item.ec.name}: record presented in cycle {k}, "
                        f"not in its release cycle {item.release} although "
                        f"the stream was free from cycle {self.bus_free + 1}")
+        elif k > item.release and self.late_needs_stall:
+            # The records ahead, presented from chain_start on, may hold
+            # the stream past this release only because the sink stalled.
+            low = bench.sink.last_low
+            if self.chain_start is None or low is None or \
+                    low < self.chain_start:
+                bench.fail(f"{item.ec.name}: record presented in cycle {k}, "
+                           f"not in its release cycle {item.release}, behind "
+                           f"records presented from cycle "
+                           f"{self.chain_start} with tready high throughout "
+                           f"(last low in cycle {low})")
+        if k <= item.release:
+            self.chain_start = k
         return item
 
     def complete(self, item, obs):
@@ -748,6 +767,7 @@ class Scoreboard:
         self.queue = []
         self.unstrobed = []
         self.bus_free = k
+        self.chain_start = None
 
 
 # =============================================================================
