@@ -1061,6 +1061,12 @@ SWEEP_TESTS = {
                         "test_retire_sole_copy",
                         "test_engine_sweep_voted_flags"]),
 }
+
+# Tests that fail on the current RTL, with their known issues. They run in a
+# pytest function of their own per build, marked as an expected failure, so
+# that the other tests of the build must still pass.
+KNOWN_ISSUES = {}
+
 LONG = bool(os.environ.get("SBQ_LONG"))
 long_run = pytest.mark.skipif(
     not LONG, reason="long run outside CI, set SBQ_LONG (make top-sweep)")
@@ -1068,9 +1074,12 @@ long_run = pytest.mark.skipif(
 FORCE_VLT = sbq_runner.TB / "sbq_top_force.vlt"
 
 
-def run_build(build, tests=None):
+def run_build(build, tests=None, known=False):
     d_max, engines, default = SWEEP_TESTS[build]
-    tests = tests or default
+    tests = [t for t in tests or default if (t in KNOWN_ISSUES) == known]
+    if not tests:
+        pytest.skip(f"no {'known' if known else 'other'} failures on this "
+                    "build")
     wanted = os.environ.get("SBQ_TESTCASE")
     if wanted:
         names = wanted.split(",")
@@ -1138,3 +1147,13 @@ def test_top_sweep_e7():
 @group("sweep_e8")
 def test_top_sweep_e8():
     run_build("sweep_e8", None if LONG else CI_TESTS)
+
+
+@pytest.mark.parametrize("build", [
+    pytest.param(build, marks=[group(build), pytest.mark.xfail(
+        strict=False, reason="; ".join(
+            f"{t}: {KNOWN_ISSUES[t]}" for t in tests if t in KNOWN_ISSUES))])
+    for build, (_, _, tests) in SWEEP_TESTS.items()
+    if any(t in KNOWN_ISSUES for t in tests)])
+def test_top_sweep_known(build):
+    run_build(build, known=True)
