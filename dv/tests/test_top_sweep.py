@@ -21,7 +21,7 @@ from sbq_env import (  # noqa: E402
     CLOCK_PS, COUNTERS, STATUS_BIT, Bench, base_seed, generate,
     run_experiments, scaled_cfg)
 from model.constants import (  # noqa: E402
-    ABORT_CYCLES, BASIS_Z, KIND_A, KIND_F, TAIL)
+    ABORT_CYCLES, BASIS_Z, KIND_A, TAIL)
 from model.experiment import XCfg  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
@@ -867,8 +867,8 @@ SOLE_DISPATCH = 36
 SOLE_ENGINE = 1
 SOLE_RESULT = 14
 
-# A retirement that meets the result of the only copy from this many cycles
-# before to this many after it must not leave the window without a result.
+# A retirement access that completes up to this many cycles after the result
+# of the only copy still reaches the verdict, so the window runs again.
 SOLE_RACE = 2
 
 # Cycles between a dispatch on the engine ports and the cycle from which
@@ -1065,7 +1065,13 @@ SWEEP_TESTS = {
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own per build, marked as an expected failure, so
 # that the other tests of the build must still pass.
-KNOWN_ISSUES = {}
+PAIRING_THREE = ("with three enabled engines the A-window offset moves by one "
+                 "engine per epoch, so two engines meet a single partner in "
+                 "some pairs of consecutive epochs (two partners within three "
+                 "epochs only)")
+KNOWN_ISSUES = {
+    "test_pairing_epochs/count=3": PAIRING_THREE,
+}
 
 LONG = bool(os.environ.get("SBQ_LONG"))
 long_run = pytest.mark.skipif(
