@@ -372,6 +372,7 @@ class CmtSink:
         self.record = None
         self.pending = None        # beat presented and not yet transferred
         self.strobes = []
+        self.last_low = None       # last cycle driven with tready low
 
     def active(self):
         return self.record is not None or self.pending is not None
@@ -392,6 +393,8 @@ class CmtSink:
             ready = 0
         elif self.ready_prob < 1.0 and self.rng.random() >= self.ready_prob:
             ready = 0
+        if not ready:
+            self.last_low = k
         if ready != self.tready:
             self.tready = ready
             self.bench.dut.m_axis_cmt_tready.value = ready
@@ -431,6 +434,11 @@ class Scoreboard:
         self.full_limit = False
         self.allow_not_decoded = False
         self.allow_lost = False
+        # sections that must not carry their own not-decoded flag
+        self.require_decoded = ()
+        # a record after its release cycle only behind a stalled sink
+        self.late_needs_stall = False
+        self.chain_start = None
         # flags an A window passes to the B or F sections that take its
         # crossing masks
         self.carry = FLAG_OVERFLOW | FLAG_NOT_DECODED | FLAG_MISMATCH
@@ -508,6 +516,19 @@ class Scoreboard:
             bench.fail(f"{item.ec.name}: record presented in cycle {k}, "
                        f"not in its release cycle {item.release} although "
                        f"the stream was free from cycle {self.bus_free + 1}")
+        elif k > item.release and self.late_needs_stall:
+            # The records ahead, presented from chain_start on, may hold
+            # the stream past this release only because the sink stalled.
+            low = bench.sink.last_low
+            if self.chain_start is None or low is None or \
+                    low < self.chain_start:
+                bench.fail(f"{item.ec.name}: record presented in cycle {k}, "
+                           f"not in its release cycle {item.release}, behind "
+                           f"records presented from cycle "
+                           f"{self.chain_start} with tready high throughout "
+                           f"(last low in cycle {low})")
+        if k <= item.release:
+            self.chain_start = k
         return item
 
     def complete(self, item, obs):
@@ -551,6 +572,16 @@ class Scoreboard:
         for n, win in enumerate(windows):
             if win.kind == KIND_A:
                 self.a_flags[(run.number, win.basis, win.k)] = seen_flags[n]
+
+        # A window named in require_decoded ("A_2Z") must not be released
+        # not decoded by itself, whatever its limit.
+        for n, win in enumerate(windows):
+            carried = self._carried(run, win) & FLAG_NOT_DECODED
+            if win.name in self.require_decoded and not carried and \
+                    seen_flags[n] & FLAG_NOT_DECODED:
+                bench.fail(f"{ec.name} section {n} ({win.name}): released "
+                           f"not decoded (flags {seen_flags[n]:06b}, limit "
+                           f"{limits[n]}), which this test does not allow")
 
         # A window whose only copy belonged to an engine retired before the
         # verdict is released not decoded at its full limit, where allowed.
@@ -736,6 +767,7 @@ class Scoreboard:
         self.queue = []
         self.unstrobed = []
         self.bus_free = k
+        self.chain_start = None
 
 
 # =============================================================================
