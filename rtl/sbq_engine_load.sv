@@ -194,8 +194,25 @@ module sbq_engine_load #(
     end
   end
 
-  assign load_valid_o   = load_valid;
-  assign load_vtx_o     = load_vtx;
+  // Merged vertices are registered, which keeps the mask search apart from
+  // the table writes behind it. The closing beat never carries a vertex, so
+  // the last vertex still leaves together with the end. An abort drops a
+  // vertex held here.
+  logic load_valid_q;
+  vtx_t load_vtx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q <= 1'b0;
+      load_vtx_q   <= '0;
+    end else begin
+      load_valid_q <= load_valid;
+      if (load_valid) load_vtx_q <= load_vtx;
+    end
+  end
+
+  assign load_valid_o   = load_valid_q && load_i;
+  assign load_vtx_o     = load_vtx_q;
   assign load_end_o     = load_end;
   assign stream_taken_o = take_head && !head.last;
 
@@ -274,6 +291,9 @@ module sbq_engine_load #(
   // the merge takes a mask position only after its row count
   merge_after_count :
   assert property (@(posedge clk_i) take_art |-> pop_done && !count_i);
+
+  end_without_vertex :
+  assert property (@(posedge clk_i) load_end |-> !load_valid);
 `endif
 
 endmodule
