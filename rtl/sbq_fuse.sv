@@ -191,6 +191,7 @@ module sbq_fuse #(
 
   update_t                          update_q;
   update_t                          update_prev_q;
+  update_t                          update_old_q;
   update_t                          update_d;
 
   logic       [          Ports-1:0] issue_valid;
@@ -198,8 +199,11 @@ module sbq_fuse #(
   logic                             issue_side    [    Ports];
   addr_t                            issue_addr    [    Ports];
   read_t                            read_q        [    Ports];
+  read_t                            land_q        [    Ports];
   link_word_t                       link_rdata    [    Ports];
   root_word_t                       root_rdata    [    Ports];
+  link_word_t                       link_q        [    Ports];
+  root_word_t                       root_q        [    Ports];
   addr_t                            land_parent   [    Ports];
   side_t                            land_side     [    Ports];
 
@@ -306,14 +310,31 @@ module sbq_fuse #(
   logic  [Sides-1:0] pick_rotated [Ports];
   logic  [Sides-1:0] issue_hit    [Ports];
   addr_t             want_addr    [Sides];
+  logic  [Sides-1:0] land_link;
+  logic  [Ports-1:0] port_link;
+
+  // A landing on a link follows it in the same cycle. A vertex that is not a
+  // root never becomes one again, so the table updates do not touch it.
+  always_comb begin
+    land_link = '0;
+    for (int p = 0; p < Ports; p++) begin
+      port_link[p] = land_q[p].valid && link_q[p].tag == tag_i && !link_q[p].is_self;
+      if (port_link[p]) land_link[2*land_q[p].job+32'(land_q[p].side)] = 1'b1;
+    end
+  end
 
   always_comb begin
     for (int j = 0; j < Jobs; j++) begin
       for (int k = 0; k < 2; k++) begin
         want[2*j+k] = job_valid_q[j] && (side_q[j][k].state == SideRead ||
-            (side_q[j][k].state == SideHave && !side_q[j][k].root));
+            (side_q[j][k].state == SideHave && !side_q[j][k].root) || land_link[2*j+k]);
         want_addr[2*j+k] = (side_q[j][k].state == SideRead) ? side_q[j][k].addr :
             side_q[j][k].parent_addr;
+        for (int p = 0; p < Ports; p++) begin
+          if (port_link[p] && land_q[p].job == JobW'(j) && land_q[p].side == 1'(k)) begin
+            want_addr[2*j+k] = land_parent[p];
+          end
+        end
       end
     end
   end
@@ -373,31 +394,46 @@ module sbq_fuse #(
         .wdata_i(root_wdata)
     );
 
-    assign land_parent[p] = link_rdata[p].parent;
+    // The read data cross the macro array, so they are registered before
+    // any compare or forwarding uses them.
+    always_ff @(posedge clk_i) begin
+      link_q[p] <= link_rdata[p];
+      root_q[p] <= root_rdata[p];
+    end
 
-    // The read missed the update written in its own cycle (update_prev_q) and
-    // the one being written now (update_q), so both are applied here.
+    assign land_parent[p] = link_q[p].parent;
+
+    // The read missed the update written in its own cycle (update_old_q), the
+    // one written while its data were registered (update_prev_q) and the one
+    // being written now (update_q), so all three are applied here, oldest
+    // first.
     always_comb begin
       side_t side;
-      side = side_q[read_q[p].job][read_q[p].side];
+      side = side_q[land_q[p].job][land_q[p].side];
       side.state = SideHave;
       side.root = 1'b1;
-      if (link_rdata[p].tag == tag_i && !link_rdata[p].is_self) begin
+      if (link_q[p].tag == tag_i && !link_q[p].is_self) begin
         side.root = 1'b0;
       end
       side.parent_addr = land_parent[p];
-      side.data = (root_rdata[p].tag == tag_i) ? root_rdata[p].data : RootReset;
+      side.data = (root_q[p].tag == tag_i) ? root_q[p].data : RootReset;
+      side = side_snoop(side, update_old_q);
       side = side_snoop(side, update_prev_q);
       land_side[p] = side_snoop(side, update_q);
     end
 
+    // a clear drops the reads still in flight
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         read_q[p] <= '0;
+        land_q[p] <= '0;
       end else begin
         read_q[p].valid <= issue_valid[p];
         read_q[p].job   <= issue_job[p];
         read_q[p].side  <= issue_side[p];
+        land_q[p].valid <= read_q[p].valid && !clear_i;
+        land_q[p].job   <= read_q[p].job;
+        land_q[p].side  <= read_q[p].side;
       end
     end
   end
@@ -413,26 +449,26 @@ module sbq_fuse #(
       end
     end
 
-    // chase one link further on issue
-    for (int j = 0; j < Jobs; j++) begin
-      for (int k = 0; k < 2; k++) begin
-        if (issue_valid[0] && issue_hit[0][2*j+k] || issue_valid[1] && issue_hit[1][2*j+k]) begin
-          if (side_q[j][k].state == SideHave) begin
-            side_d[j][k].addr = side_q[j][k].parent_addr;
-            side_d[j][k].hops = hop_inc(side_q[j][k].hops);
-          end
-          side_d[j][k].state = SideWait;
-        end
-      end
-    end
-
     // a landing keeps the start address, which is fixed at the take
     for (int j = 0; j < Jobs; j++) begin
       for (int k = 0; k < 2; k++) begin
         for (int p = 0; p < Ports; p++) begin
-          if (read_q[p].valid && read_q[p].job == JobW'(j) && read_q[p].side == 1'(k)) begin
+          if (land_q[p].valid && land_q[p].job == JobW'(j) && land_q[p].side == 1'(k)) begin
             side_d[j][k] = side_keep_start(side_d[j][k].start_addr, land_side[p]);
           end
+        end
+      end
+    end
+
+    // chase one link further on issue, also straight from a landing
+    for (int j = 0; j < Jobs; j++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (issue_valid[0] && issue_hit[0][2*j+k] || issue_valid[1] && issue_hit[1][2*j+k]) begin
+          if (side_d[j][k].state == SideHave) begin
+            side_d[j][k].addr = side_d[j][k].parent_addr;
+            side_d[j][k].hops = hop_inc(side_d[j][k].hops);
+          end
+          side_d[j][k].state = SideWait;
         end
       end
     end
@@ -569,12 +605,15 @@ module sbq_fuse #(
     if (!rst_ni) begin
       update_q      <= '0;
       update_prev_q <= '0;
+      update_old_q  <= '0;
     end else if (clear_i) begin
       update_q      <= '0;
       update_prev_q <= '0;
+      update_old_q  <= '0;
     end else begin
       update_q      <= update_d;
       update_prev_q <= update_q;
+      update_old_q  <= update_prev_q;
     end
   end
 
@@ -769,7 +808,7 @@ module sbq_fuse #(
 
   landing_on_waiting_side :
   assert property (@(posedge clk_i)
-      read_q[0].valid |-> side_q[read_q[0].job][read_q[0].side].state == SideWait);
+      land_q[0].valid |-> side_q[land_q[0].job][land_q[0].side].state == SideWait);
 
   scrub_when_idle :
   assert property (@(posedge clk_i) scrub_valid_i |-> fuse_idle_o);

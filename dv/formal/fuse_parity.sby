@@ -7,9 +7,9 @@
 # at most once before the first fusion or find of the window, held requests
 # stable until taken, and clears at any time outside a scrub.
 #
-# Bounded, depth 14 with four vertices and depth 13 with two: reset, the
+# Bounded, depth 15 with four vertices and depth 13 with two: reset, the
 # scrub, loads and the first answers. With four vertices a find of a merged
-# pair is answered at step 12 and a find of four merged vertices at step 13,
+# pair is answered at step 13 and a find of four merged vertices at step 14,
 # while a find of a pair of two defects lies beyond the bound. With two
 # vertices the shorter scrub brings that case into the bound. Yices took
 # over five minutes for step 13 with four vertices and over 200 s for the
@@ -23,7 +23,7 @@ cover_pair
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 15
 bmc_pair: mode bmc
 bmc_pair: depth 13
 cover: mode cover
