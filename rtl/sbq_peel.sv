@@ -96,6 +96,14 @@ module sbq_peel #(
     logic       far_leaf;
   } pend_t;
 
+  // neighbour of a far end in one direction, for the next edge of a chain
+  typedef struct packed {
+    logic exists;
+    vtx_t vtx;
+    logic boundary;
+    idx_t index;
+  } cand_t;
+
   typedef enum logic [1:0] {
     PhBuild = 2'd0,
     PhWalk  = 2'd1,
@@ -103,6 +111,7 @@ module sbq_peel #(
   } phase_e;
 
   localparam int unsigned StateW = $bits(state_word_t);
+  localparam int unsigned Dirs = 6;
 
   // Vertices alternate between two banks by the parity of layer + row, so
   // the two ends of every edge sit in different banks.
@@ -127,16 +136,22 @@ module sbq_peel #(
 
   // state banks
   logic        [      1:0] bank_re;
-  idx_t                    bank_raddr       [2];
-  state_word_t             bank_rdata       [2];
+  idx_t                    bank_raddr         [   2];
+  state_word_t             bank_rdata         [   2];
   logic        [      1:0] bank_we;
-  idx_t                    bank_waddr       [2];
-  state_word_t             bank_wdata       [2];
-  bank_write_t             last_write_q     [2];
-  idx_t                    bank_read_index_q[2];
-  state_t                  bank_state       [2];
+  idx_t                    bank_waddr         [   2];
+  state_word_t             bank_wdata         [   2];
+  state_word_t             bank_rdata_q       [   2];
+  bank_write_t             last_write_q       [   2];
+  bank_write_t             older_write_q      [   2];
+  idx_t                    fetch_index_q      [   2];
+  logic        [      1:0] hit_last_q;
+  logic        [      1:0] hit_older_q;
+  state_t                  bank_state         [   2];
 
   // build
+  logic                    build_fetch_q;
+  fuse_edge_t              build_fetch_edge_q;
   logic                    build_q;
   fuse_edge_t              build_edge_q;
   list_ptr_t               tree_count_q;
@@ -154,6 +169,8 @@ module sbq_peel #(
   fuse_edge_t              walk_edge;
   logic        [      2:0] walk_count;
   logic                    walk_fire;
+  logic                    walk_fetch_q;
+  fuse_edge_t              walk_fetch_edge_q;
   logic                    walk_land_q;
   fuse_edge_t              walk_land_edge_q;
   logic                    pend_push_ready;
@@ -180,10 +197,14 @@ module sbq_peel #(
   logic                    skid_pop;
 
   // peel pipeline
-  logic                    bypass_q;
-  fuse_edge_t              bypass_edge_q;
   logic                    issue;
   fuse_edge_t              issue_edge;
+  logic                    fetch_q;
+  fuse_edge_t              fetch_edge_q;
+  cand_t                   cand               [Dirs];
+  cand_t                   cand_q             [Dirs];
+  cand_t                   chain;
+  fuse_edge_t              chain_edge;
   logic                    decide_q;
   fuse_edge_t              decide_edge_q;
   state_t                  leaf_state;
@@ -191,9 +212,6 @@ module sbq_peel #(
   state_t                  far_next;
   logic                    remove;
   logic                    new_leaf;
-  logic                    nbr_exists;
-  vtx_t                    nbr_far;
-  logic                    nbr_far_boundary;
   logic                    peel_done;
   logic                    corr_valid_q;
   fuse_edge_t              corr_edge_q;
@@ -203,11 +221,10 @@ module sbq_peel #(
   // Phase
   // ===========================================================================
 
-  assign walk_done = walk_ptr_q == tree_count_q && !walk_valid && !walk_read_q && !walk_land_q &&
-      outstanding_q == '0 && !pend_valid;
+  assign walk_done = walk_ptr_q == tree_count_q && !walk_valid && !walk_read_q && !walk_fetch_q &&
+      !walk_land_q && outstanding_q == '0 && !pend_valid;
 
-  assign peel_done = leaf_rd_q == leaf_wr_q && !leaf_read_q && !skid_valid && !decide_q &&
-      !bypass_q;
+  assign peel_done = leaf_rd_q == leaf_wr_q && !leaf_read_q && !skid_valid && !fetch_q && !decide_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,7 +237,7 @@ module sbq_peel #(
       done_q <= 1'b0;
       unique case (phase_q)
         PhBuild: if (start_i) phase_q <= PhWalk;
-        PhWalk:  if (walk_done && !build_q) phase_q <= PhPeel;
+        PhWalk:  if (walk_done && !build_fetch_q && !build_q) phase_q <= PhPeel;
         default: begin
           if (peel_done) begin
             phase_q <= PhBuild;
@@ -251,32 +268,44 @@ module sbq_peel #(
         .wdata_i(bank_wdata[b])
     );
 
-    // A read misses the write of its own cycle, which is the one in
-    // last_write_q when the data lands.
+    // The read data cross the macro group, so they are registered before the
+    // tag compare and the forwarding use them.
+    always_ff @(posedge clk_i) begin
+      bank_rdata_q[b] <= bank_rdata[b];
+    end
+
+    // A read misses the writes of its own cycle and of the next one, which
+    // are in older_write_q and last_write_q when its data are used. Their
+    // address matches are found a cycle ahead.
     always_comb begin
       bank_state[b] = '0;
-      if (bank_rdata[b].tag == tag_i) begin
+      if (bank_rdata_q[b].tag == tag_i) begin
         bank_state[b] = '{
-            degree: bank_rdata[b].degree,
-            dxor: bank_rdata[b].dxor,
-            defect: bank_rdata[b].defect
+            degree: bank_rdata_q[b].degree,
+            dxor: bank_rdata_q[b].dxor,
+            defect: bank_rdata_q[b].defect
         };
       end
-      if (last_write_q[b].valid && last_write_q[b].index == bank_read_index_q[b]) begin
-        bank_state[b] = last_write_q[b].state;
-      end
+      if (hit_older_q[b]) bank_state[b] = older_write_q[b].state;
+      if (hit_last_q[b]) bank_state[b] = last_write_q[b].state;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      hit_last_q  <= '0;
+      hit_older_q <= '0;
       for (int b = 0; b < 2; b++) begin
-        bank_read_index_q[b] <= '0;
-        last_write_q[b]      <= '0;
+        fetch_index_q[b] <= '0;
+        last_write_q[b]  <= '0;
+        older_write_q[b] <= '0;
       end
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (bank_re[b]) bank_read_index_q[b] <= bank_raddr[b];
+        if (bank_re[b]) fetch_index_q[b] <= bank_raddr[b];
+        hit_older_q[b] <= last_write_q[b].valid && last_write_q[b].index == fetch_index_q[b];
+        hit_last_q[b] <= bank_we[b] && !scrub_valid_i && bank_waddr[b] == fetch_index_q[b];
+        older_write_q[b] <= last_write_q[b];
         last_write_q[b].valid <= bank_we[b] && !scrub_valid_i;
         last_write_q[b].index <= bank_waddr[b];
         last_write_q[b].state <= '{
@@ -288,40 +317,46 @@ module sbq_peel #(
     end
   end
 
-  // reads: one phase owns the ports at a time
+  // Reads: one phase owns the ports at a time. The two ends of an edge sit
+  // in different banks. A chain edge takes its far index from the
+  // neighbours found a stage ahead.
   always_comb begin
-    vtx_t read_x;
-    vtx_t read_far;
+    logic x_bank;
+    idx_t x_index;
+    idx_t far_index;
     logic use_far;
     logic active;
     unique case (phase_q)
       PhBuild: begin
-        active   = tree_valid_i && !clear_i;
-        read_x   = tree_edge_i.x;
-        read_far = tree_edge_i.far;
-        use_far  = !tree_edge_i.far_boundary;
+        active    = tree_valid_i && !clear_i;
+        x_bank    = bank_of(tree_edge_i.x);
+        x_index   = index_of(tree_edge_i.x);
+        far_index = index_of(tree_edge_i.far);
+        use_far   = !tree_edge_i.far_boundary;
       end
       PhWalk: begin
-        active   = walk_fire;
-        read_x   = walk_edge.x;
-        read_far = walk_edge.far;
-        use_far  = !walk_edge.far_boundary;
+        active    = walk_fire;
+        x_bank    = bank_of(walk_edge.x);
+        x_index   = index_of(walk_edge.x);
+        far_index = index_of(walk_edge.far);
+        use_far   = !walk_edge.far_boundary;
       end
       default: begin
-        active   = issue;
-        read_x   = issue_edge.x;
-        read_far = issue_edge.far;
+        active    = issue;
+        x_bank    = bank_of(issue_edge.x);
+        x_index   = new_leaf ? index_of(decide_edge_q.far) : index_of(skid_edge.x);
+        far_index = new_leaf ? chain.index : index_of(skid_edge.far);
         use_far  = !issue_edge.far_boundary;
       end
     endcase
     bank_re       = '0;
-    bank_raddr[0] = index_of(read_x);
-    bank_raddr[1] = index_of(read_x);
+    bank_raddr[0] = x_index;
+    bank_raddr[1] = x_index;
     if (active) begin
-      bank_re[bank_of(read_x)] = 1'b1;
+      bank_re[x_bank] = 1'b1;
       if (use_far) begin
-        bank_re[bank_of(read_far)]    = 1'b1;
-        bank_raddr[bank_of(read_far)] = index_of(read_far);
+        bank_re[!x_bank]    = 1'b1;
+        bank_raddr[!x_bank] = far_index;
       end
     end
   end
@@ -343,20 +378,26 @@ module sbq_peel #(
       .wdata_i(tree_edge_i)
   );
 
+  // both degrees are written two cycles after the tree edge arrives
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tree_count_q <= '0;
-      build_q      <= 1'b0;
-      build_edge_q <= '0;
+      tree_count_q       <= '0;
+      build_fetch_q      <= 1'b0;
+      build_fetch_edge_q <= '0;
+      build_q            <= 1'b0;
+      build_edge_q       <= '0;
     end else if (clear_i) begin
-      tree_count_q <= '0;
-      build_q      <= 1'b0;
+      tree_count_q  <= '0;
+      build_fetch_q <= 1'b0;
+      build_q       <= 1'b0;
     end else begin
-      build_q <= tree_valid_i;
+      build_fetch_q <= tree_valid_i;
+      build_q       <= build_fetch_q;
       if (tree_valid_i) begin
-        tree_count_q <= tree_count_q + ListW'(1);
-        build_edge_q <= tree_edge_i;
+        tree_count_q       <= tree_count_q + ListW'(1);
+        build_fetch_edge_q <= tree_edge_i;
       end
+      if (build_fetch_q) build_edge_q <= build_fetch_edge_q;
     end
   end
 
@@ -372,21 +413,26 @@ module sbq_peel #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_ptr_q       <= '0;
-      walk_read_q      <= 1'b0;
-      walk_land_q      <= 1'b0;
-      walk_land_edge_q <= '0;
-      outstanding_q    <= '0;
+      walk_ptr_q        <= '0;
+      walk_read_q       <= 1'b0;
+      walk_fetch_q      <= 1'b0;
+      walk_fetch_edge_q <= '0;
+      walk_land_q       <= 1'b0;
+      walk_land_edge_q  <= '0;
+      outstanding_q     <= '0;
     end else if (clear_i) begin
       walk_ptr_q    <= '0;
       walk_read_q   <= 1'b0;
+      walk_fetch_q  <= 1'b0;
       walk_land_q   <= 1'b0;
       outstanding_q <= '0;
     end else begin
       walk_read_q <= list_re;
       if (list_re) walk_ptr_q <= walk_ptr_q + ListW'(1);
-      walk_land_q <= walk_fire;
-      if (walk_fire) walk_land_edge_q <= walk_edge;
+      walk_fetch_q <= walk_fire;
+      if (walk_fire) walk_fetch_edge_q <= walk_edge;
+      walk_land_q <= walk_fetch_q;
+      if (walk_fetch_q) walk_land_edge_q <= walk_fetch_edge_q;
       outstanding_q <= outstanding_q + PendW'(walk_fire) - PendW'(pfind_rsp_valid_i);
     end
   end
@@ -412,7 +458,10 @@ module sbq_peel #(
   assign pfind_vtx_o = walk_edge.x;
   assign walk_fire = pfind_valid_o && pfind_ready_i;
 
-  // both degrees land a cycle after the lookup leaves
+  // Both degrees land two cycles after the lookup leaves, so its answer
+  // must come three cycles or more after it. The fusion unit answers a find
+  // that shares its vertex with the one ahead three cycles on at the
+  // earliest, and any other find five cycles on.
   assign pend_entry = '{
           tree: walk_land_edge_q,
           x_leaf: bank_state[bank_of(walk_land_edge_q.x)].degree == 3'd1,
@@ -515,11 +564,49 @@ module sbq_peel #(
   // Peel pipeline
   // ===========================================================================
 
-  // A vertex left with one edge goes straight back in, ahead of the queue, so
-  // a chain is peeled at one edge per two cycles.
-  assign skid_pop   = phase_q == PhPeel && !bypass_q && skid_valid;
-  assign issue      = phase_q == PhPeel && (bypass_q || skid_valid);
-  assign issue_edge = bypass_q ? bypass_edge_q : skid_edge;
+  // A vertex left with one edge goes straight back in from the decision,
+  // ahead of the queue, so a chain is peeled at one edge per two cycles.
+  assign skid_pop   = phase_q == PhPeel && !new_leaf && skid_valid;
+  assign issue      = phase_q == PhPeel && (new_leaf || skid_valid);
+  assign issue_edge = new_leaf ? chain_edge : skid_edge;
+
+  // every neighbour of the far end, while its state is read
+  for (genvar k = 0; k < Dirs; k++) begin : g_cand
+    logic cand_exists;
+    vtx_t cand_vtx;
+    logic cand_boundary;
+
+    sbq_nbr #(
+        .Cfg  (Cfg),
+        .vtx_t(vtx_t)
+    ) u_nbr (
+        .d_i           (d_i),
+        .basis_i       (basis_i),
+        .layers_i      (layers_i),
+        .lower_open_i  (lower_open_i),
+        .upper_open_i  (upper_open_i),
+        .vtx_i         (fetch_edge_q.far),
+        .dir_i         (sbq_pkg::dir_e'(k + 1)),
+        .exists_o      (cand_exists),
+        .far_o         (cand_vtx),
+        .far_boundary_o(cand_boundary),
+        // edge address outputs are not needed for a far end
+        // verilator lint_off PINCONNECTEMPTY
+        .owner_o       (),
+        .slot_o        (),
+        .time_o        (),
+        .data_r_o      (),
+        .data_c_o      ()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    assign cand[k] = '{
+            exists: cand_exists,
+            vtx: cand_vtx,
+            boundary: cand_boundary,
+            index: index_of(cand_vtx)
+        };
+  end
 
   assign leaf_state = bank_state[bank_of(decide_edge_q.x)];
   assign far_state  = bank_state[bank_of(decide_edge_q.far)];
@@ -534,51 +621,39 @@ module sbq_peel #(
 
   assign new_leaf = remove && !decide_edge_q.far_boundary && far_next.degree == 3'd1;
 
-  sbq_nbr #(
-      .Cfg  (Cfg),
-      .vtx_t(vtx_t)
-  ) u_nbr (
-      .d_i           (d_i),
-      .basis_i       (basis_i),
-      .layers_i      (layers_i),
-      .lower_open_i  (lower_open_i),
-      .upper_open_i  (upper_open_i),
-      .vtx_i         (decide_edge_q.far),
-      .dir_i         (sbq_pkg::dir_e'(far_next.dxor)),
-      .exists_o      (nbr_exists),
-      .far_o         (nbr_far),
-      .far_boundary_o(nbr_far_boundary),
-      // edge address outputs are not needed for a far end
-      // verilator lint_off PINCONNECTEMPTY
-      .owner_o       (),
-      .slot_o        (),
-      .time_o        (),
-      .data_r_o      (),
-      .data_c_o      ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
+  // the far end's remaining edge
+  always_comb begin
+    chain = cand_q[0];
+    for (int k = 0; k < Dirs; k++) begin
+      if (far_next.dxor == 3'(k + 1)) chain = cand_q[k];
+    end
+    chain_edge              = decide_edge_q;
+    chain_edge.x            = decide_edge_q.far;
+    chain_edge.dir          = sbq_pkg::dir_e'(far_next.dxor);
+    chain_edge.far          = chain.vtx;
+    chain_edge.far_boundary = chain.boundary;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fetch_q       <= 1'b0;
+      fetch_edge_q  <= '0;
       decide_q      <= 1'b0;
       decide_edge_q <= '0;
-      bypass_q      <= 1'b0;
-      bypass_edge_q <= '0;
       corr_valid_q  <= 1'b0;
       corr_edge_q   <= '0;
+      for (int k = 0; k < Dirs; k++) cand_q[k] <= '0;
     end else if (clear_i) begin
+      fetch_q      <= 1'b0;
       decide_q     <= 1'b0;
-      bypass_q     <= 1'b0;
       corr_valid_q <= 1'b0;
     end else begin
-      decide_q <= issue;
-      if (issue) decide_edge_q <= issue_edge;
-      bypass_q <= new_leaf;
-      if (new_leaf) begin
-        bypass_edge_q.x            <= decide_edge_q.far;
-        bypass_edge_q.dir          <= sbq_pkg::dir_e'(far_next.dxor);
-        bypass_edge_q.far          <= nbr_far;
-        bypass_edge_q.far_boundary <= nbr_far_boundary;
+      fetch_q  <= issue;
+      decide_q <= fetch_q;
+      if (issue) fetch_edge_q <= issue_edge;
+      if (fetch_q) begin
+        decide_edge_q <= fetch_edge_q;
+        for (int k = 0; k < Dirs; k++) cand_q[k] <= cand[k];
       end
       corr_valid_q <= remove && leaf_state.defect;
       if (remove) corr_edge_q <= decide_edge_q;
@@ -593,11 +668,13 @@ module sbq_peel #(
   // ===========================================================================
 
   // The written vertex is chosen per bank before its index is formed, so
-  // that two index adders serve every writer.
+  // that two index adders serve every writer. The ends of the decided edge
+  // are the default, which keeps the leaf test off the address path.
   always_comb begin
     vtx_t write_vtx[2];
-    write_vtx[0]  = '0;
-    write_vtx[1]  = '0;
+    for (int b = 0; b < 2; b++) begin
+      write_vtx[b] = (1'(b) == bank_of(decide_edge_q.x)) ? decide_edge_q.x : decide_edge_q.far;
+    end
     bank_we       = '0;
     bank_waddr[0] = '0;
     bank_waddr[1] = '0;
@@ -640,11 +717,9 @@ module sbq_peel #(
     end else if (remove && !clear_i) begin
       // the leaf is left bare, its far end loses one edge
       bank_we[bank_of(decide_edge_q.x)]    = 1'b1;
-      write_vtx[bank_of(decide_edge_q.x)] = decide_edge_q.x;
       bank_wdata[bank_of(decide_edge_q.x)] = '{tag: tag_i, default: '0};
       if (!decide_edge_q.far_boundary) begin
         bank_we[bank_of(decide_edge_q.far)] = 1'b1;
-        write_vtx[bank_of(decide_edge_q.far)] = decide_edge_q.far;
         bank_wdata[bank_of(decide_edge_q.far)] = '{tag: tag_i, degree: far_next.degree,
                                                    dxor: far_next.dxor, defect: far_next.defect};
       end
@@ -703,7 +778,7 @@ module sbq_peel #(
       remove && !decide_edge_q.far_boundary |-> far_state.degree != 3'd0);
 
   new_leaf_edge_exists :
-  assert property (@(posedge clk_i) new_leaf |-> nbr_exists);
+  assert property (@(posedge clk_i) new_leaf |-> chain.exists);
 
   // A fully peeled tree leaves no defect: the last vertex of a tree without
   // a boundary edge ends bare, and so does a queued leaf found bare.
@@ -716,7 +791,7 @@ module sbq_peel #(
 
   scrub_when_idle :
   assert property (@(posedge clk_i)
-      scrub_valid_i |-> phase_q == PhBuild && !build_q && !init_valid_i);
+      scrub_valid_i |-> phase_q == PhBuild && !build_fetch_q && !build_q && !init_valid_i);
 
   pend_within_outstanding :
   assert property (@(posedge clk_i) 32'(pend_count) <= 32'(outstanding_q));

@@ -209,7 +209,7 @@ class PeelBench:
         self.geo = Geometry(int(os.environ.get("SBQ_DMAX", "11")))
         self.corrections = []
         self.uf = None
-        self.find_latency = (2, 6)
+        self.find_latency = (3, 6)
         self.ready_rate = 1.0
 
     async def start(self):
@@ -241,7 +241,8 @@ class PeelBench:
                 self.corrections.append(edge_key(x, code, far))
 
     async def find_responder(self):
-        """Root lookups of the fusion unit: in order, after a random latency."""
+        """Root lookups of the fusion unit: in order, three cycles or more after
+        the lookup, as the fusion unit answers."""
         dut = self.dut
         pending = []
         cycle = 0
@@ -358,7 +359,7 @@ async def test_random_forests(dut):
     await bench.start()
     await bench.scrub_all(0)
     bench.ready_rate = 0.7
-    bench.find_latency = (2, 9)
+    bench.find_latency = (3, 9)
     await check_windows(bench, 6, gap=0.3)
 
 
@@ -433,7 +434,7 @@ async def test_chains_to_boundary(dut):
         expected = peel_model(window, uf, defects, trees)
         # lookups at full rate leave the peel pipeline no slack
         bench.ready_rate = 1.0 if w < 4 else 0.6
-        bench.find_latency = (2, 2) if w < 4 else (2, 7)
+        bench.find_latency = (3, 3) if w < 4 else (3, 7)
         got, _ = await bench.run_window(5 + w, window, defects, uf, trees)
         assert len(got) == len(set(got)), "an edge was corrected twice"
         assert set(got) == expected, \
