@@ -318,7 +318,7 @@ module sbq_fuse #(
   always_comb begin
     land_link = '0;
     for (int p = 0; p < Ports; p++) begin
-      port_link[p] = land_q[p].valid && link_q[p].tag == tag_i && !link_q[p].is_self;
+      port_link[p] = land_q[p].valid && !land_side[p].root;
       if (port_link[p]) land_link[2*land_q[p].job+32'(land_q[p].side)] = 1'b1;
     end
   end
