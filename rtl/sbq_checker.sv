@@ -66,7 +66,7 @@ module sbq_checker #(
   // Wide compares are split in 8-bit chunks, ORed in the next stage.
   localparam int unsigned ChunkW = 8;
   localparam int unsigned PeelW = sbq_pkg::CheckW + Cfg.DQ_BITS + 2 * Cfg.VPL;
-  localparam int unsigned GrowChunks = (sbq_pkg::StepW + ChunkW - 1) / ChunkW;
+  localparam int unsigned GrowChunks = (sbq_pkg::CheckW + ChunkW - 1) / ChunkW;
   localparam int unsigned FuseChunks = (sbq_pkg::CheckW + ChunkW - 1) / ChunkW;
   localparam int unsigned PeelChunks = (PeelW + ChunkW - 1) / ChunkW;
 
@@ -77,7 +77,7 @@ module sbq_checker #(
   // stored copy of one engine result
   typedef struct packed {
     logic                       overflow;
-    logic [sbq_pkg::StepW-1:0]  grow_count;
+    logic [sbq_pkg::CheckW-1:0] grow_sig;
     logic [sbq_pkg::CheckW-1:0] fuse_check;
     logic [sbq_pkg::CheckW-1:0] peel_sig;
     logic [Cfg.DQ_BITS-1:0]     data_mask;
@@ -137,7 +137,7 @@ module sbq_checker #(
           !retired[e];
       copy_wdata[e] = '{
           overflow: result_i[e].overflow,
-          grow_count: result_i[e].grow_count,
+          grow_sig: result_i[e].grow_sig,
           fuse_check: result_i[e].fuse_check,
           peel_sig: result_i[e].peel_sig,
           data_mask: result_i[e].data_mask,
@@ -274,7 +274,7 @@ module sbq_checker #(
     logic [PeelChunks*ChunkW-1:0] peel_diff;
 
     assign grow_diff = (GrowChunks * ChunkW)'(
-        slot_copy[PairFirst[p]].grow_count ^ slot_copy[PairSecond[p]].grow_count);
+        slot_copy[PairFirst[p]].grow_sig ^ slot_copy[PairSecond[p]].grow_sig);
     assign fuse_diff = (FuseChunks * ChunkW)'(
         slot_copy[PairFirst[p]].fuse_check ^ slot_copy[PairSecond[p]].fuse_check);
     assign peel_diff = (PeelChunks * ChunkW)'(

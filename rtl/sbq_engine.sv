@@ -169,7 +169,7 @@ module sbq_engine #(
   logic       [        FusW-1:0] pass_fusions;
   logic                          pass_overflow;
   logic                          front_empty;
-  logic       [       StepW-1:0] grow_count;
+  logic       [      CheckW-1:0] grow_sig;
   logic                          grow_busy;
 
   logic                          scrub_valid;
@@ -235,7 +235,7 @@ module sbq_engine #(
       .pass_fusions_o   (pass_fusions),
       .pass_overflow_o  (pass_overflow),
       .front_empty_o    (front_empty),
-      .grow_count_o     (grow_count),
+      .grow_sig_o       (grow_sig),
       .busy_o           (grow_busy),
       .find_valid_o     (grow_find_valid),
       .find_ready_i     (grow_find_ready),
@@ -589,7 +589,7 @@ module sbq_engine #(
         result_o.backstop <= result_backstop;
         result_o.aborted <= result_aborted;
         result_o.steps <= StepW'(used_q + ((abort_fire || backstop_fire) ? '0 : AccW'(CostFinish)));
-        result_o.grow_count <= grow_count;
+        result_o.grow_sig <= grow_sig;
         result_o.fuse_check <= fuse_check;
         result_o.peel_sig <= peel_sig;
         result_o.data_mask <= data_mask;

@@ -1,5 +1,5 @@
 // =============================================================================
-// sbq_grow.sv : cluster growth passes and their step counts
+// sbq_grow.sv : cluster growth passes, step counts and signature
 // =============================================================================
 
 `include "sbq_assert.svh"
@@ -34,15 +34,15 @@ module sbq_grow #(
     input vtx_t load_vtx_i,
 
     // pass control
-    input  logic                      pass_start_i,
-    input  logic [          AccW-1:0] pass_base_i,
-    output logic                      pass_done_o,
-    output logic [  Cfg.DEFECT_W-1:0] pass_visits_o,
-    output logic [  Cfg.DEFECT_W+2:0] pass_fusions_o,
-    output logic                      pass_overflow_o,
-    output logic                      front_empty_o,
-    output logic [sbq_pkg::StepW-1:0] grow_count_o,
-    output logic                      busy_o,
+    input  logic                       pass_start_i,
+    input  logic [           AccW-1:0] pass_base_i,
+    output logic                       pass_done_o,
+    output logic [   Cfg.DEFECT_W-1:0] pass_visits_o,
+    output logic [   Cfg.DEFECT_W+2:0] pass_fusions_o,
+    output logic                       pass_overflow_o,
+    output logic                       front_empty_o,
+    output logic [sbq_pkg::CheckW-1:0] grow_sig_o,
+    output logic                       busy_o,
 
     // root lookup for the activity test
     output logic find_valid_o,
@@ -69,6 +69,58 @@ module sbq_grow #(
   localparam int unsigned FusW = Cfg.DEFECT_W + 3;
   localparam int unsigned StepFuseTree = CostFuse + CostTree;
   localparam int unsigned RoomW = AccW + 1;
+  localparam int unsigned SigW = CheckW;
+  localparam int unsigned AddrW = 16;
+
+  // ===========================================================================
+  // Growth signature map
+  // ===========================================================================
+
+  localparam logic [SigW-1:0] SigPoly = 32'h04C1_1DB7;
+  localparam logic [1:0] SigPass = 2'b10;
+  localparam logic [1:0] SigVisit = 2'b01;
+  localparam logic [1:0] SigStop = 2'b11;
+
+  typedef logic [SigW-1:0][SigW-1:0] sig_map_t;
+
+  typedef struct packed {
+    logic [Cfg.LAYER_W-1:0] layer;
+    logic [Cfg.ROW_W-1:0]   i;
+    logic [Cfg.COL_W-1:0]   jh;
+  } vertex_t;
+
+  // The fold of one word is 32 shifts of a linear register, so each result
+  // bit is the parity of a fixed set of bits of state XOR word. Row k of the
+  // map selects the bits that feed result bit k.
+  function automatic sig_map_t sig_rows();
+    sig_map_t            rows;
+    logic     [SigW-1:0] column;
+    rows = '0;
+    for (int unsigned b = 0; b < SigW; b++) begin
+      column = SigW'(1) << b;
+      for (int unsigned n = 0; n < SigW; n++) begin
+        column = {column[SigW-2:0], 1'b0} ^ (column[SigW-1] ? SigPoly : '0);
+      end
+      for (int unsigned k = 0; k < SigW; k++) rows[k][b] = column[k];
+    end
+    return rows;
+  endfunction
+
+  localparam sig_map_t SigRows = sig_rows();
+
+  function automatic logic [SigW-1:0] sig_fold(logic [SigW-1:0] state, logic [SigW-1:0] word);
+    logic [SigW-1:0] mixed;
+    logic [SigW-1:0] folded;
+    mixed = state ^ word;
+    for (int unsigned k = 0; k < SigW; k++) folded[k] = ^(mixed & SigRows[k]);
+    return folded;
+  endfunction
+
+  function automatic logic [AddrW-1:0] vtx_addr(vtx_t vtx);
+    vertex_t v;
+    v = vertex_t'(vtx);
+    return AddrW'(v.layer) * AddrW'(Cfg.VPL) + AddrW'(v.i) * AddrW'(Cfg.HALF) + AddrW'(v.jh);
+  endfunction
 
   // ===========================================================================
   // Declarations
@@ -80,7 +132,6 @@ module sbq_grow #(
   logic [ OddW-1:0] visits_q;
   logic [ FusW-1:0] fusions_q;
   logic [RoomW-1:0] room_q;
-  logic [StepW-1:0] grow_count_q;
 
   logic             halted;
   logic             short;
@@ -103,13 +154,15 @@ module sbq_grow #(
 
   logic             eval_valid;
   logic             eval_accept;
-  logic [      2:0] eval_inc_count;
   logic [      2:0] eval_full_count;
+  vtx_t             read_vtx;
+  vtx_t             front_head;
 
   logic             record_valid;
   vtx_t             record_x;
   logic [ Dirs-1:0] record_take;
   logic             record_self;
+  logic [ Dirs-1:0] record_inc;
   logic [ Dirs-1:0] record_full;
 
   // ===========================================================================
@@ -133,6 +186,7 @@ module sbq_grow #(
       .halted_i         (halted),
       .swap_i           (swap),
       .front_empty_o    (front_empty_o),
+      .front_head_o     (front_head),
       .finds_idle_o     (finds_idle),
       .lookup_busy_o    (lookup_busy),
       .load_valid_i     (load_valid_i),
@@ -181,6 +235,7 @@ module sbq_grow #(
       .halted_i         (halted),
       .busy_o           (eval_busy),
       .read_busy_o      (read_busy),
+      .read_vtx_o       (read_vtx),
       .write_busy_o     (write_busy),
       .pend_valid_i     (pend_valid),
       .pend_vtx_i       (pend_vtx),
@@ -188,12 +243,12 @@ module sbq_grow #(
       .pend_pop_o       (pend_pop),
       .eval_valid_o     (eval_valid),
       .eval_accept_i    (eval_accept),
-      .eval_inc_count_o (eval_inc_count),
       .eval_full_count_o(eval_full_count),
       .record_valid_o   (record_valid),
       .record_x_o       (record_x),
       .record_take_o    (record_take),
       .record_self_o    (record_self),
+      .record_inc_o     (record_inc),
       .record_full_o    (record_full)
   );
 
@@ -250,21 +305,19 @@ module sbq_grow #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      growing_q    <= 1'b0;
-      feeding_q    <= 1'b0;
-      overflow_q   <= 1'b0;
-      visits_q     <= '0;
-      fusions_q    <= '0;
-      room_q       <= '0;
-      grow_count_q <= '0;
-      pass_done_o  <= 1'b0;
+      growing_q   <= 1'b0;
+      feeding_q   <= 1'b0;
+      overflow_q  <= 1'b0;
+      visits_q    <= '0;
+      fusions_q   <= '0;
+      room_q      <= '0;
+      pass_done_o <= 1'b0;
     end else begin
       pass_done_o <= 1'b0;
       if (clear_i) begin
-        growing_q    <= 1'b0;
-        feeding_q    <= 1'b0;
-        overflow_q   <= 1'b0;
-        grow_count_q <= '0;
+        growing_q  <= 1'b0;
+        feeding_q  <= 1'b0;
+        overflow_q <= 1'b0;
       end else if (pass_start_i) begin
         growing_q <= 1'b1;
         feeding_q <= 1'b1;
@@ -279,7 +332,6 @@ module sbq_grow #(
           visits_q <= visits_q + OddW'(1);
           fusions_q <= fusions_q + FusW'(eval_full_count);
           room_q <= room_q - RoomW'(CostVisit) - RoomW'(eval_full_count) * RoomW'(StepFuseTree);
-          grow_count_q <= grow_count_q + StepW'(eval_inc_count);
         end
         if (swap) growing_q <= 1'b0;
         if (feeding_q && !growing_q && growth_idle && feed_done) begin
@@ -293,8 +345,66 @@ module sbq_grow #(
   assign pass_visits_o   = visits_q;
   assign pass_fusions_o  = fusions_q;
   assign pass_overflow_o = overflow_q;
-  assign grow_count_o    = grow_count_q;
-  assign busy_o          = growing_q || feeding_q || lookup_busy || write_busy;
+
+  // ===========================================================================
+  // Growth signature
+  // ===========================================================================
+
+  // A pass word is owed in the first cycle of a pass unless the reservation
+  // stops the pass there. The stop word names the vertex that was turned
+  // away: the one in the read stage, else the oldest answered lookup, else
+  // the first vertex of the list when no vertex was accepted yet. The stop
+  // word waits one cycle, because it can come with the record of the last
+  // visit, which is folded first.
+  logic            pass_first_q;
+  logic            stop_owed_q;
+  vtx_t            stop_vtx_q;
+  logic            word_valid_q;
+  logic [SigW-1:0] word_q;
+  logic [SigW-1:0] sig_q;
+  logic            pass_word;
+  logic            stop_first;
+  vtx_t            stop_vtx;
+
+  assign pass_word  = pass_first_q && !stop;
+  assign stop_first = stop && !overflow_q;
+  assign stop_vtx   = read_busy ? read_vtx : (pend_any ? pend_vtx : front_head);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_first_q <= 1'b0;
+      stop_owed_q  <= 1'b0;
+      stop_vtx_q   <= '0;
+      word_valid_q <= 1'b0;
+      word_q       <= '0;
+      sig_q        <= '0;
+    end else if (clear_i) begin
+      pass_first_q <= 1'b0;
+      stop_owed_q  <= 1'b0;
+      word_valid_q <= 1'b0;
+      sig_q        <= '0;
+    end else begin
+      pass_first_q <= pass_start_i;
+      stop_owed_q  <= stop_first;
+      if (stop_first) stop_vtx_q <= stop_vtx;
+
+      // words in the order charged
+      word_valid_q <= pass_word || record_valid || stop_owed_q;
+      if (record_valid) begin
+        word_q <= {SigVisit, record_inc, 2'b00, record_full, vtx_addr(record_x)};
+      end else if (stop_owed_q) begin
+        word_q <= {SigStop, 14'd0, vtx_addr(stop_vtx_q)};
+      end else begin
+        word_q <= {SigPass, 30'd0};
+      end
+
+      if (word_valid_q) sig_q <= sig_fold(sig_q, word_q);
+    end
+  end
+
+  assign grow_sig_o = sig_q;
+  assign busy_o = growing_q || feeding_q || lookup_busy || write_busy || stop_owed_q ||
+      word_valid_q;
 
   // ===========================================================================
   // Assertions
@@ -312,6 +422,18 @@ module sbq_grow #(
   // a vertex reaches evaluation only with room for its visit
   evaluated_within_room :
   assert property (@(posedge clk_i) eval_valid |-> !short && !overflow_q);
+
+  // at most one signature word per cycle
+  one_signature_word :
+  assert property (@(posedge clk_i) $onehot0({pass_word, record_valid, stop_owed_q}));
+
+  // every pass opens with its pass word or with its stop
+  pass_opens_signature :
+  assert property (@(posedge clk_i) pass_first_q |-> pass_word || stop_first);
+
+  // the stop names a vertex behind the accepted ones, not a visited one
+  stop_after_records :
+  assert property (@(posedge clk_i) stop_first |-> !eval_valid);
 `endif
 
 endmodule

@@ -35,6 +35,7 @@ module sbq_grow_eval #(
     input  logic halted_i,
     output logic busy_o,
     output logic read_busy_o,
+    output vtx_t read_vtx_o,
     output logic write_busy_o,
 
     // answered vertices
@@ -46,7 +47,6 @@ module sbq_grow_eval #(
     // evaluated vertex and its reservation check
     output logic       eval_valid_o,
     input  logic       eval_accept_i,
-    output logic [2:0] eval_inc_count_o,
     output logic [2:0] eval_full_count_o,
 
     // records of the evaluated vertex
@@ -54,6 +54,7 @@ module sbq_grow_eval #(
     output vtx_t                      record_x_o,
     output logic [sbq_pkg::DirDr-1:0] record_take_o,
     output logic                      record_self_o,
+    output logic [sbq_pkg::DirDr-1:0] record_inc_o,
     output logic [sbq_pkg::DirDr-1:0] record_full_o
 );
 
@@ -495,7 +496,6 @@ module sbq_grow_eval #(
   // verilator lint_on UNUSEDSIGNAL
 
   assign eval_valid_o      = eval_valid_q;
-  assign eval_inc_count_o  = count_ones(inc);
   assign eval_full_count_o = count_ones(full);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -560,10 +560,12 @@ module sbq_grow_eval #(
   assign record_x_o     = vtx_t'(hist_q.info.x);
   assign record_take_o  = hist_q.take;
   assign record_self_o  = self_of(hist_q);
+  assign record_inc_o   = hist_q.write;
   assign record_full_o  = full_of(hist_q);
 
   assign busy_o         = read_valid_q || eval_valid_q || write_valid_q;
   assign read_busy_o    = read_valid_q;
+  assign read_vtx_o     = vtx_t'(read_q.x);
   assign write_busy_o   = write_valid_q;
 
   // ===========================================================================

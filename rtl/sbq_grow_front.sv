@@ -25,6 +25,7 @@ module sbq_grow_front #(
     input  logic halted_i,
     input  logic swap_i,
     output logic front_empty_o,
+    output vtx_t front_head_o,
     output logic finds_idle_o,
     output logic lookup_busy_o,
 
@@ -157,6 +158,61 @@ module sbq_grow_front #(
   end
 
   assign front_empty_o = front_count_q == '0;
+
+  // ===========================================================================
+  // First vertex of each list
+  // ===========================================================================
+
+  // A pass that the reservation stops before its first vertex reads no list
+  // entry, so the first vertex of each list is kept aside for the growth
+  // signature. It is the first far end taken by the first record, or the
+  // record's own vertex when it took none.
+  vtx_t            head_q;
+  vtx_t            next_head_q;
+  vtx_t            record_far;
+  logic [Dirs-1:0] record_pick;
+
+  assign record_pick = lowest_one(record_take_i);
+
+  sbq_nbr #(
+      .Cfg  (Cfg),
+      .vtx_t(vtx_t)
+  ) u_head_nbr (
+      .d_i           (d_i),
+      .basis_i       (basis_i),
+      .layers_i      (layers_i),
+      .lower_open_i  (lower_open_i),
+      .upper_open_i  (upper_open_i),
+      .vtx_i         (record_x_i),
+      .dir_i         (dir_of(record_pick)),
+      .far_o         (record_far),
+      // edge outputs are not needed for a far end
+      // verilator lint_off PINCONNECTEMPTY
+      .exists_o      (),
+      .far_boundary_o(),
+      .owner_o       (),
+      .slot_o        (),
+      .time_o        (),
+      .data_r_o      (),
+      .data_c_o      ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q      <= '0;
+      next_head_q <= '0;
+    end else if (!clear_i && !pass_start_i) begin
+      if (load_valid_i && front_count_q == '0) head_q <= load_vtx_i;
+      if (record_valid_i && !load_valid_i && ((record_take_i != '0) || record_self_i) &&
+          next_count_q == '0) begin
+        next_head_q <= (record_take_i != '0) ? record_far : record_x_i;
+      end
+      if (swap_i) head_q <= next_head_q;
+    end
+  end
+
+  assign front_head_o = head_q;
 
   // ===========================================================================
   // Reader and expander
@@ -397,6 +453,24 @@ module sbq_grow_front #(
 
   record_lands_free :
   assert property (@(posedge clk_i) rd_pending_q |-> !(next_valid_q && !rec_free));
+
+  // the kept first vertex is the first one the reader expands
+  logic first_push_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_push_q <= 1'b0;
+    end else if (clear_i) begin
+      first_push_q <= 1'b0;
+    end else if (pass_start_i) begin
+      first_push_q <= 1'b1;
+    end else if (vf_push) begin
+      first_push_q <= 1'b0;
+    end
+  end
+
+  head_is_first_vertex :
+  assert property (@(posedge clk_i) vf_push && first_push_q |-> vf_push_vtx == head_q);
 `endif
 
 endmodule

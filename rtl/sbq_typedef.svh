@@ -86,7 +86,7 @@
     logic                               backstop;                              \
     logic                               aborted;                               \
     logic [sbq_pkg::StepW-1:0]          steps;                                 \
-    logic [sbq_pkg::StepW-1:0]          grow_count;                            \
+    logic [sbq_pkg::CheckW-1:0]         grow_sig;                              \
     logic [sbq_pkg::CheckW-1:0]         fuse_check;                            \
     logic [sbq_pkg::CheckW-1:0]         peel_sig;                              \
     logic [(CFG).DQ_BITS-1:0]           data_mask;                             \

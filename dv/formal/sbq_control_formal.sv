@@ -25,7 +25,7 @@ module sbq_control_formal (
     input logic [               1:0] scrubbed_i,
     input logic [               1:0] finish_i,
     input logic                      overflow_i,
-    input logic [sbq_pkg::StepW-1:0] grow_count_i,
+    input logic [sbq_pkg::StepW-1:0] grow_sig_i,
     input logic [               7:0] fuse_check_i,
     input logic [               7:0] peel_sig_i,
     input logic [               8:0] data_mask_i,
@@ -248,8 +248,8 @@ module sbq_control_formal (
     always_comb begin
       payload            = '0;
       payload.overflow   = overflow_i;
-      payload.steps      = grow_count_i;
-      payload.grow_count = grow_count_i;
+      payload.steps      = grow_sig_i;
+      payload.grow_sig   = CheckW'(grow_sig_i);
       payload.fuse_check = CheckW'(fuse_check_i);
       payload.peel_sig   = CheckW'(peel_sig_i) ^ CheckW'(e == 1 && copy_differs_i);
       payload.data_mask  = data_mask_i;

@@ -8,8 +8,8 @@ module sbq_checker_tb #(
     parameter int unsigned DMax = 11,
     parameter int unsigned NumEngines = 4,
     localparam sbq_pkg::sbq_cfg_t TbCfg = sbq_pkg::sbq_cfg(DMax, NumEngines),
-    localparam int unsigned ResultW = TbCfg.WIN_W + 3 + 2 * sbq_pkg::StepW +
-        2 * sbq_pkg::CheckW + TbCfg.DQ_BITS + 2 * TbCfg.VPL,
+    localparam int unsigned ResultW = TbCfg.WIN_W + 3 + sbq_pkg::StepW + 3 * sbq_pkg::CheckW +
+        TbCfg.DQ_BITS + 2 * TbCfg.VPL,
     localparam int unsigned InfoW = 3 * TbCfg.WIN_W + TbCfg.REL_W + TbCfg.NUM_ENGINES +
         TbCfg.ENG_W + 1 + 2 + 2 + 2 * sbq_pkg::RoundW + sbq_pkg::DistW + sbq_pkg::BudgetW +
         sbq_pkg::CycleW + $bits(

@@ -58,7 +58,7 @@ class Layout:
         self.eng_w = clog2(engines)
         self.result = [
             ("win", WIN_W), ("overflow", 1), ("backstop", 1), ("aborted", 1),
-            ("steps", STEP_W), ("grow_count", STEP_W),
+            ("steps", STEP_W), ("grow_sig", CHECK_W),
             ("fuse_check", CHECK_W), ("peel_sig", CHECK_W),
             ("data_mask", self.dq), ("cross_lo", self.vpl),
             ("cross_hi", self.vpl)]
@@ -101,7 +101,7 @@ class Layout:
 class Payload:
     """What an engine delivers for one window."""
     overflow: int = 0
-    grow_count: int = 0
+    grow_sig: int = 0
     fuse_check: int = 0
     peel_sig: int = 0
     data_mask: int = 0
@@ -110,7 +110,7 @@ class Payload:
     aborted: int = 0
 
     def stages(self):
-        return (self.grow_count, self.fuse_check,
+        return (self.grow_sig, self.fuse_check,
                 (self.peel_sig, self.data_mask, self.cross_lo, self.cross_hi))
 
     def masks(self):
@@ -120,7 +120,7 @@ class Payload:
 def random_payload(rng, layout, overflow_rate=0.1):
     return Payload(
         overflow=int(rng.random() < overflow_rate),
-        grow_count=rng.getrandbits(STEP_W),
+        grow_sig=rng.getrandbits(CHECK_W),
         fuse_check=rng.getrandbits(CHECK_W),
         peel_sig=rng.getrandbits(CHECK_W),
         data_mask=rng.getrandbits(layout.dq),
@@ -137,7 +137,7 @@ FAULT_STAGE = {"grow": 0, "fuse": 1, "peel_sig": 2, "data_mask": 2,
 def faulty(payload, fault, bit=0, layout=None):
     """The payload with one bit of one field flipped."""
     if fault == "grow":
-        return replace(payload, grow_count=payload.grow_count ^ (1 << (bit % STEP_W)))
+        return replace(payload, grow_sig=payload.grow_sig ^ (1 << (bit % CHECK_W)))
     if fault == "fuse":
         return replace(payload, fuse_check=payload.fuse_check ^ (1 << (bit % CHECK_W)))
     if fault == "peel_sig":
@@ -461,7 +461,7 @@ class Bench:
                 fields = {"win": w, "overflow": payload.overflow,
                           "backstop": 0, "aborted": payload.aborted,
                           "steps": self.rng.getrandbits(STEP_W),
-                          "grow_count": payload.grow_count,
+                          "grow_sig": payload.grow_sig,
                           "fuse_check": payload.fuse_check,
                           "peel_sig": payload.peel_sig,
                           "data_mask": payload.data_mask,
