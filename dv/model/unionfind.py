@@ -12,6 +12,12 @@ from .geometry import Geometry, incident_table
 MASK16 = 0xFFFF
 MASK32 = 0xFFFFFFFF
 
+# growth signature
+CRC_POLY = 0x04C11DB7
+SIG_PASS = 0x80000000
+SIG_VISIT = 0x40000000
+SIG_STOP = 0xC0000000
+
 
 @dataclass
 class Descriptor:
@@ -72,7 +78,7 @@ class Counts:
 class Result:
     overflow: int
     steps: int
-    grow_count: int
+    grow_sig: int
     fuse_check: int
     peel_sig: int
     data_mask: int
@@ -94,7 +100,7 @@ class Result:
         return {
             "overflow": self.overflow,
             "steps": self.steps,
-            "grow_count": self.grow_count,
+            "grow_sig": self.grow_sig,
             "fuse_check": self.fuse_check,
             "peel_sig": self.peel_sig,
             "data_mask": self.data_mask,
@@ -105,6 +111,26 @@ class Result:
 
 def rotl32(value, amount=1):
     return ((value << amount) | (value >> (32 - amount))) & MASK32
+
+
+def crc_fold(sig, word):
+    """One growth-signature step: CRC-32 of the word, MSB first, no
+    reflection and no final inversion, starting from sig."""
+    value = (sig ^ word) & MASK32
+    for _ in range(32):
+        if value & 0x80000000:
+            value = ((value << 1) ^ CRC_POLY) & MASK32
+        else:
+            value = (value << 1) & MASK32
+    return value
+
+
+def visit_word(inc, reach, addr):
+    return SIG_VISIT | inc << 24 | reach << 16 | addr
+
+
+def stop_word(addr):
+    return SIG_STOP | addr
 
 
 class Window:
@@ -231,7 +257,7 @@ def decode(desc, defects, d_max):
 
     support = {}
     tree = []
-    grow_count = 0
+    grow_sig = 0
     fuse_check = 0
     overflow = 0
     overflow_pass = -1
@@ -250,29 +276,34 @@ def decode(desc, defects, d_max):
             if need > desc.limit:
                 overflow = 1
                 used += COST_STOP
+                grow_sig = crc_fold(grow_sig, stop_word(x))
                 overflow_pass = counts.passes
                 break
             if m == 0:
                 used += COST_PASS
+                grow_sig = crc_fold(grow_sig, SIG_PASS)
                 counts.passes += 1
             used += COST_VISIT
             counts.visits += 1
             root = find(x)
             active = parity.get(root, 0) == 1 and not flag.get(root, 0)
             below = False
+            inc = reach = 0
             for direction, addr, weight, far, _, _, _ in win.incident(x):
                 level = support.get(addr, 0)
                 if active and level < weight:
                     level += 1
                     support[addr] = level
-                    grow_count += 1
+                    inc |= 1 << (direction - 1)
                     if level == weight:
+                        reach |= 1 << (direction - 1)
                         queue.append((x, direction))
                         if far is not None and far not in visited:
                             visited.add(far)
                             next_frontier.append(far)
                 if level < weight:
                     below = True
+            grow_sig = crc_fold(grow_sig, visit_word(inc, reach, x))
             if below:
                 next_frontier.append(x)
 
@@ -386,7 +417,7 @@ def decode(desc, defects, d_max):
     result = Result(
         overflow=overflow,
         steps=used & MASK16,
-        grow_count=grow_count & MASK16,
+        grow_sig=grow_sig,
         fuse_check=fuse_check,
         peel_sig=peel_sig,
         data_mask=data_mask,

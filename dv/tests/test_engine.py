@@ -35,7 +35,7 @@ SOAK_WINDOWS = int(os.environ.get("SBQ_SOAK_WINDOWS", "12"))
 CFG = Cfg(D_MAX, NUM_ENGINES)
 TYPES = Types(CFG)
 SCRUB_MAX = (CFG.LAYERS_MAX + 1) * CFG.VPL + 64
-RESULT_FIELDS = ("overflow", "steps", "grow_count", "fuse_check", "peel_sig",
+RESULT_FIELDS = ("overflow", "steps", "grow_sig", "fuse_check", "peel_sig",
                  "data_mask", "cross_lo", "cross_hi")
 CLOCK_NS = 2
 

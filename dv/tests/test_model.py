@@ -2,8 +2,10 @@
 # test_model.py : unit tests of the reference model
 # =============================================================================
 
+import random
 import re
 import sys
+import zlib
 from pathlib import Path
 
 import numpy as np
@@ -21,7 +23,8 @@ from model.noise import (NoiseGenerator, detection_layers,  # noqa: E402
 from model.record import (  # noqa: E402
     Record, data_mask_raster, record_beats, section_from_window)
 from model.structs import Types  # noqa: E402
-from model.unionfind import Correction, Descriptor, decode, rotl32  # noqa: E402
+from model.unionfind import (  # noqa: E402
+    Correction, Descriptor, crc_fold, decode, rotl32)
 from model.windows import decode_all, epochs, plan  # noqa: E402
 
 D_MAX = 11
@@ -38,6 +41,60 @@ def fold(unions):
     for winner, loser in unions:
         check = rotl32(check) ^ ((winner & 0xFFFF) << 16 | (loser & 0xFFFF))
     return check
+
+
+# =============================================================================
+# Growth signature references
+# =============================================================================
+
+# CRC-32 generator with its x^32 term
+GENERATOR = 0x104C11DB7
+PASS = 0x80000000
+
+
+def visit(inc, reach, addr):
+    return 0x40000000 | inc << 24 | reach << 16 | addr
+
+
+def stop(addr):
+    return 0xC0000000 | addr
+
+
+def signature(words):
+    """Growth signature of a word list as the remainder of
+    ((sig XOR word) * x^32) divided by the generator, word by word."""
+    sig = 0
+    for word in words:
+        rest = (sig ^ word) << 32
+        for bit in range(63, 31, -1):
+            if (rest >> bit) & 1:
+                rest ^= GENERATOR << (bit - 32)
+        sig = rest
+    return sig
+
+
+def crc32_bytes(data, init=0):
+    """Bitwise CRC-32, most significant bit first, no reflection and no
+    final inversion."""
+    crc = init
+    for byte in data:
+        crc ^= byte << 24
+        for _ in range(8):
+            crc = (crc << 1) ^ (0x04C11DB7 if crc & 0x80000000 else 0)
+            crc &= 0xFFFFFFFF
+    return crc
+
+
+def bit_reverse(value, width):
+    return int(f"{value:0{width}b}"[::-1], 2)
+
+
+def crc32_through_zlib(data, init=0):
+    """The same CRC from the reflected CRC-32 of zlib, by reversing the
+    bits of every byte and of the remainder."""
+    mirrored = bytes(bit_reverse(b, 8) for b in data)
+    start = bit_reverse(init, 32) ^ 0xFFFFFFFF
+    return bit_reverse(zlib.crc32(mirrored, start) ^ 0xFFFFFFFF, 32)
 
 
 # =============================================================================
@@ -136,7 +193,9 @@ def test_worked_example():
     assert result.data_mask == 1 << 0
     assert result.steps == 154
     assert result.overflow == 0
-    assert result.grow_count == 8
+    # pass 1 grows UL, UR, DL and DR, pass 2 brings all four to weight
+    words = [PASS, visit(0x33, 0x00, 6), PASS, visit(0x33, 0x33, 6)]
+    assert result.grow_sig == signature(words)
     assert result.unions == [(1, 6), (1, 13)]
     assert result.fuse_check == 0x00030001
     assert result.peel_sig == (1 << 16) | 1
@@ -151,7 +210,8 @@ def test_second_visit_reads_first_increment():
     assert result.unions == [(1, 6)]
     assert result.tree_edges == [(6, 2)]
     assert result.corrections == [Correction(0, 1, SLOT_DL, 1)]
-    assert result.grow_count == 6
+    words = [PASS, visit(0x30, 0x00, 1), visit(0x33, 0x02, 6)]
+    assert result.grow_sig == signature(words)
     assert result.steps == 32 + 4 + 24 + 2 + 2 + 2 + 4 + 48
     assert result.data_mask == 1 << 1
     assert result.peel_sig == (1 << 16) | 4
@@ -167,7 +227,9 @@ def test_both_flagged_union_is_no_tree_edge():
         (0, 0, SLOT_DR), (0, 12, SLOT_DR)]
     assert result.data_mask == (1 << 0) | (1 << 22)
     assert result.peel_sig == (2 << 16) | 50
-    assert result.grow_count == 6
+    # UR of (3, 1) reaches (2, 2), which the visit of (1, 1) marked already
+    words = [PASS, visit(0x33, 0x33, 6), visit(0x03, 0x03, 18)]
+    assert result.grow_sig == signature(words)
     assert result.steps == 140
     check_result(desc, [(0, 6), (0, 18)], result, D_MAX)
 
@@ -196,12 +258,17 @@ def test_even_cluster_stays_in_frontier():
     check_result(desc, defects, result, D_MAX)
 
 
-@pytest.mark.parametrize("limit,steps,overflow", [
-    (151, 90, 1), (152, 116, 1), (177, 116, 1), (178, 154, 0)])
-def test_overflow_point_worked_example(limit, steps, overflow):
+@pytest.mark.parametrize("limit,steps,overflow,words", [
+    (151, 90, 1, [stop(6)]),
+    (152, 116, 1, [PASS, visit(0x33, 0, 6), stop(6)]),
+    (177, 116, 1, [PASS, visit(0x33, 0, 6), stop(6)]),
+    (178, 154, 0, [PASS, visit(0x33, 0, 6), PASS, visit(0x33, 0x33, 6)])])
+def test_overflow_point_worked_example(limit, steps, overflow, words):
     result = decode(one_layer(limit=limit), [(0, 6)], D_MAX)
     assert (result.steps, result.overflow) == (steps, overflow)
     assert len(result.corrections) == (0 if overflow else 1)
+    # a pass stopped before its first vertex folds no pass word
+    assert result.grow_sig == signature(words)
 
 
 def test_overflow_mid_pass_peels_even_and_flagged():
@@ -210,6 +277,9 @@ def test_overflow_mid_pass_peels_even_and_flagged():
     assert result.overflow == 1
     assert result.steps == 138
     assert result.corrections == [Correction(0, 0, SLOT_DR, 1)]
+    # the stop before (3, 1) ends the word list of the window
+    words = [PASS, visit(0x33, 0x33, 6), stop(18)]
+    assert result.grow_sig == signature(words)
     check_result(desc, [(0, 6), (0, 18)], result, D_MAX)
     assert decode(desc.replace(limit=180), [(0, 6), (0, 18)],
                   D_MAX).overflow == 0
@@ -247,6 +317,53 @@ def test_open_boundaries_and_crossings():
     result = decode(desc, [(0, p), (1, p)], D_MAX)
     assert result.corrections == [Correction(1, p, SLOT_TD, 1)]
     assert result.cross_lo == 1 << p
+
+
+# =============================================================================
+# Growth signature
+# =============================================================================
+
+def test_crc_references_match_catalogue():
+    # check values of CRC-32/POSIX (final inversion) and CRC-32/MPEG-2
+    # (initial value all ones) over the ASCII digits 1 to 9
+    assert crc32_bytes(b"123456789") ^ 0xFFFFFFFF == 0x765E7680
+    assert crc32_bytes(b"123456789", 0xFFFFFFFF) == 0x0376E6E7
+    assert crc32_through_zlib(b"123456789") == crc32_bytes(b"123456789")
+
+
+def test_fold_is_crc32_of_word_bytes():
+    # one word folded into 0 is the CRC of its four bytes, high byte first
+    assert crc_fold(0, 0x31323334) == crc32_bytes(b"1234")
+    assert crc_fold(0, 0) == 0
+    assert crc_fold(0, 1) == 0x04C11DB7
+    rng = random.Random(3)
+    for _ in range(200):
+        sig, word = rng.getrandbits(32), rng.getrandbits(32)
+        data = word.to_bytes(4, "big")
+        assert crc_fold(sig, word) == crc32_bytes(data, sig)
+        assert crc_fold(sig, word) == crc32_through_zlib(data, sig)
+    # a chain of words is the CRC of their concatenated bytes
+    words = [rng.getrandbits(32) for _ in range(9)]
+    sig = 0
+    for word in words:
+        sig = crc_fold(sig, word)
+    data = b"".join(w.to_bytes(4, "big") for w in words)
+    assert sig == crc32_bytes(data) == signature(words)
+
+
+def test_grow_sig_folds_inactive_visits():
+    # {13, 18} turns even in pass 1, so in pass 2 its vertices are visited
+    # without increments and fold visit words with empty masks
+    desc = one_layer()
+    defects = [(0, 1), (0, 13), (0, 18)]
+    result = decode(desc, defects, D_MAX)
+    words = [PASS, visit(0x30, 0x00, 1), visit(0x33, 0x00, 13),
+             visit(0x03, 0x02, 18),
+             PASS, visit(0x30, 0x30, 1), visit(0x00, 0x00, 13),
+             visit(0x00, 0x00, 18)]
+    assert result.grow_sig == signature(words)
+    # dropping an inactive visit changes the signature
+    assert signature(words[:-1]) != result.grow_sig
 
 
 # =============================================================================

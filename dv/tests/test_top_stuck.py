@@ -26,7 +26,7 @@ from test_top import StuckTolerance, new_bench  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
 ENGINES = int(os.environ.get("SBQ_ENGINES", "4"))
-CHECK_FIELDS = ("overflow", "steps", "grow_count", "fuse_check", "peel_sig",
+CHECK_FIELDS = ("overflow", "steps", "grow_sig", "fuse_check", "peel_sig",
                 "data_mask", "cross_lo", "cross_hi")
 
 
