@@ -7,8 +7,10 @@ Sandbag-QEC design review
 The plan of the block was reviewed before design work by reviewers who took
 no part in it. Each finding below was shown with a concrete failing case and
 led to a change of the specification. A second review of the plan added
-findings R11 to R16. The last column names the test or run that covers the
-finding, or says that it does not exist yet.
+findings R11 to R16. Findings R17 to R19 came later from the stuck-node tests,
+the retirement tests and the layout of the default engine. The last column
+names the test or run that covers the finding, or says that it does not exist
+yet.
 
 Findings
 ========
@@ -99,14 +101,20 @@ The findings are listed below in the order they were raised.
        every epoch, so a stuck engine never meets a second partner.
      - high
      - A-phase pairing follows a schedule indexed by epoch. With two engines
-       mismatches retire nothing. With exactly three engines the two partners
-       are met within three epochs, not two, which is listed as a known issue.
+       mismatches retire nothing. With exactly three engines an engine meets
+       its second partner within three epochs, not two. Both A windows of an
+       epoch are ready with all three engines idle, so the even share gives
+       one pair per epoch, and the B windows reuse it. Two epochs give at most
+       two pairs, and two different pairs of three engines share one engine,
+       so the other two meet one partner each. Two epochs would need another
+       sharing rule, which is not made.
      - ``test_scheduler.py::test_pairing`` (four engines);
-       ``test_top.py::test_stuck_engine`` (engine 2 located and retired at
-       d = 11, 0.1 % noise); ``test_top_stuck.py::test_stuck_fuse`` and
-       ``test_stuck_peel``; ``test_top_stuck.py::test_stuck_grow`` at three,
-       four and eight engines (retired later than 20 windows on its seed, a
-       known issue)
+       ``test_top_sweep.py::test_pairing_epochs`` (four engines pass, three
+       engines an expected failure); ``test_top.py::test_stuck_engine``
+       (engine 2 located and retired at d = 11, 0.1 % noise);
+       ``test_top_stuck.py::test_stuck_fuse`` and ``test_stuck_peel``;
+       ``test_top_stuck.py::test_stuck_grow`` at three, four and eight
+       engines (retired later than 20 windows on its seed, a known issue)
    * - R9
      - With two engines and heavy last windows, F is left about 975 cycles of
        budget.
@@ -180,3 +188,41 @@ The findings are listed below in the order they were raised.
      - ``test_checker.py::test_stuck_engine`` (stuck data-mask bit with an
        equal peel signature); ``test_top_stuck.py::test_stuck_fuse`` (a
        held fusion bit that changes only the fusion checksum)
+   * - R17
+     - A growth support read bit held at 1 in one engine at d = 11 and 0.1 %
+       noise. The checker compared the number of support increments, which
+       the fault changed in few windows, and a visited bit held at 0 changed
+       the step count in 2 of 14 windows without a flag.
+     - high
+     - The engine reports a growth signature, a CRC of every charged growth
+       step with the vertex, the edges it increments and the edges it hands
+       to fusion, and the checker compares it.
+     - ``test_model.py`` (signature of the worked example and of overflow
+       windows folded by hand); ``test_engine.py`` and
+       ``test_engine_smoke.py`` (signature bit-exact with the model);
+       ``test_checker.py``; ``test_top_stuck.py::test_stuck_grow`` (still
+       22 windows on its seed, a known issue, because the held bit changes
+       the growth of 2 of the 12 windows that the engine shares)
+   * - R18
+     - A software retirement completes two cycles before to two cycles after
+       the result of a window's only copy. The result is taken, then found
+       unusable at the verdict, and the window is released not decoded while
+       engines are free.
+     - medium
+     - The checker sends such a window back to the scheduler, which runs it
+       again with its deadline. It is released not decoded only when no
+       dispatch fits before that deadline.
+     - ``test_top_sweep.py::test_retire_sole_copy_lead`` and
+       ``test_retire_sole_copy_dispatch`` (decoded at every offset);
+       ``test_scheduler.py::test_checker_requeue``; ``test_checker.py``
+   * - R19
+     - The default engine's fusion link table is nine macros, and its read
+       data went straight into the compare and update logic. After clock
+       tree synthesis the path failed by 169.8 ps, and repair buffers on its
+       wires could not be legalized between the macros.
+     - high
+     - The read data of the fusion tables and the peeling state are
+       registered before any logic uses them, with one more update
+       forwarded, and the loader's merged vertex leaves through a register.
+     - ``test_fuse.py``; ``test_peel.py``; ``test_engine.py``;
+       ``make synth-engine``; ``make pnr-engine``
