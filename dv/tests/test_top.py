@@ -21,6 +21,7 @@ import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
     CLOCK_PS, COUNTERS, ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Bench,
     Packet, generate, packets_of, run_experiments, scaled_cfg, base_seed)
+from sbq_top_build import run_top  # noqa: E402
 from model.constants import (  # noqa: E402
     BASIS_X, BASIS_Z, COST_FINISH, COST_START, DISPATCH_SLACK, KIND_A, KIND_F,
     RESET_FENCE)
@@ -998,26 +999,8 @@ TOP_TESTS = {
 }
 
 
-FORCE_VLT = sbq_runner.TB / "sbq_top_force.vlt"
-
-
 def run_build(build, d_max, engines):
-    wanted = os.environ.get("SBQ_TESTCASE")
-    tests = TOP_TESTS[build]
-    if wanted:
-        tests = [t for t in tests if t in wanted.split(",")]
-        if not tests:
-            pytest.skip(f"none of {wanted} runs on this build")
-    # the control file goes first, because the runner takes the language
-    # of the top level from the last source
-    sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
-    sbq_runner.run(
-        "sbq_top", sources, "test_top",
-        sbq_runner.top_build(d_max, engines),
-        parameters={"DMax": d_max, "NumEngines": engines},
-        testcase=tests, seed=base_seed(1),
-        extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
-                   "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
+    run_top("test_top", build, d_max, engines, TOP_TESTS[build])
 
 
 @pytest.mark.xdist_group(sbq_runner.top_build(11, 4))

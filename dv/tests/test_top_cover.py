@@ -15,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
     RESET_GRACE, Bench, Packet, base_seed, generate, scaled_cfg)
+from sbq_top_build import run_top  # noqa: E402
 from model.experiment import scaled_rates  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "3"))
@@ -136,12 +137,9 @@ async def test_voted_copies(dut):
 # Build
 # =============================================================================
 
+COVER_TESTS = ["test_resets_per_parser_state", "test_voted_copies"]
+
+
 @pytest.mark.xdist_group(sbq_runner.top_build(3, 6))
 def test_top_cover_dmax3_e6():
-    sources = [str(sbq_runner.TB / "sbq_top_force.vlt")] + \
-        sbq_runner.read_filelist("sbq.f")
-    sbq_runner.run(
-        "sbq_top", sources, "test_top_cover", sbq_runner.top_build(3, 6),
-        parameters={"DMax": 3, "NumEngines": 6}, seed=base_seed(1),
-        extra_env={"SBQ_DMAX": "3", "SBQ_ENGINES": "6",
-                   "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": "cover"})
+    run_top("test_top_cover", "cover", 3, 6, COVER_TESTS)

@@ -18,6 +18,7 @@ import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
     CLOCK_PS, COUNTERS, ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Bench,
     Packet, base_seed, generate, packets_of, scaled_cfg)
+from sbq_top_build import run_top  # noqa: E402
 from model.experiment import scaled_rates  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
@@ -1318,23 +1319,7 @@ TOP_TESTS = {
 
 
 def run_build(build, d_max, engines):
-    tests = TOP_TESTS[build]
-    wanted = os.environ.get("SBQ_TESTCASE")
-    if wanted:
-        tests = [t for t in tests if t in wanted.split(",")]
-        if not tests:
-            pytest.skip(f"none of {wanted} runs on this build")
-    # the control file goes first, because the runner takes the language
-    # of the top level from the last source
-    sources = [str(sbq_runner.TB / "sbq_top_force.vlt")] + \
-        sbq_runner.read_filelist("sbq.f")
-    sbq_runner.run(
-        "sbq_top", sources, "test_top_regs",
-        sbq_runner.top_build(d_max, engines),
-        parameters={"DMax": d_max, "NumEngines": engines},
-        testcase=tests, seed=base_seed(1),
-        extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
-                   "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
+    run_top("test_top_regs", build, d_max, engines, TOP_TESTS[build])
 
 
 @pytest.mark.xdist_group(sbq_runner.top_build(3, 2))

@@ -11,7 +11,6 @@ import pytest
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, ValueChange
 from cocotb.utils import get_sim_time
-from cocotb_tools.runner import get_results
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
@@ -26,6 +25,7 @@ from model.experiment import XCfg  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
 from model.structs import Types  # noqa: E402
+from sbq_top_build import run_top  # noqa: E402
 from test_top import StuckTolerance  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
@@ -1077,8 +1077,6 @@ LONG = bool(os.environ.get("SBQ_LONG"))
 long_run = pytest.mark.skipif(
     not LONG, reason="long run outside CI, set SBQ_LONG (make top-sweep)")
 
-FORCE_VLT = sbq_runner.TB / "sbq_top_force.vlt"
-
 
 def run_build(build, tests=None, known=False):
     d_max, engines, default = SWEEP_TESTS[build]
@@ -1086,27 +1084,7 @@ def run_build(build, tests=None, known=False):
     if not tests:
         pytest.skip(f"no {'known' if known else 'other'} failures on this "
                     "build")
-    wanted = os.environ.get("SBQ_TESTCASE")
-    if wanted:
-        names = wanted.split(",")
-        tests = [t for t in tests
-                 if t in names or t.split("/")[0] in names]
-        if not tests:
-            pytest.skip(f"none of {wanted} runs on this build")
-    # the control file goes first, because the runner takes the language
-    # of the top level from the last source
-    sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
-    results = sbq_runner.run(
-        "sbq_top", sources, "test_top_sweep",
-        sbq_runner.top_build(d_max, engines),
-        parameters={"DMax": d_max, "NumEngines": engines},
-        testcase=tests, seed=base_seed(1),
-        extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
-                   "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
-    # a name that matches no test runs nothing, which must not pass
-    ran, _ = get_results(results)
-    assert ran == len(tests), \
-        f"{ran} of the {len(tests)} tests {tests} ran on build {build}"
+    run_top("test_top_sweep", build, d_max, engines, tests)
 
 
 def group(build):
