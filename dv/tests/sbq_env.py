@@ -437,7 +437,7 @@ class Scoreboard:
         # sections that must not carry their own not-decoded flag
         self.require_decoded = ()
         # a record after its release cycle only behind a stalled sink
-        self.late_needs_stall = False
+        self.late_needs_stall = True
         self.chain_start = None
         # flags an A window passes to the B or F sections that take its
         # crossing masks
