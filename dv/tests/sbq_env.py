@@ -879,12 +879,18 @@ class Bench:
 
     # ------------------------------------------------------------ failures
 
+    def rerun(self):
+        """Command line that runs this test again on its own."""
+        node = os.environ.get("SBQ_RERUN")
+        if not node:
+            build = os.environ.get("SBQ_BUILD", "default")
+            node = f"dv/tests/test_top.py::test_top_{build}"
+        return (f"SBQ_SEED={self.seed // 1000} SBQ_TESTCASE={self.name} "
+                f"python3 -m pytest -q '{node}'")
+
     def fail(self, message):
-        build = os.environ.get("SBQ_BUILD", "default")
         text = (f"[{self.name} seed {self.seed} cycle {self.cycle}] "
-                f"{message}\n  rerun: SBQ_SEED={self.seed // 1000} "
-                f"SBQ_TESTCASE={self.name} python3 -m pytest -q "
-                f"dv/tests/test_top.py::test_top_{build}")
+                f"{message}\n  rerun: {self.rerun()}")
         self.log.error(text)
         self.errors.append(text)
         for _, event in self.waiters:

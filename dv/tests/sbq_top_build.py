@@ -32,6 +32,9 @@ def run_top(test_module, build, d_max, engines, tests):
     of D_MAX d_max with engines engines."""
     tests = selected(tests)
 
+    # pytest test that runs the build, for the rerun line of a failure
+    node = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+
     # the control file goes first, because the runner takes the language
     # of the top level from the last source
     sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
@@ -41,7 +44,8 @@ def run_top(test_module, build, d_max, engines, tests):
         parameters={"DMax": d_max, "NumEngines": engines},
         testcase=tests, seed=base_seed(1),
         extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
-                   "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
+                   "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build,
+                   "SBQ_RERUN": node})
 
     # a name that matches no test runs nothing, which must not pass
     ran, _ = get_results(results)

@@ -25,7 +25,6 @@ from model.record import (  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "3"))
 ENGINES = int(os.environ.get("SBQ_ENGINES", "2"))
-HERE = Path(__file__).name
 
 WORD = 0xFFFF_FFFF
 ENGINE_MASK = (1 << ENGINES) - 1
@@ -94,22 +93,6 @@ def unmapped(addr):
 # =============================================================================
 # Bench and port monitor
 # =============================================================================
-
-class RegBench(Bench):
-    """The common bench, with a rerun line that names this file."""
-
-    def fail(self, message):
-        build = os.environ.get("SBQ_BUILD", "regs")
-        text = (f"[{self.name} seed {self.seed} cycle {self.cycle}] "
-                f"{message}\n  rerun: SBQ_SEED={self.seed // 1000} "
-                f"SBQ_TESTCASE={self.name} python3 -m pytest -q "
-                f"dv/tests/{HERE} -k {build}")
-        self.log.error(text)
-        self.errors.append(text)
-        for _, event in self.waiters:
-            event.set()
-        raise AssertionError(text)
-
 
 class PortWatch:
     """Checks every cycle what the specification fixes at the pins:
@@ -261,7 +244,7 @@ class PortWatch:
 
 async def new_bench(dut, name, salt):
     seed = base_seed(1) * 1000 + salt
-    bench = await RegBench.create(dut, seed, name)
+    bench = await Bench.create(dut, seed, name)
     bench.watch = PortWatch(bench)
     bench.done_items = []
     complete = bench.sb.complete
