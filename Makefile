@@ -143,26 +143,69 @@ synth-%:
 # layout (OpenROAD flow scripts in FLOW_HOME) and gate-level run
 # -----------------------------------------------------------------------------
 
-# The D_MAX 5 two-engine build is past what the flow routes here whole, so its
-# units are laid out one by one at that build (sbq_top's own glue, the FIFO and
-# the reset controllers are in no unit), then the default engine whole.
-# PNR_UNITS narrows the list, and pnr-<unit> with SBQ_DMAX and SBQ_ENGINES
-# lays out one target at any build.
-PNR_UNITS ?= ingest round_buffer scheduler checker handoff regs release frame engine
-PNR_CORES ?= 4
-PNR_CHECK  = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt
+# The D_MAX 5 two-engine top is laid out whole in the flow's hierarchical mode.
+# The engine is hardened once as a block (syn/sbq_engine_syn) and placed once
+# per engine, and the scheduler is hardened too (syn/sbq_scheduler_syn),
+# because the flat remainder would not route in 24 GB with it. Both go into
+# the netlist of the top's flat synthesis, in which syn/block_netlist.py puts
+# each block in place of its module. The default
+# engine is then laid out on its own. PNR_UNITS still lays out units one by one
+# (make pnr-units), and pnr-<unit> with SBQ_DMAX and SBQ_ENGINES lays out one
+# target at any build.
+PNR_UNITS    ?= ingest round_buffer scheduler checker handoff regs release frame engine
+PNR_CORES    ?= 4
+PNR_CHECK     = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt
+HIER_DMAX    ?= 5
+HIER_ENGINES ?= 2
+HIER_TOP      = tophier_d$(HIER_DMAX)_e$(HIER_ENGINES)
+HIER_BLOCKS   = sbq_engine_syn sbq_scheduler_syn
+HIER_RESULTS  = $(BUILD)/syn/results/asap7
+HIER_FLOW     = $(MAKE) -C $(FLOW_HOME) SBQ_DMAX=$(HIER_DMAX) SBQ_ENGINES=$(HIER_ENGINES) \
+                SBQ_HIER_BLOCKS="$(HIER_BLOCKS)" NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr-units pnr-blocks pnr-tophier
 
 pnr:
+	@status=0; \
+	$(MAKE) pnr-tophier || status=1; \
+	$(MAKE) pnr-engine SBQ_DMAX=11 SBQ_ENGINES=4 || status=1; \
+	for block in $(HIER_BLOCKS); do \
+	  cat $(BUILD)/syn/reports/asap7/sbq_$(HIER_TOP)_$$block/base/layout_check.txt || status=1; \
+	done; \
+	cat $(call PNR_CHECK,tophier,$(HIER_DMAX),$(HIER_ENGINES)) || status=1; \
+	cat $(call PNR_CHECK,engine,11,4) || status=1; \
+	exit $$status
+
+pnr-units:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) pnr-$$unit SBQ_DMAX=5 SBQ_ENGINES=2 || status=1; \
 	done; \
-	$(MAKE) pnr-engine SBQ_DMAX=11 SBQ_ENGINES=4 || status=1; \
-	for unit in $(PNR_UNITS); do \
-	  cat $(call PNR_CHECK,$$unit,5,2) || status=1; \
-	done; \
-	cat $(call PNR_CHECK,engine,11,4) || status=1; \
 	exit $$status
+
+# The flow's rule for a block names a typical view, which a two-corner block
+# does not write, so its slow view stands in for it. The top reads the slow
+# and fast views at its corners.
+pnr-blocks:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for block in $(HIER_BLOCKS); do \
+	  views=$(HIER_RESULTS)/sbq_$(HIER_TOP)_$$block/base/$$block; \
+	  $(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk generate_abstract; \
+	  $(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk run \
+	    RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl || true; \
+	  cp $${views}_WC.lib $${views}_typ.lib; \
+	done
+
+pnr-tophier: pnr-blocks
+	$(SYN_FLOW) SBQ_UNIT=top SBQ_DMAX=$(HIER_DMAX) SBQ_ENGINES=$(HIER_ENGINES) synth
+	@mkdir -p $(BUILD)/syn/blocks
+	python3 syn/block_netlist.py --top sbq_top \
+	  --netlist $(HIER_RESULTS)/sbq_top_d$(HIER_DMAX)_e$(HIER_ENGINES)/base/1_2_yosys.v \
+	  --out $(BUILD)/syn/blocks/sbq_$(HIER_TOP).v \
+	  $(foreach block,$(HIER_BLOCKS),--block $(block:_syn=)=$(block))
+	$(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBQ_UNIT=tophier finish
+	$(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBQ_UNIT=tophier run \
+	  RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl
 
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
