@@ -113,8 +113,26 @@ formal:
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv
 
+# units and the test that each new row of theirs runs against
+MUTANT_UNITS ?= sbq_checker=dv/tests/test_checker.py::test_checker_engines4,$\
+                sbq_engine=dv/tests/test_engine.py::test_engine[7-16],$\
+                sbq_frame=dv/tests/test_record.py::test_record_d11,$\
+                sbq_fuse=dv/tests/test_fuse.py::test_fuse[11],$\
+                sbq_grow=dv/tests/test_engine.py::test_engine[7-16],$\
+                sbq_handoff=dv/tests/test_handoff.py::test_handoff_d11,$\
+                sbq_ingest=dv/tests/test_ingest.py::test_ingest_dmax11,$\
+                sbq_nbr=dv/tests/test_engine.py::test_engine[7-16],$\
+                sbq_peel=dv/tests/test_peel.py::test_peel[11],$\
+                sbq_regs=dv/tests/test_regs.py::test_regs_engines4,$\
+                sbq_release=dv/tests/test_record.py::test_record_d11,$\
+                sbq_round_buffer=dv/tests/test_round_buffer.py::test_round_buffer[11],$\
+                sbq_sched=dv/tests/test_scheduler.py::test_scheduler_e4
+MUTANT_COUNT ?= 2
+MUTANT_SEED  ?= 2
+
 mutants-draw:
-	python3 dv/mutants/draw_mutants.py --table dv/mutants/mutants.tsv
+	python3 dv/mutants/draw_mutants.py --table dv/mutants/mutants.tsv \
+	  --units "$(MUTANT_UNITS)" --count $(MUTANT_COUNT) --seed $(MUTANT_SEED)
 
 # -----------------------------------------------------------------------------
 # synthesis and slow-corner timing (OpenROAD flow scripts in FLOW_HOME)

@@ -139,7 +139,8 @@ def main():
     picked += [("data", e) for e in shuffled(data, args.seed)[:half]]
 
     fields = ["id", "file", "line", "kind", "old", "new", "test"]
-    start = len(existing)
+    # ids of rows that left the table are not given again
+    start = max((int(row["id"][1:]) for row in existing), default=0)
     with table.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t",
                                 lineterminator="\n")
