@@ -12,7 +12,7 @@ module sbq_engine_tb #(
     localparam int unsigned       VtxW       = Cfg.LAYER_W + Cfg.ROW_W + Cfg.COL_W,
     localparam int unsigned       DispatchW  = Cfg.WIN_W + 7 * LayerW + 2 * Cfg.VPL + 36,
     localparam int unsigned       DefectW    = 1 + VtxW,
-    localparam int unsigned       ResultW    = Cfg.WIN_W + 99 + Cfg.DQ_BITS + 2 * Cfg.VPL,
+    localparam int unsigned       ResultW    = Cfg.WIN_W + 115 + Cfg.DQ_BITS + 2 * Cfg.VPL,
     localparam int unsigned       CorrW      = VtxW + 3
 ) (
     input logic clk_i,
