@@ -209,9 +209,12 @@ soak-engine:
 	SBQ_SOAK_TOTAL=$(SOAK_WINDOWS) python3 -m pytest -n 2 -rA \
 	  dv/tests/test_engine.py -k test_engine_soak
 
+# The fault probe writes its table to $(BUILD)/stuck_probe.md.
 soak-top:
 	SBQ_LONG=1 SBQ_PROBE_ALL=1 python3 -m pytest -n 2 -rA \
-	  dv/tests/test_top_stuck.py
+	  dv/tests/test_top_stuck.py || status=$$?; \
+	cat $(BUILD)/stuck_probe.md 2>/dev/null || true; \
+	exit $${status:-0}
 
 clean:
 	rm -rf $(BUILD)

@@ -4,12 +4,14 @@
 
 import json
 import os
+import re
 import sys
+import threading
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.triggers import RisingEdge, Timer, ValueChange
+from cocotb.triggers import RisingEdge, Timer, ValueChange, with_timeout
 from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -146,6 +148,9 @@ PROBE_RAMS = {
     "fuse": ["u_fuse.g_port[0].u_root", "u_fuse.g_port[0].u_link"],
     "peel": ["u_peel.g_bank[0].u_state"],
 }
+
+# RAMs whose stopping bits the fault probe runs with assertions tolerated
+ASSERT_RAMS = ["u_fuse.g_port[0].u_link", "u_peel.g_bank[0].u_state"]
 PROBE_WINDOWS = int(os.environ.get("SBQ_PROBE_WINDOWS", "4"))
 
 
@@ -245,20 +250,15 @@ class LateRetirement(Exception):
     """Retirement later than 20 windows after the fault, a known issue."""
 
 
-async def stuck_node_run(dut, name, salt, unit, engine, epochs,
-                         late_known=False):
+async def stuck_node_observe(dut, name, salt, node, engine, epochs, obs):
     """d = 11 at the real rate and 0.1 % noise. From the close of epoch 1 a
-    read-data bit of one RAM of one engine is held at a fixed value. The
-    checker must retire that engine, and no other, within 20 windows; every
-    record leaves exactly L after its close, and masks agree with the model
-    except where StuckTolerance allows it before the retirement."""
-    path, bit, value = STUCK_NODES[unit]
-    override = os.environ.get("SBQ_STUCK_NODE")
-    if override:
-        # another node for a trial run: path:bit:value
-        path, bit, value = override.split(":")
-        bit, value = int(bit), int(value)
+    read-data bit of one RAM of one engine is held at a fixed value, and the
+    bench checks every record against the model, allowing what
+    StuckTolerance allows before the retirement. Fills obs as the run goes,
+    so a run stopped by a check still shows what it saw."""
+    path, bit, value = node
     bench = await new_bench(dut, name, salt)
+    obs["seed"] = bench.seed
     bench.sb.allow_mismatch = True
     tolerance = StuckTolerance(bench)
     bench.mismatch = tolerance
@@ -271,6 +271,8 @@ async def stuck_node_run(dut, name, salt, unit, engine, epochs,
     log = ResultLog(bench, dut)
     errors = set()
     seen = {}
+    obs.update(bench=bench, seen=seen, tolerance=tolerance, log=log,
+               xcfg=xcfg)
 
     async def watch_retirement():
         await RisingEdge(dut.irq_o)
@@ -290,9 +292,10 @@ async def stuck_node_run(dut, name, salt, unit, engine, epochs,
     await stuck.apply()
     forced_at = bench.cycle
     before = await bench.read("CNT_WINDOWS")
+    obs.update(before=before, width=stuck.width)
     poller = cocotb.start_soon(poll_errors(bench, errors))
     bench.log.info("%s: engine %d %s.rdata_o[%d] of %d bits held at %d from "
-                   "cycle %d, after %d windows", unit, engine, path, bit,
+                   "cycle %d, after %d windows", name, engine, path, bit,
                    stuck.width, value, forced_at, before)
 
     await bench.drain()
@@ -302,27 +305,50 @@ async def stuck_node_run(dut, name, salt, unit, engine, epochs,
     while "cycle" in seen and "last_err" not in seen:
         await bench.run_cycles(16)
     watcher.cancel()
-    got = await bench.check_counters()
+    obs["drained"] = True
     retired = await bench.read("ENG_RETIRED")
-    windows, duplicated = got["CNT_WINDOWS"], got["CNT_DUPLICATED"]
+    obs["retired_end"] = retired
 
     until = seen.get("cycle", bench.cycle)
     compared, differing, counts = log.compare(engine, until,
                                               xcfg.budget + 64)
+    obs.update(compared=compared, differing=differing, counts=counts)
     bench.log.info("%s: before the retirement %d windows of engine %d ran "
-                   "with another copy, %d of them differ (%s)", unit,
+                   "with another copy, %d of them differ (%s)", name,
                    compared, engine, differing, counts)
-    bench.log.info("%s: error buffers seen %s", unit,
+    bench.log.info("%s: error buffers seen %s", name,
                    sorted(describe_error(v) for v in errors))
     bench.log.info("%s: retirement %s; masks off the model before it: %d "
-                   "flagged %s, %d single copy %s", unit, seen,
+                   "flagged %s, %d single copy %s", name, seen,
                    len(tolerance.flagged), tolerance.flagged,
                    len(tolerance.single), tolerance.single)
+    got = await bench.check_counters()
+    obs["counters"] = got
     bench.log.info("%s: windows %d, duplicated %d, voted %d, mismatched %d",
-                   unit, windows, duplicated, got["CNT_VOTED"],
-                   got["CNT_MISMATCH"])
+                   name, got["CNT_WINDOWS"], got["CNT_DUPLICATED"],
+                   got["CNT_VOTED"], got["CNT_MISMATCH"])
+    return obs
 
-    if not differing:
+
+async def stuck_node_run(dut, name, salt, unit, engine, epochs,
+                         late_known=False):
+    """The checker must retire the faulty engine, and no other, within 20
+    windows; every record leaves exactly L after its close, and masks agree
+    with the model except where StuckTolerance allows it before the
+    retirement."""
+    path, bit, value = STUCK_NODES[unit]
+    override = os.environ.get("SBQ_STUCK_NODE")
+    if override:
+        # another node for a trial run: path:bit:value
+        path, bit, value = override.split(":")
+        bit, value = int(bit), int(value)
+    obs = await stuck_node_observe(dut, name, salt, (path, bit, value),
+                                   engine, epochs, {})
+    bench, seen = obs["bench"], obs["seen"]
+    before, retired = obs["before"], obs["retired_end"]
+    windows = obs["counters"]["CNT_WINDOWS"]
+
+    if not obs["differing"]:
         bench.fail(f"stimulus: {path}.rdata_o[{bit}] held at {value} changed "
                    "no compared result of the engine")
     if retired & ~(1 << engine):
@@ -355,12 +381,83 @@ async def stuck_node_run(dut, name, salt, unit, engine, epochs,
         bench.fail(late)
 
 
+# =============================================================================
+# Fault probe on the top
+# =============================================================================
+
+PROBE_SALT = 1
+
+
+def probe_row(obs, engine, failure):
+    """One line of the fault probe from the observations of a run."""
+    seen = obs.get("seen", {})
+    bench = obs.get("bench")
+    tolerance = obs.get("tolerance")
+    retired = obs.get("retired_end")
+    row = dict(seed=obs.get("seed"), width=obs.get("width"),
+               drained=bool(obs.get("drained")), failure=failure,
+               compared=obs.get("compared"), differing=obs.get("differing"),
+               fields=sorted(n for n, c in obs.get("counts", {}).items()
+                             if c),
+               retired_end=retired, retired_at=seen.get("retired"),
+               windows_to_retirement=None, windows_after_fault=None)
+    if "cycle" in seen and "windows" in seen:
+        row["windows_to_retirement"] = seen["windows"] - obs["before"]
+    if obs.get("counters") and "before" in obs:
+        row["windows_after_fault"] = (obs["counters"]["CNT_WINDOWS"]
+                                      - obs["before"])
+    healthy = ~(1 << engine)
+    row["healthy_retired"] = bool(((retired or 0) | seen.get("retired", 0))
+                                  & healthy)
+    if tolerance is not None:
+        row["flagged"] = list(tolerance.flagged)
+        row["single"] = list(tolerance.single)
+    if bench is not None:
+        row["records"] = len(bench.sb.checked)
+        row["late"] = bench.sb.tally["late"]
+    return row
+
+
+@cocotb.test()
+async def probe_stuck_node(dut):
+    """The node of SBQ_PROBE_NODE (path:bit:value) held in engine
+    SBQ_PROBE_ENGINE over SBQ_PROBE_EPOCHS epochs, as in the stuck-node
+    tests. One JSON line goes to SBQ_PROBE_LOG, also when a check of the
+    bench stops the run, and the judgement is left to the caller."""
+    path, bit, value = os.environ["SBQ_PROBE_NODE"].split(":")
+    # the seed of the run, which a SBQ_SEED of the caller's environment
+    # would otherwise override
+    os.environ["SBQ_SEED"] = os.environ["SBQ_PROBE_SEED"]
+    engine = int(os.environ.get("SBQ_PROBE_ENGINE", "1"))
+    epochs = int(os.environ.get("SBQ_PROBE_EPOCHS", "9"))
+    obs = {}
+    failure = None
+    # a run that waits on something that never comes ends here
+    limit_ns = (epochs * XCfg().period * 480 + 400_000) * CLOCK_PS // 1000
+    try:
+        await with_timeout(
+            stuck_node_observe(dut, "probe_stuck_node", PROBE_SALT,
+                               (path, int(bit), int(value)), engine, epochs,
+                               obs), limit_ns, "ns")
+    except AssertionError as err:
+        failure = str(err).splitlines()[0][:400]
+    except cocotb.triggers.SimTimeoutError:
+        failure = f"no end of the run within {limit_ns} ns"
+    row = probe_row(obs, engine, failure)
+    row.update(path=path, bit=int(bit), value=int(value), engine=engine)
+    with open(os.environ["SBQ_PROBE_LOG"], "a") as handle:
+        handle.write(json.dumps(row) + "\n")
+
+
 # The growth bits below change the result of few windows at 0.1 % noise. On
 # seed 1001 the one of test_stuck_grow changed 2 of the 12 windows that
 # engine 1 shared with another copy (4 engines), so the second partner
 # mismatch and the retirement came 22 windows after the fault. With three
 # engines it changed 1 of 15 and nothing was retired, and with eight engine
-# 5 was retired 21 windows after the fault.
+# 5 was retired 21 windows after the fault. With the growth signature
+# compared in place of the growth-step count the figures stay the same: the
+# fusion checksum also differs in every window that the bit changes, so the
+# checker sees the same mismatches.
 GROW_LATE = ENGINES in (3, 4, 8)
 
 
@@ -551,6 +648,311 @@ def test_stuck_bit_probe():
                == (path, bit, value)]
         assert row and row[0].get("differ"), \
             f"{unit}: {path}.rdata_o[{bit}] held at {value} changed nothing"
+
+
+# =============================================================================
+# Fault probe (make soak-top)
+# =============================================================================
+
+# Growth-unit nodes held by the fault probe, with the fusion and peeling
+# nodes of the stuck-node tests: (label, RAM instance below u_engine,
+# read-data bit, held value)
+PROBE_NODES = [
+    ("space support", "u_grow.u_eval.g_space_bank[0].u_ram", 2, 1),
+    ("space support", "u_grow.u_eval.g_space_bank[0].u_ram", 0, 0),
+    ("space support", "u_grow.u_eval.g_space_bank[1].u_ram", 1, 1),
+    ("time support", "u_grow.u_eval.g_time_bank[2].u_ram", 0, 0),
+    ("time support", "u_grow.u_eval.g_time_bank[3].u_ram", 1, 1),
+    ("visited", "u_grow.u_eval.g_visit_bank[0].u_ram", 0, 0),
+    ("visited", "u_grow.u_eval.g_visit_bank[2].u_ram", 0, 0),
+    ("visited", "u_grow.u_eval.g_visit_bank[1].u_ram", 0, 1),
+    ("frontier", "u_grow.u_front.g_front[0].u_ram", 0, 1),
+    ("frontier", "u_grow.u_front.g_front[1].u_ram", 4, 0),
+    ("frontier", "u_grow.u_front.g_front[0].u_ram", 17, 0),
+    ("fusion root", *STUCK_NODES["fuse"]),
+    ("peel state", *STUCK_NODES["peel"]),
+]
+PROBE_ENGINE = 1
+PROBE_EPOCHS = 9
+RETIRE_WINDOWS = 20
+ERROR_LIMIT = "+verilator+error+limit+1000000"
+ASSERT_FAILED = re.compile(r"Assertion failed in (\S+)")
+ASSERT_SHORT = re.compile(r"(\w+\.sv:\d+): Assertion failed in \S*?([\w]+):? ")
+
+
+def short_assert(line):
+    """File, line and name of an assertion failure message."""
+    found = ASSERT_SHORT.search(line)
+    return f"{found.group(1)} {found.group(2)}" if found else line
+
+
+def int_list(name, default):
+    return [int(x) for x in os.environ.get(name, default).split(",") if x]
+
+
+def build_only(toplevel, sources, build, parameters):
+    """The build step of sbq_runner.run, with its options, so that runs in
+    their own folders can share it."""
+    from cocotb_tools.runner import get_runner
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources, includes=[str(sbq_runner.RTL)],
+        hdl_toplevel=toplevel, parameters=parameters,
+        build_args=sbq_runner.VERILATOR_ARGS + ["--top-module", toplevel],
+        build_dir=sbq_runner.BUILD / build, timescale=("1ns", "1ps"),
+        always=False)
+
+
+def simulate(toplevel, build, testcase, folder, env, parameters, seed=1,
+             plusargs=()):
+    """One simulation of a built bench in its own folder. Returns the text
+    of its log."""
+    from cocotb_tools.runner import get_runner
+    runner = get_runner("verilator")
+    folder.mkdir(parents=True, exist_ok=True)
+    log = folder / "sim.log"
+    try:
+        runner.test(
+            test_module="test_top_stuck", hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog", testcase=[testcase], seed=seed,
+            build_dir=sbq_runner.BUILD / build, test_dir=folder,
+            parameters=parameters,
+            extra_env={"SBQ_ROOT": str(sbq_runner.ROOT)} | env,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                      *plusargs],
+            timescale=("1ns", "1ps"), log_file=log)
+    except (SystemExit, RuntimeError, OSError) as err:
+        with open(log, "a") as handle:
+            handle.write(f"\nrunner: {err!r}\n")
+    return log.read_text(errors="replace") if log.exists() else ""
+
+
+def run_parallel(jobs, work):
+    """work(job) for every job on SBQ_PROBE_JOBS threads (two by default);
+    each thread waits on its own simulator process."""
+    results = [None] * len(jobs)
+    lock = threading.Lock()
+    todo = list(enumerate(jobs))
+
+    def worker():
+        while True:
+            with lock:
+                if not todo:
+                    return
+                index, job = todo.pop(0)
+            results[index] = work(job)
+
+    threads = [threading.Thread(target=worker) for _ in
+               range(int(os.environ.get("SBQ_PROBE_JOBS", "2")))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return results
+
+
+def first_lines(text, pattern, count=2):
+    return [line.strip() for line in text.splitlines()
+            if re.search(pattern, line)][:count]
+
+
+def engine_sweep(folder, rams):
+    """Engine bench, d = 11: every read-data bit of the RAMs held at 0 and
+    at 1, each in its own simulation. Returns one row per bit and value;
+    a row of a simulation that stopped carries its first error line."""
+    import test_engine as eng
+    build = "topv2_engine_probe"
+    params = {"DMax": 11, "NumEngines": 4}
+    build_only("sbq_engine_tb", [str(FORCE_VLT)] + eng.engine_sources(),
+               build, params)
+
+    def work(job):
+        path, bit, value = job
+        tag = f"{path}.{bit}.{value}".replace("[", "_").replace("]", "_")
+        run = folder / "engine" / tag
+        log = run / "probe.jsonl"
+        if log.exists():
+            log.unlink()
+        env = {"SBQ_DMAX": "11", "SBQ_ENGINES": "4", "SBQ_SEED": "1",
+               "SBQ_PROBE_LOG": str(log), "SBQ_PROBE": f"{path}:{bit}:{value}"}
+        text = simulate("sbq_engine_tb", build, "probe_stuck_bits", run, env,
+                        params)
+        if log.exists():
+            return json.loads(log.read_text().splitlines()[0])
+        return dict(path=path, bit=bit, value=value, stopped=True,
+                    error=first_lines(text, r"%Error|Assertion", 1))
+
+    rows = []
+    for path in rams:
+        # a bit past the word returns the width without running a window
+        width = work((path, 1 << 10, 0)).get("width")
+        if width is None:
+            raise AssertionError(f"{path}: no width from the engine bench")
+        found = run_parallel([(path, b, v) for b in range(width)
+                              for v in (0, 1)], work)
+        for row in found:
+            state = "stops" if row.get("stopped") else (
+                f"{row.get('differ')} of {row.get('windows')} windows differ "
+                f"{row.get('fields')}")
+            print(f"engine bench {path}[{row['bit']}]={row['value']}: "
+                  f"{state} {row.get('error', '')}", flush=True)
+        rows += found
+    return rows
+
+
+def top_probe_run(job, folder, build, params):
+    """One node on one seed at the top. A run that an assertion of the
+    faulty engine stops is reported and run again with assertion failures
+    no longer stopping the simulation. Returns the rows of the runs."""
+    label, path, bit, value, seed, tolerated = job
+    tag = (f"{path}.{bit}.{value}.s{seed}{'.t' if tolerated else ''}"
+           .replace("[", "_").replace("]", "_"))
+    run = folder / "top" / tag
+    log = run / "probe.jsonl"
+    if log.exists():
+        log.unlink()
+    env = {"SBQ_DMAX": "11", "SBQ_ENGINES": "4",
+           "SBQ_PROBE_SEED": str(seed), "SBQ_BUILD": "probe",
+           "SBQ_PROBE_LOG": str(log),
+           "SBQ_PROBE_NODE": f"{path}:{bit}:{value}",
+           "SBQ_PROBE_ENGINE": str(PROBE_ENGINE),
+           "SBQ_PROBE_EPOCHS": str(PROBE_EPOCHS)}
+    text = simulate("sbq_top", build, "probe_stuck_node", run, env, params,
+                    seed=seed, plusargs=[ERROR_LIMIT] if tolerated else [])
+    scopes = ASSERT_FAILED.findall(text)
+    own = f"g_engine[{PROBE_ENGINE}]"
+    base = dict(label=label, path=path, bit=bit, value=value, seed=seed,
+                tolerated=tolerated,
+                own_assertions=sum(own in sc for sc in scopes),
+                other_assertions=[sc for sc in scopes if own not in sc])
+    if log.exists():
+        row = json.loads(log.read_text().splitlines()[0])
+        row.update(base)
+    elif scopes and not base["other_assertions"] and not tolerated:
+        row = dict(base, stopped=short_assert(
+            first_lines(text, "Assertion failed", 1)[0]))
+    else:
+        row = dict(base, failure="simulation ended without a result: "
+                   + " ".join(first_lines(text, r"%Error|Error", 2)))
+    if scopes and not tolerated and not row.get("stopped"):
+        row["failure"] = row.get("failure") or f"assertion in {scopes[0]}"
+    brief = {k: row.get(k) for k in ("windows_to_retirement", "differing",
+                                     "healthy_retired", "records", "stopped",
+                                     "failure")}
+    print(f"probe {label} {path}[{bit}]={value} seed {seed}"
+          f"{' (assertions tolerated)' if tolerated else ''}: {brief}",
+          flush=True)
+    if row.get("stopped"):
+        return [row] + top_probe_run(job[:5] + (True,), folder, build,
+                                     params)
+    return [row]
+
+
+def judge(row):
+    """Problems of one probe run, empty when it passes."""
+    problems = []
+    if row.get("stopped"):
+        return problems
+    if row.get("failure"):
+        problems.append(row["failure"])
+    elif not row.get("drained"):
+        problems.append("run ended without draining")
+    if row.get("healthy_retired"):
+        problems.append(f"healthy engine retired (ENG_RETIRED "
+                        f"{row.get('retired_end')})")
+    if row.get("late"):
+        problems.append(f"{row['late']} records late")
+    if row.get("other_assertions"):
+        problems.append("assertion of another engine: "
+                        + row["other_assertions"][0])
+    changed = bool(row.get("differing") or row.get("flagged")
+                   or row.get("single") or row.get("retired_end"))
+    after = row.get("windows_to_retirement")
+    if changed and (after is None or after > RETIRE_WINDOWS):
+        problems.append(f"retired {after} windows after the fault" if after
+                        is not None else "changed results, never retired")
+    return problems
+
+
+def probe_table(rows):
+    lines = ["| node | value held | seed | windows to retirement | "
+             "healthy retired | records on time | note |",
+             "|---|---|---|---|---|---|---|"]
+    for row in rows:
+        changed = bool(row.get("differing") or row.get("flagged")
+                       or row.get("single") or row.get("retired_end"))
+        if row.get("stopped"):
+            lines.append(
+                f"| {row['label']} {row['path']}.rdata_o[{row['bit']}] | "
+                f"{row['value']} | {row['seed']} | stopped by an assertion "
+                "of the faulty engine | - | - | run again with assertion "
+                f"failures not stopping: {row['stopped']} |")
+            continue
+        if row.get("windows_to_retirement") is not None:
+            retire = str(row["windows_to_retirement"])
+        elif not changed and row.get("drained"):
+            retire = "no compared value changed"
+        else:
+            retire = "not retired"
+        on_time = ("yes" if row.get("drained") and not row.get("failure")
+                   and not row.get("late") else "no")
+        notes = []
+        if row.get("tolerated"):
+            notes.append(f"assertions tolerated, {row['own_assertions']} "
+                         "in the faulty engine")
+        notes += judge(row)
+        lines.append(
+            f"| {row['label']} {row['path']}.rdata_o[{row['bit']}] | "
+            f"{row['value']} | {row.get('seed')} | {retire} | "
+            f"{'yes' if row.get('healthy_retired') else 'no'} | {on_time} | "
+            f"{'; '.join(notes)} |")
+    return "\n".join(lines)
+
+
+@pytest.mark.skipif(not PROBE_TOTAL,
+                    reason="fault probe on the top, outside CI (make "
+                    "soak-top)")
+@pytest.mark.xdist_group(sbq_runner.top_build(11, 4))
+def test_fault_probe():
+    """Growth, fusion and peeling nodes held in engine 1 of four at d = 11
+    and 0.1 % noise, each on three seeds, and the link and peel-state bits
+    that stop the engine bench, with assertion failures no longer stopping
+    the run. Writes build/stuck_probe.md and fails on any problem."""
+    folder = sbq_runner.BUILD / "stuck_probe"
+    folder.mkdir(parents=True, exist_ok=True)
+    jobs = []
+    seeds = int_list("SBQ_PROBE_SEEDS", "1,2,3")
+    picked = int_list("SBQ_PROBE_NODES",
+                        ",".join(str(n) for n in range(len(PROBE_NODES))))
+    for label, path, bit, value in (PROBE_NODES[n] for n in picked):
+        jobs += [(label, path, bit, value, seed, False) for seed in seeds]
+    if os.environ.get("SBQ_PROBE_STOPS", "1") == "1":
+        sweep = engine_sweep(folder, ASSERT_RAMS)
+        with open(folder / "engine_sweep.jsonl", "w") as handle:
+            for row in sweep:
+                handle.write(json.dumps(row) + "\n")
+        for row in (r for r in sweep if r.get("stopped")):
+            path, bit, value = row["path"], row["bit"], row["value"]
+            label = "link" if "link" in path else "peel state"
+            jobs += [(label, path, bit, value, seed, True)
+                     for seed in int_list("SBQ_PROBE_STOP_SEEDS", "1")]
+    build = sbq_runner.top_build(11, 4)
+    params = {"DMax": 11, "NumEngines": 4}
+    build_only("sbq_top", [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f"),
+               build, params)
+
+    rows = [row for found in run_parallel(
+        jobs, lambda job: top_probe_run(job, folder, build, params))
+        for row in found]
+    with open(sbq_runner.BUILD / "stuck_probe.jsonl", "w") as handle:
+        for row in rows:
+            handle.write(json.dumps(row) + "\n")
+    table = probe_table(rows)
+    (sbq_runner.BUILD / "stuck_probe.md").write_text(table + "\n")
+    print(table, flush=True)
+    bad = [f"{r['path']}[{r['bit']}]={r['value']} seed {r.get('seed')}: "
+           + "; ".join(judge(r)) for r in rows if judge(r)]
+    assert not bad, "\n".join(bad)
 
 
 @pytest.mark.xdist_group(sbq_runner.top_build(11, 4))
