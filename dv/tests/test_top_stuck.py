@@ -440,13 +440,25 @@ async def probe_stuck_node(dut):
                                (path, int(bit), int(value)), engine, epochs,
                                obs), limit_ns, "ns")
     except AssertionError as err:
-        failure = str(err).splitlines()[0][:400]
+        failure = brief_failure(str(err))
     except cocotb.triggers.SimTimeoutError:
         failure = f"no end of the run within {limit_ns} ns"
-    row = probe_row(obs, engine, failure)
-    row.update(path=path, bit=int(bit), value=int(value), engine=engine)
-    with open(os.environ["SBQ_PROBE_LOG"], "a") as handle:
-        handle.write(json.dumps(row) + "\n")
+    finally:
+        # also written when a failing bench task cancels this test
+        bench = obs.get("bench")
+        if failure is None and bench is not None and bench.errors:
+            failure = brief_failure(bench.errors[0])
+        row = probe_row(obs, engine, failure)
+        row.update(path=path, bit=int(bit), value=int(value), engine=engine)
+        with open(os.environ["SBQ_PROBE_LOG"], "a") as handle:
+            handle.write(json.dumps(row) + "\n")
+
+
+def brief_failure(text):
+    """The first lines of a bench failure, without the rerun hint."""
+    lines = [line.strip() for line in text.splitlines()
+             if line.strip() and not line.strip().startswith("rerun:")]
+    return " / ".join(lines[:3])[:600]
 
 
 # The growth bits below change the result of few windows at 0.1 % noise. On
@@ -675,6 +687,10 @@ PROBE_NODES = [
 PROBE_ENGINE = 1
 PROBE_EPOCHS = 9
 RETIRE_WINDOWS = 20
+# Verilator 5.052 applies $assertoff and $assertcontrol to the whole model
+# whatever scope they name, so the assertions of one engine cannot be turned
+# off alone. A run that the faulty engine's assertions stop is repeated with
+# a high error limit instead, and any failure outside that engine fails it.
 ERROR_LIMIT = "+verilator+error+limit+1000000"
 ASSERT_FAILED = re.compile(r"Assertion failed in (\S+)")
 ASSERT_SHORT = re.compile(r"(\w+\.sv:\d+): Assertion failed in \S*?([\w]+):? ")
@@ -821,8 +837,8 @@ def top_probe_run(job, folder, build, params):
                     seed=seed, plusargs=[ERROR_LIMIT] if tolerated else [])
     scopes = ASSERT_FAILED.findall(text)
     own = f"g_engine[{PROBE_ENGINE}]"
-    base = dict(label=label, path=path, bit=bit, value=value, seed=seed,
-                tolerated=tolerated,
+    base = dict(label=label, path=path, bit=bit, value=value,
+                seed=1000 * seed + PROBE_SALT, tolerated=tolerated,
                 own_assertions=sum(own in sc for sc in scopes),
                 other_assertions=[sc for sc in scopes if own not in sc])
     if log.exists():
@@ -927,10 +943,16 @@ def test_fault_probe():
     for label, path, bit, value in (PROBE_NODES[n] for n in picked):
         jobs += [(label, path, bit, value, seed, False) for seed in seeds]
     if os.environ.get("SBQ_PROBE_STOPS", "1") == "1":
-        sweep = engine_sweep(folder, ASSERT_RAMS)
-        with open(folder / "engine_sweep.jsonl", "w") as handle:
-            for row in sweep:
-                handle.write(json.dumps(row) + "\n")
+        saved = folder / "engine_sweep.jsonl"
+        if os.environ.get("SBQ_PROBE_REUSE_SWEEP") and saved.exists():
+            # the sweep of an earlier probe on the same sources
+            sweep = [json.loads(line) for line in saved.read_text()
+                     .splitlines()]
+        else:
+            sweep = engine_sweep(folder, ASSERT_RAMS)
+            with open(saved, "w") as handle:
+                for row in sweep:
+                    handle.write(json.dumps(row) + "\n")
         for row in (r for r in sweep if r.get("stopped")):
             path, bit, value = row["path"], row["bit"], row["value"]
             label = "link" if "link" in path else "peel state"
