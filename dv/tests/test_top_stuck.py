@@ -22,9 +22,11 @@ from sbq_env import (  # noqa: E402
     CLOCK_PS, COUNTERS, STATUS_BIT, base_seed, generate)
 from model.constants import Cfg  # noqa: E402
 from model.experiment import XCfg  # noqa: E402
-from model.record import FLAG_DUPLICATED, FLAG_VOTED  # noqa: E402
+from model.experiment import epoch_windows  # noqa: E402
+from model.record import (  # noqa: E402
+    FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_OVERFLOW, FLAG_VOTED)
 from model.structs import Types  # noqa: E402
-from test_top import StuckTolerance, new_bench  # noqa: E402
+from test_top import StuckTolerance, new_bench, section_spans  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
 ENGINES = int(os.environ.get("SBQ_ENGINES", "4"))
@@ -250,7 +252,8 @@ class LateRetirement(Exception):
     """Retirement later than 20 windows after the fault, a known issue."""
 
 
-async def stuck_node_observe(dut, name, salt, node, engine, epochs, obs):
+async def stuck_node_observe(dut, name, salt, node, engine, epochs, obs,
+                             tolerance_type=StuckTolerance):
     """d = 11 at the real rate and 0.1 % noise. From the close of epoch 1 a
     read-data bit of one RAM of one engine is held at a fixed value, and the
     bench checks every record against the model, allowing what
@@ -260,7 +263,7 @@ async def stuck_node_observe(dut, name, salt, node, engine, epochs, obs):
     bench = await new_bench(dut, name, salt)
     obs["seed"] = bench.seed
     bench.sb.allow_mismatch = True
-    tolerance = StuckTolerance(bench)
+    tolerance = tolerance_type(bench)
     bench.mismatch = tolerance
     retire_bit = 1 << STATUS_BIT["retired"]
     xcfg = XCfg()
@@ -388,6 +391,37 @@ async def stuck_node_run(dut, name, salt, unit, engine, epochs,
 PROBE_SALT = 1
 
 
+class ProbeTolerance(StuckTolerance):
+    """StuckTolerance that also accepts the overflow flag of the copy used,
+    before the retirement, in a section that carries the mismatch flag or
+    ran on a single copy. The checker may pick the faulty engine's copy for
+    such a window, and the section then carries that copy's own flags."""
+
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.overflow_taken = []
+
+    def __call__(self, item, obs, pred, problems):
+        ec = item.ec
+        if self.retired_at is None or ec.t_close <= self.retired_at:
+            windows = epoch_windows(ec, self.bench.d_max)
+            spans = section_spans(windows, ec.run.xcfg.d)
+            for n, (first, _) in enumerate(spans):
+                if first >= len(obs.beats):
+                    break
+                flags = (obs.beats[first] >> 33) & 0x3F
+                sec = pred.record.sections[n]
+                lone = not flags & (FLAG_DUPLICATED | FLAG_VOTED)
+                if flags & FLAG_OVERFLOW and not sec.flags & FLAG_OVERFLOW \
+                        and (flags & FLAG_MISMATCH or lone):
+                    sec.flags |= FLAG_OVERFLOW
+                    self.overflow_taken.append(
+                        f"{ec.name} {pred.windows[n].name}")
+                    # CNT_OVERFLOW counts the released flag
+                    self.bench.sb.tally["overflow"] += 1
+        super().__call__(item, obs, pred, problems)
+
+
 def probe_row(obs, engine, failure):
     """One line of the fault probe from the observations of a run."""
     seen = obs.get("seen", {})
@@ -412,6 +446,8 @@ def probe_row(obs, engine, failure):
     if tolerance is not None:
         row["flagged"] = list(tolerance.flagged)
         row["single"] = list(tolerance.single)
+        row["overflow_taken"] = list(getattr(tolerance, "overflow_taken",
+                                             []))
     if bench is not None:
         row["records"] = len(bench.sb.checked)
         row["late"] = bench.sb.tally["late"]
@@ -438,7 +474,7 @@ async def probe_stuck_node(dut):
         await with_timeout(
             stuck_node_observe(dut, "probe_stuck_node", PROBE_SALT,
                                (path, int(bit), int(value)), engine, epochs,
-                               obs), limit_ns, "ns")
+                               obs, ProbeTolerance), limit_ns, "ns")
     except AssertionError as err:
         failure = brief_failure(str(err))
     except cocotb.triggers.SimTimeoutError:
@@ -842,16 +878,19 @@ def top_probe_run(job, folder, build, params):
                 own_assertions=sum(own in sc for sc in scopes),
                 other_assertions=[sc for sc in scopes if own not in sc])
     if log.exists():
+        # the row of a run cut short by the simulator is written as well
         row = json.loads(log.read_text().splitlines()[0])
         row.update(base)
-    elif scopes and not base["other_assertions"] and not tolerated:
-        row = dict(base, stopped=short_assert(
-            first_lines(text, "Assertion failed", 1)[0]))
     else:
         row = dict(base, failure="simulation ended without a result: "
                    + " ".join(first_lines(text, r"%Error|Error", 2)))
-    if scopes and not tolerated and not row.get("stopped"):
-        row["failure"] = row.get("failure") or f"assertion in {scopes[0]}"
+    if scopes and not tolerated:
+        if base["other_assertions"]:
+            row["failure"] = (f"assertion in {base['other_assertions'][0]}: "
+                              + (row.get("failure") or ""))
+        else:
+            row["stopped"] = short_assert(
+                first_lines(text, "Assertion failed", 1)[0])
     brief = {k: row.get(k) for k in ("windows_to_retirement", "differing",
                                      "healthy_retired", "records", "stopped",
                                      "failure")}
@@ -862,6 +901,12 @@ def top_probe_run(job, folder, build, params):
         return [row] + top_probe_run(job[:5] + (True,), folder, build,
                                      params)
     return [row]
+
+
+def result_changed(row):
+    return bool(row.get("differing") or row.get("flagged")
+                or row.get("single") or row.get("overflow_taken")
+                or row.get("retired_end"))
 
 
 def judge(row):
@@ -881,8 +926,7 @@ def judge(row):
     if row.get("other_assertions"):
         problems.append("assertion of another engine: "
                         + row["other_assertions"][0])
-    changed = bool(row.get("differing") or row.get("flagged")
-                   or row.get("single") or row.get("retired_end"))
+    changed = result_changed(row)
     after = row.get("windows_to_retirement")
     if changed and (after is None or after > RETIRE_WINDOWS):
         problems.append(f"retired {after} windows after the fault" if after
@@ -895,8 +939,7 @@ def probe_table(rows):
              "healthy retired | records on time | note |",
              "|---|---|---|---|---|---|---|"]
     for row in rows:
-        changed = bool(row.get("differing") or row.get("flagged")
-                       or row.get("single") or row.get("retired_end"))
+        changed = result_changed(row)
         if row.get("stopped"):
             lines.append(
                 f"| {row['label']} {row['path']}.rdata_o[{row['bit']}] | "
@@ -916,6 +959,9 @@ def probe_table(rows):
         if row.get("tolerated"):
             notes.append(f"assertions tolerated, {row['own_assertions']} "
                          "in the faulty engine")
+        if row.get("overflow_taken"):
+            notes.append(f"overflow flag of the used copy in "
+                         f"{len(row['overflow_taken'])} sections")
         notes += judge(row)
         lines.append(
             f"| {row['label']} {row['path']}.rdata_o[{row['bit']}] | "
