@@ -953,8 +953,10 @@ def probe_table(rows):
             retire = "no compared value changed"
         else:
             retire = "not retired"
-        on_time = ("yes" if row.get("drained") and not row.get("failure")
-                   and not row.get("late") else "no")
+        # a failure after the drain (counters, status) leaves the records
+        # checked
+        on_time = ("yes" if row.get("drained") and not row.get("late")
+                   else "no")
         notes = []
         if row.get("tolerated"):
             notes.append(f"assertions tolerated, {row['own_assertions']} "
