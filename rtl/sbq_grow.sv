@@ -287,7 +287,7 @@ module sbq_grow #(
   // ===========================================================================
 
   // The room left for the next vertex is known one cycle after an accept,
-  // while that vertex is still in the read stage. The pass stops there, so a
+  // while that vertex is still in the read or data stage. The pass stops there, so a
   // vertex that the reservation turns away costs no cycle of its own. A pass
   // only starts on a frontier that is not empty, so its first vertex exists.
   assign short       = room_q[RoomW-1];

@@ -357,12 +357,19 @@ module sbq_grow_eval #(
   // Read stage, two cycles per vertex
   // ===========================================================================
 
+  // Read data is registered at the wrapper output before any compare, because
+  // the banks span several macros. The data stage holds a vertex while its
+  // first-cycle words pass the register.
   logic                       read_valid_q;
   logic                       read_phase_q;
   info_t                      read_q;
   logic                       read_take;
+  logic                       data_valid_q;
+  info_t                      data_q;
   logic                       eval_valid_q;
   info_t                      eval_q;
+  logic  [     3:0][SupW-1:0] sup_rdata_q;
+  logic  [     3:0][VisW-1:0] vis_rdata_q;
   logic  [Dirs-1:0][SupW-1:0] early_sup_q;
   logic  [Dirs-1:0][VisW-1:0] early_vis_q;
 
@@ -373,13 +380,16 @@ module sbq_grow_eval #(
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
       read_phase_q <= 1'b0;
+      data_valid_q <= 1'b0;
       eval_valid_q <= 1'b0;
     end else if (clear_i || halted_i) begin
       read_valid_q <= 1'b0;
       read_phase_q <= 1'b0;
+      data_valid_q <= 1'b0;
       eval_valid_q <= 1'b0;
     end else begin
-      eval_valid_q <= read_valid_q && read_phase_q;
+      data_valid_q <= read_valid_q && read_phase_q;
+      eval_valid_q <= data_valid_q;
       if (read_take) begin
         read_valid_q <= 1'b1;
         read_phase_q <= 1'b0;
@@ -393,19 +403,26 @@ module sbq_grow_eval #(
 
   always_ff @(posedge clk_i) begin
     if (read_take) read_q <= geo_info;
-    if (read_valid_q && read_phase_q) eval_q <= read_q;
+    if (read_valid_q && read_phase_q) data_q <= read_q;
+    if (data_valid_q) eval_q <= data_q;
   end
 
-  // first-cycle words, captured while the second ones are read
+  // read data registers
   always_ff @(posedge clk_i) begin
-    if (read_valid_q && read_phase_q) begin
-      early_sup_q[Ul] <= sup_rdata[BankDr];
-      early_sup_q[Ur] <= sup_rdata[BankDl];
-      early_sup_q[Td] <= sup_rdata[read_q.key[Td][KeyW-1-:2]];
-      early_sup_q[Tu] <= sup_rdata[read_q.key[Tu][KeyW-1-:2]];
-      early_vis_q[Ul] <= vis_rdata[read_q.vis_bank[Ul]];
-      early_vis_q[Dl] <= vis_rdata[read_q.vis_bank[Dl]];
-      early_vis_q[Td] <= vis_rdata[read_q.vis_bank[Td]];
+    sup_rdata_q <= sup_rdata;
+    vis_rdata_q <= vis_rdata;
+  end
+
+  // first-cycle words, captured while the second ones pass the register
+  always_ff @(posedge clk_i) begin
+    if (data_valid_q) begin
+      early_sup_q[Ul] <= sup_rdata_q[BankDr];
+      early_sup_q[Ur] <= sup_rdata_q[BankDl];
+      early_sup_q[Td] <= sup_rdata_q[data_q.key[Td][KeyW-1-:2]];
+      early_sup_q[Tu] <= sup_rdata_q[data_q.key[Tu][KeyW-1-:2]];
+      early_vis_q[Ul] <= vis_rdata_q[data_q.vis_bank[Ul]];
+      early_vis_q[Dl] <= vis_rdata_q[data_q.vis_bank[Dl]];
+      early_vis_q[Td] <= vis_rdata_q[data_q.vis_bank[Td]];
     end
   end
 
@@ -446,11 +463,11 @@ module sbq_grow_eval #(
     logic [Dirs-1:0][VisW-1:0] vis_word;
     sup_word     = early_sup_q;
     vis_word     = early_vis_q;
-    sup_word[Dl] = sup_rdata[BankDl];
-    sup_word[Dr] = sup_rdata[BankDr];
-    vis_word[Ur] = vis_rdata[eval_q.vis_bank[Ur]];
-    vis_word[Dr] = vis_rdata[eval_q.vis_bank[Dr]];
-    vis_word[Tu] = vis_rdata[eval_q.vis_bank[Tu]];
+    sup_word[Dl] = sup_rdata_q[BankDl];
+    sup_word[Dr] = sup_rdata_q[BankDr];
+    vis_word[Ur] = vis_rdata_q[eval_q.vis_bank[Ur]];
+    vis_word[Dr] = vis_rdata_q[eval_q.vis_bank[Dr]];
+    vis_word[Tu] = vis_rdata_q[eval_q.vis_bank[Tu]];
 
     for (int unsigned k = 0; k < Dirs; k++) begin
       cur_sup[k] = sup_value(sup_word[k], tag_i);
@@ -458,6 +475,9 @@ module sbq_grow_eval #(
       // Older history first, so the newer one wins. Two vertices share at
       // most one edge, seen from opposite directions, and a frontier holds a
       // vertex once, so a support key is compared with the opposite slot only.
+      // Words are read three and two cycles ahead of the evaluation, so the
+      // write-backs of the two vertices before can be missed and those of
+      // the third one back have landed.
       for (int unsigned h = 0; h < 2; h++) begin
         eval_t src;
         src = (h == 0) ? hist_old_q : hist_q;
@@ -563,9 +583,9 @@ module sbq_grow_eval #(
   assign record_inc_o   = hist_q.write;
   assign record_full_o  = full_of(hist_q);
 
-  assign busy_o         = read_valid_q || eval_valid_q || write_valid_q;
-  assign read_busy_o    = read_valid_q;
-  assign read_vtx_o     = vtx_t'(read_q.x);
+  assign busy_o         = read_valid_q || data_valid_q || eval_valid_q || write_valid_q;
+  assign read_busy_o    = read_valid_q || data_valid_q;
+  assign read_vtx_o     = vtx_t'(data_valid_q ? data_q.x : read_q.x);
   assign write_busy_o   = write_valid_q;
 
   // ===========================================================================
