@@ -163,8 +163,8 @@ module sbq_grow_front #(
   // First vertex of each list
   // ===========================================================================
 
-  // A pass that the reservation stops before its first vertex reads no list
-  // entry, so the first vertex of each list is kept aside for the growth
+  // A pass that the reservation stops before its first vertex expands no
+  // list entry, so the first vertex of each list is kept aside for the growth
   // signature. It is the first far end taken by the first record, or the
   // record's own vertex when it took none.
   vtx_t            head_q;
@@ -221,14 +221,20 @@ module sbq_grow_front #(
   logic       [ CountW-1:0] rd_index_q;
   logic                     rd_pending_q;
   logic                     rd_buf_q;
+  logic                     land_valid_q;
+  front_rec_t [        1:0] front_rdata_q;
+  front_rec_t               land_rec;
   logic                     next_valid_q;
   front_rec_t               next_q;
+  logic                     spare_valid_q;
+  front_rec_t               spare_q;
   logic                     rec_valid_q;
   front_rec_t               rec_q;
   logic                     rec_done;
   logic                     rec_free;
   logic                     rec_issue;
-  logic       [        1:0] rec_held;
+  logic                     first_issue;
+  logic       [        2:0] rec_held;
   logic                     reader_done;
   logic       [   Dirs-1:0] rec_pick;
   vtx_t                     expand_far;
@@ -246,12 +252,18 @@ module sbq_grow_front #(
   assign rec_done = vf_push && ((rec_q.take == '0) || (rec_q.take == rec_pick && !rec_q.self));
   assign rec_free = !rec_valid_q || rec_done;
 
-  // A read is started only when its word has a register to land in, so one
-  // record is read per cycle while the expander keeps up.
-  assign rec_held = 2'(rec_valid_q && !rec_done) + 2'(next_valid_q) + 2'(rd_pending_q);
-  assign rec_issue = growing_i && !halted_i && (rd_index_q < front_count_q) && rec_held <= 2'd1;
-  assign reader_done = rd_index_q == front_count_q && !rd_pending_q && !next_valid_q &&
-      !rec_valid_q && vf_count_q == '0;
+  // A read is started only when its word has a register to land in. Two
+  // reads are in flight behind the read data register, so a spare register
+  // keeps one record per cycle while the expander keeps up.
+  assign rec_held = 3'(rec_valid_q && !rec_done) + 3'(next_valid_q) + 3'(spare_valid_q) +
+      3'(rd_pending_q) + 3'(land_valid_q);
+  assign rec_issue = growing_i && !halted_i && (rd_index_q < front_count_q) && rec_held <= 3'd2;
+
+  // The first record is read in the cycle the pass starts, a cycle ahead of
+  // the reader, which makes up for the read data register.
+  assign first_issue = pass_start_i && !clear_i && front_count_q != '0;
+  assign reader_done = rd_index_q == front_count_q && !rd_pending_q && !land_valid_q &&
+      !spare_valid_q && !next_valid_q && !rec_valid_q && vf_count_q == '0;
 
   sbq_nbr #(
       .Cfg  (Cfg),
@@ -280,38 +292,56 @@ module sbq_grow_front #(
   assign vf_push_vtx = (rec_q.take != '0) ? expand_far : rec_q.x;
 
   always_comb begin
-    front_re           = '0;
-    front_raddr        = FrontAW'(rd_index_q);
-    front_re[rd_buf_q] = rec_issue;
+    front_re    = '0;
+    front_raddr = FrontAW'(rd_index_q);
+    if (first_issue) begin
+      front_raddr           = '0;
+      front_re[front_buf_q] = 1'b1;
+    end else begin
+      front_re[rd_buf_q] = rec_issue;
+    end
   end
+
+  // read data registers, both lists
+  always_ff @(posedge clk_i) begin
+    front_rdata_q <= front_rdata;
+  end
+
+  assign land_rec = front_rdata_q[rd_buf_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_index_q   <= '0;
-      rd_pending_q <= 1'b0;
-      rd_buf_q     <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_q       <= '0;
-      rec_valid_q  <= 1'b0;
-      rec_q        <= '0;
+      rd_index_q    <= '0;
+      rd_pending_q  <= 1'b0;
+      rd_buf_q      <= 1'b0;
+      land_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+      spare_q       <= '0;
+      next_valid_q  <= 1'b0;
+      next_q        <= '0;
+      rec_valid_q   <= 1'b0;
+      rec_q         <= '0;
     end else if (clear_i || pass_start_i || halted_i) begin
-      rd_index_q   <= '0;
-      rd_pending_q <= 1'b0;
-      rd_buf_q     <= clear_i ? 1'b0 : front_buf_q;
-      next_valid_q <= 1'b0;
-      rec_valid_q  <= 1'b0;
+      rd_index_q    <= CountW'(first_issue);
+      rd_pending_q  <= first_issue;
+      rd_buf_q      <= clear_i ? 1'b0 : front_buf_q;
+      land_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+      next_valid_q  <= 1'b0;
+      rec_valid_q   <= 1'b0;
     end else begin
       rd_pending_q <= rec_issue;
+      land_valid_q <= rd_pending_q;
       if (rec_issue) rd_index_q <= rd_index_q + CountW'(1);
 
-      // landing register, then the expanding record
+      // expanding record
       if (rec_free) begin
         if (next_valid_q) begin
           rec_valid_q <= 1'b1;
           rec_q       <= next_q;
-        end else if (rd_pending_q) begin
+        end else if (land_valid_q) begin
           rec_valid_q <= 1'b1;
-          rec_q       <= front_rdata[rd_buf_q];
+          rec_q       <= land_rec;
         end else begin
           rec_valid_q <= 1'b0;
         end
@@ -319,11 +349,28 @@ module sbq_grow_front #(
         rec_q.take <= rec_q.take & ~rec_pick;
       end
 
-      if (rd_pending_q && (next_valid_q || !rec_free)) begin
-        next_valid_q <= 1'b1;
-        next_q       <= front_rdata[rd_buf_q];
-      end else if (rec_free) begin
-        next_valid_q <= 1'b0;
+      // waiting records, in order
+      if (rec_free && next_valid_q) begin
+        if (spare_valid_q) begin
+          next_q <= spare_q;
+        end else if (land_valid_q) begin
+          next_q <= land_rec;
+        end else begin
+          next_valid_q <= 1'b0;
+        end
+        if (spare_valid_q && land_valid_q) begin
+          spare_q <= land_rec;
+        end else begin
+          spare_valid_q <= 1'b0;
+        end
+      end else if (!rec_free && land_valid_q) begin
+        if (!next_valid_q) begin
+          next_valid_q <= 1'b1;
+          next_q       <= land_rec;
+        end else begin
+          spare_valid_q <= 1'b1;
+          spare_q       <= land_rec;
+        end
       end
     end
   end
@@ -452,7 +499,11 @@ module sbq_grow_front #(
   ));
 
   record_lands_free :
-  assert property (@(posedge clk_i) rd_pending_q |-> !(next_valid_q && !rec_free));
+  assert property (@(posedge clk_i) land_valid_q |-> !(spare_valid_q && !rec_free));
+
+  waiting_in_order :
+  assert property (@(posedge clk_i)
+      (!spare_valid_q || next_valid_q) && (!next_valid_q || rec_valid_q));
 
   // the kept first vertex is the first one the reader expands
   logic first_push_q;
