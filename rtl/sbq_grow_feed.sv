@@ -119,13 +119,22 @@ module sbq_grow_feed #(
 
   logic      [CountW-1:0] index_q;
   logic                   pending_q;
+  logic                   land_valid_q;
+  fuse_rec_t              queue_rdata_q;
+  logic                   bypass;
+  logic                   land_bypass_q;
+  fuse_rec_t              bypass_q;
+  fuse_rec_t              land_rec;
   logic                   next_valid_q;
   fuse_rec_t              next_q;
+  logic                   spare_valid_q;
+  fuse_rec_t              spare_q;
   logic                   rec_valid_q;
   fuse_rec_t              rec_q;
   logic                   rec_free;
+  logic                   feed_fire;
   logic                   rec_issue;
-  logic      [       1:0] rec_held;
+  logic      [       2:0] rec_held;
   logic      [  Dirs-1:0] rec_pick;
   logic                   rec_last;
   edge_t                  feed_edge;
@@ -134,10 +143,19 @@ module sbq_grow_feed #(
 
   assign rec_pick = lowest_one(rec_q.full);
   assign rec_last = (rec_q.full == rec_pick);
-  assign rec_free = !rec_valid_q || (fuse_ready_i && rec_last);
-  assign rec_held = 2'(rec_valid_q && !(fuse_ready_i && rec_last)) + 2'(next_valid_q) +
-      2'(pending_q);
-  assign rec_issue = start_i && (index_q < count_q) && rec_held <= 2'd1;
+  assign feed_fire = fuse_valid_o && fuse_ready_i;
+  assign rec_free = !rec_valid_q || (feed_fire && rec_last);
+  // Two reads are in flight behind the read data register, so a spare
+  // register keeps one record per cycle while the fusion unit keeps up. The
+  // first records are read ahead of the start to hide that latency, and only
+  // the edge shown to the fusion unit waits for it.
+  assign rec_held = 3'(rec_valid_q && !(feed_fire && rec_last)) + 3'(next_valid_q) +
+      3'(spare_valid_q) + 3'(pending_q) + 3'(land_valid_q);
+  assign rec_issue = (index_q < count_q) && rec_held <= 3'd2;
+
+  // A record written while the reader is level with the queue lands from the
+  // write data, so the last fusions of a pass skip the read latency.
+  assign bypass = queue_we && index_q == count_q && !pending_q && rec_held <= 3'd2;
 
   assign queue_re = rec_issue;
   assign queue_raddr = QueueAW'(index_q);
@@ -173,50 +191,86 @@ module sbq_grow_feed #(
           far_boundary: feed_far_boundary
       };
 
-  assign fuse_valid_o = rec_valid_q;
+  assign fuse_valid_o = rec_valid_q && start_i;
   assign fuse_edge_o = fuse_edge_t'(feed_edge);
+
+  // read data register, and the written record on a bypass
+  always_ff @(posedge clk_i) begin
+    queue_rdata_q <= queue_rdata;
+    if (bypass) bypass_q <= queue_wdata;
+  end
+
+  assign land_rec = land_bypass_q ? bypass_q : queue_rdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_q      <= '0;
-      pending_q    <= 1'b0;
-      next_valid_q <= 1'b0;
-      next_q       <= '0;
-      rec_valid_q  <= 1'b0;
-      rec_q        <= '0;
+      index_q       <= '0;
+      pending_q     <= 1'b0;
+      land_valid_q  <= 1'b0;
+      land_bypass_q <= 1'b0;
+      spare_valid_q <= 1'b0;
+      spare_q       <= '0;
+      next_valid_q  <= 1'b0;
+      next_q        <= '0;
+      rec_valid_q   <= 1'b0;
+      rec_q         <= '0;
     end else if (clear_i || pass_start_i) begin
-      index_q      <= '0;
-      pending_q    <= 1'b0;
-      next_valid_q <= 1'b0;
-      rec_valid_q  <= 1'b0;
+      index_q       <= '0;
+      pending_q     <= 1'b0;
+      land_valid_q  <= 1'b0;
+      land_bypass_q <= 1'b0;
+      spare_valid_q <= 1'b0;
+      next_valid_q  <= 1'b0;
+      rec_valid_q   <= 1'b0;
     end else begin
-      pending_q <= rec_issue;
-      if (rec_issue) index_q <= index_q + CountW'(1);
+      pending_q     <= rec_issue;
+      land_valid_q  <= pending_q || bypass;
+      land_bypass_q <= bypass;
+      if (rec_issue || bypass) index_q <= index_q + CountW'(1);
 
+      // record being fed
       if (rec_free) begin
         if (next_valid_q) begin
           rec_valid_q <= 1'b1;
           rec_q       <= next_q;
-        end else if (pending_q) begin
+        end else if (land_valid_q) begin
           rec_valid_q <= 1'b1;
-          rec_q       <= queue_rdata;
+          rec_q       <= land_rec;
         end else begin
           rec_valid_q <= 1'b0;
         end
-      end else if (rec_valid_q && fuse_ready_i) begin
+      end else if (feed_fire) begin
         rec_q.full <= rec_q.full & ~rec_pick;
       end
 
-      if (pending_q && (next_valid_q || !rec_free)) begin
-        next_valid_q <= 1'b1;
-        next_q       <= queue_rdata;
-      end else if (rec_free) begin
-        next_valid_q <= 1'b0;
+      // waiting records, in order
+      if (rec_free && next_valid_q) begin
+        if (spare_valid_q) begin
+          next_q <= spare_q;
+        end else if (land_valid_q) begin
+          next_q <= land_rec;
+        end else begin
+          next_valid_q <= 1'b0;
+        end
+        if (spare_valid_q && land_valid_q) begin
+          spare_q <= land_rec;
+        end else begin
+          spare_valid_q <= 1'b0;
+        end
+      end else if (!rec_free && land_valid_q) begin
+        if (!next_valid_q) begin
+          next_valid_q <= 1'b1;
+          next_q       <= land_rec;
+        end else begin
+          spare_valid_q <= 1'b1;
+          spare_q       <= land_rec;
+        end
       end
     end
   end
 
-  assign done_o = index_q == count_q && !pending_q && !next_valid_q && !rec_valid_q;
+  assign done_o = index_q == count_q && !pending_q && !land_valid_q && !spare_valid_q &&
+      !next_valid_q && !rec_valid_q;
 
   // ===========================================================================
   // Assertions
@@ -234,8 +288,15 @@ module sbq_grow_feed #(
       fuse_edge_o
   ));
 
+  bypass_alone :
+  assert property (@(posedge clk_i) bypass |-> !rec_issue);
+
   record_lands_free :
-  assert property (@(posedge clk_i) pending_q |-> !(next_valid_q && !rec_free));
+  assert property (@(posedge clk_i) land_valid_q |-> !(spare_valid_q && !rec_free));
+
+  waiting_in_order :
+  assert property (@(posedge clk_i)
+      (!spare_valid_q || next_valid_q) && (!next_valid_q || rec_valid_q));
 `endif
 
 endmodule
