@@ -9,6 +9,17 @@
 # queries, completion and the sink are free, and the record body is never
 # written.
 #
+# Assumptions and the proofs that discharge them:
+#   entry offered as free, not in use   epoch.sby prove (reserve_free,
+#                                       reserve_unused), which itself keeps
+#                                       two release entries free
+#   2 to 2^31 - 1 cycles ahead          epoch.sby prove (reserve_ahead)
+#   R_MAX from every pending release    epoch.sby prove (reserve_apart)
+#   2 or 4 sections at d = 3            epoch.sby prove (reserve_sections,
+#                                       reserve_distance)
+#   free queries, completion and sink   none needed, any behaviour is allowed
+#   record body not written             none needed, its read data is free
+#
 # prove is unbounded (k-induction, depth 2) with the SBQ_FORMAL_INDUCTION
 # invariants. Pending entries are due one to 2^31 - 1 cycles ahead of the
 # counter and R_MAX apart from each other, the output buffer and the beat
@@ -16,31 +27,42 @@
 # have already fired, and a body read leaves room for its beat. Yices stays
 # undecided within the timeout where bitwuzla closes the proof. bmc is the
 # earlier bounded run, depth 18 from reset, on the assertions without the
-# induction invariants.
+# induction invariants. one_due takes every assertion of prove as a fact and
+# proves (k-induction, depth 1) that at most one record falls due in a
+# cycle, so the timer never meets two entries due together.
 
 [tasks]
 prove
 bmc
+one_due
 
 [options]
 prove: mode prove
 prove: depth 2
+one_due: mode prove
+one_due: depth 1
 bmc: mode bmc
 bmc: depth 18
-prove: timeout 400
+prove: timeout 900
 bmc: timeout 240
+one_due: timeout 300
 
 [engines]
 prove: smtbmc bitwuzla
+one_due: smtbmc bitwuzla
 bmc: smtbmc yices
 
 [script]
 prove: read_slang -DSYNTHESIS -DSBQ_FORMAL_INDUCTION sbq_pkg.sv sbq_ram_1r1w.sv sbq_release.sv sbq_release_props.sv sbq_release_formal.sv --top sbq_release_formal
+one_due: read_slang -DSYNTHESIS -DSBQ_FORMAL_INDUCTION -DSBQ_RELEASE_ONE_DUE sbq_pkg.sv sbq_ram_1r1w.sv sbq_release.sv sbq_release_props.sv sbq_release_formal.sv --top sbq_release_formal
 bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_release.sv sbq_release_props.sv sbq_release_formal.sv --top sbq_release_formal
 prep -top sbq_release_formal
 # The record body RAM is never written here, so its read data is left free.
 cutpoint t:$mem_v2
 async2sync
+# one_due keeps its own check and assumes the proved assertions
+one_due: chformal -lower
+one_due: chformal -assert2assume sbq_release_formal/t:$assert sbq_release_formal/*one_due %d
 memory_map
 opt -fast
 

@@ -129,6 +129,7 @@ module sbq_release_formal (
       .rst_ni         (rst_ni),
       .used_q         (used_q),
       .fired_q        (fired_q),
+      .hit            (hit),
       .fire_q         (fire_q),
       .fire_any_q     (fire_any_q),
       .due_q          (due_q),

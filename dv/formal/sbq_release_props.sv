@@ -16,6 +16,7 @@ module sbq_release_props #(
     input logic                             rst_ni,
     input logic [  Entries-1:0]             used_q,
     input logic [  Entries-1:0]             fired_q,
+    input logic [  Entries-1:0]             hit,
     input logic [  Entries-1:0]             fire_q,
     input logic                             fire_any_q,
     input logic [  Entries-1:0][CycleW-1:0] due_q,
@@ -86,6 +87,17 @@ module sbq_release_props #(
   // one, so reservations keep that spacing.
   always @* begin
     if (rst_ni && reserve_valid_i) assume (reserve_apart);
+  end
+
+  logic [Entries-1:0] hit_alone;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      hit_alone[e] = 1'b1;
+      for (int f = e + 1; f < Entries; f++) begin
+        if (hit[e] && hit[f]) hit_alone[e] = 1'b0;
+      end
+    end
   end
 
   logic [ObufDepth-1:0] beat_ok;
@@ -175,5 +187,16 @@ module sbq_release_props #(
       )]));
     end
   end
+
+  // The one_due task takes every assertion above as a fact and checks only
+  // that one record at most falls due in a cycle, which follows from the
+  // spacing of pending releases.
+`ifdef SBQ_RELEASE_ONE_DUE
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      one_due : assert (&hit_alone);
+    end
+  end
+`endif
 
 endmodule
