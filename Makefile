@@ -19,7 +19,7 @@ BUILDS      := 3:2 5:4 7:4 11:4 17:4 5:3 5:5 3:6 5:7 5:8
 LINT_ONLY   := 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test coverage elab formal mutants mutants-draw synth synth-engine-d5 pnr gls sanity top-sweep clean
+.PHONY: all ci lint test coverage elab formal formal-deep mutants mutants-draw synth synth-engine-d5 pnr gls sanity top-sweep clean
 
 all: ci
 
@@ -87,24 +87,36 @@ elab:
 # -----------------------------------------------------------------------------
 
 # file:task pairs, each with its own timeout in its .sby file
-FORMAL_TASKS ?= release_timing:prove release_timing:bmc fuse_parity:bmc fuse_parity:bmc_pair \
-                control:bmc sched_order:prove
+FORMAL_TASKS ?= release_timing:prove release_timing:bmc release_timing:one_due \
+                fuse_parity:bmc fuse_parity:bmc_pair control:bmc sched_order:prove \
+                epoch:prove_count epoch:prove_spacing unpack_latency:prove
 FORMAL_JOBS  ?= 2
 
-formal:
+# longer runs, outside CI
+FORMAL_DEEP_TASKS ?= control:deep control:reach epoch:bmc epoch:cover fuse_parity:cover_deep
+
+# $(call formal_run,task list)
+define formal_run
 	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@echo $(FORMAL_TASKS) | tr ' ' '\n' | xargs -P $(FORMAL_JOBS) -I{} sh -c ' \
+	@echo $(1) | tr ' ' '\n' | xargs -P $(FORMAL_JOBS) -I{} sh -c ' \
 	  file=$${1%%:*}; task=$${1##*:}; \
 	  sby -f -d $(BUILD)/formal/$${file}_$${task} dv/formal/$${file}.sby $$task \
 	    > $(BUILD)/formal/$${file}_$${task}.log 2>&1; \
 	  echo "formal $$file $$task: $$(cat $(BUILD)/formal/$${file}_$${task}/status 2>/dev/null \
 	    || echo ERROR)"' sh {}
-	@fail=0; for pair in $(FORMAL_TASKS); do \
+	@fail=0; for pair in $(1); do \
 	  file=$${pair%%:*}; task=$${pair##*:}; \
 	  status=$$(cut -d' ' -f1 $(BUILD)/formal/$${file}_$${task}/status 2>/dev/null || echo ERROR); \
 	  if [ "$$status" != PASS ]; then echo "formal $$file $$task failed: $$status"; fail=1; fi; \
 	done; exit $$fail
+endef
+
+formal:
+	$(call formal_run,$(FORMAL_TASKS))
+
+formal-deep:
+	$(call formal_run,$(FORMAL_DEEP_TASKS))
 
 # -----------------------------------------------------------------------------
 # mutants

@@ -1,0 +1,617 @@
+// =============================================================================
+// sbq_epoch_formal.sv : epoch reservation and release spacing proof harness
+// =============================================================================
+
+`include "sbq_typedef.svh"
+
+module sbq_epoch_formal (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // free syndrome stream and configuration
+    input logic                                s_tvalid_i,
+    input logic           [sbq_pkg::DataW-1:0] s_tdata_i,
+    input logic                                s_tlast_i,
+    input sbq_pkg::xcfg_t                      xcfg_i,
+    input logic                                apb_fence_i,
+    input logic                                engines_ready_i,
+    input logic                                rb_free_i,
+    input logic           [               4:0] rb_slot_i,
+    input logic                                win_free_i,
+
+    // free engines, checker and handoff as the scheduler sees them
+    input logic                [ 1:0] rd_req_ready_i,
+    input logic                [ 1:0] idle_i,
+    input logic                [ 1:0] ready_i,
+    input logic                [ 1:0] result_valid_i,
+    input logic                       final_valid_i,
+    input logic                [ 3:0] final_win_i,
+    input logic                [ 1:0] retired_i,
+    input logic                [15:0] lo_ok_i,
+    input logic                [15:0] hi_ok_i,
+    input logic                [ 7:0] art_lo_i,
+    input logic                [ 7:0] art_hi_i,
+    input sbq_pkg::win_flags_t        carry_i,
+    input logic                [ 1:0] eng_en_i,
+
+    // free release timer completion and sink
+    input logic       done_valid_i,
+    input logic [2:0] done_rel_i,
+    input logic [1:0] done_flip_i,
+    input logic       m_axis_tready_i
+);
+
+  import sbq_pkg::*;
+
+  localparam sbq_cfg_t Cfg = sbq_cfg(3, 2);
+  localparam int unsigned NumEngines = Cfg.NUM_ENGINES;
+  localparam int unsigned Entries = Cfg.WIN_ENTRIES;
+  localparam int unsigned RelEntries = Cfg.REL_ENTRIES;
+  localparam int unsigned WinW = Cfg.WIN_W;
+  localparam logic [CycleW-1:0] RecordMax = CycleW'(Cfg.R_MAX);
+  localparam logic [CycleW-1:0] Half = CycleW'(1) << (CycleW - 1);
+
+  `SBQ_TYPEDEF_ALL(Cfg)
+
+  // ===========================================================================
+  // Ingest
+  // ===========================================================================
+
+  logic        [   CycleW-1:0] cycle;
+  logic                        s_tready;
+  logic                        rel_free;
+  logic        [Cfg.REL_W-1:0] rel_free_id;
+  logic                        spacing_query;
+  logic        [   CycleW-1:0] spacing_time;
+  logic                        spacing_ok;
+  logic                        rb_wr_valid;
+  rb_wr_t                      rb_wr;
+  logic                        evt_valid;
+  round_evt_t                  evt;
+  ingest_evt_t                 ingest_stat;
+  logic                        ingest_active;
+  logic                        ingest_holding;
+
+  sbq_ingest #(
+      .Cfg        (Cfg),
+      .rb_wr_t    (rb_wr_t),
+      .round_evt_t(round_evt_t)
+  ) u_ingest (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .s_axis_tvalid_i(s_tvalid_i),
+      .s_axis_tready_o(s_tready),
+      .s_axis_tdata_i (s_tdata_i),
+      .s_axis_tlast_i (s_tlast_i),
+      .cycle_i        (cycle),
+      .xcfg_i         (xcfg_i),
+      .apb_fence_i    (apb_fence_i),
+      .engines_ready_i(engines_ready_i),
+      .rb_free_i      (rb_free_i),
+      .rb_slot_i      (Cfg.SLOT_W'(rb_slot_i)),
+      .win_free_i     (win_free_i),
+      .rel_free_i     (rel_free),
+      .spacing_query_o(spacing_query),
+      .spacing_time_o (spacing_time),
+      .spacing_ok_i   (spacing_ok),
+      .rb_wr_valid_o  (rb_wr_valid),
+      .rb_wr_o        (rb_wr),
+      .evt_valid_o    (evt_valid),
+      .evt_o          (evt),
+      .stat_o         (ingest_stat),
+      .active_o       (ingest_active),
+      .holding_o      (ingest_holding)
+  );
+
+  // ===========================================================================
+  // Scheduler
+  // ===========================================================================
+
+  // Window-table room toward ingest is left free, which allows more event
+  // sequences than the table does. The epoch path does not read the table.
+  logic                        win_free;
+  logic       [           1:0] rd_req_valid;
+  rb_rd_req_t [           1:0] rd_req;
+  logic                        rb_rel_valid;
+  rb_range_t                   rb_rel;
+  logic                        epoch_valid;
+  epoch_t                      epoch;
+  logic       [NumEngines-1:0] dispatch_valid;
+  dispatch_t                   dispatch;
+  logic       [NumEngines-1:0] abort;
+  logic                        launch_valid;
+  win_info_t                   launch;
+  logic                        drop_valid;
+  logic       [ Cfg.ENG_W-1:0] drop_engine;
+  logic       [      WinW-1:0] drop_win;
+  logic       [      WinW-1:0] art_win;
+  logic                        clear_valid;
+  logic       [      WinW-1:0] clear_win;
+  logic                        not_decoded;
+
+  sbq_scheduler #(
+      .Cfg        (Cfg),
+      .round_evt_t(round_evt_t),
+      .dispatch_t (dispatch_t),
+      .win_info_t (win_info_t),
+      .epoch_t    (epoch_t),
+      .rb_rd_req_t(rb_rd_req_t),
+      .rb_range_t (rb_range_t)
+  ) u_scheduler (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .evt_valid_i     (evt_valid),
+      .evt_i           (evt),
+      .win_free_o      (win_free),
+      .cycle_i         (cycle),
+      .rd_req_valid_o  (rd_req_valid),
+      .rd_req_ready_i  (rd_req_ready_i),
+      .rd_req_o        (rd_req),
+      .rel_valid_o     (rb_rel_valid),
+      .rel_o           (rb_rel),
+      .epoch_valid_o   (epoch_valid),
+      .epoch_o         (epoch),
+      .rel_free_i      (rel_free),
+      .rel_free_id_i   (rel_free_id),
+      .dispatch_valid_o(dispatch_valid),
+      .dispatch_o      (dispatch),
+      .abort_o         (abort),
+      .idle_i          (idle_i),
+      .ready_i         (ready_i),
+      .result_valid_i  (result_valid_i),
+      .launch_valid_o  (launch_valid),
+      .launch_o        (launch),
+      .drop_valid_o    (drop_valid),
+      .drop_engine_o   (drop_engine),
+      .drop_win_o      (drop_win),
+      .final_valid_i   (final_valid_i),
+      .final_win_i     (final_win_i),
+      .retired_i       (retired_i),
+      .lo_ok_i         (lo_ok_i),
+      .hi_ok_i         (hi_ok_i),
+      .art_win_o       (art_win),
+      .art_lo_i        (art_lo_i),
+      .art_hi_i        (art_hi_i),
+      .carry_i         (carry_i),
+      .clear_valid_o   (clear_valid),
+      .clear_win_o     (clear_win),
+      .eng_en_i        (eng_en_i),
+      .not_decoded_o   (not_decoded)
+  );
+
+  // ===========================================================================
+  // Release timer
+  // ===========================================================================
+
+  logic             cmt_tvalid;
+  logic [DataW-1:0] cmt_tdata;
+  logic             cmt_tlast;
+  logic             cmt_tuser;
+  logic             strobe;
+  logic [      1:0] flip;
+  logic             rel_late;
+  logic             rel_incomplete;
+  logic             rel_overlap;
+
+  sbq_release #(
+      .Cfg    (Cfg),
+      .epoch_t(epoch_t)
+  ) u_release (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cycle_o        (cycle),
+      .query_valid_i  (spacing_query),
+      .query_time_i   (spacing_time),
+      .query_ok_o     (spacing_ok),
+      .free_o         (rel_free),
+      .free_id_o      (rel_free_id),
+      .reserve_valid_i(epoch_valid),
+      .reserve_i      (epoch),
+      .body_valid_i   (1'b0),
+      .body_rel_i     ('0),
+      .body_beat_i    ('0),
+      .body_data_i    ('0),
+      .done_valid_i   (done_valid_i),
+      .done_rel_i     (done_rel_i),
+      .done_flip_i    (done_flip_i),
+      .m_axis_tvalid_o(cmt_tvalid),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (cmt_tdata),
+      .m_axis_tlast_o (cmt_tlast),
+      .m_axis_tuser_o (cmt_tuser),
+      .flip_strobe_o  (strobe),
+      .flip_o         (flip),
+      .late_o         (rel_late),
+      .incomplete_o   (rel_incomplete),
+      .overlap_o      (rel_overlap)
+  );
+
+  // ===========================================================================
+  // Closing beats still to be reserved
+  // ===========================================================================
+
+  // Every beat that ingest accepts and that fixes a T_close is queued with
+  // T_close + L, where L is the one that ingest latched for its experiment.
+  localparam int unsigned CloseDepth = 2;
+  localparam int unsigned AgeMax = 31;
+
+  logic                              close_fire;
+  logic [CloseDepth-1:0][CycleW-1:0] close_due_q;
+  logic [CloseDepth-1:0]             close_end_q;
+  logic [           1:0]             close_count_q;
+  logic [           4:0]             close_age_q;
+  logic [    CycleW-1:0]             close_cycle_q;
+
+  assign close_fire = u_ingest.fire && u_ingest.fixes_close;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_due_q   <= '0;
+      close_end_q   <= '0;
+      close_count_q <= '0;
+      close_age_q   <= '0;
+      close_cycle_q <= '0;
+    end else begin
+      if (close_fire) close_cycle_q <= cycle;
+      if (epoch_valid) begin
+        close_due_q[0] <= close_due_q[1];
+        close_end_q[0] <= close_end_q[1];
+      end
+      if (close_fire) begin
+        close_due_q[close_count_q-2'(epoch_valid)] <= cycle + CycleW'(u_ingest.xcfg_q.latency);
+        close_end_q[close_count_q-2'(epoch_valid)] <= !u_ingest.in_payload ||
+            u_ingest.length_error || u_ingest.pkt_closing_q;
+      end
+      close_count_q <= close_count_q + 2'(close_fire) - 2'(epoch_valid);
+      if (epoch_valid || close_count_q == '0) close_age_q <= '0;
+      else if (close_age_q != '1) close_age_q <= close_age_q + 5'd1;
+    end
+  end
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  // a beat offered and not taken stays as it is
+  logic           held_q;
+  logic [DataW:0] beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      beat_q <= '0;
+    end else begin
+      held_q <= s_tvalid_i && !s_tready;
+      beat_q <= {s_tlast_i, s_tdata_i};
+    end
+  end
+
+  always @* begin
+    if (first_q) assume (!rst_ni);
+    if (!first_q) assume (rst_ni);
+    if (held_q) assume (s_tvalid_i && {s_tlast_i, s_tdata_i} == beat_q);
+  end
+
+`ifdef SBQ_EPOCH_TIME
+  // One legal L and BUDGET for the whole run, chosen by the solver. Other
+  // values are rejected at round 0, so they start no experiment.
+  logic [LatencyW-1:0] latency_q;
+  logic [ BudgetW-1:0] budget_q;
+
+  always_ff @(posedge clk_i) begin
+    latency_q <= xcfg_i.latency;
+    budget_q  <= xcfg_i.budget;
+  end
+
+  always @* begin
+    if (!first_q) assume (xcfg_i.latency == latency_q && xcfg_i.budget == budget_q);
+    assume (xcfg_i.budget >= BudgetW'(BudgetMin));
+    assume ((LatencyW + 1)'(xcfg_i.latency) >= ((LatencyW + 1)'(xcfg_i.budget) << 1) +
+            (LatencyW + 1)'(Tail));
+  end
+`endif
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  // reservation against every entry still to fire
+  logic [RelEntries-1:0] pending_apart;
+  logic [    CycleW-1:0] reserve_lead;
+
+  always_comb begin
+    for (int e = 0; e < RelEntries; e++) begin
+      logic [CycleW-1:0] ahead;
+      logic [CycleW-1:0] behind;
+      ahead = epoch.release_cycle - u_release.due_q[e];
+      behind = u_release.due_q[e] - epoch.release_cycle;
+      pending_apart[e] = !(u_release.used_q[e] && !u_release.fired_q[e]) ||
+          (ahead >= RecordMax && behind >= RecordMax);
+    end
+  end
+
+  assign reserve_lead = epoch.release_cycle - cycle;
+
+`ifdef SBQ_EPOCH_TIME
+  // ===========================================================================
+  // Events on their way from ingest to the scheduler
+  // ===========================================================================
+
+  // Cycles the unpack unit has been busy, counted as in unpack_latency.sby,
+  // which proves a bound of 18. The proof here takes 20.
+  localparam int unsigned UnpackMax = 20;
+
+  logic [4:0] unpack_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) unpack_age_q <= '0;
+    else if (!u_ingest.unpack_busy) unpack_age_q <= '0;
+    else if (unpack_age_q != '1) unpack_age_q <= unpack_age_q + 5'd1;
+  end
+
+  function automatic logic [5:0] config_last(xcfg_t cfg);
+    return 6'(cfg.c) + 6'(cfg.u) - 6'd1;
+  endfunction
+
+  // An event is in the unpack unit (round and closing packets), in the
+  // ingest event register, or in the scheduler's event register. Only the
+  // round-0 unpack can overlap the abort before it.
+  logic       flight_unpack;
+  logic       flight_ingest;
+  logic       flight_sched;
+  logic       flight_idle;
+  logic       flight_round;
+  logic       flight_end;
+  logic       flight_first;
+  logic       close_flight;
+  logic [5:0] sched_phase_next;
+  logic [5:0] sched_last;
+  logic [5:0] ingest_phase_after;
+  logic [5:0] first_last;
+  logic       pkt_closes;
+
+  assign flight_unpack = u_ingest.unpack_busy && !u_ingest.pkt_first_q;
+  assign flight_ingest = u_ingest.evt_valid_q;
+  assign flight_sched = u_scheduler.u_windows.evt_valid_q;
+  assign flight_idle = !u_ingest.unpack_busy && !flight_ingest && !flight_sched;
+  assign sched_last = 6'(u_scheduler.u_windows.phase_last_q);
+  assign sched_phase_next = (u_scheduler.u_windows.phase_q == u_scheduler.u_windows.phase_last_q) ?
+      '0 : 6'(u_scheduler.u_windows.phase_q) + 6'd1;
+  assign pkt_closes = u_ingest.pkt_phase_q == u_ingest.period_last_q;
+  assign ingest_phase_after = pkt_closes ? '0 : u_ingest.pkt_phase_q + 6'd1;
+
+  // a round event of a running experiment in flight, a closing or abort
+  // event, and a round-0 event
+  assign flight_round = (flight_unpack && !u_ingest.pkt_closing_q) ||
+      (flight_ingest && u_ingest.evt_q.kind == EvtRound && !u_ingest.evt_q.first) ||
+      (flight_sched && u_scheduler.u_windows.evt_q.kind == EvtRound &&
+       !u_scheduler.u_windows.evt_q.first);
+  assign flight_end = (flight_unpack && u_ingest.pkt_closing_q) ||
+      (flight_ingest && u_ingest.evt_q.kind != EvtRound) ||
+      (flight_sched && u_scheduler.u_windows.evt_q.kind != EvtRound);
+  assign flight_first = (u_ingest.unpack_busy && u_ingest.pkt_first_q) ||
+      (flight_ingest && u_ingest.evt_q.kind == EvtRound && u_ingest.evt_q.first) ||
+      (flight_sched && u_scheduler.u_windows.evt_q.kind == EvtRound &&
+       u_scheduler.u_windows.evt_q.first);
+  assign first_last = (flight_ingest && u_ingest.evt_q.first) ? config_last(
+      u_ingest.evt_q.xcfg
+  ) : (flight_sched && u_scheduler.u_windows.evt_q.first) ? config_last(
+      u_scheduler.u_windows.evt_q.xcfg
+  ) : config_last(
+      u_ingest.xcfg_q
+  );
+  assign close_flight = flight_end || (flight_round && pkt_closes);
+
+  // Induction invariants of the spacing rule. Release entries in use, the
+  // releases ingest keeps until they start, and the closing beat not yet
+  // reserved lie R_MAX apart, except an own release and its reserved entry.
+  localparam int unsigned OwnEntries = RelEntries;
+
+  function automatic logic apart(logic [CycleW-1:0] first, logic [CycleW-1:0] second);
+    return first - second >= RecordMax && second - first >= RecordMax;
+  endfunction
+
+  logic [RelEntries-1:0] used_apart;
+  logic [OwnEntries-1:0] own_apart;
+  logic [OwnEntries-1:0] own_ahead;
+  logic [OwnEntries-1:0] close_own;
+  logic [RelEntries-1:0] close_apart;
+  logic [           2:0] close_where;
+  logic [    CycleW-1:0] close_due;
+
+  assign close_due = close_cycle_q + CycleW'(latency_q);
+
+  always_comb begin
+    for (int e = 0; e < RelEntries; e++) begin
+      used_apart[e] = 1'b1;
+      for (int f = e + 1; f < RelEntries; f++) begin
+        if (u_release.used_q[e] && u_release.used_q[f] && !apart(
+                u_release.due_q[e], u_release.due_q[f]
+            )) begin
+          used_apart[e] = 1'b0;
+        end
+      end
+      close_apart[e] = !u_release.used_q[e] || apart(close_due, u_release.due_q[e]);
+    end
+    for (int o = 0; o < OwnEntries; o++) begin
+      own_apart[o] = 1'b1;
+      for (int p = o + 1; p < OwnEntries; p++) begin
+        if (u_ingest.own_valid_q[o] && u_ingest.own_valid_q[p] && !apart(
+                u_ingest.own_start_q[o], u_ingest.own_start_q[p]
+            )) begin
+          own_apart[o] = 1'b0;
+        end
+      end
+      for (int e = 0; e < RelEntries; e++) begin
+        if (u_ingest.own_valid_q[o] && u_release.used_q[e] &&
+            u_ingest.own_start_q[o] != u_release.due_q[e] &&
+            !apart(
+                u_ingest.own_start_q[o], u_release.due_q[e]
+            )) begin
+          own_apart[o] = 1'b0;
+        end
+      end
+      own_ahead[o] = !u_ingest.own_valid_q[o] ||
+          u_ingest.own_start_q[o] - cycle <= CycleW'(latency_q) + CycleW'(4);
+      close_own[o] = u_ingest.own_valid_q[o] && u_ingest.own_start_q[o] == close_due;
+    end
+  end
+
+  // the closing beat not yet reserved, on its way to the scheduler
+  always_comb begin
+    close_where[0] = !u_scheduler.u_windows.evt_valid_q ||
+        u_scheduler.u_windows.evt_q.cycle == close_cycle_q;
+    close_where[1] = !u_ingest.evt_valid_q || u_ingest.evt_q.cycle == close_cycle_q;
+    close_where[2] = !u_ingest.unpack_busy || u_ingest.pkt_first_q ||
+        u_ingest.close_cycle_q == close_cycle_q;
+  end
+`endif
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !first_q) begin
+`ifndef SBQ_EPOCH_TIME
+      // every closing beat is reserved once, as the epoch kind it closes, and
+      // within a bound of cycles
+      if (epoch_valid) begin
+        epoch_once : assert (close_count_q != '0);
+        epoch_final : assert (epoch.final_epoch == close_end_q[0]);
+      end
+      close_single : assert (close_count_q <= 2'd1);
+      close_reserved : assert (close_age_q <= 5'(AgeMax - 1));
+`endif
+      // each reservation is L after its closing beat
+      if (epoch_valid) begin
+        epoch_at_latency : assert (epoch.release_cycle == close_due_q[0]);
+      end
+
+      // every reservation keeps the rules the release timer proof assumes
+      if (epoch_valid) begin
+        reserve_free : assert (rel_free && epoch.rel == rel_free_id);
+        reserve_unused : assert (!u_release.used_q[epoch.rel]);
+        reserve_ahead : assert (reserve_lead >= CycleW'(2) && reserve_lead < Half);
+        reserve_sections : assert (epoch.sections == 3'd2 || epoch.sections == 3'd4);
+        reserve_distance : assert (epoch.d == DistW'(3));
+        reserve_apart : assert (&pending_apart);
+      end
+
+`ifdef SBQ_EPOCH_TIME
+      // unpack_latency.sby proves this bound on the unpack unit
+      assume (unpack_age_q <= 5'(UnpackMax));
+
+      // Not discharged: ingest admits a header on the free-entry flag of
+      // the cycle before, so a reservation in the admission cycle can take
+      // the last free entry and the closing beat behind that header is then
+      // reserved into an entry in use. The proof keeps two entries free.
+      assume ($countones(u_release.used_q) <= 6);
+      unpack_idle_start :
+      assert (!(u_ingest.unpack_busy && (u_ingest.pay_fire || u_ingest.launch)));
+
+      // every closing beat is reserved once
+      if (epoch_valid) begin
+        epoch_once : assert (close_count_q != '0);
+        epoch_final : assert (epoch.final_epoch == close_end_q[0]);
+      end
+      inv_close_count : assert (close_count_q == 2'(close_flight));
+      inv_close_end : assert (close_count_q == '0 || close_end_q[0] == flight_end);
+      inv_phase_idle :
+      assert (!flight_idle || (u_scheduler.u_windows.exp_active_q ==
+                                                u_ingest.active_q && (!u_ingest.active_q ||
+                                                (sched_phase_next == u_ingest.next_phase_q &&
+                                                 sched_last == u_ingest.period_last_q))));
+      inv_flight_header :
+      assert (!(u_ingest.unpack_busy ||
+                                    (flight_ingest && u_ingest.evt_q.kind != EvtAbort) ||
+                                    (flight_sched && u_scheduler.u_windows.evt_q.kind != EvtAbort)) ||
+                                  u_ingest.in_header);
+      inv_phase_round :
+      assert (!flight_round ||
+                                (u_scheduler.u_windows.exp_active_q && u_ingest.active_q &&
+                                 sched_phase_next == u_ingest.pkt_phase_q &&
+                                 sched_last == u_ingest.period_last_q &&
+                                 u_ingest.next_phase_q == ingest_phase_after));
+      inv_phase_end :
+      assert (!flight_end || (u_scheduler.u_windows.exp_active_q &&
+                                              (flight_first || !u_ingest.active_q)));
+      inv_phase_first :
+      assert (!flight_first || ((!u_scheduler.u_windows.exp_active_q ||
+                                                   flight_end) && u_ingest.active_q &&
+                                                  first_last == u_ingest.period_last_q &&
+                                                  u_ingest.next_phase_q == 6'd1));
+      inv_phase_range :
+      assert (!u_ingest.active_q ||
+                                (u_ingest.period_last_q != '0 &&
+                                 u_ingest.next_phase_q <= u_ingest.period_last_q &&
+                                 u_ingest.pkt_phase_q <= u_ingest.period_last_q));
+      inv_sched_range :
+      assert (!u_scheduler.u_windows.exp_active_q ||
+                                (sched_last != '0 && u_scheduler.u_windows.phase_q <= sched_last));
+      inv_first_config :
+      assert (!(u_ingest.pkt_first_q &&
+                                   (u_ingest.in_payload || u_ingest.unpack_busy)) ||
+                                 (u_ingest.period_last_q == config_last(
+          u_ingest.xcfg_q
+      ) && u_ingest.period_last_q != '0));
+      inv_close_recent :
+      assert (close_count_q == '0 || cycle - close_cycle_q <= CycleW'(UnpackMax + 3));
+      inv_close_unpack :
+      assert (!(close_count_q != '0 && flight_unpack) ||
+                                 cycle - close_cycle_q == CycleW'(unpack_age_q) + CycleW'(1));
+
+      // induction invariants
+      inv_latency_sched :
+      assert (!u_scheduler.u_windows.exp_active_q ||
+                                  u_scheduler.u_windows.xcfg_q.latency == latency_q &&
+                                  u_scheduler.u_windows.xcfg_q.d == DistW'(3));
+      inv_latency_ingest :
+      assert (!u_ingest.active_q || u_ingest.xcfg_q.latency == latency_q && u_ingest.xcfg_q.d == DistW'(3));
+      inv_latency_first :
+      assert (!(u_ingest.pkt_first_q &&
+                                    (u_ingest.in_payload || u_ingest.unpack_busy)) ||
+                                  (u_ingest.xcfg_q.latency == latency_q &&
+                                   u_ingest.xcfg_q.d == DistW'(3)));
+      inv_latency_event :
+      assert (!(u_ingest.evt_valid_q && u_ingest.evt_q.first) ||
+                                  (u_ingest.evt_q.xcfg.latency == latency_q &&
+                                   u_ingest.evt_q.xcfg.d == DistW'(3)));
+      inv_latency_sched_event :
+      assert (!(u_scheduler.u_windows.evt_valid_q &&
+                                          u_scheduler.u_windows.evt_q.first) ||
+                                        (u_scheduler.u_windows.evt_q.xcfg.latency == latency_q &&
+                                         u_scheduler.u_windows.evt_q.xcfg.d == DistW'(3)));
+      inv_close_due :
+      assert (close_count_q == '0 || close_due_q[0] == close_cycle_q + CycleW'(latency_q));
+      inv_payload_active :
+      assert (!u_ingest.in_payload || u_ingest.active_q == !u_ingest.pkt_first_q);
+      inv_unpack_ends :
+      assert (!u_ingest.unpack_busy || u_ingest.u_unpack.walking_q ||
+                                u_ingest.u_unpack.close_pend_q ||
+                                (u_ingest.u_unpack.out_valid_q && u_ingest.u_unpack.out_q.close));
+      inv_state_legal : assert (u_ingest.state_q != 2'd3);
+      inv_first_round : assert (!(u_ingest.pkt_first_q && u_ingest.pkt_closing_q));
+      inv_payload_phase :
+      assert (!u_ingest.in_payload ||
+                                  u_ingest.pkt_phase_q == (u_ingest.pkt_first_q ? '0 :
+                                                           u_ingest.next_phase_q));
+      inv_payload_idle :
+      assert (!(u_ingest.in_payload && !u_ingest.pkt_first_q) ||
+                                 (!u_ingest.unpack_busy && !u_ingest.evt_valid_q &&
+                                  !u_scheduler.u_windows.evt_valid_q));
+      inv_close_where : assert (close_count_q == '0 || &close_where);
+      inv_used_apart : assert (&used_apart);
+      inv_own_apart : assert (&own_apart);
+      inv_own_ahead : assert (&own_ahead);
+      inv_close_own : assert (close_count_q == '0 || |close_own);
+      inv_close_apart : assert (close_count_q == '0 || &close_apart);
+      inv_close_room : assert (close_count_q == '0 || u_release.used_q != '1);
+`endif
+
+      reach_epoch : cover (epoch_valid && epoch.epoch == EpochW'(1));
+      reach_final : cover (epoch_valid && epoch.final_epoch && epoch.epoch != '0);
+    end
+  end
+
+endmodule
