@@ -317,7 +317,14 @@ module sbq_fuse_formal (
         reach_pair : cover (expect_q[0].members == 4'b0011 && expect_q[0].parity);
         reach_pair_even : cover (expect_q[0].members == 4'b0011 && !expect_q[0].parity);
         reach_four : cover (expect_q[0].members == 4'b1111 && !expect_q[0].parity);
+`ifdef SBQ_FUSE_DEEP_COVERS
+        reach_pair_defects : cover (expect_q[0].members == 4'b0011 && defect_q[1:0] == 2'b11);
+`endif
       end
+`ifdef SBQ_FUSE_DEEP_COVERS
+      // a find of two links or more points its start vertex at the root
+      reach_compress : cover (u_fuse.comp_pop);
+`endif
     end
   end
 
