@@ -89,11 +89,12 @@ elab:
 # file:task pairs, each with its own timeout in its .sby file
 FORMAL_TASKS ?= release_timing:prove release_timing:bmc release_timing:one_due \
                 fuse_parity:bmc fuse_parity:bmc_pair control:bmc sched_order:prove \
-                epoch:prove_count epoch:prove_spacing unpack_latency:prove
+                epoch:prove_count unpack_latency:prove
 FORMAL_JOBS  ?= 2
 
 # longer runs, outside CI
-FORMAL_DEEP_TASKS ?= control:deep control:reach epoch:bmc epoch:cover fuse_parity:cover_deep
+FORMAL_DEEP_TASKS ?= epoch:prove_spacing epoch:bmc epoch:cover control:deep control:reach \
+                     fuse_parity:deep fuse_parity:cover_deep
 
 # $(call formal_run,task list)
 define formal_run

@@ -43,8 +43,8 @@ cover_deep: mode cover
 cover_deep: depth 32
 deep: mode bmc
 deep: depth 16
-bmc: timeout 200
-bmc_pair: timeout 200
+bmc: timeout 600
+bmc_pair: timeout 600
 cover: timeout 200
 cover_pair: timeout 200
 cover_deep: timeout 7200

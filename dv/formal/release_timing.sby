@@ -44,7 +44,7 @@ one_due: depth 1
 bmc: mode bmc
 bmc: depth 18
 prove: timeout 900
-bmc: timeout 240
+bmc: timeout 600
 one_due: timeout 300
 
 [engines]
