@@ -41,11 +41,14 @@ module sbq_control_formal (
   localparam int unsigned Entries = Cfg.WIN_ENTRIES;
   localparam int unsigned WinW = Cfg.WIN_W;
 
+  // cycles from a window's deadline to its final result at the latest
+  localparam int unsigned FinalLag = 16;
+
   `SBQ_TYPEDEF_ALL(Cfg)
 
   // scaled rates at d = 3
-  localparam logic [LatencyW-1:0] Latency = LatencyW'(1440);
-  localparam logic [BudgetW-1:0] Budget = BudgetW'(440);
+  localparam logic [LatencyW-1:0] Latency = LatencyW'(496);
+  localparam logic [BudgetW-1:0] Budget = BudgetW'(128);
 
   // ===========================================================================
   // Declarations
@@ -260,7 +263,8 @@ module sbq_control_formal (
     sbq_engine_abstract #(
         .Cfg       (Cfg),
         .dispatch_t(dispatch_t),
-        .result_t  (result_t)
+        .result_t  (result_t),
+        .MayHang   (1'b1)
     ) u_engine (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -455,6 +459,86 @@ module sbq_control_formal (
     return live;
   endfunction
 
+  // deadline of every launched window, and copies whose result the checker
+  // must take: dispatched, not withdrawn and not yet reported
+  logic [    CycleW-1:0] launch_deadline_q[Entries];
+  logic [NumEngines-1:0] counted_q;
+  logic                  b_final_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < Entries; w++) launch_deadline_q[w] <= '0;
+      counted_q <= '0;
+      b_final_q <= 1'b0;
+    end else begin
+      if (launch_valid) launch_deadline_q[launch.win] <= launch.deadline;
+      for (int e = 0; e < NumEngines; e++) begin
+        if (result_valid[e]) counted_q[e] <= 1'b0;
+        if (drop_valid && drop_engine == Cfg.ENG_W'(e)) counted_q[e] <= 1'b0;
+        if (dispatch_valid[e]) counted_q[e] <= 1'b1;
+      end
+      if (final_valid && final_result.info.kind == WinB) b_final_q <= 1'b1;
+    end
+  end
+
+  logic [Entries-1:0] on_time;
+  logic [NumEngines-1:0] taken_ok;
+  logic [NumEngines-1:0] once_ok;
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      taken_ok[e] = !(result_valid[e] && counted_q[e]) || u_checker.accept[e];
+      once_ok[e]  = !u_checker.accept[e] || !u_checker.reported_q[result[e].win][e];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      on_time[w] = !waiting_q[w] ||
+          $signed(cycle - launch_deadline_q[w]) <= $signed(CycleW'(FinalLag));
+    end
+  end
+
+  // Full-width copies of the scheduler's table times. Deadlines are kept in
+  // TimeW bits and latest dispatch cycles too, and are rebuilt against the
+  // cycle counter where they are read.
+  localparam int unsigned TimeW = LatencyW + 2;
+
+  logic [CycleW-1:0] deadline_full_q[Entries];
+  logic [CycleW-1:0] latest_full_q  [Entries];
+
+  function automatic logic [CycleW-1:0] widen(logic [TimeW-1:0] time_low, logic [CycleW-1:0] now);
+    logic [TimeW-1:0] ahead;
+    ahead = time_low - now[TimeW-1:0];
+    return now + {{(CycleW - TimeW) {ahead[TimeW-1]}}, ahead};
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < Entries; w++) begin
+      if (u_scheduler.write_a[w] || u_scheduler.write_b[w] || u_scheduler.write_f[w] ||
+          u_scheduler.write_epoch[w]) begin
+        deadline_full_q[w] <= u_scheduler.write_a[w] ? u_scheduler.rec_a[0].deadline :
+            u_scheduler.pending_deadline;
+      end
+    end
+    if (u_scheduler.done_stage_q.valid) begin
+      latest_full_q[u_scheduler.done_stage_q.win] <=
+          deadline_full_q[u_scheduler.done_stage_q.win] - CycleW'(u_scheduler.need_total_q);
+    end
+  end
+
+  logic [Entries-1:0] deadline_low_ok;
+  logic [Entries-1:0] latest_low_ok;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      deadline_low_ok[w] = !(u_scheduler.state_q[w] inside {3'd3, 3'd4, 3'd5, 3'd6}) ||
+          widen(u_scheduler.entry_q[w].deadline, cycle) == deadline_full_q[w];
+      latest_low_ok[w] = u_scheduler.state_q[w] != 3'd4 ||
+          widen(u_scheduler.latest_q[w], cycle) == latest_full_q[w];
+    end
+  end
+
   // expected release cycles of the epochs still to be reserved, in order
   localparam int unsigned CloseDepth = 4;
 
@@ -506,6 +590,36 @@ module sbq_control_formal (
     assume (close_count_q < 3'(CloseDepth));
   end
 
+`ifdef SBQ_CONTROL_DEEP
+  // The deep run follows one experiment of C = U = 1 to the release of
+  // epoch 1, which holds B_0 and A_1. Rounds 0 to 3 come at the first cycle
+  // the admission rules allow, engines are scrubbed at once and finish in the
+  // cycle after their dispatch with equal empty results, and the round buffer
+  // port is always ready, so the run follows one path.
+  logic [2:0] events_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) events_q <= '0;
+    else if (evt_go_i && events_q != 3'd7) events_q <= events_q + 3'd1;
+  end
+
+  always @* begin
+    assume (cfg_c_i == 2'd1 && cfg_u_i == 2'd1);
+    assume (cfg_init_basis_i == 1'b0 && cfg_readout_basis_i == 1'b0);
+    assume (scrubbed_i == 2'b11 && finish_i == 2'b11 && rd_req_ready_i == 2'b11);
+    assume (evt_lag_i == '0 && evt_count_x_i == '0 && evt_count_z_i == '0 && evt_stamp_i == '0);
+    assume (!overflow_i && grow_count_i == '0 && fuse_check_i == '0 && peel_sig_i == '0);
+    assume (data_mask_i == '0 && cross_lo_i == '0 && cross_hi_i == '0 && !copy_differs_i);
+    assume (evt_end_i == 2'd0);
+    if (!first_q) begin
+      // the closing test must not read evt_go_i itself
+      assume (evt_go_i == (events_q < 3'd4 && win_free && rel_free && gap_q >= 2'd1 &&
+                           !(active_q && phase_q == phase_last_q && closed_once_q &&
+                             evt_cycle - last_close_q < CycleW'(Cfg.R_MAX))));
+    end
+  end
+`endif
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -535,6 +649,17 @@ module sbq_control_formal (
                                (clear_valid && clear_win == hi_target));
       end
 
+      // the checker takes every counted copy's result, and only once
+      result_taken : assert (&taken_ok);
+      result_once : assert (&once_ok);
+
+      // table times in TimeW bits equal their full values where they are read
+      deadline_low : assert (&deadline_low_ok);
+      latest_low : assert (&latest_low_ok);
+
+      // every launched window has its final result by its deadline and a lag
+      final_in_time : assert (&on_time);
+
       // one final result per launch, after every live copy has reported
       if (final_valid) begin
         final_once : assert (waiting_q[final_win]);
@@ -557,6 +682,20 @@ module sbq_control_formal (
       reach_f_dispatch :
       cover (dispatch_valid != '0 && dispatch.kind == WinF && lo_written_q[dispatch.win]);
       reach_duplicated : cover (dispatch_valid == 2'b11);
+      reach_release_a : cover (strobe && u_release.epoch_q[u_release.fire_rel].epoch == '0);
+      reach_release_b :
+      cover (strobe && u_release.epoch_q[u_release.fire_rel].epoch == EpochW'(1) && b_final_q);
+`ifdef SBQ_CONTROL_REACH_EARLY
+      reach_b_final_trace : assert (!(final_valid && final_result.info.kind == WinB));
+`endif
+`ifdef SBQ_CONTROL_REACH_A
+      reach_a_final_trace : assert (!(final_valid && final_result.info.kind == WinA));
+`endif
+`ifdef SBQ_CONTROL_REACH
+      // The deep run finds its trace with a bounded check of the negation.
+      reach_release_b_trace :
+      assert (!(strobe && u_release.epoch_q[u_release.fire_rel].epoch == EpochW'(1) && b_final_q));
+`endif
     end
   end
 

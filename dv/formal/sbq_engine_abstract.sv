@@ -5,7 +5,8 @@
 module sbq_engine_abstract #(
     parameter sbq_pkg::sbq_cfg_t Cfg        = sbq_pkg::SbqCfgDefault,
     parameter type               dispatch_t = logic,
-    parameter type               result_t   = logic
+    parameter type               result_t   = logic,
+    parameter bit                MayHang    = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,8 +42,9 @@ module sbq_engine_abstract #(
   logic                 done;
 
   // A copy ends when the solver says so, at its work limit at the latest, or
-  // in the cycle after an abort.
-  assign done = busy_q && (finish_i || abort_i || used_q + BudgetW'(1) >= limit_q);
+  // in the cycle after an abort. A copy that may hang ignores its limit and
+  // ends only when told or aborted.
+  assign done = busy_q && (finish_i || abort_i || (!MayHang && used_q + BudgetW'(1) >= limit_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
