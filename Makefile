@@ -93,7 +93,7 @@ FORMAL_TASKS ?= release_timing:prove release_timing:bmc release_timing:one_due \
 FORMAL_JOBS  ?= 2
 
 # longer runs, outside CI
-FORMAL_DEEP_TASKS ?= epoch:prove_spacing epoch:bmc epoch:cover control:deep control:reach \
+FORMAL_DEEP_TASKS ?= epoch:prove_spacing epoch:bmc epoch:cover control:deep control:reach control:reach_a \
                      fuse_parity:deep fuse_parity:cover_deep
 
 # $(call formal_run,task list)

@@ -31,20 +31,23 @@
 # step 16, so the properties on copies, final results and handoff are not
 # exercised by this depth.
 #
-# deep and reach follow one experiment of C = U = 1, rounds 0 to 3 at the
-# first cycle the admission rules allow, engines that finish in the cycle
-# after their dispatch with equal empty results, and a round buffer that is
-# always ready. That fixes one path through the control, which abc bmc3
-# follows to the release of epoch 1 (B_0 and A_1) after B_0's final result.
-# reach carries the negation of that release as an assertion and expects it
-# to fail, which shows the path is not cut short by the assumptions, and
-# deep checks every property to the step before. Both stay outside make
-# formal for their run time.
+# deep, reach and reach_a follow one experiment of C = U = 1, rounds 0 to 3
+# at the first cycle the admission rules allow, engines that finish in the
+# cycle after their dispatch with equal empty results, and a round buffer
+# that is always ready, which fixes one path through the control. reach
+# carries the negation of the release of epoch 1 (B_0 and A_1) after B_0's
+# final result as an assertion and expects it to fail, deep checks every
+# property to depth 530 on the same path, and reach_a expects the negation
+# of an A window's final result to fail, which it does at step 22, so the
+# path is not cut short by the assumptions. On abc bmc3 the path slowed to
+# 15 s a step past step 40, so deep and reach have not been run to their
+# depth. All three stay outside make formal.
 
 [tasks]
 bmc
 deep
 reach
+reach_a
 cover
 
 [options]
@@ -55,17 +58,22 @@ deep: depth 530
 reach: mode bmc
 reach: depth 530
 reach: expect fail
+reach_a: mode bmc
+reach_a: depth 30
+reach_a: expect fail
 cover: mode cover
 cover: depth 40
 bmc: timeout 600
 deep: timeout 14400
 reach: timeout 14400
+reach_a: timeout 1800
 cover: timeout 600
 
 [engines]
 bmc: smtbmc yices
 deep: abc bmc3
 reach: abc bmc3
+reach_a: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -73,6 +81,7 @@ bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf
 cover: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
 deep: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
 reach: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP -DSBQ_CONTROL_REACH sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
+reach_a: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP -DSBQ_CONTROL_REACH_A sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
 prep -top sbq_control_formal
 async2sync
 memory_map
@@ -85,11 +94,17 @@ deep: opt -fast
 deep: setundef -anyseq
 deep: opt_clean
 reach: flatten
+reach_a: flatten
 reach: memory_map -formal
+reach_a: memory_map -formal
 reach: techmap
+reach_a: techmap
 reach: opt -fast
+reach_a: opt -fast
 reach: setundef -anyseq
+reach_a: setundef -anyseq
 reach: opt_clean
+reach_a: opt_clean
 
 [files]
 rtl/sbq_pkg.sv

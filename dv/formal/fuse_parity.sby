@@ -19,8 +19,8 @@
 # while either is unreached: a path compression write, reached at step 14,
 # and a find on a merged pair of two defects, reached at step 15 (36 minutes
 # on bitwuzla while the machine was loaded). deep is the bmc that takes both
-# in, depth 16 with four vertices. Both stay outside make formal for their
-# run time.
+# in, depth 16 with four vertices, and passed in 12 minutes on the loaded
+# machine. Both stay outside make formal for their run time.
 
 [tasks]
 bmc

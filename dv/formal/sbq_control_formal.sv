@@ -685,9 +685,6 @@ module sbq_control_formal (
       reach_release_a : cover (strobe && u_release.epoch_q[u_release.fire_rel].epoch == '0);
       reach_release_b :
       cover (strobe && u_release.epoch_q[u_release.fire_rel].epoch == EpochW'(1) && b_final_q);
-`ifdef SBQ_CONTROL_REACH_EARLY
-      reach_b_final_trace : assert (!(final_valid && final_result.info.kind == WinB));
-`endif
 `ifdef SBQ_CONTROL_REACH_A
       reach_a_final_trace : assert (!(final_valid && final_result.info.kind == WinA));
 `endif
