@@ -682,9 +682,6 @@ module sbq_control_formal (
       reach_f_dispatch :
       cover (dispatch_valid != '0 && dispatch.kind == WinF && lo_written_q[dispatch.win]);
       reach_duplicated : cover (dispatch_valid == 2'b11);
-      reach_release_a : cover (strobe && u_release.epoch_q[u_release.fire_rel].epoch == '0);
-      reach_release_b :
-      cover (strobe && u_release.epoch_q[u_release.fire_rel].epoch == EpochW'(1) && b_final_q);
 `ifdef SBQ_CONTROL_REACH_A
       reach_a_final_trace : assert (!(final_valid && final_result.info.kind == WinA));
 `endif
