@@ -96,7 +96,8 @@ FORMAL_JOBS  ?= 2
 FORMAL_DEEP_TASKS ?= epoch:prove_spacing epoch:bmc epoch:cover control:deep control:reach control:reach_a \
                      fuse_parity:deep fuse_parity:cover_deep
 
-# $(call formal_run,task list)
+# $(call formal_run,task list), passing on a return code of 0, which sby
+# gives to the expected result (a task with expect fail passes on FAIL)
 define formal_run
 	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
 	@mkdir -p $(BUILD)/formal
@@ -108,8 +109,9 @@ define formal_run
 	    || echo ERROR)"' sh {}
 	@fail=0; for pair in $(1); do \
 	  file=$${pair%%:*}; task=$${pair##*:}; \
-	  status=$$(cut -d' ' -f1 $(BUILD)/formal/$${file}_$${task}/status 2>/dev/null || echo ERROR); \
-	  if [ "$$status" != PASS ]; then echo "formal $$file $$task failed: $$status"; fail=1; fi; \
+	  status=$$(cat $(BUILD)/formal/$${file}_$${task}/status 2>/dev/null || echo ERROR 1); \
+	  if [ "$$(echo $$status | cut -d' ' -f2)" != 0 ]; then \
+	    echo "formal $$file $$task failed: $$status"; fail=1; fi; \
 	done; exit $$fail
 endef
 
