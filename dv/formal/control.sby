@@ -20,8 +20,9 @@
 # table times in 22 bits equal to their full values where they are read.
 #
 # Assumptions and what discharges them:
-#   admission, closing beats R_MAX apart  epoch.sby prove_count and
-#                                         prove_spacing (one L per run)
+#   admission, closing beats R_MAX apart  epoch.sby prove_count (count),
+#                                         prove_spacing (spacing, undecided
+#                                         so far, one L per run)
 #   events of one experiment in order     sbq_ingest as built, in epoch.sby
 #   engines, enables, sink, round buffer  free or fixed inputs, nothing to
 #                                         discharge

@@ -9,14 +9,14 @@
 # queries, completion and the sink are free, and the record body is never
 # written.
 #
-# Assumptions and the proofs that discharge them:
-#   entry offered as free, not in use   epoch.sby prove (reserve_free,
-#                                       reserve_unused), which itself keeps
-#                                       two release entries free
-#   2 to 2^31 - 1 cycles ahead          epoch.sby prove (reserve_ahead)
-#   R_MAX from every pending release    epoch.sby prove (reserve_apart)
-#   2 or 4 sections at d = 3            epoch.sby prove (reserve_sections,
-#                                       reserve_distance)
+# Assumptions and the proofs meant to discharge them. epoch.sby
+# prove_spacing holds the first four and was still undecided when last run,
+# so they rest on its bounded run (epoch.sby bmc) for now:
+#   entry offered as free, not in use   reserve_free, reserve_unused, which
+#                                       also need two release entries free
+#   2 to 2^31 - 1 cycles ahead          reserve_ahead
+#   R_MAX from every pending release    reserve_apart
+#   2 or 4 sections at d = 3            reserve_sections, reserve_distance
 #   free queries, completion and sink   none needed, any behaviour is allowed
 #   record body not written             none needed, its read data is free
 #
