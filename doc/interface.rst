@@ -738,7 +738,9 @@ Back-pressure
 A record is presented in its release cycle. When ``m_axis_cmt_tready`` is low
 then, the record waits, later records queue behind it in release order,
 ``STATUS.late`` is set and the late counter counts the record once. The
-strobe is never delayed.
+strobe is never delayed. The beats of a record are presented in consecutive
+cycles while the sink is ready, and a waiting record starts in the cycle after
+the last beat of the record before it transfers.
 
 Registers
 =========

@@ -359,8 +359,8 @@ module sbq_release #(
   // ===========================================================================
 
   // Header and stamp come from the table, body beats from memory one cycle
-  // after their read, so a body read is issued while the beat before it is
-  // pushed and the stream runs at one beat per cycle.
+  // after their read. The first body read is issued together with the stamp,
+  // so the stream runs at one beat per cycle from the header on.
   logic                         gen_busy_q;
   logic [   RelW-1:0]           gen_rel_q;
   logic [  BeatW-1:0]           gen_beat_q;
@@ -368,10 +368,17 @@ module sbq_release #(
   logic [   RelW-1:0]           read_rel_q;
   logic                         read_last_q;
   logic                         gen_room;
-  logic                         gen_issue;
-  logic                         gen_is_last;
+  logic                         gen_stamp;
+  logic                         stamp_issue;
+  logic                         stamp_last;
+  logic                         body_issue;
+  logic [  BeatW-1:0]           body_beat;
+  logic                         body_last;
+  logic                         stream_idle;
+  logic                         late_fire;
   logic                         start_due;
   logic                         start_late;
+  logic [   RelW-1:0]           late_rel;
   logic [   RelW-1:0]           hit_rel;
   logic                         on_time_q;
 
@@ -382,19 +389,36 @@ module sbq_release #(
     end
   end
 
+  // issue slots
   assign gen_room = (ocount_q + ObufW'(read_q)) < ObufW'(ObufDepth - 1);
-  assign gen_issue = gen_busy_q && gen_room;
-  assign gen_is_last = (gen_beat_q + BeatW'(1)) == beats_q[gen_rel_q];
+  assign gen_stamp = gen_busy_q && (gen_beat_q == BeatW'(1));
+  assign stamp_issue = gen_stamp && gen_room && !read_q;
+  assign stamp_last = beats_q[gen_rel_q] == BeatW'(2);
+  assign body_beat = gen_stamp ? BeatW'(2) : gen_beat_q;
+  assign body_last = (body_beat + BeatW'(1)) == beats_q[gen_rel_q];
 
-  // a due record starts in the cycle before its release when the stream is
-  // free, so its header is presented in the release cycle itself
-  assign start_due = (|hit) && !gen_busy_q && !read_q && (ocount_q == '0) && (order_count_q == '0);
-  assign start_late = !(|hit) && !gen_busy_q && !read_q && (order_count_q != '0);
-  assign order_push = fire_any_q && !on_time_q;
-  assign order_pop = start_late;
+  // The first body read goes with the stamp only while the buffer holds at
+  // most the header, so the beat it returns still finds a free slot.
+  assign body_issue = gen_stamp ? stamp_issue && !stamp_last && (ocount_q < ObufW'(2))
+                                : gen_busy_q && gen_room;
 
-  assign body_re = gen_issue && (gen_beat_q >= BeatW'(2));
-  assign body_raddr = {gen_rel_q, gen_beat_q};
+  assign body_re = body_issue;
+  assign body_raddr = {gen_rel_q, body_beat};
+
+  // record starts
+  // A due record starts in the cycle before its release when the stream is
+  // free or its last beat leaves in that cycle, so its header is presented in
+  // the release cycle itself. This start depends on the sink ready input.
+  assign stream_idle = !gen_busy_q && !read_q;
+  assign late_fire = fire_any_q && !on_time_q;
+  assign start_due = (|hit) && stream_idle && (order_count_q == '0) && !late_fire &&
+      ((ocount_q == '0) || ((ocount_q == ObufW'(1)) && m_axis_tready_i));
+  assign start_late = stream_idle && ((order_count_q != '0) || late_fire);
+  assign late_rel = (order_count_q != '0) ? order_q[0] : fire_rel;
+
+  // a late record that cannot start in its release cycle waits in order
+  assign order_push = late_fire && !(start_late && (order_count_q == '0));
+  assign order_pop = start_late && (order_count_q != '0);
 
   always_comb begin
     opush      = 1'b0;
@@ -402,16 +426,16 @@ module sbq_release #(
     if (start_due || start_late) begin
       opush           = 1'b1;
       opush_beat.user = 1'b1;
-      opush_beat.rel  = start_due ? hit_rel : order_q[0];
+      opush_beat.rel  = start_due ? hit_rel : late_rel;
       opush_beat.data = header_beat(epoch_q[opush_beat.rel]);
     end else if (read_q) begin
       opush           = 1'b1;
       opush_beat.last = read_last_q;
       opush_beat.rel  = read_rel_q;
       opush_beat.data = body_rdata;
-    end else if (gen_issue && gen_beat_q == BeatW'(1)) begin
+    end else if (stamp_issue) begin
       opush           = 1'b1;
-      opush_beat.last = gen_is_last;
+      opush_beat.last = stamp_last;
       opush_beat.rel  = gen_rel_q;
       opush_beat.data = stamp_beat(epoch_q[gen_rel_q], flip_q[gen_rel_q]);
     end
@@ -431,15 +455,18 @@ module sbq_release #(
       on_time_q <= start_due;
       if (body_re) begin
         read_rel_q  <= gen_rel_q;
-        read_last_q <= gen_is_last;
+        read_last_q <= body_last;
       end
       if (start_due || start_late) begin
         gen_busy_q <= 1'b1;
-        gen_rel_q  <= start_due ? hit_rel : order_q[0];
+        gen_rel_q  <= start_due ? hit_rel : late_rel;
         gen_beat_q <= BeatW'(1);
-      end else if (gen_issue) begin
-        gen_beat_q <= gen_beat_q + BeatW'(1);
-        if (gen_is_last) gen_busy_q <= 1'b0;
+      end else if (body_issue) begin
+        gen_beat_q <= body_beat + BeatW'(1);
+        if (body_last) gen_busy_q <= 1'b0;
+      end else if (stamp_issue) begin
+        gen_beat_q <= BeatW'(2);
+        if (stamp_last) gen_busy_q <= 1'b0;
       end
     end
   end
@@ -506,6 +533,27 @@ module sbq_release #(
       m_axis_tdata_o
   ))
   else $error("commit beat changed while stalled");
+
+  // the beats of a record leave back to back, and a waiting record follows
+  // the last beat of the one before it
+  a_record_no_gap :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   m_axis_tvalid_o && m_axis_tready_i && !m_axis_tlast_o |=> m_axis_tvalid_o)
+  else $error("commit record idles between its beats");
+
+  a_waiting_follows :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o &&
+                   (order_count_q != '0 || late_fire) |=> m_axis_tvalid_o && m_axis_tuser_o)
+  else $error("waiting record not presented after the last beat before it");
+
+  // a record due on a free stream is presented in its release cycle
+  a_due_on_time :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   (|hit) && stream_idle && order_count_q == '0 && !late_fire &&
+                   (ocount_q == '0 || (ocount_q == ObufW'(1) && m_axis_tready_i)) |=>
+                   m_axis_tvalid_o && m_axis_tuser_o && fire_q[obuf_q[0].rel])
+  else $error("due record not presented in its release cycle");
 
   a_body_target :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) body_valid_i |-> used_q[body_rel_i])

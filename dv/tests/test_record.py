@@ -269,10 +269,11 @@ class Bench:
         current = None
         for cycle, data, last, user in self.beats:
             if user:
-                current = {"start": cycle, "beats": []}
+                current = {"start": cycle, "beats": [], "cycles": []}
             assert current is not None, f"beat outside a record at cycle {cycle}: " + str(
                 [(c, u, l) for c, _, l, u in self.beats[:60]])
             current["beats"].append(data)
+            current["cycles"].append(cycle)
             if last:
                 out.append(current)
                 current = None
@@ -323,6 +324,24 @@ def check_records(bench, expected, exact=True):
     assert strobes == sorted((due, flips[0] | flips[1] << 1) for due, _, flips in expected)
 
 
+def check_back_to_back(bench, expected, ready=lambda cycle: 1):
+    """Beats leave in the first ready cycles, and a waiting record follows
+    the last beat of the record before it."""
+    def idle_ready(first, last):
+        return [c for c in range(first, last) if ready(c)]
+
+    previous_last = None
+    for record, due in zip(bench.records(), sorted(due for due, _, _ in expected)):
+        cycles = record["cycles"]
+        for a, b in zip(cycles, cycles[1:]):
+            assert not idle_ready(a + 1, b), \
+                f"record due {due}: no beat in ready cycles {idle_ready(a + 1, b)}"
+        first = due if previous_last is None else max(due, previous_last + 1)
+        assert not idle_ready(first, cycles[0]), \
+            f"record due {due} starts at {cycles[0]}, ready from {idle_ready(first, cycles[0])[0]}"
+        previous_last = cycles[-1]
+
+
 @cocotb.test()
 async def exact_release(dut):
     """Every record and strobe leaves exactly at its release cycle."""
@@ -337,9 +356,37 @@ async def exact_release(dut):
         plan.append((d, shape, cfg.r_max + rng.randrange(0, 40)))
     bench, expected = await run_epochs(dut, cfg, rng, plan)
     check_records(bench, expected)
+    check_back_to_back(bench, expected)
     assert bench.late == 0
     assert bench.overlaps == 0, "overlap reported for spaced releases"
     assert int(dut.incomplete_o.value) == 0
+
+
+@cocotb.test()
+async def spaced_release(dut):
+    """Full records at D_MAX due exactly R_MAX cycles apart leave back to back."""
+    d_max = int(dut.DMax.value)
+    cfg = Cfg(d_max, int(dut.NumEngines.value))
+    rng = random.Random(31)
+    bench = Bench(dut, cfg)
+    await bench.start()
+    base = int(dut.cycle_o.value) + 600
+    expected = []
+    for index in range(4):
+        await bench.wait_free()
+        rel = int(dut.free_id_o.value)
+        epoch, windows = random_epoch(rng, cfg, rel, base + index * cfg.r_max, d_max, "full")
+        await bench.reserve(epoch)
+        for win in windows:
+            await bench.send_final(win)
+        beats, flips = encode_record(cfg, epoch, windows)
+        assert len(beats) == cfg.r_max
+        expected.append((epoch["release_cycle"], beats, flips))
+    while int(dut.cycle_o.value) < base + 6 * cfg.r_max:
+        await bench.cycle()
+    check_records(bench, expected)
+    check_back_to_back(bench, expected)
+    assert bench.late == 0
 
 
 @cocotb.test()
@@ -365,12 +412,15 @@ async def backpressure_late(dut):
             await bench.send_final(win)
         beats, flips = encode_record(cfg, epoch, windows)
         expected.append((epoch["release_cycle"], beats, flips))
-    bench.ready_pattern = lambda cycle: 0 if stall_from <= cycle < stall_from + 60 else \
-        int(cycle % 3 != 0)
+    def ready(cycle):
+        return 0 if stall_from <= cycle < stall_from + 60 else int(cycle % 3 != 0)
+
+    bench.ready_pattern = ready
     last_due = max(due for due, _, _ in expected)
     while int(dut.cycle_o.value) < last_due + 6 * cfg.r_max + 200:
         await bench.cycle()
     check_records(bench, expected, exact=False)
+    check_back_to_back(bench, expected, ready)
     starts = [record["start"] for record in bench.records()]
     dues = sorted(due for due, _, _ in expected)
     assert starts[0] > dues[0], "the stalled record was not delayed"
