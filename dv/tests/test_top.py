@@ -1010,15 +1010,7 @@ TOP_BUILDS = {
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own per build, marked as an expected failure, so
 # that the other tests of the build must still pass.
-RECORD_GAPS = ("with the sink ready throughout, the commit stream idles one "
-               "cycle after the timestamp beat of every record and one cycle "
-               "after a tlast beat before the next record, so a record whose "
-               "release cycle comes R_MAX cycles after the previous one is "
-               "presented two cycles late")
-KNOWN_ISSUES = {
-    "test_closing_after_a": RECORD_GAPS,
-    "test_two_engine_heavy_end": RECORD_GAPS,
-}
+KNOWN_ISSUES = {}
 
 
 def run_build(build, known=False):
