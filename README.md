@@ -28,8 +28,9 @@ cycles (L) after the closing beat of the last round it depends on.
 - Engines of identical union-find units (growth, fusion with path compression,
   peeling) that are bit-exact with the Python reference model, with a
   deterministic step counter and a reservation rule for overflow.
-- Duplicate checker: two copies compared, three voted, strikes and retirement
-  of a faulty engine.
+- Duplicate checker: two copies compared on a growth signature, the fusion
+  checksum and the peel output, three voted, strikes and retirement of a
+  faulty engine, and a window whose copy is lost to a retirement run again.
 - Release timer that presents every record and pulses the strobe exactly `L`
   cycles after its closing beat, with release spacing and back-pressure.
 - APB4 register file with sticky status, interrupt, counters and the last
@@ -65,7 +66,7 @@ suite runs once.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every shipped build and on the engine counts 2 to 8 at `D_MAX` 11 |
 | `make elab` | Yosys elaboration of the whole design at `D_MAX` 3 with two engines and at the default build, failing on a latch, loop, undriven or multiply driven net |
-| `make formal` | the SymbiYosys proofs of `dv/formal`, failing on any result other than a pass |
+| `make formal` | the SymbiYosys proofs of `dv/formal` in `FORMAL_TASKS`, failing on any task that does not end as its file expects (a pass, or a reached cover marked as an expected failure) |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
 | `make coverage` | every cocotb bench and the model's unit tests on Verilator coverage builds (fixed seeds, assertions on, random initial state), then `dv/coverage/check_coverage.py` |
 
@@ -78,54 +79,106 @@ Outside CI:
 | Target | What it runs |
 |---|---|
 | `make synth` | synthesis of the units, the `D_MAX` 5 engine, the `D_MAX` 5 two-engine top and the default top with the OpenROAD flow scripts, with cells per kept module and slow-corner timing before placement (worst path, worst register-to-register path and worst port-to-port path) |
-| `make pnr` | layout of the units of the `D_MAX` 5 two-engine build one by one (`PNR_UNITS`), then of the default engine whole, from `syn/config.mk` and `syn/constraint.sdc`, each followed by `syn/layout_check.tcl`, which fails on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner; `make pnr-<unit>` with `SBQ_DMAX` and `SBQ_ENGINES` lays out one target |
+| `make pnr` | layout of the `D_MAX` 5 two-engine top in the flow's hierarchical mode (`make pnr-tophier`), then of the default engine whole (`make pnr-engine`), from `syn/config.mk` and `syn/constraint.sdc`, each followed by `syn/layout_check.tcl`, which fails on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner |
+| `make pnr-tophier` | `make pnr-blocks` (the engine and the scheduler of that build hardened as blocks, `syn/sbq_engine_syn` and `syn/sbq_scheduler_syn`, each checked and abstracted), the flat synthesis of the top, `syn/block_netlist.py` putting each block in place of its module, then the layout of the top with the blocks as macros; `make pnr-<unit>` with `SBQ_DMAX` and `SBQ_ENGINES` lays out one unit, and `make pnr-units` the units of the `D_MAX` 5 two-engine build one by one |
 | `make gls` | the `D_MAX` 3 two-engine top netlist in Icarus from unknown state |
 | `make sanity` | logical failure rates at 1 % noise, d = 5 and 7 |
 | `make top-sweep` | the engine-count builds of `dv/tests/test_top_sweep.py` with every test |
 | `make soak-engine` | the engine bench over `SOAK_WINDOWS` random windows per `D_MAX` of 3, 5, 11 and 17, with stream bubbles, dispatch delays, aborts, core resets and noise up to overflow |
-| `make soak-top` | the stuck-bit probe of the engine RAMs and the stuck growth node at three and eight engines |
+| `make soak-top` | the fault probe of `dv/tests/test_top_stuck.py`: growth, fusion and peeling nodes held in one engine on three seeds, the stuck growth node at three and eight engines, and the stuck-bit probe of the engine RAMs |
+| `make formal-deep` | the proofs too long for CI: the release spacing proof, the composed control to the release of a B window, the covers of the epoch proof and the deep fusion tasks |
 
 ## Measured results
 
-Timing at the release: every record and strobe of every top-level test
-(`make test`, `dv/tests/test_top*.py`) is checked for zero cycles of deviation
-from `T_close + L`, and every one of those tests passes or stands in the known
-issues.
+The figures below name the make target that took them and the RTL they were
+taken on. This release changed the engine (growth signature, registered table
+reads in the fusion, peeling and growth units, the loader's output register),
+the checker and scheduler (a window sent back after a retirement) and
+the release timer (beats of a record and a queued record follow without an idle cycle). A figure taken before those changes says so.
 
-Decoding sanity, measured by `make sanity` on the final RTL (`D_MAX` 7 build,
-scaled rates, 1 % data and measurement noise, 100 trials of four commit
+### Release timing and model agreement
+
+Every record and strobe of every top-level test (`dv/tests/test_top*.py`) is
+checked against `T_close + L` with zero cycles of deviation. A record that
+leaves after its release cycle passes only when the sink held
+`m_axis_cmt_tready` low while the records ahead of it were sent, and every
+record of a non-overflow window is checked against the model. Each of those
+tests passes on this release's RTL or stands in the known issues.
+
+### Decoding sanity
+
+Measured by `make sanity` on the RTL of the release before this one (`D_MAX` 7
+build, scaled rates, 1 % data and measurement noise, 100 trials of four commit
 periods per distance, 400 periods). The bench seed is 1100 and the experiment
 of trial n at distance d has seed 1100 + 1000 d + n. Every record agreed with
-the model.
+the model. It was not run again on this release's RTL.
 
 | d | Periods | Logical failures | Rate per trial |
 |---|---|---|---|
 | 5 | 400 | 5 | 0.05 |
 | 7 | 400 | 1 | 0.01 |
 
-Duplicate checker, measured by `make test` on the default build at d = 11 and
-0.1 % noise. The table gives the runs with a fault held inside one engine.
+### Duplicate checker
+
+Measured by `make test` (`dv/tests/test_top_stuck.py`) on this release's
+engine and checker, default build, d = 11 and 0.1 % noise, with a fault held
+inside one engine.
 
 | Test | Node held | Outcome |
 |---|---|---|
-| `test_top.py::test_stuck_engine` | data-mask bit of engine 2's result at 1 | retired 6 windows after the fault |
 | `test_top_stuck.py::test_stuck_fuse` | fusion root-table read bit of engine 3 at 1 (changes only the fusion checksum) | retired 6 windows after the fault |
 | `test_top_stuck.py::test_stuck_peel` | peeling state read bit of engine 2 at 1 | retired 9 windows after the fault |
 | `test_top_stuck.py::test_stuck_grow` | growth support read bit of engine 1 at 1 | retired 22 windows after the fault (known issue) |
 
-No healthy engine was retired and every record left on time in each run.
-The `test_top_stuck.py` counts were taken again on the scheduler's table
-rework of this release, with the same outcome. The `test_top.py` count dates
-from the release before, and CI checks only that the engine is retired within
-the test's limit.
-`test_top_stuck.py::test_duplicated_share` found 44 of 44 windows run on two or
-more copies.
+`test_top.py::test_stuck_engine` (data-mask bit of engine 2's result at 1)
+retired engine 2 six windows after the fault on this release's RTL. No healthy engine was retired and
+every record left on time in each run. `test_top_stuck.py::test_duplicated_share`
+found 44 of 44 windows run on two or more copies, on the RTL of the release
+before.
 
-Engine-count sweep, measured by `make top-sweep` (`D_MAX` 5, d = 5, 0.5 %
-noise, 20 windows, one engine retired by software in mid-run) on the final
-RTL except the reset value of the scheduler's round event register, with
-every test of the sweep passing. A window run on three copies counts in
-both columns.
+The fault probe, measured by `make soak-top` (`test_top_stuck.py::test_fault_probe`)
+on this release's engine, holds one node of engine 1 of four from epoch 2 of a
+d = 11 experiment at 0.1 % noise and runs 34 windows after the fault, on seeds
+1001, 2001 and 3001. The table gives the windows to retirement per seed, or nc
+where no compared value changed in the run, or never where a compared value
+changed but the engine was not retired within the 34 windows. Runs marked * are
+those where an assertion of the faulted engine fired and the run continued
+with Verilator's error limit raised (every assertion stays on, and one outside
+engine 1 fails the run), because Verilator 5.052 ignores the scope of
+`$assertoff`.
+
+| Node of engine 1 | Held | 1001 | 2001 | 3001 |
+|---|---|---|---|---|
+| space support bank 0, bit 2 | 1 | 22 | 6 | 18 |
+| space support bank 0, bit 0 | 0 | 22 | 6 | 18 |
+| space support bank 1, bit 1 | 1 | 22 | 6 | 18 |
+| time support bank 2, bit 0 | 0 | 22 | 6 | 18 |
+| time support bank 3, bit 1 | 1 | 23 | 7 | 14 |
+| visited bank 0, bit 0 | 0 | 22* | 11* | never* |
+| visited bank 2, bit 0 | 0 | 22* | 13* | never* |
+| visited bank 1, bit 0 | 1 | nc | nc | nc |
+| frontier list 0, bit 0 | 1 | nc | nc | nc |
+| frontier list 1, bit 4 | 0 | nc | nc | nc |
+| frontier list 0, bit 17 | 0 | 7* | 7 | 7* |
+| fusion root table, bit 3 | 1 | 5 | 6 | 6 |
+| peeling state, bit 4 | 1 | 27 | 6 | 26 |
+| link table, 23 bit and value pairs | 0, 1 | nc on all* | never on 11, 11 on 1, nc on 11* | not run |
+| peeling state, 20 bit and value pairs | 0, 1 | 5 to 22, nc, or never on 6* | 6 to 11, nc, or never on 5* | not run |
+
+In all 133 runs no healthy engine was retired, no record was lost, every
+record left at exactly `L`, and the pool never hung. The cycle backstop fired
+once, on the faulted engine (link table bit 0 at 1, seed 2001), which was
+retired 11 windows later. The 35 runs over 20 windows are listed in the known
+issues.
+
+### Engine-count sweep
+
+Measured by `make top-sweep` (`D_MAX` 5, d = 5, 0.5 % noise, 20 windows, one
+engine retired by software in mid-run) on the RTL of the release before this
+one, with every test of the sweep passing. A window run on three copies
+counts in both columns. It was not run again in full on this release. The
+three-engine build's retirement and pairing tests and its engine sweep were
+run on this release's scheduler and checker.
 
 | Engines | Duplicated windows | Voted windows |
 |---|---|---|
@@ -134,226 +187,236 @@ both columns.
 | 7 | 20 | 19 |
 | 8 | 20 | 19 |
 
-Long engine run, measured by `make soak-engine` (2,000 windows per `D_MAX`,
-seeds 101 to 108) on the engine RTL of this release (the RAM wrappers' macro
-read path, changed afterwards, is used only in the layout flow): 2,000 random windows at each `D_MAX` of 3,
-5, 11 and 17, 1,556 of the 8,000 overflow windows, every window checked per
-corrected edge against the model, with no failure. On the engine RTL before
-its area rework the same run took 4,000 windows at `D_MAX` 3 and 5, 5,750 at
-11 and 3,250 at 17 and found only the overflow case that
-`test_engine.py::test_engine_case` now keeps.
+### Long engine run
 
-Mutants, measured by `make mutants` in the CI run below: of the 29 rows, 25
-are killed by their tests, two are proved equivalent (M27 with eqy, M12 with
-the SymbiYosys miter `dv/formal/mutant_M12.sby`), and two (M17, M30) are
-waived as equivalent with their reasons.
+Measured by `make soak-engine` (2,000 windows per `D_MAX`, seeds 101 to 108)
+on the engine RTL of the release before this one: 2,000 random windows at
+each `D_MAX` of 3, 5, 11 and 17, 1,556 of the 8,000 overflow windows, every
+window checked per corrected edge against the model, with no failure. It was
+not run on this release's engine.
 
-Engine step rates, measured by `make test`
-(`dv/tests/test_engine_smoke.py::test_step_costs`, `D_MAX` = 17 build). The
-targets are one frontier vertex, one fusion and one peeled edge per two cycles
-or better. The frontier figure is the slope of pass cycles over visits, so it
-includes the fill of each pass. At d = 5 the fit rests on 11 passes with 53
-visits, so the fill of about 14 cycles per pass raises the slope.
+### Engine step rates
+
+Measured by `make test` (`dv/tests/test_engine_smoke.py::test_step_costs`,
+`D_MAX` = 17 build) on this release's engine. The targets are one frontier
+vertex, one fusion and one peeled edge per two cycles or better. The frontier
+figure is the slope of pass cycles over visits, so it includes the fill of
+each pass, which weighs most at d = 5 (11 passes, 53 visits). The tree-edge
+figure includes the leaf search. `CostPass` is 24.
 
 | d | Cycles per frontier vertex | Per fusion | Per tree edge (leaf search and peel) | Worst pass turnaround |
 |---|---|---|---|---|
-| 5 | 2.13 | 0.46 | 2.74 | 17 |
-| 7 | 2.02 | 0.92 | 2.36 | 18 |
-| 11 | 2.00 | 1.16 | 2.21 | 19 |
-| 17 | 2.00 | 1.10 | 2.16 | 17 |
+| 5 | 2.13 | 0.42 | 2.82 | 19 |
+| 7 | 2.02 | 0.91 | 2.39 | 20 |
+| 11 | 2.00 | 1.16 | 2.24 | 21 |
+| 17 | 2.00 | 1.12 | 2.21 | 19 |
 
-Slow-corner timing before placement at 2,083 ps, measured by
-`make synth-UNIT` on the final RTL (units at `D_MAX` 11 with four engines
-unless stated, zero wire load, high-fanout nets buffered in memory before
-timing, a third of the period on each side of every port). Cells include
-flops and macros. The slack is that of the worst path, with its kind where
-the worst register-to-register path differs.
+### Synthesis
+
+Slow-corner timing before placement at 2,083 ps, measured by `make synth-UNIT`
+(units at `D_MAX` 11 with four engines unless stated, zero wire load,
+high-fanout nets buffered in memory before timing, a third of the period on
+each side of every port). Cells include flops and macros. The slack is that
+of the worst path, with its kind where the worst register-to-register path
+differs. The engine and release rows are this release's RTL. The other rows
+were taken on the RTL of the release before, and the units whose RTL changed
+since are marked.
 
 | Target | Make target | Cells | Macros | Setup slack (ps) |
 |---|---|---|---|---|
-| engine, `D_MAX` 11 | `make synth-engine` | 43,533 | 93 | +273.1 |
-| scheduler | `make synth-scheduler` | 39,744 | 0 | +476.5 input to register, +723.1 register to register |
-| scheduler, `D_MAX` 5, two engines | `make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2` | 36,621 | 0 | +494.7 input to register, +715.0 register to register |
-| checker | `make synth-checker` | 26,064 | 32 | +572.8 |
+| engine, `D_MAX` 11 | `make synth-engine` | 50,215 | 93 | +463.9 (growth data stage to fusion `side_q`) |
+| engine, `D_MAX` 5 | `make synth-engine-d5` | 33,284 | 19 | +316.2, before the growth read stage |
+| scheduler (changed since) | `make synth-scheduler` | 39,744 | 0 | +476.5 input to register, +723.1 register to register |
+| scheduler, `D_MAX` 5, two engines (changed since) | `make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2` | 36,621 | 0 | +494.7 input to register, +715.0 register to register |
+| checker (changed since) | `make synth-checker` | 26,064 | 32 | +572.8 |
 | round buffer | `make synth-round_buffer` | 14,047 | 10 | +711.3 input to register |
 | ingest | `make synth-ingest` | 12,508 | 0 | +349.3 port to port, +1,032.4 register to register |
-| release | `make synth-release` | 10,530 | 4 | +321.8 input to register, +680.8 register to register |
+| release | `make synth-release` | 10,612 | 4 | +395.6 input to register, +720.7 register to register |
 | frame | `make synth-frame` | 4,833 | 0 | +949.8 input to register |
 | handoff | `make synth-handoff` | 981 | 4 | +1,061.6 macro to output |
 | register file | `make synth-regs` | 2,457 | 0 | +557.1 port to port (reset pin to `pslverr_o`) |
 | top, `D_MAX` 5, two engines | `make synth-top` | 150,020 | 52 | +315.3 register to register (growth unit), +355.6 port to port |
-| top, `D_MAX` 3, two engines | `make gls` (synthesis step) | 137,802 | | not timed |
 | top, `D_MAX` 11, four engines | `make synth-full` | 296,075 | 422 | +184.7 register to register (engine loader to peeling state macro), +332.8 port to port |
 
-In the `D_MAX` 5 top the scheduler holds 36,378 cells and each
-engine about 30,200, of which 12,660 are in the fusion unit.
+The default top was not synthesized again on this release, so its figure
+still shows the engine path that this release cut.
 
-Layout at 2,083 ps, measured by `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` (two
-cores each) and `make pnr-engine` (four cores), the targets that `make pnr`
-runs, at both corners. The `D_MAX` 5 two-engine top synthesizes to
-150,020 cells, past the 40,000 above which the requirements allow layout
-unit by unit and past the roughly 60,000 that the flow routes in this
-machine's memory, so the units of that build are laid out one by one. The
-default engine (43,533 cells and 93 macros) was run whole. Every unit in
-the table is the final RTL except the checker, which was laid out before the
-RAM wrappers' read path change. The scheduler's layout was still in detailed
-routing (13,187 router violations after the first pass, 2,363 after the
-second) when this release was made, so its row gives the figures after
-global routing.
+### Layout
 
-| Target | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC, unrouted | Result | Run time |
+Layout at 2,083 ps at both corners. The `D_MAX` 5 two-engine top is laid out
+in the flow's hierarchical mode (`make pnr-tophier`), and the default engine
+whole (`make pnr-engine`). Neither target reached a clean routed result on
+this release. The runs below are what was reached, each on the RTL it names.
+
+| Target | RTL | Cells | Setup WC (ps) | DRC, unrouted | Stage reached | Run time |
 |---|---|---|---|---|---|---|
-| ingest | 11,199 | +387.2 / +555.4 | +61.6 / +25.0 | 0, 0 | pass | 33 min |
-| round buffer | 6,576 | +787.5 / +1,124.1 | +83.8 / +12.6 | 0, 0 | pass | 26 min |
-| scheduler | 36,621 before placement | +140.7 / not reported (after global routing, estimated wires) | not reported | routing not finished | not finished | over 80 min |
-| checker | 13,856 | +738.8 / +1,100.6 | +49.7 / +29.0 | 0, 0 | pass | 64 min |
-| handoff | 3,633 | +891.0 / +1,151.8 | +82.4 / +37.3 | 0, 0 | pass | 13 min |
-| register file | 2,848 | +527.7 / +610.1 | +81.9 / +36.5 | 0, 0 | pass | 10 min |
-| release | 12,222 | +337.5 / +1,021.2 | +95.6 / +20.7 | 0, 0 | pass | 47 min |
-| frame | 2,995 | +933.1 / +1,177.0 | +82.9 / +37.0 | 0, 0 | pass | 25 min |
-| engine, `D_MAX` 5 | not run | | | | | |
-| engine, `D_MAX` 11 | 43,533 before placement | -169.8 / not reached (after clock tree synthesis) | repaired at clock tree synthesis | not reached | failed in global routing | 74 min |
+| engine block, `D_MAX` 5 (flow of `syn/sbq_engine_syn`, routed to M6) | release before, without this release's engine changes | 29,845 before placement, 33,002 after repair, 19 macros | +196.6 after global routing (estimated wires), no hold violation | 9,633 router violations after the first detailed routing pass | stopped in detailed routing to free memory for the default engine | 65 min to global routing, 65 min in detailed routing |
+| top, `D_MAX` 5, two engine blocks (`SBQ_UNIT=tophier`, floorplan only) | release before | 83,718 instances with the blocks | not timed | not routed | floorplan, macro placement and power grid, with no error | 8 min |
+| engine, `D_MAX` 11 | this release's fusion, peeling and loader changes, without the growth signature and the growth read stage | @@ENG11@@ | | | | |
 
-The default engine failed after global routing, which itself finished with no
-overflow (22 % of the routing resources used). The repair after it inserted
-932 buffers on long wires, most of them on the read data of the fusion unit's
-link tables, and 20 of those could not be legalized between the macros
-(detailed placement error DPL-0036). Its setup slack at the slow corner was
--169.8 ps after clock tree synthesis, with 598 failing endpoints, the worst
-of them the fusion unit's `side_q` flops behind the link table read (see
-known issues). A first run of this attempt, on the RTL before the RAM
-wrappers' read path change, had -415.4 ps after detailed placement on the
-same path and was stopped during clock tree synthesis to start this one.
+The hierarchical top's floorplan shows the flat remainder with only the
+engines hardened is 83,718 instances, past what routes in this machine's
+memory, so `make pnr-tophier` hardens the scheduler as well. The block's global
+routing used 12 % of the routing resources with no overflow, and its first
+detailed routing pass left 9,633 violations. The block's abstract used by the
+floorplan run was taken from its global routing stage.
 
-Gate-level run, measured by `make gls` on the synthesized (not laid-out)
-`D_MAX` 3 two-engine top of the final RTL (137,802 cells) in Icarus from
-unknown state, with only the pins driven. Every control output
+### Gate-level run
+
+Measured by `make gls` on the synthesized (not laid-out) `D_MAX` 3 two-engine
+top of the RTL of the release before this one (137,802 cells), in Icarus from
+unknown state with only the pins driven. Every control output
 (`s_axis_syn_tready`, `m_axis_cmt_tvalid`, `flip_strobe_o`, `pready_o`,
 `pslverr_o`, `irq_o`) was known 18 cycles after the reset pins rose, and a
 d = 3 experiment released 3 records, each exactly `L` after its close and
-equal to the model. The run took 18 minutes, of which 7 were synthesis. The
-first run of this release failed: `s_axis_syn_tready` went unknown 60 cycles
-after reset. The release timer's spacing compare, as synthesized, passed the
-unknown bits of the offered epoch to its result although no epoch was
-offered, and that epoch is built from the scheduler's round event register,
-which had no reset. That register is now reset.
+equal to the model. It was not run on this release's RTL.
 
-Formal proofs, measured by `make formal`. Each proof file in `dv/formal`
-states what it contains, what it assumes and why its depth was chosen, and
-every property is also a concurrent assertion in the RTL, checked by
-`make test`.
+### Formal proofs
 
-| Proof | Property | Scope | Engine | Bound | Result |
-|---|---|---|---|---|---|
-| `release_timing` prove | every reserved record fires once, exactly in its release cycle, with the strobe | release timer | smtbmc bitwuzla | unbounded (k-induction, depth 2) | pass |
-| `release_timing` bmc | the same, without the induction invariants | release timer | smtbmc yices | 18 cycles | pass |
-| `sched_order` prove | no B launch before both handoff flags, no F launch before its lower flag | scheduler | smtbmc yices | unbounded (k-induction, depth 2) | pass |
-| `fuse_parity` bmc | a root's parity and flag equal the XOR and OR of its cluster's defects and boundaries | fusion unit, four vertices | smtbmc bitwuzla | 14 cycles | pass |
-| `fuse_parity` bmc_pair | the same | fusion unit, two vertices | smtbmc bitwuzla | 13 cycles | pass |
-| `control` bmc | each epoch reserved once, at `T_close + L` (dispatch, results and handoff lie past this depth) | scheduler, checker, handoff and release timer with two abstract engines | smtbmc yices | 16 cycles | pass |
+Measured by `make formal` (CI) and `make formal-deep` on this release's RTL,
+on a machine loaded by about 20 runnable jobs on eight cores, so the times are
+high. Each proof file in `dv/formal` states what it contains, what it assumes
+and why its depth was chosen.
 
-The six tasks of `make formal` took 17 to 139 s each in the CI run below. Outside `make formal`,
-`sched_order` cover_free reaches a B launch and an F launch from a free table
-state that satisfies the invariants (step 17), and `sched_order` bmc holds from
-reset to 23 cycles (349 s).
+| Proof | Property | Scope | Engine | Bound | Result | Time |
+|---|---|---|---|---|---|---|
+| `release_timing` prove | every reserved record fires once, exactly in its release cycle, with the strobe | release timer | smtbmc bitwuzla | unbounded (k-induction, depth 2) | pass | 228 s |
+| `release_timing` one_due | at most one record falls due per cycle | release timer | smtbmc bitwuzla | unbounded (depth 1) | pass | 23 s |
+| `release_timing` bmc | the same as prove, without the induction invariants | release timer | smtbmc yices | 18 cycles | pass | 221 s |
+| `unpack_latency` prove | the unpack unit is busy at most 18 cycles (18 is reached) | ingest unpack, `D_MAX` 3 | abc pdr | unbounded | pass | 35 s |
+| `epoch` prove_count | every closing beat that ingest accepts gives exactly one reservation, of the right kind | ingest, scheduler and release timer | smtbmc yices | unbounded (k-induction, depth 6) | pass | 37 s |
+| `epoch` prove_spacing | the reservation is at `T_close + L`, in a free entry, and apart from every pending release by `R_MAX` | the same | smtbmc yices, bitwuzla | unbounded | undecided (time-out at 20 and 50 min, `make formal-deep`) | |
+| `sched_order` prove | no B launch before both handoff flags, no F launch before its lower flag | scheduler | smtbmc yices | unbounded (k-induction, depth 2) | pass | 23 s |
+| `fuse_parity` bmc | a root's parity and flag equal the XOR and OR of its cluster's defects and boundaries | fusion unit, four vertices | smtbmc bitwuzla | 15 cycles | pass | 180 s |
+| `fuse_parity` bmc_pair | the same | fusion unit, two vertices | smtbmc bitwuzla | 13 cycles | pass | 36 s |
+| `fuse_parity` deep | the same, through a path compression (cover at step 14) and a find on a merged pair of defects (cover at step 15) | fusion unit, four vertices | smtbmc bitwuzla | 16 cycles | pass (`make formal-deep`) | 12 min, covers 36 min |
+| `control` bmc | each epoch reserved once at `T_close + L`, B and F launches after their masks, each mask written once, each result taken once, one final result per launch by its deadline plus 16 cycles, 22-bit table times equal to the full ones | scheduler, checker, handoff and release timer with two abstract engines that may hang, d = 3, L = 496, BUDGET = 128 | smtbmc yices | 16 cycles (ends before the first dispatch) | pass | 226 s |
+| `control` reach_a | an A window's final result is reachable | the same | abc bmc3 | step 22 | reached (`make formal-deep`) | 4 min |
+| `control` deep | the release of the B window after the first A window | the same | abc bmc3 | 530 cycles asked | not completed (42 steps in 4 min, then about 15 s a step) | |
 
-Coverage, measured by `make coverage` in the CI run below: 3,626 of 3,644
-RTL lines (99.5 %) and 1,123 of 1,132 branches (99.2 %), with 63 lines and 4
-branches excluded as functions that run only at elaboration, and 63 of 63
-cover points of `dv/tb/sbq_*_cover.sv` hit. The exclusions and their reasons
-are in `dv/coverage/exclusions.tsv`.
+`make formal` took @@FORMAL_TIME@@ on two jobs. The table below gives each
+assumption of the release-timing chain and what discharges it.
 
-CI time, measured by `.ci/run` on a clean clone of the final commit with an
-empty home folder, on the eight cores of this machine while two layout runs
-(six threads) used the same cores: the whole run passed in 1,965 s
-(33 minutes), of which the coverage suite (111 tests passed, 8 skipped) took
-19 minutes. On the release before, a run pinned to two cores took 2,918 s
-(49 minutes), with five engine bench cases failing on a dump folder that was
-fixed afterwards. The two-core figure has not been taken on this release,
-which adds about 3 minutes of register tests and a 4-minute proof of mutant
-M12 on one core.
+| Assumption | Made by | Discharged by |
+|---|---|---|
+| every reservation is in a free, unused entry, 2 to 2^31 - 1 cycles ahead | `release_timing` | `epoch` prove_spacing, undecided |
+| reservations are apart by `R_MAX` from every pending release | `release_timing` | `epoch` prove_spacing, undecided |
+| one legal L and BUDGET per experiment | `epoch` | not discharged (a bmc with free values per experiment reached 26 cycles) |
+| at most six release entries in use | `epoch` | not discharged (see the known issue on a header accepted as the last entry is reserved) |
+| the unpack unit is busy at most 18 cycles | `epoch` | `unpack_latency` prove |
+| handoff flags fall only at a clear | `sched_order` | not discharged |
+
+So exactly once is proved unbounded, and exactly at `L` only to 16 cycles.
+
+### Coverage
+
+@@COVERAGE@@
+
+### Mutants
+
+@@MUTANTS@@
+
+### CI time
+
+@@CITIME@@
 
 ## Known issues
 
-- Layout, after two attempts: neither target of the requirements is laid out
-  whole and clean. The `D_MAX` 5 two-engine top (150,020 cells) is past
-  what routes here, so its units are laid out one by one. Of those, the
-  engine at `D_MAX` 5 (about 30,200 cells) has not been laid out, the
-  scheduler's detailed routing had not finished when this release was made
-  (+140.7 ps of setup slack at the slow corner after global routing),
-  the checker's layout predates the RAM wrappers' read path change, and the
-  top's own glue (about 4,300 cells of domain crossing, reset control and the
-  commit FIFO) is in no unit. The default engine (43,533 cells) failed after
-  global routing: 20 repair buffers on the fusion unit's link table read
-  wires could not be legalized between the macros, and its setup slack was
-  -169.8 ps at the slow corner after clock tree synthesis (`make pnr-engine`).
-  The link table of each fusion port is nine macros (2,448 words of 18 bits,
-  folded eight words to a macro word), so every read data bit gathers from
-  all nine and crosses the macro array before the fusion unit's compare and
-  update logic. The fix is in the RTL (a register stage after the link and
-  root table reads, with the step costs of the model to match, or an unfolded
-  shape at more area), and has not been made.
-- The default engine leaves +273.1 ps of setup slack before placement
-  (`make synth-engine`) and the default top +184.7 ps (`make synth-full`), below
-  the 300 ps aim for every unit. The worst path runs from the loader's
-  artificial mask to the peeling unit's state macro in 28 to 30 levels.
-- The gate-level run uses the synthesized netlist, because no top layout
-  exists. A routed netlist with clock buffers has not been simulated.
-- The minimum input delay of the SDC assumes the far side's clock insertion
-  delay is at most about 250 ps at the slow corner. The frame unit's is
-  153 ps at `D_MAX` 11. The round buffer's hold slack at the fast corner is
-  +12.6 ps, below the flow's 20 ps repair margin.
-- A read and a write of the same word of a 1R1W macro in one cycle is not
-  defined by the platform views. The RAM wrappers and the macro models assume
-  the old word is read.
-- Formal: released exactly once at exactly `L` is proved end to end only to
-  16 cycles (`control` bmc), which ends before dispatch, results and handoff,
-  so result intake once, final result once and handoff mask once are checked
-  in simulation only. No B launch is reachable from reset within 29 steps, so
-  the B order proof is shown to be reachable only from a free table state.
-  The order proof assumes handoff flags that rise at any time. The
-  release-timer proof assumes the spacing rule on its reservations. That
-  every window reaches a final result is not proved. The fusion proofs reach
-  no path compression, and the four-vertex task does not reach a find on a
-  merged pair of defects.
+- Layout, first attempt of the hierarchical plan: neither layout target is
+  laid out clean. The `D_MAX` 5 engine block stopped in detailed routing with
+  9,633 router violations after the first pass, the scheduler block was not
+  run, and the top was run to its power grid only, with the engines alone as
+  blocks. @@ENG11_KNOWN@@ The gate-level run therefore still uses a
+  synthesized netlist, and a routed netlist with blocks and clock tree has not
+  been simulated.
+- The scheduler is 36,621 cells at `D_MAX` 5 with two engines, against an aim
+  of 15,000 with its per-window record in a RAM behind the wrapper. That
+  rework was not made.
+- Area that does not scale with distance: the `D_MAX` 3 two-engine top is
+  137,802 cells, 92 % of the `D_MAX` 5 one. Cells per module at `D_MAX` 3, 5
+  and the default build were not reported on this release, and the release
+  timer and ingest were not reduced.
+- The default top was not synthesized again on this release. Its last figure,
+  +184.7 ps (`make synth-full`), is below the 300 ps aim and lies on the
+  loader-to-peeling path that this release registered.
+- A header can be accepted in the cycle in which the scheduler reserves the
+  last free release entry, because ingest judges release room on a flag
+  registered one cycle earlier. Two cycles later the scheduler reserves again
+  with no entry free and overwrites entry 0 while it is in use. The `epoch`
+  k-induction found this from a state with seven entries in use and one
+  record streaming under sink back-pressure. It was not reproduced from reset,
+  and the simulation assertions `a_reserve_free` and `a_epoch_entry` would
+  fire on it. It is not fixed, so the `epoch` proofs assume at most six
+  entries in use.
+- Formal: released exactly once is proved unbounded (`epoch` prove_count), but
+  exactly at `L` and the spacing rule that the release-timer proof assumes are
+  undecided (`epoch` prove_spacing timed out at 20 and 50 minutes). The
+  composed control bmc ends at 16 cycles, before the first dispatch, so result
+  taken once, final result once, mask written once and the final result by
+  the deadline plus 16 cycles are asserted there but not exercised, and the
+  deep run did not reach the release of a B window. That every launched window
+  reaches a final result is not proved. The frame is in no proof. The order
+  proof assumes handoff flags that fall only at a clear.
 - The release timer starts only one record when two entries fall due in the
-  same cycle, and the other is never sent. The spacing rule prevents this and
-  an assertion checks it, but the timer does not tolerate it.
-- Mutant row M12 (`rtl/sbq_grow_eval.sv`, the write phase of the visited
-  bits) is proved equivalent by k-induction at depth 8 on the `D_MAX` 3 build
-  (`dv/formal/mutant_M12.sby`), under the engine's drive rules only. At the
-  growth evaluator's own ports it is not equivalent, because a clear that cuts
-  a write-back leaves a different visited word in each version. The engine
-  does this only on an abort, and that the scrub rewrites such a word before
-  its tag returns is checked by an assertion in simulation, not proved. Rows
-  M17 and M30 are waived as equivalent, with their reasons in
-  `dv/mutants/waived.tsv`, and M27 is proved equivalent by
-  `dv/mutants/eqy/M27.eqy`. Row M21 left the table because its line was dead
-  logic and was removed.
-- A growth support bit held in one engine changes few windows at 0.1 % noise,
-  so on its seed the engine is retired 22 windows after the fault at four
-  engines, 21 at eight engines, and not within 34 windows at three engines,
-  against the 20 windows of the requirements
-  (`test_top_stuck.py::test_stuck_grow`, expected failure). On seeds 2, 3 and
-  4 the same node was retired after 6, 16 and 11 windows.
-- The checker compares the growth-step count (`grow_count`), not the total
-  step count (`steps`). A visited bit held at 0 changed `steps` in 2 of 14
-  windows and was never flagged.
-- Many read-data bits of the engine's link and peel-state RAMs, held at a
-  fixed value, stop the simulation on an engine assertion, so retirement for
-  those nodes cannot be tested at the top with assertions on.
+  same cycle. `release_timing` one_due proves this unreachable under the
+  release proof's assumptions, which rest on the undecided spacing proof.
+- The stuck growth node is retired later than 20 windows on its seed at four
+  engines (22), at eight (21), and not within 34 windows at three
+  (`test_top_stuck.py::test_stuck_grow` and `test_stuck_grow_rare`, expected
+  failures), although the checker now compares the growth signature. The held
+  bit changes the growth of 2 of the 12 windows that the faulted engine shares
+  with another, and retirement needs two different partners. In the fault
+  probe 35 of 133 runs were over 20 windows: every support node on seed 1001
+  (22 or 23), the CI peeling node on seeds 1001 and 3001 (27 and 26), and 24
+  runs never retired within 34 windows (11 link table bits, 11 peeling state
+  bits, and the visited bit at 0 on seed 3001). Peeling state bit 8 at 0 on
+  seed 2001 changed 4 windows and was not retired, which has not been
+  examined.
+- The fault probe cannot turn off the faulted engine's assertions alone,
+  because Verilator 5.052 ignores the scope of `$assertoff`. Runs stopped by
+  such an assertion are run again with the error limit raised, every assertion
+  still on.
+- With frontier list bit 17 held at 0, the checker used the faulted engine's
+  copy on a mismatch, so its overflow flag went into a flagged section. The
+  copy choice of the interface specification allows this, and the probe
+  accepts it, while the tolerance of `test_top.py` would not.
 - With exactly three enabled engines every engine meets two different
-  partners within three epochs, not two as design review finding R8 asks.
-- A software retirement from two cycles before to two cycles after the result
-  of a window's only copy releases that window not decoded, on time, although
-  engines are free, because the copy of a retired engine is never used.
+  partners within three epochs, not two as design review finding R8 asks
+  (`test_top_sweep.py::test_pairing_epochs` at three engines, expected
+  failure). The reason is in the design review table.
+- A window of three copies whose only majority copy belongs to an engine
+  retired by that verdict is now run again although outvoted copies exist.
+  This has no test. A window that also lost a copy to a deadline abort is sent
+  back and released not decoded about 12 cycles later than before, inside
+  `TAIL`, and only the scheduler test exercises it.
 - An engine can still be dispatched up to three cycles after its retirement
   is written. That copy is withdrawn and the window runs again.
 - One pick is in flight at a time in the scheduler, about 9 cycles per
   dispatch.
+- The per-tree-edge rate, which includes the leaf search, is 2.21 to 2.82
+  cycles (`test_step_costs`), above the two cycles per peeled edge of the
+  targets. The peel alone is not measured separately.
 - The stopped-pass cost (`CostStop`, 8 steps) rests on measurement and a bound
-  of eight lookups in flight, not on a proved worst case. A stopped pass still
-  waits for the lookups already issued.
+  of eight lookups in flight, not on a proved worst case. The worst walk fill
+  and fusion tail at d = 11 add up to 23 of the 24 cycles of `CostPass`.
+- A growth pass stopped while its vertex is an answered lookup, a case of the
+  growth signature's stop word, was not reached by the tests or a
+  1,500-window engine run. It was checked only with lookup stalls forced in a
+  local run, which matched the model.
+- The long engine run, the decoding sanity run, the engine-count sweep, the
+  gate-level run and the default top's synthesis were not taken on this
+  release's RTL.
+- Mutant row M12 @@M12_KNOWN@@ Rows M17 and M30 are waived as equivalent, with
+  their reasons in `dv/mutants/waived.tsv`, and M27 is proved equivalent by
+  `dv/mutants/eqy/M27.eqy`. Rows M20 and M21 left the table because their
+  lines are gone.
+- The late-record check of the top-level bench accepts a late record when the
+  sink held `tready` low in any cycle since the chain of queued records began,
+  however late. `test_top_stuck.py` does not use the check that a build's test
+  list matched every test, so a mistyped name there runs nothing.
+- Many read-data bits of the engine's link and peel-state RAMs, held at a
+  fixed value, stop the simulation on an engine assertion, so retirement for
+  those nodes is tested only in the fault probe.
 - The engine-count builds 5 to 8 run at `D_MAX` 5. At `D_MAX` 11 the engine
   counts other than four are linted only.
 - The decoding sanity figures rest on 100 trials per distance. A model-only
@@ -362,8 +425,15 @@ M12 on one core.
 - The scheduler keeps window deadlines and latest dispatch cycles in 22 bits
   and rebuilds full cycle values from the cycle counter, which holds while
   every stored time lies within 2^21 cycles of the counter (`L` is a 20-bit
-  field). Simulation assertions compare them with full-width copies, and no
-  proof covers it.
+  field). Simulation assertions and the control bmc (16 cycles) compare them
+  with full-width copies, and no unbounded proof covers it.
+- The minimum input delay of the SDC (300 ps) is a requirement on the
+  integrator, stated in the interface specification. The round buffer's hold
+  slack at the fast corner was +12.6 ps in its last layout, below the flow's
+  20 ps repair margin.
+- A read and a write of the same word of a 1R1W macro in one cycle is not
+  defined by the platform views. The RAM wrappers and the macro models assume
+  the old word is read.
 - The APB read word and error flops of the register file have no reset. They
   load in every cycle from driven inputs and reach the ports only through an
   access phase (`pslverr_o` is gated by `pready_o`), so the gate-level run
