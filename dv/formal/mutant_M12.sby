@@ -14,9 +14,11 @@
 # pin is low in the first cycle only.
 #
 # prove is unbounded (k-induction, depth 8). Ports, every register but the
-# captured first-cycle visited words, the support memories and their read
-# data are equal in every cycle, and the visited memories are equal outside
-# the second write-back cycle. Depth 7 is too short for the induction step.
+# visited read data and the captured first-cycle visited words, the support
+# memories and their read data are equal in every cycle, and the visited
+# memories are equal outside the second write-back cycle. Every vertex held
+# in the read, data, evaluation and history registers lies in the window and
+# carries the far-end banks and indices of its own coordinates.
 # cover reaches visited memories that differ, and an evaluation whose raw
 # visited words differ between the copies while its result does not.
 #

@@ -98,7 +98,6 @@ module sbq_grow_eval_miter
   logic             gold_write_busy;
   logic             gold_pend_pop;
   logic             gold_eval_valid;
-  logic [      2:0] gold_inc_count;
   logic [      2:0] gold_full_count;
   logic             gold_record_valid;
   logic [ VtxW-1:0] gold_record_x;
@@ -111,7 +110,6 @@ module sbq_grow_eval_miter
   logic             mutant_write_busy;
   logic             mutant_pend_pop;
   logic             mutant_eval_valid;
-  logic [      2:0] mutant_inc_count;
   logic [      2:0] mutant_full_count;
   logic             mutant_record_valid;
   logic [ VtxW-1:0] mutant_record_x;
@@ -152,7 +150,6 @@ module sbq_grow_eval_miter
       .pend_pop_o       (gold_pend_pop),
       .eval_valid_o     (gold_eval_valid),
       .eval_accept_i    (gold_eval_valid),
-      .eval_inc_count_o (gold_inc_count),
       .eval_full_count_o(gold_full_count),
       .record_valid_o   (gold_record_valid),
       .record_x_o       (gold_record_x),
@@ -190,7 +187,6 @@ module sbq_grow_eval_miter
       .pend_pop_o       (mutant_pend_pop),
       .eval_valid_o     (mutant_eval_valid),
       .eval_accept_i    (mutant_eval_valid),
-      .eval_inc_count_o (mutant_inc_count),
       .eval_full_count_o(mutant_full_count),
       .record_valid_o   (mutant_record_valid),
       .record_x_o       (mutant_record_x),
@@ -215,7 +211,6 @@ module sbq_grow_eval_miter
     gold_write_busy,
     gold_pend_pop,
     gold_eval_valid,
-    gold_inc_count,
     gold_full_count,
     gold_record_valid,
     gold_record_x,
@@ -228,7 +223,6 @@ module sbq_grow_eval_miter
     mutant_write_busy,
     mutant_pend_pop,
     mutant_eval_valid,
-    mutant_inc_count,
     mutant_full_count,
     mutant_record_valid,
     mutant_record_x,
@@ -237,9 +231,11 @@ module sbq_grow_eval_miter
     mutant_record_full
   };
 
-  // every register except the captured first-cycle visited words
+  // every register except the visited read data and first-cycle words
   assign regs_same = u_gold.read_valid_q == u_mutant.read_valid_q &&
       u_gold.read_phase_q == u_mutant.read_phase_q &&
+      u_gold.data_valid_q == u_mutant.data_valid_q && u_gold.data_q == u_mutant.data_q &&
+      u_gold.sup_rdata_q == u_mutant.sup_rdata_q &&
       u_gold.eval_valid_q == u_mutant.eval_valid_q && u_gold.read_q == u_mutant.read_q &&
       u_gold.eval_q == u_mutant.eval_q && u_gold.early_sup_q == u_mutant.early_sup_q &&
       u_gold.hist_q == u_mutant.hist_q && u_gold.hist_old_q == u_mutant.hist_old_q &&
@@ -279,7 +275,122 @@ module sbq_grow_eval_miter
   assign support_same = (&space_word_same) && (&time_word_same) && (&support_rdata_same);
   assign visited_same = &visit_word_same;
   assign all_same = regs_same && support_same && visited_same && (&visit_rdata_same) &&
-      u_gold.early_vis_q == u_mutant.early_vis_q;
+      u_gold.vis_rdata_q == u_mutant.vis_rdata_q && u_gold.early_vis_q == u_mutant.early_vis_q;
+
+  // ===========================================================================
+  // Geometry of the stored vertices
+  // ===========================================================================
+
+  // Forwarding matches far ends by vertex offsets while the memories match
+  // them by bank and index, so every stored vertex must carry the far ends of
+  // its own coordinates. Without this the induction starts from a history
+  // entry whose visited addresses disagree with its offsets.
+  localparam int unsigned Dirs = int'(DirDr);
+  localparam int unsigned Stores = 5;
+  localparam int unsigned VisAW = sbq_clog2(VisDepth);
+
+  logic [Stores-1:0]                      store_valid;
+  logic [Stores-1:0][VtxW-1:0]            store_x;
+  logic [Stores-1:0][Dirs-1:0]            store_exists;
+  logic [Stores-1:0][Dirs-1:0]            store_far_real;
+  logic [Stores-1:0][Dirs-1:0][      1:0] store_vis_bank;
+  logic [Stores-1:0][Dirs-1:0][VisAW-1:0] store_vis_index;
+  logic [Stores-1:0]                      store_geometry_same;
+
+  assign store_valid = {
+    u_gold.hist_old_q.valid,
+    u_gold.hist_q.valid,
+    u_gold.eval_valid_q,
+    u_gold.data_valid_q,
+    u_gold.read_valid_q
+  };
+  assign store_x = {
+    u_gold.hist_old_q.info.x,
+    u_gold.hist_q.info.x,
+    u_gold.eval_q.x,
+    u_gold.data_q.x,
+    u_gold.read_q.x
+  };
+  assign store_exists = {
+    u_gold.hist_old_q.info.exists,
+    u_gold.hist_q.info.exists,
+    u_gold.eval_q.exists,
+    u_gold.data_q.exists,
+    u_gold.read_q.exists
+  };
+  assign store_far_real = {
+    u_gold.hist_old_q.info.far_real,
+    u_gold.hist_q.info.far_real,
+    u_gold.eval_q.far_real,
+    u_gold.data_q.far_real,
+    u_gold.read_q.far_real
+  };
+  assign store_vis_bank = {
+    u_gold.hist_old_q.info.vis_bank,
+    u_gold.hist_q.info.vis_bank,
+    u_gold.eval_q.vis_bank,
+    u_gold.data_q.vis_bank,
+    u_gold.read_q.vis_bank
+  };
+  assign store_vis_index = {
+    u_gold.hist_old_q.info.vis_index,
+    u_gold.hist_q.info.vis_index,
+    u_gold.eval_q.vis_index,
+    u_gold.data_q.vis_index,
+    u_gold.read_q.vis_index
+  };
+
+  function automatic logic [VisAW-1:0] far_vis_index(logic [VtxW-1:0] vtx);
+    vertex_t            v;
+    logic    [RowW-1:0] row_in_bank;
+    v           = vertex_t'(vtx);
+    row_in_bank = RowW'((32'(v.i) >> 2) * 2 + 32'(v.i[0]));
+    return VisAW'(v.layer >> 1) * VisAW'(RowsBank * Half) + VisAW'(row_in_bank) * VisAW'(Half) +
+        VisAW'(v.jh);
+  endfunction
+
+  for (genvar s = 0; s < Stores; s++) begin : g_store
+    logic [Dirs-1:0]           exists;
+    logic [Dirs-1:0][VtxW-1:0] far;
+    logic [Dirs-1:0]           far_boundary;
+    logic [Dirs-1:0]           same;
+
+    for (genvar k = 0; k < Dirs; k++) begin : g_dir
+      vertex_t             far_vtx;
+      logic    [VisAW-1:0] far_index;
+
+      sbq_nbr #(
+          .Cfg(Cfg)
+      ) u_nbr (
+          .d_i           (d_q),
+          .basis_i       (basis_q),
+          .layers_i      (layers_q),
+          .lower_open_i  (lower_open_q),
+          .upper_open_i  (upper_open_q),
+          .vtx_i         (store_x[s]),
+          .dir_i         (dir_e'(k + 1)),
+          .exists_o      (exists[k]),
+          .far_o         (far[k]),
+          .far_boundary_o(far_boundary[k]),
+          // verilator lint_off PINCONNECTEMPTY
+          .owner_o       (),
+          .slot_o        (),
+          .time_o        (),
+          .data_r_o      (),
+          .data_c_o      ()
+          // verilator lint_on PINCONNECTEMPTY
+      );
+
+      assign far_vtx = vertex_t'(far[k]);
+      assign far_index = far_vis_index(far[k]);
+      assign same[k] = store_exists[s][k] == exists[k] &&
+          store_far_real[s][k] == (exists[k] && !far_boundary[k]) &&
+          store_vis_bank[s][k] == {far_vtx.layer[0], far_vtx.i[1]} &&
+          store_vis_index[s][k] == (store_far_real[s][k] ? far_index : '0);
+    end
+
+    assign store_geometry_same[s] = &same;
+  end
 
   // ===========================================================================
   // Environment
@@ -331,6 +442,13 @@ module sbq_grow_eval_miter
       assert (support_same);
       // visited words differ only while the second write-back cycle runs
       if (!(u_gold.write_valid_q && u_gold.write_phase_q)) assert (visited_same);
+      // stored vertices lie in the window and carry their own far ends
+      for (int s = 0; s < Stores; s++) begin
+        if (store_valid[s]) begin
+          assert (vertex_in_window(store_x[s]));
+          assert (store_geometry_same[s]);
+        end
+      end
     end
   end
 
@@ -359,8 +477,8 @@ module sbq_grow_eval_miter
     logic [TagW:0] mutant_word;
     for (int unsigned k = 0; k < DirDr; k++) begin
       if (k % 2 == 1) begin
-        gold_word   = u_gold.vis_rdata[u_gold.eval_q.vis_bank[k]];
-        mutant_word = u_mutant.vis_rdata[u_mutant.eval_q.vis_bank[k]];
+        gold_word   = u_gold.vis_rdata_q[u_gold.eval_q.vis_bank[k]];
+        mutant_word = u_mutant.vis_rdata_q[u_mutant.eval_q.vis_bank[k]];
       end else begin
         gold_word   = u_gold.early_vis_q[k];
         mutant_word = u_mutant.early_vis_q[k];
