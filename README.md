@@ -273,29 +273,30 @@ equal to the model. It was not run on this release's RTL.
 
 ### Formal proofs
 
-Measured by `make formal` (CI) and `make formal-deep` on this release's RTL,
-on a machine loaded by about 20 runnable jobs on eight cores, so the times are
-high. Each proof file in `dv/formal` states what it contains, what it assumes
+The tasks of `make formal` were measured by that target on this release's
+RTL, with two tasks at a time on a machine that other jobs kept loaded. The
+tasks marked `make formal-deep` were run one by one on the RTL before the
+growth read stage and the release timer change, with about 20 runnable jobs
+on eight cores. Each proof file in `dv/formal` states what it contains, what it assumes
 and why its depth was chosen.
 
 | Proof | Property | Scope | Engine | Bound | Result | Time |
 |---|---|---|---|---|---|---|
-| `release_timing` prove | every reserved record fires once, exactly in its release cycle, with the strobe | release timer | smtbmc bitwuzla | unbounded (k-induction, depth 2) | pass | 228 s |
-| `release_timing` one_due | at most one record falls due per cycle | release timer | smtbmc bitwuzla | unbounded (depth 1) | pass | 23 s |
-| `release_timing` bmc | the same as prove, without the induction invariants | release timer | smtbmc yices | 18 cycles | pass | 221 s |
-| `unpack_latency` prove | the unpack unit is busy at most 18 cycles (18 is reached) | ingest unpack, `D_MAX` 3 | abc pdr | unbounded | pass | 35 s |
-| `epoch` prove_count | every closing beat that ingest accepts gives exactly one reservation, of the right kind | ingest, scheduler and release timer | smtbmc yices | unbounded (k-induction, depth 6) | pass | 37 s |
+| `release_timing` prove | every reserved record fires once, exactly in its release cycle, with the strobe | release timer | smtbmc bitwuzla | unbounded (k-induction, depth 2) | pass | 201 s |
+| `release_timing` one_due | at most one record falls due per cycle | release timer | smtbmc bitwuzla | unbounded (depth 1) | pass | 15 s |
+| `release_timing` bmc | the same as prove, without the induction invariants | release timer | smtbmc yices | 18 cycles | pass | 72 s |
+| `unpack_latency` prove | the unpack unit is busy at most 18 cycles (18 is reached) | ingest unpack, `D_MAX` 3 | abc pdr | unbounded | pass | 1 s |
+| `epoch` prove_count | every closing beat that ingest accepts gives exactly one reservation, of the right kind | ingest, scheduler and release timer | smtbmc yices | unbounded (k-induction, depth 6) | pass | 9 s |
 | `epoch` prove_spacing | the reservation is at `T_close + L`, in a free entry, and apart from every pending release by `R_MAX` | the same | smtbmc yices, bitwuzla | unbounded | undecided (time-out at 20 and 50 min, `make formal-deep`) | |
-| `sched_order` prove | no B launch before both handoff flags, no F launch before its lower flag | scheduler | smtbmc yices | unbounded (k-induction, depth 2) | pass | 23 s |
-| `fuse_parity` bmc | a root's parity and flag equal the XOR and OR of its cluster's defects and boundaries | fusion unit, four vertices | smtbmc bitwuzla | 15 cycles | pass | 180 s |
-| `fuse_parity` bmc_pair | the same | fusion unit, two vertices | smtbmc bitwuzla | 13 cycles | pass | 36 s |
+| `sched_order` prove | no B launch before both handoff flags, no F launch before its lower flag | scheduler | smtbmc yices | unbounded (k-induction, depth 2) | pass | 19 s |
+| `fuse_parity` bmc | a root's parity and flag equal the XOR and OR of its cluster's defects and boundaries | fusion unit, four vertices | smtbmc bitwuzla | 15 cycles | pass | 76 s |
+| `fuse_parity` bmc_pair | the same | fusion unit, two vertices | smtbmc bitwuzla | 13 cycles | pass | 34 s |
 | `fuse_parity` deep | the same, through a path compression (cover at step 14) and a find on a merged pair of defects (cover at step 15) | fusion unit, four vertices | smtbmc bitwuzla | 16 cycles | pass (`make formal-deep`) | 12 min, covers 36 min |
-| `control` bmc | each epoch reserved once at `T_close + L`, B and F launches after their masks, each mask written once, each result taken once, one final result per launch by its deadline plus 16 cycles, 22-bit table times equal to the full ones | scheduler, checker, handoff and release timer with two abstract engines that may hang, d = 3, L = 496, BUDGET = 128 | smtbmc yices | 16 cycles (ends before the first dispatch) | pass | 226 s |
+| `control` bmc | each epoch reserved once at `T_close + L`, B and F launches after their masks, each mask written once, each result taken once, one final result per launch by its deadline plus 16 cycles, 22-bit table times equal to the full ones | scheduler, checker, handoff and release timer with two abstract engines that may hang, d = 3, L = 496, BUDGET = 128 | smtbmc yices | 16 cycles (ends before the first dispatch) | pass | 73 s |
 | `control` reach_a | an A window's final result is reachable | the same | abc bmc3 | step 22 | reached (`make formal-deep`) | 4 min |
 | `control` deep | the release of the B window after the first A window | the same | abc bmc3 | 530 cycles asked | not completed (42 steps in 4 min, then about 15 s a step) | |
 
-`make formal` took @@FORMAL_TIME@@ on two jobs. The table below gives each
-assumption of the release-timing chain and what discharges it.
+The table below gives each assumption of the release-timing chain and what discharges it.
 
 | Assumption | Made by | Discharged by |
 |---|---|---|
@@ -406,7 +407,14 @@ So exactly once is proved unbounded, and exactly at `L` only to 16 cycles.
 - The long engine run, the decoding sanity run, the engine-count sweep, the
   gate-level run and the default top's synthesis were not taken on this
   release's RTL.
-- Mutant row M12 @@M12_KNOWN@@ Rows M17 and M30 are waived as equivalent, with
+- Mutant row M12 (`rtl/sbq_grow_eval.sv`, the write phase of the visited
+  bits) is proved equivalent by k-induction at depth 8 on the `D_MAX` 3 build
+  (`dv/formal/mutant_M12.sby`), under the engine's drive rules only and with an
+  invariant that repeats the RTL's visited-index formula. At the growth
+  evaluator's own ports it is not equivalent, because a clear that cuts a
+  write-back leaves a different visited word in each version. The engine does
+  this only on an abort, and that the scrub rewrites such a word before its
+  tag returns is checked by an assertion in simulation, not proved. Rows M17 and M30 are waived as equivalent, with
   their reasons in `dv/mutants/waived.tsv`, and M27 is proved equivalent by
   `dv/mutants/eqy/M27.eqy`. Rows M20 and M21 left the table because their
   lines are gone.
