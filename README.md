@@ -418,6 +418,10 @@ So exactly once is proved unbounded, and exactly at `L` only to 16 cycles.
   their reasons in `dv/mutants/waived.tsv`, and M27 is proved equivalent by
   `dv/mutants/eqy/M27.eqy`. Rows M20 and M21 left the table because their
   lines are gone.
+- The frontier lists and the feed queue of the growth unit each hold the same
+  two-entry landing logic behind their registered reads
+  (`rtl/sbq_grow_front.sv` and `rtl/sbq_grow_feed.sv`), written twice rather
+  than as one module.
 - The late-record check of the top-level bench accepts a late record when the
   sink held `tready` low in any cycle since the chain of queued records began,
   however late. `test_top_stuck.py` does not use the check that a build's test
