@@ -252,13 +252,13 @@ this release. The runs below are what was reached, each on the RTL it names.
 |---|---|---|---|---|---|---|
 | engine block, `D_MAX` 5 (flow of `syn/sbq_engine_syn`, routed to M6) | release before, without this release's engine changes | 29,845 before placement, 33,002 after repair, 19 macros | +196.6 after global routing (estimated wires), no hold violation | 9,633 router violations after the first detailed routing pass | stopped in detailed routing to free memory for the default engine | 65 min to global routing, 65 min in detailed routing |
 | top, `D_MAX` 5, two engine blocks (`SBQ_UNIT=tophier`, floorplan only) | release before | 83,718 instances with the blocks | not timed | not routed | floorplan, macro placement and power grid, with no error | 8 min |
-| engine, `D_MAX` 11 | this release's fusion, peeling and loader changes, without the growth signature and the growth read stage | @@ENG11@@ | | | | |
+| engine, `D_MAX` 11 (`make pnr-engine`) | this release's fusion, peeling and loader read stages, without the growth signature and the growth read stage | 47,797 before placement, 93 macros | +32.2 after clock tree synthesis (placement estimates), no setup or hold violation, 31 maximum slew violations | not reached | global routing with no overflow (23 % of the routing resources), then its repair, still running when this release was made | 47 min to clock tree synthesis, 29 min of global routing |
 
 The hierarchical top's floorplan shows the flat remainder with only the
 engines hardened is 83,718 instances, past what routes in this machine's
-memory, so `make pnr-tophier` hardens the scheduler as well. The block's global
-routing used 12 % of the routing resources with no overflow, and its first
-detailed routing pass left 9,633 violations. The block's abstract used by the
+memory, so `make pnr-tophier` hardens the scheduler as well. The engine
+block's global routing used 12 % of the routing resources with no overflow,
+and its first detailed routing pass left 9,633 violations. The block's abstract used by the
 floorplan run was taken from its global routing stage.
 
 ### Gate-level run
@@ -311,15 +311,30 @@ So exactly once is proved unbounded, and exactly at `L` only to 16 cycles.
 
 ### Coverage
 
-@@COVERAGE@@
+Measured by `make coverage` in the CI run below: 3,806 of 3,839 RTL lines
+(99.1 %) and 1,187 of 1,200 branches (98.9 %), with 63 lines and 4 branches
+excluded as functions that run only at elaboration, and 64 of 64 cover points
+of `dv/tb/sbq_*_cover.sv` hit. The exclusions and their reasons are in
+`dv/coverage/exclusions.tsv`.
 
 ### Mutants
 
-@@MUTANTS@@
+Measured by `make mutants` in the CI run below: of the 30 rows, 26 are killed
+by their tests, two are proved equivalent (M27 with eqy, M12 with the
+SymbiYosys miter `dv/formal/mutant_M12.sby`), and two (M17, M30) are waived
+as equivalent with their reasons. Row M20 left the table on this release,
+because the peeling unit's read stage removed its line, and rows M31 and M32
+were drawn in its place and that of M21 (`make mutants-draw`, seed 2).
 
 ### CI time
 
-@@CITIME@@
+Measured by `.ci/run` on a clean clone of this release's RTL and tests with
+an empty home folder, on the eight cores of this machine while a layout run
+(four threads) used the same cores: the whole run passed in 2,347 s
+(39 minutes), of which the coverage suite (115 tests passed, 10 skipped, 2
+expected failures) took 18 minutes. The run pinned to two cores was not taken
+on this release. The last one, on the release before the one before, took
+2,918 s.
 
 ## Known issues
 
@@ -327,7 +342,12 @@ So exactly once is proved unbounded, and exactly at `L` only to 16 cycles.
   laid out clean. The `D_MAX` 5 engine block stopped in detailed routing with
   9,633 router violations after the first pass, the scheduler block was not
   run, and the top was run to its power grid only, with the engines alone as
-  blocks. @@ENG11_KNOWN@@ The gate-level run therefore still uses a
+  blocks. The default engine, on the RTL with the fusion,
+  peeling and loader read stages, had +32.2 ps of setup slack after clock tree
+  synthesis where the attempt before had -169.8 ps, and its global routing
+  finished with no overflow, but the repair after global routing was still
+  running when this release was made, so detailed routing and the sign-off
+  check were not reached. The gate-level run therefore still uses a
   synthesized netlist, and a routed netlist with blocks and clock tree has not
   been simulated.
 - The scheduler is 36,621 cells at `D_MAX` 5 with two engines, against an aim
