@@ -2,6 +2,7 @@
 # test_engine_smoke.py : engine step costs, abort and shared stream
 # =============================================================================
 
+import fcntl
 import os
 import sys
 from pathlib import Path
@@ -28,6 +29,12 @@ ST_IDLE, ST_START, ST_LOAD, ST_DECIDE, ST_PASS, ST_FUSE_WAIT, ST_PEEL = (
     1, 2, 3, 4, 5, 6, 7)
 ST_FINISH = 8
 
+# peeling unit phases, as encoded in sbq_peel
+PH_WALK, PH_PEEL = 1, 2
+
+# cycles per peeled edge that the peel phase must reach
+PEEL_TARGET = 2.0
+
 SCRUB_CHUNK = -(-(CFG.LAYERS_MAX + 1) * CFG.VPL // SCRUB_DIVISOR)
 
 
@@ -41,7 +48,11 @@ class PhaseMonitor:
     Every sample is the state the engine is in for one cycle. A pass runs
     from its decision cycle to the next decision, and its visit and fusion
     counts are read from the engine when it is decided on. The cycles in
-    which the frontier is walked are counted apart from the fusion tail."""
+    which the frontier is walked are counted apart from the fusion tail.
+
+    The peeling unit's own phase splits the peel cycles further: the walk
+    over the tree-edge list that finds the first leaves, and the peel phase
+    that pops leaves and removes edges until the unit is done."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -53,11 +64,15 @@ class PhaseMonitor:
         self.passes = []
         self.peel = 0
         self.trees = 0
+        self.leaf_search = 0
+        self.peel_alone = 0
+        self.peeled = 0
         self.pass_cycles = None
         self.walk_cycles = None
 
     async def run(self):
         engine = self.dut.u_engine
+        peel = engine.u_peel
         previous = ST_IDLE
         while True:
             await RisingEdge(self.dut.clk_i)
@@ -81,6 +96,10 @@ class PhaseMonitor:
                 elif state in (ST_PEEL, ST_FINISH):
                     self.peel += 1
                     self.trees = int(engine.tree_count_q.value)
+                    phase = int(peel.phase_q.value)
+                    self.leaf_search += phase == PH_WALK
+                    self.peel_alone += phase == PH_PEEL
+                    self.peeled += int(peel.remove.value)
             previous = state
 
 
@@ -123,6 +142,8 @@ async def test_step_costs(dut):
     for d in [x for x in (5, 7, 11, 17) if x <= D_MAX]:
         walk_rows, walk_cycles, tail_rows, tail_cycles = [], [], [], []
         peel_rows, peel_cycles = [], []
+        search_rows, search_cycles = [], []
+        alone_rows, alone_cycles = [], []
         worst_turn = worst_finish = worst_load = -10**9
         worst_walk = worst_tail = worst_stop = -10**9
         for n in range(windows):
@@ -159,6 +180,13 @@ async def test_step_costs(dut):
                                  - COST_FUSE * fusions)
             peel_rows.append([1, monitor.trees])
             peel_cycles.append(monitor.peel)
+            search_rows.append([1, monitor.trees])
+            search_cycles.append(monitor.leaf_search)
+            alone_rows.append([1, monitor.peeled])
+            alone_cycles.append(monitor.peel_alone)
+            if not model.overflow and monitor.peeled != monitor.trees:
+                problems.append(f"d={d} window {n}: {monitor.peeled} edges "
+                                f"peeled of {monitor.trees}")
             # the result register adds one cycle to the peel phase
             worst_finish = max(worst_finish, monitor.peel + 1
                                - COST_TREE * monitor.trees)
@@ -168,6 +196,18 @@ async def test_step_costs(dut):
         walk_start, visit = fit(walk_rows, walk_cycles)
         tail_start, fuse = fit(tail_rows, tail_cycles)
         start, tree = fit(peel_rows, peel_cycles)
+        search_start, search = fit(search_rows, search_cycles)
+        alone_start, alone = fit(alone_rows, alone_cycles)
+        peeled = sum(r[1] for r in alone_rows)
+        dut._log.info(
+            "d=%d: %d tree edges, %d peeled; per tree edge %.2f (leaf search "
+            "and peel), leaf search %.2f (start %.1f), peel alone %.2f per "
+            "peeled edge (start %.1f), %d peel-phase cycles in all (%.2f per "
+            "peeled edge)", d, sum(r[1] for r in peel_rows), peeled, tree,
+            search, search_start, alone, alone_start, sum(alone_cycles),
+            sum(alone_cycles) / max(peeled, 1))
+        if alone > PEEL_TARGET:
+            problems.append(f"d={d}: peel alone {alone:.2f} cycles per edge")
         dut._log.info(
             "d=%d: %d passes, %d visits, %d fusions, %d tree edges; fit per "
             "visit %.2f (walk start %.1f), per fusion %.2f (tail %.1f), per "
@@ -308,16 +348,24 @@ async def test_abort_phases(dut):
 # =============================================================================
 
 # The largest build measures every distance; the engine bench covers the rest.
+# Each cocotb test is its own pytest case, so one can be picked with -k.
+@pytest.mark.parametrize("testcase", ["test_step_costs", "test_abort_phases"])
 @pytest.mark.parametrize("d_max", [17])
-def test_engine_smoke(d_max):
+def test_engine_smoke(d_max, testcase):
     build = f"engine_smoke_d{d_max}"
-    dump = sbq_runner.build_dir(build) / "engine_failures.jsonl"
+    dump = sbq_runner.build_dir(build) / f"engine_failures_{testcase}.jsonl"
     if dump.exists():
         dump.unlink()
-    sbq_runner.run(
-        "sbq_engine_tb", bench_lib.engine_sources(), "test_engine_smoke",
-        build, parameters={"DMax": d_max, "NumEngines": 4},
-        extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": "4",
-                   "SBQ_SEED": "1", "SBQ_WINDOWS": "4",
-                   "SBQ_SMOKE_WINDOWS": "10",
-                   "SBQ_FAILURE_DUMP": str(dump)})
+    # The cases share one build. Without --dist loadgroup two workers could
+    # build it at once, so a lock keeps them one after the other.
+    lock = sbq_runner.build_dir(build) / "build.lock"
+    with lock.open("w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        sbq_runner.run(
+            "sbq_engine_tb", bench_lib.engine_sources(), "test_engine_smoke",
+            build, parameters={"DMax": d_max, "NumEngines": 4},
+            testcase=testcase,
+            extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": "4",
+                       "SBQ_SEED": "1", "SBQ_WINDOWS": "4",
+                       "SBQ_SMOKE_WINDOWS": "10",
+                       "SBQ_FAILURE_DUMP": str(dump)})
