@@ -372,7 +372,6 @@ class CmtSink:
         self.record = None
         self.pending = None        # beat presented and not yet transferred
         self.strobes = []
-        self.last_low = None       # last cycle driven with tready low
 
     def active(self):
         return self.record is not None or self.pending is not None
@@ -393,8 +392,6 @@ class CmtSink:
             ready = 0
         elif self.ready_prob < 1.0 and self.rng.random() >= self.ready_prob:
             ready = 0
-        if not ready:
-            self.last_low = k
         if ready != self.tready:
             self.tready = ready
             self.bench.dut.m_axis_cmt_tready.value = ready
@@ -417,6 +414,7 @@ class Expect:
     flip: int = None
     optional: bool = False
     record: Observed = None
+    due: int = None
 
 
 class Scoreboard:
@@ -436,9 +434,6 @@ class Scoreboard:
         self.allow_lost = False
         # sections that must not carry their own not-decoded flag
         self.require_decoded = ()
-        # a record after its release cycle only behind a stalled sink
-        self.late_needs_stall = True
-        self.chain_start = None
         # flags an A window passes to the B or F sections that take its
         # crossing masks
         self.carry = FLAG_OVERFLOW | FLAG_NOT_DECODED | FLAG_MISMATCH
@@ -509,26 +504,27 @@ class Scoreboard:
                        f"(header 0x{header:016x})")
             return None
         item = self.queue[0]
+
+        # Due cycle: the release cycle, or the cycle after the last beat of
+        # the record ahead when the sink held that one past this release.
+        # Only the sink's own stalls can move a record, so nothing else is
+        # allowed.
+        due = max(item.release, self.bus_free + 1)
+        item.due = due
         if k < item.release:
             bench.fail(f"{item.ec.name}: record presented in cycle {k}, "
                        f"before its release cycle {item.release}")
-        elif k > item.release and self.bus_free < item.release:
+        elif k != due and due == item.release:
             bench.fail(f"{item.ec.name}: record presented in cycle {k}, "
                        f"not in its release cycle {item.release} although "
                        f"the stream was free from cycle {self.bus_free + 1}")
-        elif k > item.release and self.late_needs_stall:
-            # The records ahead, presented from chain_start on, may hold
-            # the stream past this release only because the sink stalled.
-            low = bench.sink.last_low
-            if self.chain_start is None or low is None or \
-                    low < self.chain_start:
-                bench.fail(f"{item.ec.name}: record presented in cycle {k}, "
-                           f"not in its release cycle {item.release}, behind "
-                           f"records presented from cycle "
-                           f"{self.chain_start} with tready high throughout "
-                           f"(last low in cycle {low})")
-        if k <= item.release:
-            self.chain_start = k
+        elif k != due:
+            bench.fail(f"{item.ec.name}: record presented in cycle {k}, "
+                       f"{k - item.release} cycles after its release cycle "
+                       f"{item.release}, where the sink's stalls allow "
+                       f"{due - item.release}: the record ahead sent its "
+                       f"last beat in cycle {self.bus_free}, so this one "
+                       f"was due in cycle {due}")
         return item
 
     def complete(self, item, obs):
@@ -767,7 +763,6 @@ class Scoreboard:
         self.queue = []
         self.unstrobed = []
         self.bus_free = k
-        self.chain_start = None
 
 
 # =============================================================================
@@ -1199,6 +1194,12 @@ class Bench:
             self.sb.strobe(k, strobe, flip)
             if tvalid or self.sink.pending is not None:
                 self._commit(k, tvalid)
+            elif self.sink.record is not None and \
+                    not self.in_reset_window("core", k):
+                self.fail(f"m_axis_cmt_tvalid low in cycle {k} inside the "
+                          f"record presented in cycle "
+                          f"{self.sink.record.present}, after "
+                          f"{len(self.sink.record.beats)} beats")
 
         # APB
         pready = int(dut.pready_o.value)

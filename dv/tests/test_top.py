@@ -331,6 +331,87 @@ async def test_commit_backpressure(dut):
 
 
 # =============================================================================
+# Release table admission
+# =============================================================================
+
+# Offsets of the closing packet after the tlast beat that fills the release
+# table, and the cycles the sink stays stalled after the packet is offered
+TABLE_OFFSETS = list(range(1, 17))
+TABLE_HOLD = 120
+
+
+@cocotb.test()
+@cocotb.parametrize(offset=TABLE_OFFSETS)
+async def test_release_table_full(dut, offset):
+    """d = 3 at the scaled rate with the sink stalled from before the first
+    release, so that one record per epoch piles up in the release table
+    until the epoch that takes its last free entry closes. The closing
+    packet is offered `offset` cycles after that epoch's tlast beat, which
+    sweeps its header over the cycles around the reservation. The closing
+    header must wait until the sink has let a record go. Once the sink
+    resumes, every record must leave intact, in order and equal to the
+    model, each strobe exactly L after its close and each record exactly
+    as late as the stall made it."""
+    bench = await new_bench(dut, f"test_release_table_full/offset={offset}",
+                            18)
+    bench.sb.full_limit = True
+    entries = bench.cfg.REL_ENTRIES
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    exp = generate(d, entries * xcfg.period, 0.01, seed=bench.seed)
+    await bench.configure(xcfg)
+    packets = bench.send_experiment(exp, xcfg, closing=False)
+    closing = packets_of(exp, period)[-1]
+
+    # sink stalled from the first release until resumed below
+    first_release = packets[xcfg.period - 1].at + xcfg.latency
+    stall_from = first_release - 8
+    bench.sink.stalls.append((stall_from, 1 << 40))
+
+    # tlast beat of the epoch that takes the last free entry
+    last_round = packets[-1]
+    await bench.wait_cycle(last_round.at - 2)
+    while len(last_round.accepted) < len(last_round.beats):
+        await bench.run_cycles(1)
+    filled = last_round.accepted[-1]
+    closes = [e.close for e in bench.events if e.kind == "epoch"]
+    if len(closes) != entries or closes[-1].t_close != filled:
+        bench.fail(f"stimulus: {len(closes)} epochs closed, the last in "
+                   f"cycle {closes[-1].t_close if closes else None}, "
+                   f"expected {entries} with the last in cycle {filled}")
+
+    # closing packet at the offset, sink resumed a while later
+    closing.at = filled + offset
+    bench.send([closing], start=0)
+    resume = closing.at + TABLE_HOLD
+    bench.sink.stalls[-1] = (stall_from, resume)
+    bench.kick.set()
+    while len(closing.accepted) < len(closing.beats):
+        await bench.run_cycles(1)
+    header, tlast = closing.accepted[0], closing.accepted[-1]
+    bench.log.info("release table: last entry taken by the close in cycle "
+                   "%d, closing packet offered in %d, header accepted in %d, "
+                   "tlast in %d, sink resumed in %d", filled, closing.at,
+                   header, tlast, resume)
+    if header < resume:
+        bench.fail(f"closing header accepted in cycle {header} with all "
+                   f"{entries} release entries in use: the records of "
+                   f"epochs 0 to {entries - 1} were waiting on the sink, "
+                   f"which was stalled until cycle {resume}")
+    await bench.drain()
+
+    tally = bench.sb.tally
+    if tally["experiments"] != 1 or tally["records"] != entries + 1:
+        bench.fail(f"{tally['records']} records checked, expected "
+                   f"{entries + 1}")
+    if tally["late"] < entries - 1:
+        bench.fail(f"stimulus: only {tally['late']} records were held by "
+                   "the sink")
+    await bench.check_counters()
+
+
+# =============================================================================
 # Errors
 # =============================================================================
 
@@ -989,7 +1070,9 @@ TOP_TESTS = {
     "dmax3_e2": ["test_d3_end_to_end", "test_chain_across_ab",
                  "test_closing_after_a", "test_back_to_back",
                  "test_empty_window", "test_abort", "test_core_reset",
-                 "test_two_engine_heavy_end"],
+                 "test_two_engine_heavy_end"]
+    + [f"test_release_table_full/offset={offset}"
+       for offset in TABLE_OFFSETS],
     "dmax5": ["test_scaled_d5_d7", "test_chain_across_ab",
               "test_closing_after_a", "test_overflow_then_light",
               "test_commit_once", "test_apb_reset", "test_retire_timing"],
@@ -1010,7 +1093,14 @@ TOP_BUILDS = {
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own per build, marked as an expected failure, so
 # that the other tests of the build must still pass.
-KNOWN_ISSUES = {}
+TABLE_RACE = ("a closing header waiting since before the cycle in which the "
+              "last free release entry is reserved is accepted in that "
+              "cycle, and the reservation that follows overwrites an entry "
+              "in use (assertion a_epoch_entry)")
+KNOWN_ISSUES = {
+    **{f"test_release_table_full/offset={offset}": TABLE_RACE
+       for offset in range(1, 9)},
+}
 
 
 def run_build(build, known=False):

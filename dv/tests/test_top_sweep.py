@@ -52,7 +52,6 @@ class SweepBench(Bench):
 async def new_bench(dut, name, salt):
     seed = base_seed(1) * 1000 + salt
     bench = await SweepBench.create(dut, seed, name)
-    bench.sb.late_needs_stall = True
     bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
                    ENGINES)
     return bench
