@@ -656,7 +656,9 @@ class Scoreboard:
                 f"{seen:06b})")
         dup = seen & FLAG_DUPLICATED
         voted = seen & FLAG_VOTED
-        if (seen & FLAG_NOT_DECODED) and (dup or voted):
+        carried = self._carried(item.ec.run, win)
+        if (seen & FLAG_NOT_DECODED) and (dup or voted) and \
+                not carried & FLAG_NOT_DECODED:
             bench.fail(f"{name}: not decoded but run on copies")
         if case.not_decoded and not self.allow_not_decoded:
             bench.fail(f"{name}: work limit {case.limit} below the dispatch "

@@ -11,7 +11,8 @@ import cocotb
 import numpy as np
 import pytest
 from cocotb.handle import Force, Release
-from cocotb.triggers import RisingEdge, Timer, ValueChange
+from cocotb.triggers import (FallingEdge, ReadOnly, RisingEdge, Timer,
+                             ValueChange)
 from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -23,15 +24,17 @@ from sbq_env import (  # noqa: E402
     Packet, generate, packets_of, run_experiments, scaled_cfg, base_seed)
 from sbq_top_build import run_top  # noqa: E402
 from model.constants import (  # noqa: E402
-    BASIS_X, BASIS_Z, COST_FINISH, COST_START, DISPATCH_SLACK, KIND_A, KIND_F,
-    RESET_FENCE)
+    BASIS_X, BASIS_Z, COST_FINISH, COST_START, DISPATCH_SLACK, KIND_A, KIND_B,
+    KIND_F, RESET_FENCE, TAIL)
 from model.experiment import (  # noqa: E402
     XCfg, epoch_windows, inject_measurement_error, inject_random_errors,
     scaled_rates)
 from model.geometry import Geometry  # noqa: E402
 from model.noise import detection_layers  # noqa: E402
 from model.record import (  # noqa: E402
-    FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_VOTED, logical_flip, record_beats)
+    FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED,
+    logical_flip, record_beats)
+from model.structs import Types  # noqa: E402
 from model.windows import decode_all, plan  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
@@ -987,6 +990,505 @@ async def test_stuck_engine_share(dut):
         f"{duplicated} of {windows} windows ran duplicated, expected at least half"
 
 # =============================================================================
+# Checker outcomes with faults at the engine ports
+# =============================================================================
+
+class EngineFaults:
+    """Watches the dispatch and result handshakes of every engine and
+    changes results as its rules say. flip_rule(engine, launch) gives bits
+    to invert in the result of that launch. hold_rule(engine, launch) hides
+    the result with idle_o held low, so the engine looks busy, until
+    let_go presents it, changed or marked aborted. A held result presented
+    aborted after the window's deadline plays an engine that hangs until
+    the scheduler aborts it."""
+
+    def __init__(self, bench, dut):
+        self.bench = bench
+        self.dut = dut
+        types = Types(bench.cfg)
+        self.dispatch_t = types["dispatch_t"]
+        offsets = types["result_t"].offsets()
+        self.bit = {name: 1 << offsets[name][0] for name in
+                    ("aborted", "grow_sig", "fuse_check", "data_mask")}
+        self.engines = [dut.g_engine[e].u_engine for e in range(ENGINES)]
+        self.groups = {}
+        self.fields = {}
+        self.launches = [[] for _ in range(ENGINES)]
+        self.results = [[] for _ in range(ENGINES)]
+        self.flip_rule = lambda engine, launch: 0
+        self.hold_rule = lambda engine, launch: False
+        self.held = {}
+        self.forcing = [False] * ENGINES
+        self.tasks = []
+
+    def cycle(self):
+        now = int(get_sim_time(unit="ps"))
+        return (now - self.bench.t_start) // CLOCK_PS + 1
+
+    def start(self):
+        for e in range(ENGINES):
+            self.tasks.append(cocotb.start_soon(self._dispatch(e)))
+            self.tasks.append(cocotb.start_soon(self._result(e)))
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+    def key(self, launch):
+        fields = self.fields[launch]
+        return fields["kind"], fields["basis"], fields["win"]
+
+    def after(self, cycle, kind=None, basis=None):
+        """Launches after `cycle`, oldest first, of a window kind and
+        basis."""
+        out = []
+        for launch in sorted(self.groups):
+            fields = self.fields.get(launch)
+            if launch <= cycle or fields is None:
+                continue
+            if kind is not None and fields["kind"] != kind:
+                continue
+            if basis is not None and fields["basis"] != basis:
+                continue
+            out.append(launch)
+        return out
+
+    def members(self, launch):
+        return [e for e in range(ENGINES) if (self.groups[launch] >> e) & 1]
+
+    async def _dispatch(self, e):
+        valid = self.engines[e].dispatch_valid_i
+        while True:
+            await ValueChange(valid)
+            if not int(valid.value):
+                continue
+            k = self.cycle()
+            self.launches[e].append(k)
+            self.groups[k] = self.groups.get(k, 0) | (1 << e)
+            await ReadOnly()
+            word = int(self.engines[e].dispatch_i.value)
+            self.fields[k] = self.dispatch_t.unpack(word, nested=False)
+
+    async def _result(self, e):
+        eng = self.engines[e]
+        valid = eng.result_valid_o
+        result = eng.result_o
+        while True:
+            await ValueChange(valid)
+            if self.forcing[e] or not int(valid.value):
+                continue
+            k = self.cycle()
+            launch = self.launches[e][-1] if self.launches[e] else None
+            value = int(result.value)
+            if launch is not None and self.hold_rule(e, launch):
+                self.forcing[e] = True
+                valid.value = Force(0)
+                eng.idle_o.value = Force(0)
+                self.held[e] = (launch, k, value)
+                self.bench.log.info("engine %d: result of launch %d held in "
+                                    "cycle %d", e, launch, k)
+                continue
+            self.results[e].append(k)
+            flip = self.flip_rule(e, launch) if launch is not None else 0
+            if flip:
+                result.value = Force(value ^ flip)
+                self.bench.log.info("engine %d: result of launch %d in "
+                                    "cycle %d changed by 0x%x", e, launch, k,
+                                    flip)
+                await ValueChange(valid)
+                result.value = Release()
+
+    async def wait_held(self, engines, limit=2000):
+        bench = self.bench
+        deadline = bench.cycle + limit
+        while not all(e in self.held for e in engines):
+            if bench.cycle > deadline:
+                bench.fail(f"stimulus: results of engines {engines} not "
+                           f"held within {limit} cycles (held "
+                           f"{sorted(self.held)})")
+            await bench.run_cycles(1)
+
+    async def wait_launch(self, cycle, kind, basis, limit=2000):
+        bench = self.bench
+        deadline = bench.cycle + limit
+        while not self.after(cycle, kind, basis):
+            if bench.cycle > deadline:
+                bench.fail(f"stimulus: no launch of kind {kind} basis "
+                           f"{'XZ'[basis]} within {limit} cycles of cycle "
+                           f"{cycle}")
+            await bench.run_cycles(1)
+        # every copy of a launch starts in one cycle
+        await bench.run_cycles(1)
+        return self.after(cycle, kind, basis)[0]
+
+    async def let_go(self, e, flip=0, aborted=False, scrub=8):
+        """Presents a held result for one cycle, then keeps idle_o low for
+        `scrub` cycles as after a normal result."""
+        eng = self.engines[e]
+        launch, _, value = self.held.pop(e)
+        value ^= flip
+        if aborted:
+            value |= self.bit["aborted"]
+        await FallingEdge(self.dut.clk_i)
+        eng.result_o.value = Force(value)
+        eng.result_valid_o.value = Force(1)
+        self.results[e].append(self.cycle())
+        self.bench.log.info("engine %d: result of launch %d presented in "
+                            "cycle %d%s%s", e, launch, self.cycle(),
+                            f", changed by 0x{flip:x}" if flip else "",
+                            ", aborted" if aborted else "")
+        await FallingEdge(self.dut.clk_i)
+        eng.result_valid_o.value = Force(0)
+        for _ in range(scrub):
+            await FallingEdge(self.dut.clk_i)
+        eng.result_o.value = Release()
+        eng.result_valid_o.value = Release()
+        eng.idle_o.value = Release()
+        await FallingEdge(self.dut.clk_i)
+        self.forcing[e] = False
+
+
+async def fault_bench(dut, name, salt, epochs):
+    """d = 5 at the scaled rate and 0.5 % noise, with sticky status and
+    counters cleared and the engine ports watched."""
+    bench = await new_bench(dut, name, salt)
+    d = 5
+    xcfg = scaled_cfg(d)
+    exp = generate(d, epochs * xcfg.period + 3, 0.005, seed=bench.seed)
+    await bench.configure(xcfg)
+    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
+    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
+    faults = EngineFaults(bench, dut)
+    faults.start()
+    return bench, faults, xcfg, exp
+
+
+async def wait_epochs(bench, count, limit=20_000):
+    deadline = bench.cycle + limit
+    while True:
+        closes = [e.close for e in bench.events if e.kind == "epoch"]
+        if len(closes) >= count:
+            return closes[count - 1]
+        if bench.cycle > deadline:
+            bench.fail(f"stimulus: fewer than {count} epochs closed")
+        await bench.run_cycles(4)
+
+
+async def set_enabled(bench, mask):
+    await bench.write("ENG_EN", mask)
+    # one flop to the core, then the next dispatch
+    await bench.run_cycles(4)
+
+
+def section_of(bench, close, kind, basis):
+    for ec, rec, _ in bench.sb.checked:
+        if ec is close:
+            for sec in rec.sections:
+                if sec.kind == kind and sec.basis == basis:
+                    return sec
+    bench.fail(f"no {('A', 'B', 'F')[kind]} {'XZ'[basis]} section checked "
+               f"for {close.name}")
+
+
+# engines of the vote test: the two that take the A windows, the engine
+# whose strikes build up, and the fourth
+VOTE_PAIR = (0, 1)
+VOTE_SUSPECT = 2
+VOTE_OTHER = 3
+
+# Cycles from the last result of a window to the checker's verdict and its
+# counters, with margin
+VERDICT_WAIT = 48
+
+# Cycles after an epoch close by which its A windows have been launched, so
+# that a later A launch belongs to the next epoch
+A_LAUNCHED = 600
+
+
+@cocotb.test()
+async def test_vote_majority_retired(dut):
+    """Three epochs at d = 5 on a four-engine build. At each epoch close only
+    engines 0 and 1 are enabled, so A_k X and A_k Z run on one each, and both
+    results are held. All engines are then enabled and the A_k Z result
+    let go, so B_(k-1) Z becomes ready alone with three idle engines and
+    runs on engine 2, engine 3 and the engine of A_k Z. In epoch 1 engine 2
+    gives a wrong data mask and is outvoted. In epoch 2 it is outvoted again,
+    but only two engines are enabled when the verdict comes, so it keeps
+    two lone strikes and is not retired. In epoch 3 engine 2 is right while
+    the other two copies are each outvoted at a different stage, so its copy
+    is the only one in every majority, and the verdict retires it. The
+    window must then run again on the engines left, be decoded, agree with
+    the model and leave exactly on L."""
+    bench, faults, xcfg, exp = await fault_bench(
+        dut, "test_vote_majority_retired", 19, epochs=5)
+    bench.sb.allow_mismatch = True
+    pair = sum(1 << e for e in VOTE_PAIR)
+    suspect, other = VOTE_SUSPECT, VOTE_OTHER
+    everyone = (1 << ENGINES) - 1
+    await set_enabled(bench, pair)
+    bench.send_experiment(exp, xcfg)
+    steps = {}
+
+    for step in (1, 2, 3):
+        previous = await wait_epochs(bench, step)
+        held_from = previous.t_close + A_LAUNCHED
+
+        # A windows of the epoch on the pair, both results held
+        faults.hold_rule = lambda e, launch, after=held_from: \
+            launch > after and faults.fields[launch]["kind"] == KIND_A
+        close = await wait_epochs(bench, step + 1)
+        await faults.wait_held(VOTE_PAIR)
+        faults.hold_rule = lambda e, launch: False
+        basis_of = {e: faults.fields[faults.held[e][0]]["basis"]
+                    for e in VOTE_PAIR}
+        if sorted(basis_of.values()) != [BASIS_X, BASIS_Z]:
+            bench.fail(f"stimulus: A windows of {close.name} ran as "
+                       f"{basis_of}, not one basis per engine")
+        hold_x = [e for e in VOTE_PAIR if basis_of[e] == BASIS_X][0]
+        hold_z = [e for e in VOTE_PAIR if basis_of[e] == BASIS_Z][0]
+
+        # faults of the B_(k-1) Z copies
+        def flips(e, launch, step=step, after=close.t_close, hold_z=hold_z):
+            if launch <= after or faults.key(launch) != target_key[0]:
+                return 0
+            if launch != target_launch[0]:
+                return 0
+            if step < 3:
+                return faults.bit["data_mask"] if e == suspect else 0
+            if e == hold_z:
+                return faults.bit["grow_sig"]
+            if e == other:
+                return faults.bit["data_mask"]
+            return 0
+
+        target_key = [None]
+        target_launch = [None]
+        if step == 2:
+            faults.hold_rule = lambda e, launch, after=close.t_close: \
+                launch > after and faults.fields[launch]["kind"] == KIND_B \
+                and faults.fields[launch]["basis"] == BASIS_Z
+        await set_enabled(bench, everyone)
+        await faults.let_go(hold_z, scrub=2)
+        launch = await faults.wait_launch(close.t_close, KIND_B, BASIS_Z)
+        target_launch[0] = launch
+        target_key[0] = faults.key(launch)
+        faults.flip_rule = flips
+        copies = faults.members(launch)
+        bench.log.info("%s: B Z launched in cycle %d on engines %s", close.name,
+                       launch, copies)
+        if sorted(copies) != sorted({hold_z, suspect, other}):
+            bench.fail(f"stimulus: B Z of {close.name} launched on engines "
+                       f"{copies}, expected {sorted({hold_z, suspect, other})}")
+
+        if step == 2:
+            # the verdict comes with two engines enabled
+            await faults.wait_held(copies)
+            faults.hold_rule = lambda e, launch: False
+            await set_enabled(bench, pair)
+            for e in copies:
+                await faults.let_go(
+                    e, flip=faults.bit["data_mask"] if e == suspect else 0)
+        while any(not [k for k in faults.results[e] if k > launch]
+                  for e in copies):
+            await bench.run_cycles(1)
+        await bench.run_cycles(VERDICT_WAIT)
+        faults.flip_rule = lambda e, launch: 0
+        retired = await bench.read("ENG_RETIRED")
+        mismatches = await bench.read("CNT_MISMATCH")
+        reruns = [k for k in faults.after(launch)
+                  if faults.key(k) == target_key[0]]
+        steps[step] = dict(close=close, launch=launch, copies=copies)
+        bench.log.info("step %d: B Z of %s launched in cycle %d on engines "
+                       "%s, then ENG_RETIRED 0x%x, CNT_MISMATCH %d, launched "
+                       "again %s", step, close.name, launch, copies, retired,
+                       mismatches,
+                       [(k, faults.members(k)) for k in reruns])
+        expect_retired = 1 << suspect if step == 3 else 0
+        if retired != expect_retired:
+            bench.fail(f"step {step}: ENG_RETIRED 0x{retired:x} after the "
+                       f"verdict on B Z of {close.name}, expected "
+                       f"0x{expect_retired:x}")
+        if step < 3:
+            await set_enabled(bench, pair)
+        await faults.let_go(hold_x)
+
+    # the window whose only majority copy was retired ran again
+    await bench.drain()
+    faults.stop()
+    last = steps[3]
+    launch = last["launch"]
+    close = last["close"]
+    deadline = close.release - TAIL
+    reruns = [k for k in faults.after(launch)
+              if faults.key(k) == faults.key(launch) and k < close.release]
+    bench.log.info("B Z of %s run again in %s", close.name,
+                   [(k, faults.members(k)) for k in reruns])
+    if not reruns:
+        bench.fail(f"B Z of {close.name} was not run again after the "
+                   f"verdict that retired engine {suspect}, the only copy in "
+                   f"every majority")
+    for k in reruns:
+        if suspect in faults.members(k):
+            bench.fail(f"B Z of {close.name} run again in cycle {k} on the "
+                       f"retired engine {suspect}")
+        if k >= deadline:
+            bench.fail(f"B Z of {close.name} run again in cycle {k}, at or "
+                       f"after its deadline {deadline}")
+
+    # flags: the two outvoting windows, and the window run again
+    for step in (1, 2, 3):
+        sec = section_of(bench, steps[step]["close"], KIND_B, BASIS_Z)
+        want = FLAG_DUPLICATED | FLAG_VOTED | FLAG_MISMATCH if step < 3 \
+            else FLAG_DUPLICATED
+        bench.log.info("step %d: B Z flags %s limit %d", step,
+                       f"{sec.flags:06b}", sec.limit)
+        if sec.flags != want:
+            bench.fail(f"step {step}: B Z section of "
+                       f"{steps[step]['close'].name} flags {sec.flags:06b}, "
+                       f"expected {want:06b}")
+    got = await bench.check_counters()
+    if got["CNT_MISMATCH"] != 2:
+        bench.fail(f"CNT_MISMATCH {got['CNT_MISMATCH']}, expected 2: the "
+                   "verdict that sends a window back gives no final result "
+                   "and is not counted")
+    status = await bench.read("STATUS")
+    if not (status >> STATUS_BIT["retired"]) & 1:
+        bench.fail("STATUS.retired clear after a retirement")
+
+
+@cocotb.test()
+async def test_abort_sendback(dut):
+    """Copies lost to a deadline abort, at d = 5 on a four-engine build. An
+    engine hangs when its result is held, and answers the scheduler's abort
+    at the window's deadline with an aborted result eight cycles later.
+    In epoch 1 one copy of a duplicated A window hangs: the window is decoded
+    from the other copy and the hung engine gets a lone strike. In epoch 2
+    the same engine hangs again in its next duplicated window and is
+    retired by its second lone strike. In epoch 3 one copy of a duplicated A
+    window hangs while software retires the engine of the other copy after
+    its result: no copy is usable, the finished one only because of the
+    retirement, so the window is sent back, finds its deadline passed and is
+    released not decoded, with the flag carried into its B neighbours. Every
+    record leaves exactly on L and agrees with the model."""
+    bench, faults, xcfg, exp = await fault_bench(
+        dut, "test_abort_sendback", 20, epochs=5)
+    bench.sb.allow_not_decoded = True
+    bench.sb.allow_lost = True
+    bench.send_experiment(exp, xcfg)
+    hung_engine = None
+    cases = {}
+
+    for step in (1, 2, 3):
+        previous = await wait_epochs(bench, step)
+        after = previous.t_close + A_LAUNCHED
+
+        # the first duplicated A launch of the epoch that holds the engine
+        # to hang (any pair in epoch 1)
+        def pick(after=after):
+            for launch in faults.after(after, KIND_A):
+                members = faults.members(launch)
+                if len(members) != 2:
+                    continue
+                if step == 1 or step == 3 or hung_engine in members:
+                    return launch, members
+            return None, None
+
+        chosen = {}
+
+        def hold(e, launch):
+            if "launch" not in chosen:
+                found, members = pick()
+                if found is None:
+                    return False
+                hang = hung_engine if step == 2 else max(members)
+                chosen.update(launch=found, members=members, hang=hang)
+            return launch == chosen["launch"] and e == chosen["hang"]
+
+        faults.hold_rule = hold
+        close = await wait_epochs(bench, step + 1)
+        deadline_a = close.release - TAIL - xcfg.budget
+        limit = bench.cycle + 1000
+        while not chosen or chosen["hang"] not in faults.held:
+            if bench.cycle > limit:
+                bench.fail(f"stimulus: no duplicated A window of "
+                           f"{close.name} with a copy to hang "
+                           f"(engine {hung_engine}): launches "
+                           f"{[(k, faults.members(k)) for k in faults.after(after)]}")
+            await bench.run_cycles(1)
+        faults.hold_rule = lambda e, launch: False
+        launch, members, hang = chosen["launch"], chosen["members"], \
+            chosen["hang"]
+        partner = [e for e in members if e != hang][0]
+        basis = faults.fields[launch]["basis"]
+        bench.log.info("%s: A %s launched in cycle %d on engines %s, engine "
+                       "%d hangs, deadline %d", close.name, "XZ"[basis],
+                       launch, members, hang, deadline_a)
+        if step == 1:
+            hung_engine = hang
+
+        # the partner's copy is in, then in epoch 3 software retires it
+        limit = bench.cycle + 1000
+        while not [k for k in faults.results[partner] if k > launch]:
+            if bench.cycle > limit:
+                bench.fail(f"stimulus: engine {partner} gave no result")
+            await bench.run_cycles(1)
+        retired_by_software = None
+        if step == 3:
+            op = await bench.write("ENG_RETIRE", 1 << partner)
+            retired_by_software = op.done_cycle
+            if retired_by_software >= deadline_a:
+                bench.fail("stimulus: the retirement came after the deadline")
+
+        # the hung engine answers the abort at the deadline
+        await bench.wait_cycle(deadline_a + 7)
+        await faults.let_go(hang, aborted=True)
+        await bench.run_cycles(VERDICT_WAIT)
+        retired = await bench.read("ENG_RETIRED")
+        cases[step] = dict(close=close, basis=basis, launch=launch,
+                           deadline=deadline_a)
+        bench.log.info("step %d: A %s of %s launched in cycle %d, engine %d "
+                       "hung, engine %d delivered, software retirement in "
+                       "cycle %s, then ENG_RETIRED 0x%x", step, "XZ"[basis],
+                       close.name, launch, hang, partner,
+                       retired_by_software, retired)
+        want = {1: 0, 2: 1 << hung_engine,
+                3: (1 << hung_engine) | (1 << partner)}[step]
+        if retired != want:
+            bench.fail(f"step {step}: ENG_RETIRED 0x{retired:x}, expected "
+                       f"0x{want:x}")
+
+    await bench.drain()
+    faults.stop()
+    for step, case in cases.items():
+        sec = section_of(bench, case["close"], KIND_A, case["basis"])
+        bench.log.info("step %d: A %s of %s flags %s limit %d", step,
+                       "XZ"[case["basis"]], case["close"].name,
+                       f"{sec.flags:06b}", sec.limit)
+        lost = bool(sec.flags & FLAG_NOT_DECODED)
+        if lost != (step == 3):
+            bench.fail(f"step {step}: A {'XZ'[case['basis']]} section of "
+                       f"{case['close'].name} flags {sec.flags:06b}, "
+                       f"{'expected' if step == 3 else 'not expected'} "
+                       "not decoded")
+        if step == 3 and (sec.data_mask or sec.cross_lo or sec.cross_hi):
+            bench.fail("window released not decoded with corrections")
+        if step == 3 and sec.limit != 0:
+            bench.fail(f"window released not decoded with limit {sec.limit}, "
+                       "expected 0")
+        again = [k for k in faults.after(case["launch"])
+                 if faults.key(k) == faults.key(case["launch"])
+                 and k < case["close"].release]
+        if again and (step < 3 or again[0] >= case["deadline"]):
+            bench.fail(f"step {step}: A {'XZ'[case['basis']]} of "
+                       f"{case['close'].name} launched again in cycles "
+                       f"{again}, deadline {case['deadline']}")
+        if sec.flags & (FLAG_VOTED | FLAG_MISMATCH):
+            bench.fail(f"step {step}: flags {sec.flags:06b} on a window with "
+                       "one usable copy")
+    await bench.check_counters()
+
+
+# =============================================================================
 # Stream prediction, without simulation
 # =============================================================================
 
@@ -1075,7 +1577,8 @@ TOP_TESTS = {
        for offset in TABLE_OFFSETS],
     "dmax5": ["test_scaled_d5_d7", "test_chain_across_ab",
               "test_closing_after_a", "test_overflow_then_light",
-              "test_commit_once", "test_apb_reset", "test_retire_timing"],
+              "test_commit_once", "test_apb_reset", "test_retire_timing",
+              "test_vote_majority_retired", "test_abort_sendback"],
     "dmax7": ["test_scaled_d5_d7", "test_back_to_back",
               "test_commit_backpressure"],
     "dmax17": ["test_reset_first_cycle"],
