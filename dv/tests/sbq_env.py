@@ -414,7 +414,6 @@ class Expect:
     flip: int = None
     optional: bool = False
     record: Observed = None
-    due: int = None
 
 
 class Scoreboard:
@@ -505,12 +504,10 @@ class Scoreboard:
             return None
         item = self.queue[0]
 
-        # Due cycle: the release cycle, or the cycle after the last beat of
-        # the record ahead when the sink held that one past this release.
-        # Only the sink's own stalls can move a record, so nothing else is
-        # allowed.
+        # A record is due in its release cycle, or in the cycle after the
+        # last beat of the record ahead when the sink held that one past
+        # this release. Only the sink's stalls may move it.
         due = max(item.release, self.bus_free + 1)
-        item.due = due
         if k < item.release:
             bench.fail(f"{item.ec.name}: record presented in cycle {k}, "
                        f"before its release cycle {item.release}")

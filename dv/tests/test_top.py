@@ -1248,10 +1248,10 @@ async def test_vote_majority_retired(dut):
         hold_z = [e for e in VOTE_PAIR if basis_of[e] == BASIS_Z][0]
 
         # faults of the B_(k-1) Z copies
-        def flips(e, launch, step=step, after=close.t_close, hold_z=hold_z):
-            if launch <= after or faults.key(launch) != target_key[0]:
-                return 0
-            if launch != target_launch[0]:
+        target = [None]
+
+        def flips(e, launch, step=step, hold_z=hold_z):
+            if launch != target[0]:
                 return 0
             if step < 3:
                 return faults.bit["data_mask"] if e == suspect else 0
@@ -1261,8 +1261,6 @@ async def test_vote_majority_retired(dut):
                 return faults.bit["data_mask"]
             return 0
 
-        target_key = [None]
-        target_launch = [None]
         if step == 2:
             faults.hold_rule = lambda e, launch, after=close.t_close: \
                 launch > after and faults.fields[launch]["kind"] == KIND_B \
@@ -1270,8 +1268,7 @@ async def test_vote_majority_retired(dut):
         await set_enabled(bench, everyone)
         await faults.let_go(hold_z, scrub=2)
         launch = await faults.wait_launch(close.t_close, KIND_B, BASIS_Z)
-        target_launch[0] = launch
-        target_key[0] = faults.key(launch)
+        target[0] = launch
         faults.flip_rule = flips
         copies = faults.members(launch)
         bench.log.info("%s: B Z launched in cycle %d on engines %s", close.name,
@@ -1296,7 +1293,7 @@ async def test_vote_majority_retired(dut):
         retired = await bench.read("ENG_RETIRED")
         mismatches = await bench.read("CNT_MISMATCH")
         reruns = [k for k in faults.after(launch)
-                  if faults.key(k) == target_key[0]]
+                  if faults.key(k) == faults.key(launch)]
         steps[step] = dict(close=close, launch=launch, copies=copies)
         bench.log.info("step %d: B Z of %s launched in cycle %d on engines "
                        "%s, then ENG_RETIRED 0x%x, CNT_MISMATCH %d, launched "
@@ -1597,9 +1594,9 @@ TOP_BUILDS = {
 # pytest function of their own per build, marked as an expected failure, so
 # that the other tests of the build must still pass.
 TABLE_RACE = ("a closing header waiting since before the cycle in which the "
-              "last free release entry is reserved is accepted in that "
-              "cycle, and the reservation that follows overwrites an entry "
-              "in use (assertion a_epoch_entry)")
+              "last free release entry is taken is accepted in that cycle, "
+              "and the reservation of its record fails a_epoch_entry and "
+              "a_reserve_free and overwrites the oldest waiting record")
 KNOWN_ISSUES = {
     **{f"test_release_table_full/offset={offset}": TABLE_RACE
        for offset in range(1, 9)},
