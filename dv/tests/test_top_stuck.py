@@ -19,13 +19,14 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
-    CLOCK_PS, COUNTERS, STATUS_BIT, base_seed, generate)
+    CLOCK_PS, COUNTERS, STATUS_BIT, generate)
 from model.constants import Cfg  # noqa: E402
 from model.experiment import XCfg  # noqa: E402
 from model.experiment import epoch_windows  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_OVERFLOW, FLAG_VOTED)
 from model.structs import Types  # noqa: E402
+from sbq_top_build import FORCE_VLT, run_top  # noqa: E402
 from test_top import StuckTolerance, new_bench, section_spans  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
@@ -97,6 +98,7 @@ class ResultLog:
         engine also finished: (compared, differing, field counts)."""
         done = [r for r in self.results if not r[2]["aborted"]]
         compared = differing = 0
+        self.checked_differing = 0
         counts = {name: 0 for name in CHECK_FIELDS}
         for cycle, engine, fields in done:
             if engine != faulty or cycle > until:
@@ -110,9 +112,138 @@ class ResultLog:
             other = partners[0]
             wrong = [n for n in CHECK_FIELDS if fields[n] != other[n]]
             differing += int(bool(wrong))
+            self.checked_differing += int(any(
+                n in wrong for n in CHECK_FIELDS[2:]))
             for name in wrong:
                 counts[name] += 1
         return compared, differing, counts
+
+
+class VerdictLog:
+    """The checker's verdict on every window that ran a copy on the watched
+    engine, and that engine's strikes after each verdict. A verdict is
+    numbered by the final result it gives, counted from the mark, so the
+    number matches the window count of the retirement. The pipeline after
+    the verdict stage is in order, one final result or send-back per
+    verdict."""
+
+    STAGES = "gfp"
+
+    def __init__(self, dut, engine):
+        self.checker = dut.u_checker
+        self.verdict = dut.u_checker.u_verdict
+        self.engine = engine
+        self.finals = 0
+        self.mark = 0
+        self.queue = []
+        self.events = []
+        self.strikes = None
+        self.task = cocotb.start_soon(self._watch(dut.clk_i))
+
+    def set_mark(self):
+        self.mark = self.finals
+
+    def _strikes(self):
+        partners = int(self.verdict.partners_q[self.engine].value)
+        lone = int(self.verdict.lone_q[self.engine].value)
+        return partners, lone
+
+    def _verdict(self):
+        chk = self.checker
+        slots = []
+        for k in range(3):
+            slots.append(dict(
+                engine=int(chk.c_slot_engine_q[k].value),
+                valid=(int(chk.c_slot_valid_q.value) >> k) & 1,
+                reported=(int(chk.c_slot_reported_q.value) >> k) & 1,
+                aborted=(int(chk.c_slot_aborted_q.value) >> k) & 1))
+        diffs = [int(chk.c_pair_diff_q[p].value) for p in range(3)]
+        return dict(win=int(chk.c_win_q.value), slots=slots, diffs=diffs,
+                    retired=int(self.verdict.retired_q.value),
+                    strikes_pre=self._strikes())
+
+    async def _watch(self, clk):
+        chk = self.checker
+        while True:
+            await RisingEdge(clk)
+            if self.queue and self.queue[0].get("post") is None:
+                # strike registers load at the edge after the verdict
+                self.queue[0]["post"] = self._strikes()
+                self.strikes = self.queue[0]["post"]
+            if int(chk.final_valid_q.value) or int(chk.requeue_valid_q.value):
+                event = self.queue.pop(0) if self.queue else {}
+                if int(chk.final_valid_q.value):
+                    self.finals += 1
+                    event["window"] = self.finals - self.mark
+                else:
+                    event["window"] = None
+                if event.get("own"):
+                    self.events.append(event)
+            if int(chk.c_valid_q.value):
+                event = self._verdict()
+                event["own"] = any(s["valid"] and s["engine"] == self.engine
+                                   for s in event["slots"])
+                self.queue.append(event)
+
+    def stop(self):
+        self.task.cancel()
+
+    def differing(self):
+        """Short lines for the verdicts after the mark in which the watched
+        engine's copy differed from another usable copy: the window, the
+        partner or the vote, the stages (g growth, f fusion, p peel) and the
+        strikes after the verdict (partners, then lone strikes)."""
+        out = []
+        first = [0, 0, 1]
+        second = [1, 2, 2]
+        for ev in self.events:
+            if ev["window"] is not None and ev["window"] <= 0:
+                continue
+            slots = ev["slots"]
+            usable = [s["valid"] and s["reported"] and not s["aborted"]
+                      and not (ev["retired"] >> s["engine"]) & 1
+                      for s in slots]
+            own = [k for k, s in enumerate(slots)
+                   if s["valid"] and s["engine"] == self.engine]
+            if not own:
+                continue
+            k = own[0]
+            if slots[k]["valid"] and slots[k]["reported"] \
+                    and slots[k]["aborted"]:
+                kind = "lost"
+            elif not usable[k]:
+                continue
+            else:
+                against = []
+                stages = 0
+                for p in range(3):
+                    a, b = first[p], second[p]
+                    if k not in (a, b) or not (usable[a] and usable[b]):
+                        continue
+                    if ev["diffs"][p]:
+                        other = b if a == k else a
+                        against.append(slots[other]["engine"])
+                        stages |= ev["diffs"][p]
+                if not against:
+                    continue
+                names = "".join(self.STAGES[s] for s in range(3)
+                                if (stages >> s) & 1)
+                copies = sum(usable)
+                if copies == 3:
+                    kind = ("vote lost " if len(against) == 2 else
+                            "vote split ") + ",".join(
+                                f"E{e}" for e in against) + f" {names}"
+                else:
+                    kind = f"E{against[0]} {names}"
+            post = ev.get("post") or ev["strikes_pre"]
+            window = ev["window"] if ev["window"] is not None else "sent back"
+            out.append(f"w{window} {kind} -> {strike_text(*post)}")
+        return out
+
+
+def strike_text(partners, lone):
+    names = ",".join(f"E{e}" for e in range(ENGINES) if (partners >> e) & 1)
+    return f"partners {{{names}}} lone {lone}"
 
 
 async def poll_errors(bench, seen, every=512):
@@ -272,6 +403,7 @@ async def stuck_node_observe(dut, name, salt, node, engine, epochs, obs,
     await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
     await bench.write("IRQ_EN", retire_bit)
     log = ResultLog(bench, dut)
+    verdicts = VerdictLog(dut, engine)
     errors = set()
     seen = {}
     obs.update(bench=bench, seen=seen, tolerance=tolerance, log=log,
@@ -295,7 +427,8 @@ async def stuck_node_observe(dut, name, salt, node, engine, epochs, obs,
     await stuck.apply()
     forced_at = bench.cycle
     before = await bench.read("CNT_WINDOWS")
-    obs.update(before=before, width=stuck.width)
+    verdicts.set_mark()
+    obs.update(before=before, width=stuck.width, verdicts=verdicts)
     poller = cocotb.start_soon(poll_errors(bench, errors))
     bench.log.info("%s: engine %d %s.rdata_o[%d] of %d bits held at %d from "
                    "cycle %d, after %d windows", name, engine, path, bit,
@@ -307,6 +440,7 @@ async def stuck_node_observe(dut, name, salt, node, engine, epochs, obs,
     log.stop()
     while "cycle" in seen and "last_err" not in seen:
         await bench.run_cycles(16)
+    verdicts.stop()
     watcher.cancel()
     obs["drained"] = True
     retired = await bench.read("ENG_RETIRED")
@@ -315,7 +449,8 @@ async def stuck_node_observe(dut, name, salt, node, engine, epochs, obs,
     until = seen.get("cycle", bench.cycle)
     compared, differing, counts = log.compare(engine, until,
                                               xcfg.budget + 64)
-    obs.update(compared=compared, differing=differing, counts=counts)
+    obs.update(compared=compared, differing=differing, counts=counts,
+               checked_differing=log.checked_differing)
     bench.log.info("%s: before the retirement %d windows of engine %d ran "
                    "with another copy, %d of them differ (%s)", name,
                    compared, engine, differing, counts)
@@ -440,6 +575,12 @@ def probe_row(obs, engine, failure):
     if obs.get("counters") and "before" in obs:
         row["windows_after_fault"] = (obs["counters"]["CNT_WINDOWS"]
                                       - obs["before"])
+    verdicts = obs.get("verdicts")
+    if verdicts is not None:
+        row["checked_differing"] = obs.get("checked_differing")
+        row["verdicts"] = verdicts.differing()
+        row["strikes_end"] = (strike_text(*verdicts.strikes)
+                              if verdicts.strikes else None)
     healthy = ~(1 << engine)
     row["healthy_retired"] = bool(((retired or 0) | seen.get("retired", 0))
                                   & healthy)
@@ -618,26 +759,9 @@ STUCK_TESTS = {
     "topv2_e8": (11, 8, ["test_stuck_grow", "test_voted_flags"]),
 }
 
-FORCE_VLT = sbq_runner.TB / "sbq_top_force.vlt"
-
-
 def run_build(build):
     d_max, engines, tests = STUCK_TESTS[build]
-    wanted = os.environ.get("SBQ_TESTCASE")
-    if wanted:
-        tests = [t for t in tests if t in wanted.split(",")]
-        if not tests:
-            pytest.skip(f"none of {wanted} runs on this build")
-    # the control file goes first, because the runner takes the language
-    # of the top level from the last source
-    sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
-    sbq_runner.run(
-        "sbq_top", sources, "test_top_stuck",
-        sbq_runner.top_build(d_max, engines),
-        parameters={"DMax": d_max, "NumEngines": engines},
-        testcase=tests, seed=base_seed(1),
-        extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
-                   "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build})
+    run_top("test_top_stuck", build, d_max, engines, tests)
 
 
 PROBE_TOTAL = os.environ.get("SBQ_PROBE_ALL")
@@ -970,6 +1094,30 @@ def probe_table(rows):
             f"{row['value']} | {row.get('seed')} | {retire} | "
             f"{'yes' if row.get('healthy_retired') else 'no'} | {on_time} | "
             f"{'; '.join(notes)} |")
+
+    # differing windows of the runs over the limit or never retired
+    slow = [row for row in rows if not row.get("stopped")
+            and result_changed(row)
+            and (row.get("windows_to_retirement") is None
+                 or row["windows_to_retirement"] > RETIRE_WINDOWS)]
+    if slow:
+        lines += ["", "Runs over the limit: windows (counted from the "
+                  "fault) in which the faulty engine's compared value "
+                  "differed, with its partner or vote, the stages (g, f, "
+                  "p) and the strikes after the verdict.", "",
+                  "| node | value held | seed | compared windows differing "
+                  "| verdicts | strikes at the end |",
+                  "|---|---|---|---|---|---|"]
+        for row in slow:
+            retired = row.get("windows_to_retirement")
+            end = (f"retired at w{retired}" if retired is not None
+                   else row.get("strikes_end") or "-")
+            lines.append(
+                f"| {row['label']} {row['path']}.rdata_o[{row['bit']}] | "
+                f"{row['value']} | {row.get('seed')} | "
+                f"{row.get('checked_differing')} of {row.get('compared')} | "
+                f"{'; '.join(row.get('verdicts') or []) or 'none'} | "
+                f"{end} |")
     return "\n".join(lines)
 
 
@@ -990,6 +1138,17 @@ def test_fault_probe():
                         ",".join(str(n) for n in range(len(PROBE_NODES))))
     for label, path, bit, value in (PROBE_NODES[n] for n in picked):
         jobs += [(label, path, bit, value, seed, False) for seed in seeds]
+    # single nodes named as path:bit:value, run with assertion failures not
+    # stopping when their RAM is one that stops the engine bench
+    for item in os.environ.get("SBQ_PROBE_EXTRA", "").split(","):
+        if not item:
+            continue
+        path, bit, value = item.split(":")
+        label = ("link" if "link" in path else "peel state" if "state" in
+                 path else "node")
+        jobs += [(label, path, int(bit), int(value), seed,
+                  path in ASSERT_RAMS)
+                 for seed in int_list("SBQ_PROBE_STOP_SEEDS", "1")]
     if os.environ.get("SBQ_PROBE_STOPS", "1") == "1":
         saved = folder / "engine_sweep.jsonl"
         if os.environ.get("SBQ_PROBE_REUSE_SWEEP") and saved.exists():
