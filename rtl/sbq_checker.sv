@@ -8,7 +8,8 @@ module sbq_checker #(
     parameter type win_info_t = logic,
     parameter type final_t = logic,
     localparam int unsigned NumEngines = Cfg.NUM_ENGINES,
-    localparam int unsigned LastErrW = 17
+    localparam int unsigned LastErrW = 17,
+    localparam int unsigned PartnerW = NumEngines * NumEngines
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,6 +30,7 @@ module sbq_checker #(
     output logic                       requeue_valid_o,
     output logic      [ Cfg.WIN_W-1:0] requeue_win_o,
     output logic      [NumEngines-1:0] retired_o,
+    output logic      [  PartnerW-1:0] partners_o,
 
     // Registers
     input  logic [NumEngines-1:0] eng_en_i,
@@ -401,6 +403,7 @@ module sbq_checker #(
       .eng_en_i       (eng_en_i),
       .retire_i       (retire_i),
       .retired_o      (retired),
+      .partners_o     (partners_o),
       .retire_event_o (retire_event),
       .decoded_o      (decoded),
       .duplicated_o   (duplicated),

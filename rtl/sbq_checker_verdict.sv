@@ -7,7 +7,8 @@ module sbq_checker_verdict #(
     localparam int unsigned NumEngines = Cfg.NUM_ENGINES,
     localparam int unsigned NumSlots = 3,
     localparam int unsigned NumPairs = 3,
-    localparam int unsigned LastErrW = 17
+    localparam int unsigned LastErrW = 17,
+    localparam int unsigned PartnerW = NumEngines * NumEngines
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,6 +28,7 @@ module sbq_checker_verdict #(
 
     // Retirement state, and a retirement taking effect at this edge
     output logic [NumEngines-1:0] retired_o,
+    output logic [  PartnerW-1:0] partners_o,
     output logic                  retire_event_o,
 
     // Verdict
@@ -89,13 +91,15 @@ module sbq_checker_verdict #(
   // Strike histories
   // ===========================================================================
 
-  // Each engine keeps the set of partners it has mismatched and a count of
-  // lone strikes (outvoted, or its copy aborted at the deadline).
+  // Each engine keeps the set of partners it has mismatched, a count of
+  // lone strikes (outvoted, or its copy aborted at the deadline) and
+  // whether it has been outvoted.
   logic [NumEngines-1:0] retired_q;
   logic [NumEngines-1:0] sw_retire_q;
   logic [NumEngines-1:0] eng_en_q;
   logic [NumEngines-1:0] partners_q         [NumEngines];
   logic [     LoneW-1:0] lone_q             [NumEngines];
+  logic [NumEngines-1:0] outvoted_q;
 
   // Software retirement, refused for the last enabled engine. It is applied
   // ahead of a verdict in the same cycle. The enables are registered on entry
@@ -195,11 +199,13 @@ module sbq_checker_verdict #(
   end
 
   // strike histories after this window
-  logic [NumEngines-1:0] partners_upd[NumEngines];
-  logic [     LoneW-1:0] lone_upd    [NumEngines];
+  logic [NumEngines-1:0] partners_upd [NumEngines];
+  logic [     LoneW-1:0] lone_upd     [NumEngines];
+  logic [NumEngines-1:0] outvoted_upd;
 
   always_comb begin
     logic [NumEngines-1:0] lone_hit;
+    logic [NumEngines-1:0] vote_hit;
     logic [EngW-1:0] first_engine;
     logic [EngW-1:0] second_engine;
 
@@ -207,9 +213,12 @@ module sbq_checker_verdict #(
     second_engine = slot_engine_i[PairSecond[pair]];
 
     lone_hit = '0;
+    vote_hit = '0;
     for (int unsigned k = 0; k < NumSlots; k++) begin
       if (outvoted[k] || lost[k]) lone_hit = lone_hit | engine_bit(slot_engine_i[k]);
+      if (outvoted[k]) vote_hit = vote_hit | engine_bit(slot_engine_i[k]);
     end
+    outvoted_upd = outvoted_q | vote_hit;
 
     for (int unsigned e = 0; e < NumEngines; e++) begin
       partners_upd[e] = partners_q[e];
@@ -249,8 +258,12 @@ module sbq_checker_verdict #(
       partner_count = count_ones(partners_upd[engine] & ~sw_retire);
       slot_strikes_pre[k] = strikes_pre[engine];
       slot_strikes_post[k] = partner_count + StrikeW'(lone_upd[engine]);
+
+      // An outvoted copy differs from both majority copies, so one partner
+      // and an outvote are mismatches with two engines in two windows.
       qualifies[k] = (usable[k] || lost[k]) && checker_may_retire &&
-          ((partner_count >= StrikeW'(PartnerLimit)) || (lone_upd[engine] >= LoneLimit));
+          ((partner_count >= StrikeW'(PartnerLimit)) || (lone_upd[engine] >= LoneLimit) ||
+           ((partner_count != '0) && outvoted_upd[engine]));
     end
 
     // preferred copy among the candidates
@@ -329,6 +342,7 @@ module sbq_checker_verdict #(
       retired_q   <= '0;
       sw_retire_q <= '0;
       eng_en_q    <= '0;
+      outvoted_q  <= '0;
       for (int unsigned e = 0; e < NumEngines; e++) begin
         partners_q[e] <= '0;
         lone_q[e]     <= '0;
@@ -337,6 +351,7 @@ module sbq_checker_verdict #(
       retired_q   <= retired_d;
       sw_retire_q <= retire_i;
       eng_en_q    <= eng_en_i;
+      outvoted_q  <= outvoted_upd & ~retire_all;
       for (int unsigned e = 0; e < NumEngines; e++) begin
         if (retire_all[e]) begin
           partners_q[e] <= '0;
@@ -375,6 +390,12 @@ module sbq_checker_verdict #(
   assign chosen_o       = chosen_engine;
   assign last_err_o     = last_err;
 
+  always_comb begin
+    for (int unsigned e = 0; e < NumEngines; e++) begin
+      partners_o[e*NumEngines+:NumEngines] = partners_q[e];
+    end
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -407,7 +428,7 @@ module sbq_checker_verdict #(
         if (partners_q[e][x] != partners_q[x][e]) partners_symmetric[e] = 1'b0;
       end
       history_clean[e] = ((partners_q[e] & retired_q) == '0) && !partners_q[e][e] &&
-          (!retired_q[e] || ((partners_q[e] == '0) && (lone_q[e] == '0)));
+          (!retired_q[e] || ((partners_q[e] == '0) && (lone_q[e] == '0) && !outvoted_q[e]));
     end
   end
 

@@ -22,6 +22,7 @@ module sbq_checker_syn (
     requeue_valid_o,
     requeue_win_o,
     retired_o,
+    partners_o,
     eng_en_i,
     retire_i,
     stat_window_o,
@@ -57,6 +58,7 @@ module sbq_checker_syn (
   output logic requeue_valid_o;
   output logic [Cfg.WIN_W-1:0] requeue_win_o;
   output logic [NumEngines-1:0] retired_o;
+  output logic [NumEngines-1:0][NumEngines-1:0] partners_o;
   input logic [NumEngines-1:0] eng_en_i;
   input logic [NumEngines-1:0] retire_i;
   output logic stat_window_o;
@@ -98,6 +100,7 @@ module sbq_checker_syn (
       .requeue_valid_o   (requeue_valid_o),
       .requeue_win_o     (requeue_win_o),
       .retired_o         (retired_o),
+      .partners_o        (partners_o),
       .eng_en_i          (eng_en_i),
       .retire_i          (retire_i),
       .stat_window_o     (stat_window_o),

@@ -85,6 +85,7 @@ module sbq_checker_tb #(
       .requeue_valid_o   (requeue_valid_o),
       .requeue_win_o     (requeue_win_o),
       .retired_o         (retired_o),
+      .partners_o        (),
       .eng_en_i          (eng_en_i),
       .retire_i          (retire_i),
       .stat_window_o     (stat_window_o),

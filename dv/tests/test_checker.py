@@ -192,6 +192,7 @@ class CheckerModel:
         self.sw_q = 0
         self.partners = [0] * engines
         self.lone = [0] * engines
+        self.outvoted = 0
         self.history = []   # (edge, window, Expected)
         self.retirements = []   # (edge, mask, by_checker)
 
@@ -269,6 +270,9 @@ class CheckerModel:
             partners[b] |= 1 << a
         for e in outvoted + lost:
             lone[e] = min(2, lone[e] + 1)
+        voted_once = self.outvoted
+        for e in outvoted:
+            voted_once |= 1 << e
 
         primary = win.info["primary"]
 
@@ -281,8 +285,10 @@ class CheckerModel:
         def post(e):
             return self.strikes(e, partners, lone, sw)
 
+        # one partner and one outvote are two different partners
         qualifying = [e for e in delivered if may_retire and (
-            popcount(partners[e] & ~sw) >= 2 or lone[e] >= 2)]
+            popcount(partners[e] & ~sw) >= 2 or lone[e] >= 2
+            or (partners[e] & ~sw and voted_once >> e & 1))]
         retire = None
         if qualifying:
             retire = min(qualifying, key=lambda e: (
@@ -298,6 +304,7 @@ class CheckerModel:
         requeue = chosen is None and any(
             win.reported >> e & 1 and not win.aborted >> e & 1
             and retired_now >> e & 1 for e in slots)
+        self.outvoted = voted_once
         self.apply_retirement(retire_all, partners, lone)
 
         own = 0
@@ -333,6 +340,7 @@ class CheckerModel:
                 partners[e] &= ~retire_all
         self.partners = partners
         self.lone = lone
+        self.outvoted &= ~retire_all
         self.retired |= retire_all
 
     # ----------------------------------------------------------------- edge
@@ -827,6 +835,52 @@ async def test_outvoted_twice(dut):
     out = await run_window(bench, 5, [1, 2, 3], [good, good, random_payload(bench.rng, layout)])
     assert flags_of(out) & {"voted", "duplicated"} == {"duplicated"}
     await bench.flush()
+
+
+@cocotb.test()
+async def test_partner_and_outvote(dut):
+    """E1 mismatches E2 and is then outvoted by E0 and E3: two windows with
+    different partners retire it at the vote. The same holds with the vote
+    first, and an abort with one partner retires nobody."""
+    bench = await new_bench(dut, seed=11)
+    if bench.engines < 4:
+        return
+    layout = bench.layout
+    good = random_payload(bench.rng, layout)
+    await run_window(bench, 0, [1, 2], [faulty(good, "peel_sig", 1, layout), good],
+                     primary=1)
+    await bench.flush()
+    assert bench.model.retired == 0
+    good = random_payload(bench.rng, layout)
+    out = await run_window(bench, 1, [0, 1, 3],
+                           [good, faulty(good, "peel_sig", 2, layout), good], primary=1)
+    assert out["final"]["data_mask"] == good.data_mask
+    await bench.flush()
+    assert bench.model.retired == 1 << 1
+    assert int(dut.retired_o.value) == 1 << 1
+
+    await bench.core_reset()
+    good = random_payload(bench.rng, layout)
+    await run_window(bench, 2, [0, 2, 3],
+                     [good, faulty(good, "grow", 4, layout), good], primary=2)
+    await bench.flush()
+    assert bench.model.retired == 0
+    good = random_payload(bench.rng, layout)
+    await run_window(bench, 3, [0, 2], [good, faulty(good, "fuse", 5, layout)],
+                     primary=0)
+    await bench.flush()
+    assert bench.model.retired == 1 << 2
+    assert int(dut.retired_o.value) == 1 << 2
+
+    await bench.core_reset()
+    good = random_payload(bench.rng, layout)
+    await run_window(bench, 4, [1, 3], [good, faulty(good, "data_mask", 6, layout)],
+                     primary=1)
+    await run_window(bench, 5, [0, 3], [good, aborted_payload(bench.rng, layout)],
+                     primary=0)
+    await bench.flush()
+    assert bench.model.retired == 0
+    assert int(dut.retired_o.value) == 0
 
 
 @cocotb.test()
