@@ -8,7 +8,8 @@ The plan of the block was reviewed before design work by reviewers who took
 no part in it. Each finding below was shown with a concrete failing case and
 led to a change of the specification. A second review of the plan added
 findings R11 to R16. Findings R17 to R19 came later from the stuck-node tests,
-the retirement tests and the layout of the default engine. The last column
+the retirement tests and the layout of the default engine, and R20 and R21
+from the fault probe of the top (``make soak-top``). The last column
 names the test or run that covers the finding, or says that it does not exist
 yet.
 
@@ -226,3 +227,26 @@ The findings are listed below in the order they were raised.
        forwarded, and the loader's merged vertex leaves through a register.
      - ``test_fuse.py``; ``test_peel.py``; ``test_engine.py``;
        ``make synth-engine``; ``make pnr-engine``
+   * - R20
+     - Peeling state bit 8 of engine 1 held at 0 from epoch 2 at d = 11 and
+       0.1 % noise, seed 2001. Engine 1 mismatched engine 2 in window 1 and
+       was outvoted by engines 0 and 3 in window 12. It had differed from
+       three engines in two windows, but one partner and one lone strike
+       met neither limit, and it was never retired.
+     - high
+     - An outvote is also kept as a flag, and one partner with an outvote
+       retires the engine. An abort names no engine and still counts as a
+       lone strike only.
+     - ``test_checker.py::test_partner_and_outvote``; fault probe of
+       ``test_top_stuck.py`` (``make soak-top``)
+   * - R21
+     - The same run. Engine 1 mismatched engine 2 again in windows 4 and
+       11, because both were idle together and taken in rotation order. A
+       repeated partner adds no strike. With a time support bit held at 0 on
+       seed 1001 the same repeat delayed the retirement to window 22.
+     - high
+     - An idle engine with a partner strike takes the first copy of the
+       next window, and its second copy skips the engines it has mismatched
+       while another idle engine remains.
+     - ``test_scheduler.py::test_pairing_strike``; fault probe of
+       ``test_top_stuck.py`` (``make soak-top``)

@@ -568,6 +568,23 @@ engines). With four to eight enabled engines every engine so meets at least two
 different partners within any two consecutive epochs, and with three engines
 within three epochs, because two pairs among three engines always share one.
 
+The copies of a window are taken from the idle engines in rotation order,
+starting at the window's offset, with one exception for partner strikes
+(see Duplicate checking):
+
+#. The first copy, which is the primary, goes to the first idle engine that
+   has a partner strike, or to the first idle engine when none has.
+#. The second copy goes to the first other idle engine that is not in the
+   partner set of the first, or to the first other idle engine when every
+   one is.
+#. The third copy goes to the first idle engine left.
+
+An engine with a partner strike therefore meets an engine that it has not
+mismatched in its next window of two copies, whenever such an engine is idle
+at that pick. The rule changes neither the number of copies of a window nor
+the offsets, and without partner strikes it gives the plain rotation order.
+The scheduler takes the partner sets from the checker when it starts a pick.
+
 A window is released not decoded when, with its dependencies met, the time to
 its deadline is less than its dispatch need plus 12 cycles of pick and issue
 latency, or at once when ``BUDGET`` is below its need. Its section carries a
@@ -587,9 +604,10 @@ the peel signature and the delivered data and crossing masks (bit 2). Three
 usable copies are voted stage by stage, and an engine in the minority of any
 stage is outvoted. When a stage has three different values nobody is outvoted.
 
-Each engine keeps the set of partners it has mismatched and a count of lone
-strikes (outvoted, or its copy aborted at a deadline), which saturates at 2.
-Its strikes are the partners plus the lone count. The copy used is the one
+Each engine keeps the set of partners it has mismatched in windows of two
+usable copies, a count of lone strikes (outvoted, or its copy aborted at a
+deadline), which saturates at 2, and whether it has been outvoted. Its
+strikes are the partners plus the lone count. The copy used is the one
 with the fewest strikes before the window, then the primary, then the lower
 engine, and never the copy of an engine retired by this window or earlier.
 With no usable copy the window is not decoded, unless a copy finished without
@@ -603,9 +621,12 @@ on a window comes four or more cycles after the result of its last copy. The
 sole copy of a window whose result came in cycle ``a - 3`` or earlier is
 therefore used when nothing delays its verdict, and a later one is run again.
 
-An engine with two partners or two lone strikes is retired when at least
-three enabled engines that are not retired remain, so with two engines
-nothing is retired. At most one engine is retired per window. A retirement
+An engine is retired when it has two partners, two lone strikes, or one
+partner and an outvote, and at least three enabled engines that are not
+retired remain, so with two engines nothing is retired. An outvoted copy
+differs from both majority copies, so one partner and one outvote mean
+mismatches with two different engines in two windows. An abort names no
+engine, so one partner and one abort retire nothing. At most one engine is retired per window. A retirement
 removes the engine from every partner set. Retirement state is kept until a
 core reset. The checker withdraws the pending copies of a retired engine, and
 the scheduler relaunches a window that is left with no copy or sent back. The

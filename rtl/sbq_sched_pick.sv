@@ -12,7 +12,8 @@ module sbq_sched_pick
     localparam int unsigned Entries    = Cfg.WIN_ENTRIES,
     localparam int unsigned WinW       = Cfg.WIN_W,
     localparam int unsigned EngW       = Cfg.ENG_W,
-    localparam int unsigned TimeW      = LatencyW + 2
+    localparam int unsigned TimeW      = LatencyW + 2,
+    localparam int unsigned PartnerW   = NumEngines * NumEngines
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -25,6 +26,7 @@ module sbq_sched_pick
     input  logic [NumEngines-1:0]            avail_i,
     input  logic [NumEngines-1:0]            soon_i,
     input  logic [   Entries-1:0]            patient_i,
+    input  logic [  PartnerW-1:0]            partners_i,
     output logic                             done_o,
     output logic                             found_o,
     output logic [      WinW-1:0]            win_o,
@@ -98,11 +100,13 @@ module sbq_sched_pick
   // Snapshot of counts and engines
   // ===========================================================================
 
-  logic [    CountW-1:0] ready_count_q;
-  logic [ EngCountW-1:0] free_count_q;
-  logic [ EngCountW-1:0] soon_count_q;
-  logic [NumEngines-1:0] avail_q;
-  logic [   Entries-1:0] patient_q;
+  logic [    CountW-1:0]                 ready_count_q;
+  logic [ EngCountW-1:0]                 free_count_q;
+  logic [ EngCountW-1:0]                 soon_count_q;
+  logic [NumEngines-1:0]                 avail_q;
+  logic [   Entries-1:0]                 patient_q;
+  logic [NumEngines-1:0][NumEngines-1:0] partners_q;
+  logic [NumEngines-1:0]                 struck_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -111,6 +115,10 @@ module sbq_sched_pick
       soon_count_q  <= EngCountW'($countones(soon_i));
       avail_q       <= avail_i;
       patient_q     <= patient_i;
+      partners_q    <= partners_i;
+      for (int e = 0; e < NumEngines; e++) begin
+        struck_q[e] <= avail_i[e] && (partners_i[e*NumEngines+:NumEngines] != '0);
+      end
     end
   end
 
@@ -166,39 +174,72 @@ module sbq_sched_pick
   // ===========================================================================
 
   // Free engines are taken in order from the window's first engine, so the
-  // pairing follows the epoch schedule set at window creation.
-  logic [      EngW-1:0]      first_engine;
-  logic [NumEngines-1:0]      rotated;
+  // pairing follows the epoch schedule set at window creation. A free engine
+  // with a partner strike goes first, and its second copy skips the partners
+  // it has mismatched while another free engine remains, so that a repeated
+  // fault meets a new partner.
+  logic [EngW-1:0] first_engine;
+
+  assign first_engine = first_engine_i[tree_index];
+
+  // first engine of a mask in rotation order from the window's first engine
+  function automatic logic [EngW:0] first_in_rotation(logic [NumEngines-1:0] engines,
+                                                      logic [EngW-1:0] start);
+    logic [EngW:0] found;
+    int unsigned engine;
+    found = '0;
+    for (int position = NumEngines - 1; position >= 0; position--) begin
+      engine = 32'(start) + 32'(position);
+      if (engine >= NumEngines) begin
+        engine = engine - NumEngines;
+      end
+      if (engines[engine]) begin
+        found = {1'b1, EngW'(engine)};
+      end
+    end
+    return found;
+  endfunction
+
+  logic [        EngW:0]      lead_struck;
+  logic [        EngW:0]      lead_any;
+  logic [      EngW-1:0]      lead;
+  logic [NumEngines-1:0]      rest;
+  logic [NumEngines-1:0]      fresh;
+  logic [        EngW:0]      second_fresh;
+  logic [        EngW:0]      second_any;
+  logic [        EngW:0]      second;
+  logic [NumEngines-1:0]      last_rest;
+  logic [        EngW:0]      third;
   logic [NumEngines-1:0]      copies_d;
   logic [      EngW-1:0]      primary_d;
   logic [NumEngines-1:0][1:0] rank_d;
 
-  assign first_engine = first_engine_i[tree_index];
-  assign rotated      = NumEngines'((avail_q >> first_engine) |
-                                    (avail_q << (NumEngines - 32'(first_engine))));
+  assign lead_struck  = first_in_rotation(struck_q, first_engine);
+  assign lead_any     = first_in_rotation(avail_q, first_engine);
+  assign lead         = lead_struck[EngW] ? lead_struck[EngW-1:0] : lead_any[EngW-1:0];
+  assign rest         = avail_q & ~(NumEngines'(1) << lead);
+  assign fresh        = rest & ~partners_q[lead];
+  assign second_fresh = first_in_rotation(fresh, first_engine);
+  assign second_any   = first_in_rotation(rest, first_engine);
+  assign second       = second_fresh[EngW] ? second_fresh : second_any;
+  assign last_rest    = rest & ~(NumEngines'(1) << second[EngW-1:0]);
+  assign third        = first_in_rotation(last_rest, first_engine);
 
   always_comb begin
-    logic        [NumEngines-1:0] left;
-    int unsigned                  taken;
-    int unsigned                  engine;
     copies_d  = '0;
     primary_d = first_engine;
     rank_d    = '0;
-    left      = rotated;
-    taken     = 0;
-    for (int position = 0; position < NumEngines; position++) begin
-      engine = 32'(first_engine) + 32'(position);
-      if (engine >= NumEngines) begin
-        engine = engine - NumEngines;
-      end
-      if (left[position] && taken < 32'(copies_count)) begin
-        copies_d[engine] = 1'b1;
-        rank_d[engine]   = 2'(taken);
-        if (taken == 0) begin
-          primary_d = EngW'(engine);
-        end
-        taken = taken + 1;
-      end
+    if (lead_any[EngW] && copies_count != 2'd0) begin
+      copies_d[lead] = 1'b1;
+      primary_d      = lead;
+    end
+    if (second[EngW] && copies_count >= 2'd2) begin
+      copies_d[second[EngW-1:0]] = 1'b1;
+      rank_d[second[EngW-1:0]]   = 2'd1;
+    end
+    if (third[EngW] && copies_count == 2'd3) begin
+      copies_d[third[EngW-1:0]] = 1'b1;
+      rank_d[third[EngW-1:0]]   = 2'd2;
     end
   end
 
@@ -237,6 +278,13 @@ module sbq_sched_pick
   a_copies_free :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
                    done_o |-> (copies_o & ~avail_q) == '0);
+
+  // a second copy meets a partner that the first has mismatched only when
+  // no other free engine remains
+  a_fresh_partner :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   tree_done && second[EngW] && copies_count >= 2'd2 && fresh != '0 |->
+                   !partners_q[lead][second[EngW-1:0]]);
 
   a_copies_count :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)

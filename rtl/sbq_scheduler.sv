@@ -15,7 +15,8 @@ module sbq_scheduler
     parameter type rb_rd_req_t = logic,
     parameter type rb_range_t = logic,
     localparam int unsigned NumEngines = Cfg.NUM_ENGINES,
-    localparam int unsigned Entries    = Cfg.WIN_ENTRIES
+    localparam int unsigned Entries    = Cfg.WIN_ENTRIES,
+    localparam int unsigned PartnerW   = NumEngines * NumEngines
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -54,6 +55,7 @@ module sbq_scheduler
     input  logic                        requeue_valid_i,
     input  logic       [ Cfg.WIN_W-1:0] requeue_win_i,
     input  logic       [NumEngines-1:0] retired_i,
+    input  logic       [  PartnerW-1:0] partners_i,
     // handoff
     input  logic       [   Entries-1:0] lo_ok_i,
     input  logic       [   Entries-1:0] hi_ok_i,
@@ -625,6 +627,7 @@ module sbq_scheduler
       .avail_i       (avail),
       .soon_i        (soon),
       .patient_i     (patient),
+      .partners_i    (partners_i),
       .done_o        (pick_done),
       .found_o       (pick_found),
       .win_o         (pick_win),

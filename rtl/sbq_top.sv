@@ -43,6 +43,7 @@ module sbq_top #(
   import sbq_pkg::*;
 
   localparam sbq_cfg_t Cfg = sbq_cfg(DMax, NumEngines);
+  localparam int unsigned PartnerW = NumEngines * NumEngines;
 
   `SBQ_TYPEDEF_ALL(Cfg)
 
@@ -82,6 +83,7 @@ module sbq_top #(
   logic  [ NumEngines-1:0] retire_core;
 
   logic  [ NumEngines-1:0] eng_retired;
+  logic  [   PartnerW-1:0] eng_partners;
   logic  [ NumEngines-1:0] eng_ready;
   logic  [      LiveW-1:0] live_core;
   logic  [    StatusW-1:0] status_core;
@@ -348,6 +350,7 @@ module sbq_top #(
       .requeue_valid_i (requeue_valid),
       .requeue_win_i   (requeue_win),
       .retired_i       (eng_retired),
+      .partners_i      (eng_partners),
       .lo_ok_i         (lo_ok),
       .hi_ok_i         (hi_ok),
       .art_win_o       (art_win),
@@ -493,6 +496,7 @@ module sbq_top #(
       .requeue_valid_o   (requeue_valid),
       .requeue_win_o     (requeue_win),
       .retired_o         (eng_retired),
+      .partners_o        (eng_partners),
       .eng_en_i          (eng_en_core_q),
       .retire_i          (retire_core),
       .stat_window_o     (chk_window),

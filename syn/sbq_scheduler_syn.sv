@@ -38,6 +38,7 @@ module sbq_scheduler_syn (
     requeue_valid_i,
     requeue_win_i,
     retired_i,
+    partners_i,
     lo_ok_i,
     hi_ok_i,
     art_win_o,
@@ -88,6 +89,7 @@ module sbq_scheduler_syn (
   input logic requeue_valid_i;
   input logic [Cfg.WIN_W-1:0] requeue_win_i;
   input logic [NumEngines-1:0] retired_i;
+  input logic [NumEngines-1:0][NumEngines-1:0] partners_i;
   input logic [Cfg.WIN_ENTRIES-1:0] lo_ok_i;
   input logic [Cfg.WIN_ENTRIES-1:0] hi_ok_i;
   output logic [Cfg.WIN_W-1:0] art_win_o;
@@ -139,6 +141,7 @@ module sbq_scheduler_syn (
       .requeue_valid_i (requeue_valid_i),
       .requeue_win_i   (requeue_win_i),
       .retired_i       (retired_i),
+      .partners_i      (partners_i),
       .lo_ok_i         (lo_ok_i),
       .hi_ok_i         (hi_ok_i),
       .art_win_o       (art_win_o),

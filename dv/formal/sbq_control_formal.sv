@@ -40,6 +40,7 @@ module sbq_control_formal (
   localparam int unsigned NumEngines = Cfg.NUM_ENGINES;
   localparam int unsigned Entries = Cfg.WIN_ENTRIES;
   localparam int unsigned WinW = Cfg.WIN_W;
+  localparam int unsigned PartnerW = NumEngines * NumEngines;
 
   // cycles from a window's deadline to its final result at the latest
   localparam int unsigned FinalLag = 16;
@@ -85,6 +86,7 @@ module sbq_control_formal (
   logic                        requeue_valid;
   logic       [      WinW-1:0] requeue_win;
   logic       [NumEngines-1:0] retired;
+  logic       [  PartnerW-1:0] partners;
   logic       [   Entries-1:0] lo_ok;
   logic       [   Entries-1:0] hi_ok;
   logic       [      WinW-1:0] art_win;
@@ -236,6 +238,7 @@ module sbq_control_formal (
       .requeue_valid_i (requeue_valid),
       .requeue_win_i   (requeue_win),
       .retired_i       (retired),
+      .partners_i      (partners),
       .lo_ok_i         (lo_ok),
       .hi_ok_i         (hi_ok),
       .art_win_o       (art_win),
@@ -319,6 +322,7 @@ module sbq_control_formal (
       .requeue_valid_o   (requeue_valid),
       .requeue_win_o     (requeue_win),
       .retired_o         (retired),
+      .partners_o        (partners),
       .eng_en_i          ('1),
       .retire_i          ('0),
       .stat_window_o     (stat_window),

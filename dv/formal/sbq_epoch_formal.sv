@@ -167,6 +167,7 @@ module sbq_epoch_formal (
       .final_valid_i   (final_valid_i),
       .final_win_i     (final_win_i),
       .retired_i       (retired_i),
+      .partners_i      ('0),
       .lo_ok_i         (lo_ok_i),
       .hi_ok_i         (hi_ok_i),
       .art_win_o       (art_win),

@@ -200,6 +200,7 @@ module sbq_sched_formal (
       .requeue_valid_i (requeue_valid_i),
       .requeue_win_i   (requeue_win_i),
       .retired_i       ('0),
+      .partners_i      ('0),
       .lo_ok_i         (lo_ok_q),
       .hi_ok_i         (hi_ok_q),
       .art_win_o       (art_win),

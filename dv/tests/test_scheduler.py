@@ -302,6 +302,7 @@ class Bench:
                     for _ in range(self.engines)]
         self.eng_en = (1 << self.engines) - 1
         self.retired = 0
+        self.partner_strikes = 0      # partners_i, one word per engine
         self.ready = (1 << self.engines) - 1
         self.hang_next = set()
         self.launched = {}            # win id -> Window
@@ -412,6 +413,7 @@ class Bench:
         self.result_now = result
         self.put("eng_en_i", self.eng_en)
         self.put("retired_i", self.retired)
+        self.put("partners_i", self.partner_strikes)
         # the scheduler sees enables and retirements a cycle late
         self.eligible_seen = self.eligible_now
         self.eligible_now = self.eng_en & ~self.retired
@@ -1013,7 +1015,7 @@ def idle_inputs(dut):
                  "rd_req_ready_i", "rel_free_i", "rel_free_id_i", "idle_i",
                  "ready_i", "result_valid_i", "final_valid_i", "final_win_i",
                  "requeue_valid_i", "requeue_win_i",
-                 "retired_i", "lo_ok_i", "hi_ok_i", "art_lo_i", "art_hi_i",
+                 "retired_i", "partners_i", "lo_ok_i", "hi_ok_i", "art_lo_i", "art_hi_i",
                  "carry_i", "eng_en_i"):
         getattr(dut, name).value = 0
 
@@ -1173,6 +1175,31 @@ async def test_pairing(dut):
             for e, others in met.items():
                 if len(others) < 2:
                     bench.error(f"engine {e} met {sorted(others)} in epochs {k}, {k + 1}")
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_pairing_strike(dut):
+    """Engines 1 and 2 carry a partner strike against each other: no window
+    of two copies runs on both while all four engines are free."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    bench = await start(dut, 16, engine_time=lambda w, e: 60 if w.kind == KIND_A else 50)
+    bench.partner_strikes = (1 << 2) << 4 | (1 << 1) << 8
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 8 * exp.p, period)
+    bench.add_end(exp, "closing", at)
+    await run_until_idle(bench)
+    no_not_decoded(bench)
+    struck = (1 << 1) | (1 << 2)
+    pairs = [w for _, w, copies in bench.dispatch_log if copies == struck]
+    if pairs:
+        bench.error(f"engines 1 and 2 paired in {[w.name() for w in pairs]}")
+    windows, _ = exp.build()
+    met = partners(bench, windows)
+    if met[1] != {0, 3} or met[2] != {0, 3}:
+        bench.error(f"partners met {met}")
     bench.check_all()
 
 
