@@ -238,7 +238,8 @@ The findings are listed below in the order they were raised.
        retires the engine. An abort names no engine and still counts as a
        lone strike only.
      - ``test_checker.py::test_partner_and_outvote``; fault probe of
-       ``test_top_stuck.py`` (``make soak-top``)
+       ``test_top_stuck.py`` (``make soak-top``), where the run, with the
+       pairing of R21, now retires in window 26
    * - R21
      - The same run. Engine 1 mismatched engine 2 again in windows 4 and
        11, because both were idle together and taken in rotation order. A
@@ -247,6 +248,9 @@ The findings are listed below in the order they were raised.
      - high
      - An idle engine with a partner strike takes the first copy of the
        next window, and its second copy skips the engines it has mismatched
-       while another idle engine remains.
+       while another idle engine remains. A B window picked when only the
+       mismatched pair is idle still runs on that pair (window 4 of the same
+       run), and no wait for a third engine is made.
      - ``test_scheduler.py::test_pairing_strike``; fault probe of
-       ``test_top_stuck.py`` (``make soak-top``)
+       ``test_top_stuck.py`` (``make soak-top``), where the time support
+       run now retires in window 19

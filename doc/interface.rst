@@ -581,8 +581,11 @@ starting at the window's offset, with one exception for partner strikes
 
 An engine with a partner strike therefore meets an engine that it has not
 mismatched in its next window of two copies, whenever such an engine is idle
-at that pick. The rule changes neither the number of copies of a window nor
-the offsets, and without partner strikes it gives the plain rotation order.
+at that pick. A window that finds only the two engines of a mismatched pair
+idle still runs on both, which happens when a B window is picked as the A
+window of that pair delivers. The rule changes neither the number of copies
+of a window nor the offsets, and without partner strikes it gives the plain
+rotation order.
 The scheduler takes the partner sets from the checker when it starts a pick.
 
 A window is released not decoded when, with its dependencies met, the time to
