@@ -8,7 +8,8 @@ The plan of the block was reviewed before design work by reviewers who took
 no part in it. Each finding below was shown with a concrete failing case and
 led to a change of the specification. A second review of the plan added
 findings R11 to R16. Findings R17 to R19 came later from the stuck-node tests,
-the retirement tests and the layout of the default engine. The last column
+the retirement tests and the layout of the default engine, and R20 from the
+induction of the epoch proof. The last column
 names the test or run that covers the finding, or says that it does not exist
 yet.
 
@@ -226,3 +227,19 @@ The findings are listed below in the order they were raised.
        forwarded, and the loader's merged vertex leaves through a register.
      - ``test_fuse.py``; ``test_peel.py``; ``test_engine.py``;
        ``make synth-engine``; ``make pnr-engine``
+   * - R20
+     - Seven release entries are in use and records wait under sink
+       back-pressure. Ingest accepts the header of the closing packet in the
+       cycle in which the scheduler reserves the last free entry, because it
+       reads a free flag registered a cycle earlier. The closing beat behind
+       that header is reserved two cycles later with no entry free and
+       overwrites entry 0 while its record is still in use.
+     - high
+     - Ingest admits a beat that fixes a ``T_close`` only on a registered
+       count of the free release entries less those promised to beats not
+       yet reserved. The beat takes a credit, and the release timer returns
+       it one cycle after an entry leaves use.
+     - ``test_top.py::test_release_table_full``;
+       ``test_ingest.py::test_release_room``; formal proof ``epoch``
+       ``prove_count`` (reservation into a free entry, unbounded, with no
+       bound on the entries in use)

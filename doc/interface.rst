@@ -57,6 +57,10 @@ The table lists the parameters and the values derived from them.
      - 18
      - derived
      - beats of the longest commit record at ``D_MAX``
+   * - ``REL_ENTRIES``
+     - 8
+     - fixed
+     - entries of the release table
 
 The constants of the specification are listed below. Every one is a
 ``localparam`` of ``sbq_pkg``.
@@ -378,16 +382,18 @@ Admission
 Ingest accepts one beat per cycle. It holds ``s_axis_syn_tready`` low only at
 a header beat, or at a beat that fixes a release cycle, in these cases:
 
-* the round buffer has no free slot, the scheduler no free window entry for
-  each basis, or the release timer no free entry;
-* the release spacing rule (section *Release timing*) fails for the beat;
+* the round buffer has no free slot or the scheduler no free window entry for
+  each basis, at a header;
+* the beat fixes a ``T_close`` and ingest holds no release entry for it
+  (section *Release entries*);
+* the release spacing rule (section *Spacing*) fails for the beat;
 * a core reset has ended and an enabled engine has not finished its initial
   scrub;
 * the register file is in reset or in its reset fence, at a round-0 header;
 * the unpacking of the previous round is still in progress;
-* the header beat was not offered in the previous cycle, and either check of
-  section *Spacing* fails in this cycle or the register file is in reset or in
-  its reset fence.
+* the header beat was not offered in the previous cycle, and in this cycle
+  either check of section *Spacing* fails, the release entry count is zero,
+  or the register file is in reset or in its reset fence.
 
 In the last case the header is judged from a registered copy from its second
 cycle on, so it waits exactly one cycle more even when it fixes no
@@ -530,6 +536,40 @@ keeps the releases it has fixed until they start (at most ``REL_ENTRIES``) and
 checks the interval against them. ``tready`` stays low in every cycle where
 either check fails or that list is full. Pending releases lie at fixed future
 cycles, so the hold ends. Two release intervals never overlap.
+
+Release entries
+---------------
+
+The release timer keeps each record in one of its ``REL_ENTRIES`` entries,
+from the reservation by the scheduler until the sink accepts the last beat of
+the record. The scheduler reserves an entry some cycles after the beat that
+fixed the ``T_close`` of the epoch, so ingest admits such a beat on a count of
+its own rather than on the free entries it can see. The count is a register
+that holds the free entries less the beats already accepted and not yet
+reserved. It changes as listed below.
+
+.. list-table:: Release entry count
+   :header-rows: 1
+
+   * - Event
+     - Change
+     - Cycle
+   * - core reset
+     - set to ``REL_ENTRIES``
+     - while ``rst_ni`` is low
+   * - a beat that fixes a ``T_close`` is accepted
+     - minus 1
+     - from the cycle after the acceptance
+   * - the last beat of a record is accepted on the commit stream
+     - plus 1
+     - from the second cycle after that beat
+
+Ingest holds a beat that fixes a ``T_close`` while the count is zero, which
+includes a header that reveals an abort. Other headers wait on the count only
+for the one cycle of section *Admission*. The count therefore never falls
+below zero or rises above ``REL_ENTRIES``, and every reservation finds a free
+entry whatever the timing of headers, ``L`` or the sink. While the count is
+zero the hold lasts until the sink takes the last beat of a waiting record.
 
 Deadlines and limits
 --------------------

@@ -23,7 +23,7 @@ module sbq_ingest #(
     input  logic                                       rb_free_i,
     input  logic                 [     Cfg.SLOT_W-1:0] rb_slot_i,
     input  logic                                       win_free_i,
-    input  logic                                       rel_free_i,
+    input  logic                                       rel_freed_i,
     // release spacing
     output logic                                       spacing_query_o,
     output logic                 [sbq_pkg::CycleW-1:0] spacing_time_o,
@@ -54,6 +54,7 @@ module sbq_ingest #(
   localparam int unsigned SquareW = 2 * DistW;
   localparam int unsigned Entries = Cfg.REL_ENTRIES;
   localparam int unsigned EntryW = sbq_clog2(Entries);
+  localparam int unsigned CreditW = sbq_clog2(Entries + 1);
   localparam int unsigned LimitW = LatencyW + 1;
 
   localparam logic [CycleW-1:0] RecordMax = CycleW'(Cfg.R_MAX);
@@ -222,16 +223,36 @@ module sbq_ingest #(
   assign spacing_ok = answer_valid_q[1] && spacing_ok_i && own_ok_q && !own_full;
 
   // ===========================================================================
+  // Release entry credit
+  // ===========================================================================
+
+  // A credit is a release entry that is free and not promised to a closing
+  // beat already accepted. The release timer's free flag is a cycle old and
+  // does not see closing beats on their way to the scheduler, so closing
+  // beats are admitted on this count instead.
+  logic [CreditW-1:0] credit_q;
+  logic               credit_ok;
+  logic               credit_take;
+
+  assign credit_ok = credit_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) credit_q <= CreditW'(Entries);
+    else credit_q <= credit_q - CreditW'(credit_take) + CreditW'(rel_freed_i);
+  end
+
+  // ===========================================================================
   // Admission
   // ===========================================================================
 
   logic unpack_busy;
+  logic close_ok;
   logic header_hold;
-  logic spacing_hold;
+  logic close_hold;
   logic fire;
   logic evt_valid_q;
 
-  // While the spacing answer is negative or the register file is fenced, a
+  // While a closing beat would be held or the register file is fenced, a
   // header is judged from its registered copy, which keeps the header compare
   // off the tready path. Such a header waits one extra cycle.
   logic hdr_held_q;
@@ -252,16 +273,18 @@ module sbq_ingest #(
     end
   end
 
-  assign header_quick = spacing_ok && !apb_fence_i;
-  assign header_judge_hold = !header_quick && (!hdr_held_q || (hdr_close_q && !spacing_ok) ||
+  assign close_ok = spacing_ok && credit_ok;
+  assign header_quick = close_ok && !apb_fence_i;
+  assign header_judge_hold = !header_quick && (!hdr_held_q || (hdr_close_q && !close_ok) ||
                                                (hdr_zero_q && apb_fence_i));
 
   assign header_hold = in_header && (unpack_busy || evt_valid_q || !rb_free_i || !win_free_i ||
-                                     !rel_free_i || header_judge_hold);
-  assign spacing_hold = !in_header && fixes_close && !spacing_ok;
+                                     header_judge_hold);
+  assign close_hold = !in_header && fixes_close && !close_ok;
 
-  assign s_axis_tready_o = run_q && scrubbed_q && !header_hold && !spacing_hold;
+  assign s_axis_tready_o = run_q && scrubbed_q && !header_hold && !close_hold;
   assign fire = s_axis_tvalid_i && s_axis_tready_o;
+  assign credit_take = fire && fixes_close;
 
   // The held flag is a status bit, so it is registered to keep the beat
   // compare off a second port.
@@ -433,7 +456,7 @@ module sbq_ingest #(
       for (int e = 0; e < Entries; e++) begin
         if (own_started[e]) own_valid_q[e] <= 1'b0;
       end
-      if (fire && fixes_close) begin
+      if (credit_take) begin
         own_valid_q[own_free_index] <= 1'b1;
         own_start_q[own_free_index] <= target_now_q;
       end
@@ -573,6 +596,16 @@ module sbq_ingest #(
   a_close_spacing :
   assert property (@(posedge clk_i) disable iff (checks_off)
                    fire && fixes_close |-> answer_valid_q[1] && spacing_ok_i && own_ok_q);
+
+  a_close_credit :
+  assert property (@(posedge clk_i) disable iff (checks_off) credit_take |-> credit_ok);
+
+  a_credit_bound :
+  assert property (@(posedge clk_i) disable iff (checks_off) credit_q <= CreditW'(Entries));
+
+  a_credit_return :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+                   rel_freed_i |-> credit_q != CreditW'(Entries));
 
   a_close_apart :
   assert property (@(posedge clk_i) disable iff (checks_off)

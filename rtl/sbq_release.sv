@@ -20,6 +20,7 @@ module sbq_release #(
     // reservation
     output logic                         free_o,
     output logic   [      Cfg.REL_W-1:0] free_id_o,
+    output logic                         freed_o,
     input  logic                         reserve_valid_i,
     input  epoch_t                       reserve_i,
     // record body
@@ -189,6 +190,12 @@ module sbq_release #(
         end
       end
     end
+  end
+
+  // entry in use given back, a credit for ingest
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) freed_o <= 1'b0;
+    else freed_o <= |(retire & used_q);
   end
 
   // ===========================================================================
@@ -518,6 +525,14 @@ module sbq_release #(
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
                    reserve_valid_i |-> !used_q[reserve_i.rel])
   else $error("reservation of a used entry");
+
+  a_free_offer :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) free_o |-> !used_q[free_id_o])
+  else $error("entry offered as free is in use");
+
+  a_retire_used :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) (|retire) |-> |(retire & used_q))
+  else $error("record end of an entry not in use");
 
   a_complete_at_release :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) !incomplete_o)

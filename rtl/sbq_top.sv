@@ -177,6 +177,7 @@ module sbq_top #(
   logic                         win_free;
   logic                         rel_free;
   logic        [ Cfg.REL_W-1:0] rel_free_id;
+  logic                         rel_freed;
   logic                         spacing_query;
   logic        [    CycleW-1:0] spacing_time;
   logic                         spacing_ok;
@@ -220,7 +221,7 @@ module sbq_top #(
       .rb_free_i      (rb_free),
       .rb_slot_i      (rb_slot),
       .win_free_i     (win_free),
-      .rel_free_i     (rel_free),
+      .rel_freed_i    (rel_freed),
       .spacing_query_o(spacing_query),
       .spacing_time_o (spacing_time),
       .spacing_ok_i   (spacing_ok),
@@ -606,6 +607,7 @@ module sbq_top #(
       .query_ok_o     (spacing_ok),
       .free_o         (rel_free),
       .free_id_o      (rel_free_id),
+      .freed_o        (rel_freed),
       .reserve_valid_i(epoch_valid),
       .reserve_i      (epoch),
       .body_valid_i   (body_valid),

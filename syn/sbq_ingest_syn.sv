@@ -20,7 +20,7 @@ module sbq_ingest_syn (
     rb_free_i,
     rb_slot_i,
     win_free_i,
-    rel_free_i,
+    rel_freed_i,
     spacing_query_o,
     spacing_time_o,
     spacing_ok_i,
@@ -53,7 +53,7 @@ module sbq_ingest_syn (
   input logic rb_free_i;
   input logic [Cfg.SLOT_W-1:0] rb_slot_i;
   input logic win_free_i;
-  input logic rel_free_i;
+  input logic rel_freed_i;
   output logic spacing_query_o;
   output logic [sbq_pkg::CycleW-1:0] spacing_time_o;
   input logic spacing_ok_i;
@@ -83,7 +83,7 @@ module sbq_ingest_syn (
       .rb_free_i      (rb_free_i),
       .rb_slot_i      (rb_slot_i),
       .win_free_i     (win_free_i),
-      .rel_free_i     (rel_free_i),
+      .rel_freed_i    (rel_freed_i),
       .spacing_query_o(spacing_query_o),
       .spacing_time_o (spacing_time_o),
       .spacing_ok_i   (spacing_ok_i),

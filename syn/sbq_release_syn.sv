@@ -15,6 +15,7 @@ module sbq_release_syn (
     query_ok_o,
     free_o,
     free_id_o,
+    freed_o,
     reserve_valid_i,
     reserve_i,
     body_valid_i,
@@ -52,6 +53,7 @@ module sbq_release_syn (
   output logic query_ok_o;
   output logic free_o;
   output logic [Cfg.REL_W-1:0] free_id_o;
+  output logic freed_o;
   input logic reserve_valid_i;
   input epoch_t reserve_i;
   input logic body_valid_i;
@@ -85,6 +87,7 @@ module sbq_release_syn (
       .query_ok_o     (query_ok_o),
       .free_o         (free_o),
       .free_id_o      (free_id_o),
+      .freed_o        (freed_o),
       .reserve_valid_i(reserve_valid_i),
       .reserve_i      (reserve_i),
       .body_valid_i   (body_valid_i),

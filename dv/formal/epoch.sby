@@ -20,8 +20,10 @@
 # prove_count and prove_spacing are unbounded (k-induction, depth 6) with
 # the invariants of the harness. prove_count proves the events on their way
 # from ingest to the scheduler, the phase, experiment and configuration
-# state on both sides, and the closing beat not yet reserved with its cycle,
-# and with them epoch_once and epoch_final. prove_spacing takes those as
+# state on both sides, the closing beat not yet reserved with its cycle, and
+# the release entry credits of ingest against the entries not in use, and
+# with them epoch_once, epoch_final, reserve_free and reserve_unused. No
+# bound on the entries in use is assumed. prove_spacing takes those as
 # facts and proves epoch_at_latency, the reservation rules, and that the
 # releases in use, those that ingest keeps and the closing beat not yet
 # reserved lie R_MAX apart from each other. Depth 6 covers the spacing query
@@ -29,11 +31,6 @@
 #   one legal L and BUDGET for the whole run  not discharged; bmc keeps them
 #                                             free per experiment
 #   unpack unit busy 20 cycles at most        unpack_latency.sby prove (18)
-#   at most six release entries in use        not discharged, see below
-# Ingest admits a header on the release timer's free flag of the cycle
-# before. A reservation in the admission cycle can take the last free entry,
-# and the closing beat behind that header is then reserved into an entry in
-# use. The induction finds this state, and both tasks keep two entries free.
 #
 # prove_count takes about 20 s. prove_spacing was undecided after 20 minutes
 # on yices with the machine loaded, so it runs outside make formal.
@@ -81,7 +78,7 @@ memory_map
 # them and proves the release time and spacing
 prove_count: chformal -lower
 prove_spacing: chformal -lower
-prove_count: chformal -remove sbq_epoch_formal/reserve_* sbq_epoch_formal/epoch_at_latency sbq_epoch_formal/inv_used_apart sbq_epoch_formal/inv_own_apart sbq_epoch_formal/inv_own_ahead sbq_epoch_formal/inv_close_own sbq_epoch_formal/inv_close_apart sbq_epoch_formal/inv_close_room
+prove_count: chformal -remove sbq_epoch_formal/reserve_ahead sbq_epoch_formal/reserve_sections sbq_epoch_formal/reserve_distance sbq_epoch_formal/reserve_apart sbq_epoch_formal/epoch_at_latency sbq_epoch_formal/inv_used_apart sbq_epoch_formal/inv_own_apart sbq_epoch_formal/inv_own_ahead sbq_epoch_formal/inv_close_own sbq_epoch_formal/inv_close_apart sbq_epoch_formal/inv_close_room
 prove_spacing: chformal -assert2assume sbq_epoch_formal/t:$assert sbq_epoch_formal/reserve_* sbq_epoch_formal/epoch_at_latency %u sbq_epoch_formal/inv_used_apart %u sbq_epoch_formal/inv_own_apart %u sbq_epoch_formal/inv_own_ahead %u sbq_epoch_formal/inv_close_own %u sbq_epoch_formal/inv_close_apart %u sbq_epoch_formal/inv_close_room %u %d
 opt -fast
 bmc: flatten

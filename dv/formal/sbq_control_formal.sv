@@ -375,6 +375,7 @@ module sbq_control_formal (
       .query_ok_o     (query_ok),
       .free_o         (rel_free),
       .free_id_o      (rel_free_id),
+      .freed_o        (),
       .reserve_valid_i(epoch_valid),
       .reserve_i      (epoch),
       .body_valid_i   (1'b0),

@@ -61,6 +61,7 @@ module sbq_epoch_formal (
   logic                        s_tready;
   logic                        rel_free;
   logic        [Cfg.REL_W-1:0] rel_free_id;
+  logic                        rel_freed;
   logic                        spacing_query;
   logic        [   CycleW-1:0] spacing_time;
   logic                        spacing_ok;
@@ -90,7 +91,7 @@ module sbq_epoch_formal (
       .rb_free_i      (rb_free_i),
       .rb_slot_i      (Cfg.SLOT_W'(rb_slot_i)),
       .win_free_i     (win_free_i),
-      .rel_free_i     (rel_free),
+      .rel_freed_i    (rel_freed),
       .spacing_query_o(spacing_query),
       .spacing_time_o (spacing_time),
       .spacing_ok_i   (spacing_ok),
@@ -205,6 +206,7 @@ module sbq_epoch_formal (
       .query_ok_o     (spacing_ok),
       .free_o         (rel_free),
       .free_id_o      (rel_free_id),
+      .freed_o        (rel_freed),
       .reserve_valid_i(epoch_valid),
       .reserve_i      (epoch),
       .body_valid_i   (1'b0),
@@ -461,6 +463,15 @@ module sbq_epoch_formal (
     end
   end
 
+  // Credits of ingest, closing beats not yet reserved and the entry given
+  // back in the cycle before add up to the entries not in use. The free flag
+  // follows the entries not in use, except in the first cycle after reset.
+  int unsigned rel_unused;
+  logic        rel_empty;
+
+  assign rel_unused = $countones(~u_release.used_q);
+  assign rel_empty  = u_release.used_q == '0 && close_count_q == '0;
+
   // the closing beat not yet reserved, on its way to the scheduler
   always_comb begin
     close_where[0] = !u_scheduler.u_windows.evt_valid_q ||
@@ -502,11 +513,6 @@ module sbq_epoch_formal (
       // unpack_latency.sby proves this bound on the unpack unit
       assume (unpack_age_q <= 5'(UnpackMax));
 
-      // Not discharged: ingest admits a header on the free-entry flag of
-      // the cycle before, so a reservation in the admission cycle can take
-      // the last free entry and the closing beat behind that header is then
-      // reserved into an entry in use. The proof keeps two entries free.
-      assume ($countones(u_release.used_q) <= 6);
       unpack_idle_start :
       assert (!(u_ingest.unpack_busy && (u_ingest.pay_fire || u_ingest.launch)));
 
@@ -607,6 +613,10 @@ module sbq_epoch_formal (
       inv_close_own : assert (close_count_q == '0 || |close_own);
       inv_close_apart : assert (close_count_q == '0 || &close_apart);
       inv_close_room : assert (close_count_q == '0 || u_release.used_q != '1);
+      inv_credit_count :
+      assert (32'(u_ingest.credit_q) + 32'(close_count_q) + 32'(rel_freed) == rel_unused);
+      inv_free_flag : assert (rel_free == (rel_unused != 32'(rel_freed)) || rel_empty);
+      inv_free_entry : assert (!rel_free || !u_release.used_q[rel_free_id]);
 `endif
 
       reach_epoch : cover (epoch_valid && epoch.epoch == EpochW'(1));

@@ -71,6 +71,7 @@ module sbq_release_formal (
       .query_ok_o     (query_ok),
       .free_o         (free),
       .free_id_o      (free_id),
+      .freed_o        (),
       .reserve_valid_i(reserve_valid_i),
       .reserve_i      (reserve),
       .body_valid_i   (1'b0),

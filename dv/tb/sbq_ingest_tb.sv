@@ -28,7 +28,7 @@ module sbq_ingest_tb #(
     input logic [ sbq_pkg::BudgetW-1:0] cfg_budget_i,
     input logic                         cfg_init_basis_i,
     input logic                         cfg_readout_basis_i,
-    // fence, engines ready, rb free, win free, rel free, spacing ok from bit 0
+    // fence, engines ready, rb free, win free, rel freed, spacing ok from bit 0
     input logic [                  5:0] ctrl_i,
     // wide enough for every build, upper bits unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -118,7 +118,7 @@ module sbq_ingest_tb #(
       .rb_free_i      (ctrl_i[2]),
       .rb_slot_i      (rb_slot_i[Cfg.SLOT_W-1:0]),
       .win_free_i     (ctrl_i[3]),
-      .rel_free_i     (ctrl_i[4]),
+      .rel_freed_i    (ctrl_i[4]),
       .spacing_query_o(spacing_query),
       .spacing_time_o (spacing_time),
       .spacing_ok_i   (ctrl_i[5]),

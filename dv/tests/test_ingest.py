@@ -186,6 +186,7 @@ class Model:
         self.good = (0, 0, 0)
         self.pending_event = False
         self.own = []
+        self.closes_open = {}
 
     # ---- classification of an offered beat ---------------------------------
 
@@ -234,6 +235,7 @@ class Model:
         if fixes:
             self.own = [(k, s) for k, s in self.own if s >= cycle]
             self.own.append((cycle, cycle + self.xcfg["L"]))
+            self.closes_open[(self.base + cycle) & CYCLE_MASK] = cycle + self.xcfg["L"]
         if is_header:
             self.accept_header(cycle, data, last, xcfg_in)
         elif self.state == "pay":
@@ -388,8 +390,18 @@ class Env:
         self.engines_ready = True
         self.rb_free = True
         self.win_free = True
-        self.rel_free = True
         self.spacing_ok = True
+        # release table: one entry per reserved epoch, freed when its record
+        # has left, which the sink can hold off
+        self.sink_ready = True
+        self.free_at = set()
+        self.free_plan = {}
+        self.closes_seen = 0
+        self.table = []
+        self.reserve_at = []
+        self.reservations = []
+        self.freed = 0
+        self.credit = REL_ENTRIES
         self.rst = False
         self.scrubbed = False
         self.ready_seen = False
@@ -479,12 +491,19 @@ class Env:
         self.write("cfg_budget_i", cfg["B"])
         self.write("cfg_init_basis_i", int(cfg["init"] == "Z"))
         self.write("cfg_readout_basis_i", int(cfg["ro"] == "Z"))
+        self.freed = 0
+        if self.table and not self.rst:
+            self.table.sort()
+            forced = self.cycle in self.free_at
+            if forced or (self.table[0] <= self.cycle and level(self.sink_ready)):
+                self.table.pop(0)
+                self.freed = 1
         now = dict(fence=level(self.fence), ready=level(self.engines_ready),
                    rb=level(self.rb_free), win=level(self.win_free),
-                   rel=level(self.rel_free), spacing=level(self.spacing_ok))
+                   spacing=level(self.spacing_ok))
         self.now = now
         self.write("ctrl_i", now["fence"] | now["ready"] << 1 | now["rb"] << 2 |
-                   now["win"] << 3 | now["rel"] << 4 | now["spacing"] << 5)
+                   now["win"] << 3 | self.freed << 4 | now["spacing"] << 5)
         self.write("rb_slot_i", self.act_closes % self.model.ring)
 
     async def run(self):
@@ -510,6 +529,11 @@ class Env:
             self.holding_next = 0
             self.header_held = False
             self.last_reset = c
+            self.table.clear()
+            self.reserve_at.clear()
+            self.credit = REL_ENTRIES
+            self.closes_seen = 0
+            self.free_at.clear()
             return
         self.in_reset = False
         flags = int(dut.flags_o.value)
@@ -528,21 +552,24 @@ class Env:
             if is_header:
                 if m.pending_event:
                     reasons.append("unpack")
-                for key in ("rb", "win", "rel"):
+                for key in ("rb", "win"):
                     if not now[key]:
                         reasons.append(key)
                 if index == 0 and now["fence"]:
                     reasons.append("fence")
-                # a negative spacing answer or the fence holds a header for
-                # its first cycle, because it is judged from a registered copy
+                # a negative spacing answer, no credit or the fence holds a
+                # header for its first cycle, because it is judged from a
+                # registered copy
                 overlap, full = m.own_check(c) if m.own else (False, False)
-                spacing = now["spacing"] and not overlap and not full
+                spacing = now["spacing"] and not overlap and not full and self.credit
                 if (not spacing or now["fence"]) and not self.header_held:
                     reasons.append("first")
             if fixes:
                 overlap, full = m.own_check(c)
                 if not now["spacing"]:
                     reasons.append("spacing")
+                if not self.credit:
+                    reasons.append("credit")
                 if overlap:
                     reasons.append("own")
                 if full:
@@ -582,6 +609,13 @@ class Env:
             self.accepted.append((c, data, last, fixes))
             m.accept(c, data, last, self.cfg)
             self.offer = None
+            self.credit -= int(fixes)
+            # a planned free, a number of cycles after the n-th closing beat
+            self.closes_seen += int(fixes)
+            if fixes and self.closes_seen in self.free_plan:
+                self.free_at.add(c + self.free_plan[self.closes_seen])
+        self.credit += self.freed
+        self.reserve(c)
         self.run_seen = True
         if self.ready_seen:
             self.scrubbed = True
@@ -591,6 +625,15 @@ class Env:
         expected = (self.base + c + self.model.xcfg["L"]) & CYCLE_MASK
         if c - self.last_reset < 3 or query != (1 << 32 | expected):
             self.fail(f"spacing query {query:#x}, expected time {expected:#x}")
+
+    def reserve(self, c):
+        """Reservations of the scheduler, each into a free release entry."""
+        for at, due in [r for r in self.reserve_at if r[0] == c]:
+            self.reserve_at.remove((at, due))
+            if len(self.table) >= REL_ENTRIES:
+                self.fail("reservation with every release entry in use")
+            self.table.append(due + 4)
+            self.reservations.append(c)
 
     def on_entry(self, c):
         dut = self.dut
@@ -635,6 +678,9 @@ class Env:
         k = self.act_events
         self.act_events += 1
         m.pending_event = False
+        # the scheduler registers the event and reserves in the next cycle
+        if actual["cycle"] in m.closes_open:
+            self.reserve_at.append((c + 1, m.closes_open.pop(actual["cycle"])))
         if k >= len(m.exp_events):
             self.fail(f"unexpected event {actual}")
             return
@@ -747,7 +793,7 @@ async def test_rounds_random(dut):
             cfg = scaled_config(d, init, readout, c=env.rng.randint(1, d),
                                 u=env.rng.randint(1, d))
             env.gap = env.rng.choice([0.0, 0.3])
-            env.rb_free = env.win_free = env.rel_free = 0.9 if trial else True
+            env.rb_free = env.win_free = env.sink_ready = 0.9 if trial else True
             env.spacing_ok = 0.7 if trial else True
             density = env.rng.choice([0.02, 0.1, 0.5])
             await run_experiment(env, cfg, env.rng.randint(2 * d, 5 * d), density)
@@ -929,21 +975,21 @@ async def test_admission_holds(dut):
         setattr(env, attr, True)
         await env.drain()
 
-    for attr, key in (("rb_free", "rb"), ("win_free", "win"), ("rel_free", "rel")):
+    for attr, key in (("rb_free", "rb"), ("win_free", "win")):
         await hold(attr)
         assert any(key in r for _, r in env.held), attr
 
     # payload beats are never held by the resources
-    env.rb_free = env.win_free = env.rel_free = False
+    env.rb_free = env.win_free = False
     packet = exp.round()
     env.send(packet[:1])
-    env.rb_free = env.win_free = env.rel_free = True
+    env.rb_free = env.win_free = True
     await env.cycles(2)
-    env.rb_free = env.win_free = env.rel_free = False
+    env.rb_free = env.win_free = False
     env.send(packet[1:])
     await env.cycles(4)
     assert env.offer is None
-    env.rb_free = env.win_free = env.rel_free = True
+    env.rb_free = env.win_free = True
 
     # release spacing at an epoch-closing tlast (P = 3, so every third round)
     env.spacing_ok = False
@@ -1002,6 +1048,63 @@ async def test_admission_holds(dut):
     env.fence = False
     assert any("fence" in r for _, r in env.held)
     env.check()
+
+
+@cocotb.test()
+async def test_release_room(dut):
+    """Closing beats wait for a release entry as the last free one is reserved."""
+    env = await start(dut, 19)
+    d = 3
+    cfg = scaled_config(d, c=1, u=1)
+    cfg["B"] = BUDGET_MIN
+    cfg["L"] = 2 * BUDGET_MIN + TAIL
+    env.cfg = cfg
+    env.sink_ready = False
+    # eight closes span more than L, so the ninth finds no own release full
+    pace = cfg["L"] // (REL_ENTRIES - 1) + 10
+    header_offsets = set()
+    free_offsets = set()
+
+    for ending in ("closing", "abort"):
+        for delay in range(2, 26):
+            await env.reset()
+            await env.cycles(3)
+            env.free_plan = {REL_ENTRIES: delay}
+            exp = Experiment(env, cfg)
+            env.send(exp.round())
+
+            # Every second round closes an epoch. The ninth closing beat
+            # follows the eighth at once, and one entry is freed a number of
+            # cycles after the eighth.
+            for close in range(1, REL_ENTRIES + 1):
+                await env.drain(extra=pace)
+                env.send(exp.round())
+                if close < REL_ENTRIES:
+                    env.send(exp.round())
+            done = len(env.accepted) + 2
+            if ending == "closing":
+                env.send(exp.closing())
+            else:
+                exp.advance()
+                env.send(exp.round())
+            await env.drain(extra=20)
+
+            closes = [a for a in env.accepted[done - 2:] if a[3]]
+            assert len(closes) == 2, closes
+            eighth, ninth = closes[0][0], closes[1][0]
+            free_cycle = eighth + delay
+            last_free = [r for r in env.reservations if r > eighth][0]
+            assert ninth > free_cycle and len(env.table) == REL_ENTRIES, (ninth, free_cycle)
+            free_offsets.add(free_cycle - last_free)
+            if ending == "closing":
+                header_offsets.add(env.accepted[done][0] - last_free)
+    env.check()
+    dut._log.info(f"header offsets {sorted(header_offsets)}, free offsets {sorted(free_offsets)}")
+
+    # the header meets the last free reservation, and the entry comes back
+    # in every cycle around it
+    assert 0 in header_offsets, header_offsets
+    assert set(range(-3, 6)) <= free_offsets, free_offsets
 
 
 @cocotb.test()
@@ -1136,4 +1239,4 @@ def test_ingest_dmax17():
 
 def test_ingest_dmax3():
     run_build(3, ["test_rounds_random", "test_round0_bases", "test_closing_readout",
-                  "test_admission_holds", "test_index_wrap"])
+                  "test_admission_holds", "test_release_room", "test_index_wrap"])

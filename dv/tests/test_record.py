@@ -193,6 +193,7 @@ class Bench:
         self.strobes = []
         self.late = 0
         self.overlaps = 0
+        self.frees = []
         self.ready_pattern = None
 
     async def start(self):
@@ -228,6 +229,8 @@ class Bench:
                 self.late += 1
             if int(dut.overlap_o.value):
                 self.overlaps += 1
+            if int(dut.freed_o.value):
+                self.frees.append(cycle)
             if int(dut.m_axis_tvalid_o.value) and ready:
                 self.beats.append((cycle, int(dut.m_axis_tdata_o.value),
                                    int(dut.m_axis_tlast_o.value), int(dut.m_axis_tuser_o.value)))
@@ -322,6 +325,9 @@ def check_records(bench, expected, exact=True):
                 f"expected {beats[diff[0]] if diff[0] < len(beats) else None:#x}")
     strobes = sorted(bench.strobes)
     assert strobes == sorted((due, flips[0] | flips[1] << 1) for due, _, flips in expected)
+    # each entry is given back once, in the cycle after its last beat left
+    ends = [cycle + 1 for cycle, _, last, _ in bench.beats if last]
+    assert bench.frees == ends, f"entries freed at {bench.frees}, records ended at {ends}"
 
 
 def check_back_to_back(bench, expected, ready=lambda cycle: 1):
@@ -495,6 +501,7 @@ async def reset_mid_record(dut):
     dut.rst_ni.value = 1
     bench.beats.clear()
     bench.strobes.clear()
+    bench.frees.clear()
     now = await bench.cycle()
     epoch, windows = random_epoch(rng, cfg, int(dut.free_id_o.value), now + 200, d, "first")
     await bench.reserve(epoch)
