@@ -556,7 +556,7 @@ reserved. It changes as listed below.
      - Cycle
    * - core reset
      - set to ``REL_ENTRIES``
-     - while ``rst_ni`` is low
+     - during the reset
    * - a beat that fixes a ``T_close`` is accepted
      - minus 1
      - from the cycle after the acceptance
