@@ -669,13 +669,22 @@ partner and an outvote, and at least three enabled engines that are not
 retired remain, so with two engines nothing is retired. An outvoted copy
 differs from both majority copies, so one partner and one outvote mean
 mismatches with two different engines in two windows. An abort names no
-engine, so one partner and one abort retire nothing. At most one engine is retired per window. A retirement
+engine, so one partner and one abort retire nothing. At most one engine is
+retired per window. When two engines qualify in one verdict, the one with
+more strikes after the window is retired, then the one whose copy is not the
+one used, then the one in the lower copy slot. An engine that qualifies while
+fewer than three enabled engines remain keeps its strikes and is retired at
+the first later verdict on a window it ran a copy of, once three remain. A retirement
 removes the engine from every partner set. Retirement state is kept until a
 core reset. The checker withdraws the pending copies of a retired engine, and
 the scheduler relaunches a window that is left with no copy or sent back. The
 flags of a final result are its own flags ORed with the flags carried from its
 A neighbours (overflow, not decoded and mismatch), and its masks are zero when
-it is not decoded. A window run on three copies is flagged both duplicated and
+its own not-decoded flag is set. A not-decoded flag carried from an A
+neighbour leaves the window's own masks in place. A window is flagged
+duplicated when at least two usable copies were compared, so a window of two
+copies that lost one to a deadline abort is flagged neither duplicated nor
+mismatch. A window run on three usable copies is flagged both duplicated and
 voted.
 
 Scaled test rates
@@ -800,9 +809,11 @@ Back-pressure
 -------------
 
 A record is presented in its release cycle. When ``m_axis_cmt_tready`` is low
-then, the record waits, later records queue behind it in release order,
-``STATUS.late`` is set and the late counter counts the record once. The
-strobe is never delayed. The beats of a record are presented in consecutive
+then, the record waits and later records queue behind it in release order. A
+record whose first beat does not transfer in its release cycle is late, and
+this includes a record that is presented after its release cycle because it
+queued behind a waiting one. For every late record ``STATUS.late`` is set and
+the late counter counts it once. The strobe is never delayed. The beats of a record are presented in consecutive
 cycles while the sink is ready, and a waiting record starts in the cycle after
 the last beat of the record before it transfers.
 
@@ -948,7 +959,7 @@ checked only when ingest latches it at round 0. The map follows.
      - ``CNT_LATE``
      - RO
      - 0
-     - counter 6: records presented late
+     - counter 6: late records (see Back-pressure)
    * - 0x05C
      - ``CNT_ABORT``
      - RO
