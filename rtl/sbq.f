@@ -28,6 +28,7 @@ sbq_rst_sync.sv
 sbq_sched_edf.sv
 sbq_sched_engines.sv
 sbq_sched_pick.sv
+sbq_sched_records.sv
 sbq_sched_windows.sv
 sbq_scheduler.sv
 sbq_top.sv

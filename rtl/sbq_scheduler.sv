@@ -79,7 +79,7 @@ module sbq_scheduler
   localparam int unsigned LayerW = Cfg.LAYER_W;
   localparam int unsigned DefectW = Cfg.DEFECT_W;
   localparam int unsigned Vpl = Cfg.VPL;
-  localparam int unsigned NeedW = BudgetW + 1;
+  localparam int unsigned SizeW = $clog2(Cfg.D_MAX + 1);
   localparam int unsigned FreeCountW = $clog2(Entries + 1);
   localparam int unsigned ChunkW = 32;
   localparam int unsigned ArtBits = 2 * Vpl;
@@ -88,6 +88,10 @@ module sbq_scheduler
   localparam int unsigned ArtCountW = $clog2(ArtBits + 1);
   localparam int unsigned NeedBase = CostStart + CostFinish + DispatchSlack;
   localparam int unsigned NewWindows = 4;
+
+  // The need of a load is bounded by the widest defect count and both masks.
+  localparam int unsigned NeedMax = NeedBase + CostLoad * ((1 << DefectW) - 1 + ArtBits);
+  localparam int unsigned NeedW = $clog2(NeedMax + 1);
 
   // Deadlines and latest dispatch cycles are kept in the table as their low
   // TimeW bits. Every one that is read lies within L of the cycle counter, so
@@ -145,35 +149,44 @@ module sbq_scheduler
     logic [EngW-1:0]    first_engine;
   } entry_t;
 
-  // table entry: a window record with its deadline in TimeW bits
+  // Fields that the qualify, pick and expiry compare across every entry stay
+  // in flops. Deadlines are kept in TimeW bits.
   typedef struct packed {
-    basis_e             basis;
-    win_kind_e          kind;
-    logic               alone;
+    basis_e           basis;
+    win_kind_e        kind;
+    logic             alone;
+    logic             has_epoch;
+    logic [RelW-1:0]  rel;
+    logic [TimeW-1:0] deadline;
+    logic [EngW-1:0]  first_engine;
+  } table_t;
+
+  // The rest of a window is read one entry at a time and sits in the record
+  // RAMs, with distances sized for the build.
+  typedef struct packed {
     logic               a_first;
     logic               lower_open;
     logic               upper_open;
+    logic               aborted;
     logic [LayerW-1:0]  layers;
     logic [SlotW-1:0]   first_slot;
     logic [RoundW-1:0]  first_round;
     logic [RoundW-1:0]  last_round;
-    xcfg_t              xcfg;
+    logic [SizeW-1:0]   d;
+    logic [SizeW-1:0]   c;
+    logic [SizeW-1:0]   u;
+    logic [WeightW-1:0] w_space;
+    logic [WeightW-1:0] w_time;
+    logic [BudgetW-1:0] budget;
     logic [DefectW-1:0] defects;
-    logic               has_epoch;
-    logic [RelW-1:0]    rel;
-    logic [1:0]         section;
-    logic [TimeW-1:0]   deadline;
-    logic               aborted;
     logic               lo_target_en;
     logic [WinW-1:0]    lo_target;
     logic               hi_target_en;
     logic [WinW-1:0]    hi_target;
-    logic [EngW-1:0]    first_engine;
-  } slot_t;
+  } record_t;
 
   entry_state_e               state_q      [Entries];
-  slot_t                      entry_q      [Entries];
-  logic         [  NeedW-1:0] need_q       [Entries];
+  table_t                     entry_q      [Entries];
   logic         [  TimeW-1:0] latest_q     [Entries];
   win_flags_t                 carry_q      [Entries];
   logic         [Entries-1:0] hopeless_q;
@@ -211,24 +224,51 @@ module sbq_scheduler
 
   // waiver: the launch carries only some fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic win_info_t launch_info(logic [WinW-1:0] win, slot_t entry, win_flags_t carry,
-                                            logic [CycleW-1:0] now);
+  function automatic win_info_t launch_info(logic [WinW-1:0] win, table_t entry, record_t record,
+                                            win_flags_t carry, logic [CycleW-1:0] deadline);
     /* verilator lint_on UNUSEDSIGNAL */
     launch_info              = '0;
     launch_info.win          = win;
     launch_info.basis        = entry.basis;
     launch_info.kind         = entry.kind;
     launch_info.rel          = entry.rel;
-    launch_info.section      = entry.section;
-    launch_info.first_round  = entry.first_round;
-    launch_info.last_round   = entry.last_round;
-    launch_info.d            = entry.xcfg.d;
-    launch_info.deadline     = widen(entry.deadline, now);
+    launch_info.section      = {entry.kind == WinA, entry.basis == BasisZ};
+    launch_info.first_round  = record.first_round;
+    launch_info.last_round   = record.last_round;
+    launch_info.d            = DistW'(record.d);
+    launch_info.deadline     = deadline;
     launch_info.carry        = carry;
-    launch_info.lo_target_en = entry.lo_target_en;
-    launch_info.lo_target    = entry.lo_target;
-    launch_info.hi_target_en = entry.hi_target_en;
-    launch_info.hi_target    = entry.hi_target;
+    launch_info.lo_target_en = record.lo_target_en;
+    launch_info.lo_target    = record.lo_target;
+    launch_info.hi_target_en = record.hi_target_en;
+    launch_info.hi_target    = record.hi_target;
+  endfunction
+
+  // record of a window as the RAMs hold it
+  // waiver: the table fields of the window stay in flops
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic record_t to_record(entry_t entry);
+    /* verilator lint_on UNUSEDSIGNAL */
+    to_record              = '0;
+    to_record.a_first      = entry.a_first;
+    to_record.lower_open   = entry.lower_open;
+    to_record.upper_open   = entry.upper_open;
+    to_record.aborted      = entry.aborted;
+    to_record.layers       = entry.layers;
+    to_record.first_slot   = entry.first_slot;
+    to_record.first_round  = entry.first_round;
+    to_record.last_round   = entry.last_round;
+    to_record.d            = SizeW'(entry.xcfg.d);
+    to_record.c            = SizeW'(entry.xcfg.c);
+    to_record.u            = SizeW'(entry.xcfg.u);
+    to_record.w_space      = entry.xcfg.w_space;
+    to_record.w_time       = entry.xcfg.w_time;
+    to_record.budget       = entry.xcfg.budget;
+    to_record.defects      = entry.defects;
+    to_record.lo_target_en = entry.lo_target_en;
+    to_record.lo_target    = entry.lo_target;
+    to_record.hi_target_en = entry.hi_target_en;
+    to_record.hi_target    = entry.hi_target;
   endfunction
 
   // ===========================================================================
@@ -335,32 +375,52 @@ module sbq_scheduler
   );
 
   // ===========================================================================
+  // Record port
+  // ===========================================================================
+
+  // One read per cycle, data in the next. The pick comes first, then the
+  // qualify read stage, a not-decoded launch and a range release.
+  logic               record_read;
+  logic    [WinW-1:0] record_win;
+  logic               record_idle;
+  record_t            record;
+
+  // ===========================================================================
   // Release of round-buffer ranges
   // ===========================================================================
 
-  logic            window_release;
-  logic [WinW-1:0] release_win;
+  // A window's range is read from its record, so it leaves a cycle after its
+  // entry is freed. A phantom range waits in that cycle.
+  logic               window_release;
+  logic    [WinW-1:0] release_win;
+  logic               release_q;
+  basis_e             release_basis_q;
 
   assign release_win    = lowest(release_mask);
-  assign phantom_take   = phantom_valid;
-  assign window_release = !phantom_valid && |release_mask;
+  assign phantom_take   = phantom_valid && !release_q;
+  assign window_release = !phantom_valid && |release_mask && record_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rel_valid_o <= 1'b0;
+      release_q   <= 1'b0;
     end else begin
-      rel_valid_o <= phantom_valid || window_release;
+      rel_valid_o <= phantom_take || release_q;
+      release_q   <= window_release;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (phantom_valid) begin
-      rel_o <= phantom;
-    end else begin
+    if (window_release) begin
+      release_basis_q <= entry_q[release_win].basis;
+    end
+    if (release_q) begin
       rel_o       <= '0;
-      rel_o.basis <= entry_q[release_win].basis;
-      rel_o.first <= entry_q[release_win].first_slot;
-      rel_o.count <= entry_q[release_win].layers;
+      rel_o.basis <= release_basis_q;
+      rel_o.first <= record.first_slot;
+      rel_o.count <= record.layers;
+    end else if (phantom_take) begin
+      rel_o <= phantom;
     end
   end
 
@@ -424,8 +484,9 @@ module sbq_scheduler
   logic                                       hopeless_new;
   win_flags_t                                 carry_new;
 
-  // The pick owns the handoff read port in the cycle it reports a window.
-  assign read_go      = !read_stage_q.art || !pick_port;
+  // The pick owns the handoff and record read ports in the cycle it reports
+  // a window.
+  assign read_go      = !pick_port;
   assign read_load    = !read_stage_q.valid || read_go;
   assign qualify_win  = lowest(qualify_mask);
   assign qualify_take = read_load && |qualify_mask;
@@ -471,9 +532,27 @@ module sbq_scheduler
     end
   end
 
+  // record fields of the load, read with the masks
+  logic [DefectW-1:0] defects_sum_q;
+  logic [DefectW-1:0] defects_need_q;
+  logic [BudgetW-1:0] budget_sum_q;
+  logic [BudgetW-1:0] budget_need_q;
+  logic [BudgetW-1:0] budget_done_q;
+  logic               aborted_sum_q;
+  logic               aborted_need_q;
+  logic               aborted_done_q;
+
   always_ff @(posedge clk_i) begin
-    chunk_count_q <= chunk_count;
-    carry_sum_q   <= count_stage_q.art ? carry_i : '0;
+    chunk_count_q  <= chunk_count;
+    carry_sum_q    <= count_stage_q.art ? carry_i : '0;
+    defects_sum_q  <= record.defects;
+    budget_sum_q   <= record.budget;
+    aborted_sum_q  <= record.aborted;
+    defects_need_q <= defects_sum_q;
+    budget_need_q  <= budget_sum_q;
+    aborted_need_q <= aborted_sum_q;
+    budget_done_q  <= budget_need_q;
+    aborted_done_q <= aborted_need_q;
   end
 
   // chunk sum
@@ -491,16 +570,16 @@ module sbq_scheduler
 
   // need of the load
   always_ff @(posedge clk_i) begin
-    need_total_q <= need_part_q + NeedW'(CostLoad) * NeedW'(entry_q[need_stage_q.win].defects);
+    need_total_q <= need_part_q + NeedW'(CostLoad) * NeedW'(defects_need_q);
     carry_done_q <= carry_need_q;
   end
 
   // latest dispatch cycle
   always_comb begin
     latest_new   = entry_q[done_stage_q.win].deadline - TimeW'(need_total_q);
-    hopeless_new = need_total_q > NeedW'(entry_q[done_stage_q.win].xcfg.budget);
+    hopeless_new = (BudgetW + 1)'(need_total_q) > (BudgetW + 1)'(budget_done_q);
     carry_new    = carry_done_q;
-    if (entry_q[done_stage_q.win].aborted) begin
+    if (aborted_done_q) begin
       carry_new.aborted = 1'b1;
     end
   end
@@ -515,7 +594,6 @@ module sbq_scheduler
 
   always_ff @(posedge clk_i) begin
     if (done_stage_q.valid) begin
-      need_q[done_stage_q.win]   <= need_total_q;
       latest_q[done_stage_q.win] <= latest_new;
       carry_q[done_stage_q.win]  <= carry_new;
     end
@@ -556,8 +634,33 @@ module sbq_scheduler
     end
   end
 
-  assign undecoded_win    = lowest(expired_q & ready_mask);
-  assign undecoded_launch = |(expired_q & ready_mask) && !fire;
+  // A window that can no longer be dispatched leaves as not decoded once its
+  // record has been read, a cycle after this choice. It stays ready in that
+  // cycle, so its state changes with the launch, and it is kept out of the
+  // next choice and the pick.
+  logic               undecoded_q;
+  logic [   WinW-1:0] undecoded_win_q;
+  logic [Entries-1:0] undecoded_hold;
+  logic [Entries-1:0] undecoded_cand;
+
+  assign undecoded_hold   = undecoded_q ? Entries'(1) << undecoded_win_q : '0;
+  assign undecoded_cand   = expired_q & ready_mask & ~undecoded_hold;
+  assign undecoded_win    = lowest(undecoded_cand);
+  assign undecoded_launch = |undecoded_cand && !pick_port && !read_stage_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      undecoded_q <= 1'b0;
+    end else begin
+      undecoded_q <= undecoded_launch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (undecoded_launch) begin
+      undecoded_win_q <= undecoded_win;
+    end
+  end
 
   // ===========================================================================
   // Pick
@@ -647,7 +750,7 @@ module sbq_scheduler
   end
 
   assign pick_valid = pick_done && pick_found &&
-                      |(pick_onehot & ready_mask & ~expired_q & ~hopeless_q);
+                      |(pick_onehot & ready_mask & ~expired_q & ~hopeless_q & ~undecoded_hold);
   assign pick_issue = pick_valid && !pick_no_engine && !pick_hold;
   assign preempt = pick_valid && pick_no_engine && !pick_hold;
   assign pick_port = pick_done && pick_found;
@@ -680,19 +783,22 @@ module sbq_scheduler
   logic         [NumEngines-1:0][1:0] issue_rank_q;
   logic                               issue_art_lo_q;
   logic                               issue_art_hi_q;
-  logic         [     NeedW-1:0]      issue_need_q;
+  logic                               issue_alone_q;
   logic         [   BudgetW-1:0]      issue_budget_q;
+  logic         [    CycleW-1:0]      issue_room_q;
   logic         [    CycleW-1:0]      slack_q;
   logic         [      CycleW:0]      margin_q;
   logic         [   BudgetW-1:0]      limit_q;
   dispatch_t                          dispatch_q;
   logic         [     SlotW-1:0]      issue_first_slot_q;
   logic         [    CycleW-1:0]      issue_deadline_q;
+  win_info_t                          issue_info_q;
   logic                               issue_ok;
   logic                               issue_cancel;
   logic         [NumEngines-1:0]      avail_now;
   basis_e                             issue_basis;
   logic         [    CycleW-1:0]      slack_next;
+  logic         [   BudgetW-1:0]      budget_now;
   logic         [   BudgetW-1:0]      limit_next;
   logic         [      CycleW:0]      margin_next;
 
@@ -701,20 +807,23 @@ module sbq_scheduler
   assign issue_ok     = issue_state_q == IssFire && !margin_q[CycleW] &&
                         (issue_copies_q & ~avail_now) == '0;
   assign issue_cancel = issue_state_q == IssFire && !issue_ok;
-  assign fire = issue_ok && rd_free[issue_basis];
+  assign fire = issue_ok && rd_free[issue_basis] && !undecoded_q;
   assign issue_end = fire || issue_cancel;
 
   // The limit and the margin over the need follow the cycle while the round
   // buffer port is busy, so the checks hold in the cycle of the dispatch.
+  // The margin starts from the latest dispatch cycle, which already holds
+  // the need, and the budget comes with the record in the capture cycle.
   always_comb begin
     slack_next = slack_q - 1'b1;
-    if ($signed(slack_q) <= $signed({{(CycleW - BudgetW) {1'b0}}, issue_budget_q})) begin
+    budget_now = (issue_state_q == IssCapture) ? record.budget : issue_budget_q;
+    if ($signed(slack_q) <= $signed({{(CycleW - BudgetW) {1'b0}}, budget_now})) begin
       limit_next = slack_q[BudgetW-1:0] - 1'b1;
     end else begin
-      limit_next = issue_budget_q;
+      limit_next = budget_now;
     end
     if (issue_state_q == IssCapture) begin
-      margin_next = {slack_q[CycleW-1], slack_q} + ~{{(CycleW + 1 - NeedW) {1'b0}}, issue_need_q};
+      margin_next = {issue_room_q[CycleW-1], issue_room_q} - 1'b1;
     end else begin
       margin_next = margin_q - 1'b1;
     end
@@ -732,62 +841,66 @@ module sbq_scheduler
     end
   end
 
-  // waiver: the issue stage copies only some fields of the entry
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_t              pick_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [LayerW-1:0] pick_base;
-  logic  [ TimeW-1:0] pick_slack;
+  // The pick reads the record as it reports the window, so the record and
+  // the masks arrive together in the capture cycle.
+  logic [LayerW-1:0] issue_base;
+  logic [ TimeW-1:0] pick_slack;
+  logic [ TimeW-1:0] pick_room;
 
-  assign pick_entry = entry_q[pick_win];
-  assign pick_base  = pick_entry.a_first ? '0 : LayerW'(pick_entry.xcfg.u);
-  assign pick_slack = pick_entry.deadline + ~cycle_i[TimeW-1:0];
+  assign issue_base = record.a_first ? '0 : LayerW'(record.u);
+  assign pick_slack = entry_q[pick_win].deadline + ~cycle_i[TimeW-1:0];
+  assign pick_room  = latest_q[pick_win] + ~cycle_i[TimeW-1:0];
 
   always_ff @(posedge clk_i) begin
     if (pick_issue) begin
-      issue_win_q           <= pick_win;
-      issue_copies_q        <= pick_copies;
-      issue_primary_q       <= pick_primary;
-      issue_rank_q          <= pick_rank;
-      issue_art_lo_q        <= pick_entry.kind != WinA && !pick_entry.alone;
-      issue_art_hi_q        <= pick_entry.kind == WinB;
-      issue_need_q          <= need_q[pick_win];
-      issue_budget_q        <= pick_entry.xcfg.budget;
-      slack_q               <= {{(CycleW - TimeW) {pick_slack[TimeW-1]}}, pick_slack};
-      issue_first_slot_q    <= pick_entry.first_slot;
-      issue_deadline_q      <= widen(pick_entry.deadline, cycle_i);
+      issue_win_q      <= pick_win;
+      issue_copies_q   <= pick_copies;
+      issue_primary_q  <= pick_primary;
+      issue_rank_q     <= pick_rank;
+      issue_art_lo_q   <= entry_q[pick_win].kind != WinA && !entry_q[pick_win].alone;
+      issue_art_hi_q   <= entry_q[pick_win].kind == WinB;
+      issue_alone_q    <= entry_q[pick_win].alone;
+      slack_q          <= {{(CycleW - TimeW) {pick_slack[TimeW-1]}}, pick_slack};
+      issue_room_q     <= {{(CycleW - TimeW) {pick_room[TimeW-1]}}, pick_room};
+      issue_deadline_q <= widen(entry_q[pick_win].deadline, cycle_i);
 
-      dispatch_q            <= '0;
-      dispatch_q.win        <= pick_win;
-      dispatch_q.basis      <= pick_entry.basis;
-      dispatch_q.kind       <= pick_entry.kind;
-      dispatch_q.d          <= pick_entry.xcfg.d;
-      dispatch_q.w_space    <= pick_entry.xcfg.w_space;
-      dispatch_q.w_time     <= pick_entry.xcfg.w_time;
-      dispatch_q.layers     <= pick_entry.layers;
-      dispatch_q.lower_open <= pick_entry.lower_open;
-      dispatch_q.upper_open <= pick_entry.upper_open;
-      if (pick_entry.kind == WinA) begin
-        dispatch_q.space_lo       <= pick_base;
-        dispatch_q.space_hi       <= pick_base + LayerW'(pick_entry.xcfg.c) - 1'b1;
-        dispatch_q.time_lo        <= pick_base;
-        dispatch_q.time_hi        <= pick_base + LayerW'(pick_entry.xcfg.c);
-        dispatch_q.cross_lo_en    <= !pick_entry.a_first;
-        dispatch_q.cross_lo_layer <= pick_base;
-        dispatch_q.cross_hi_en    <= 1'b1;
-        dispatch_q.cross_hi_layer <= pick_base + LayerW'(pick_entry.xcfg.c);
-      end else begin
-        dispatch_q.space_lo <= '0;
-        dispatch_q.space_hi <= pick_entry.layers - 1'b1;
-        dispatch_q.time_lo  <= pick_entry.alone ? '0 : LayerW'(1);
-        dispatch_q.time_hi  <= pick_entry.upper_open ? pick_entry.layers : pick_entry.layers - 1'b1;
-      end
+      dispatch_q       <= '0;
+      dispatch_q.win   <= pick_win;
+      dispatch_q.basis <= entry_q[pick_win].basis;
+      dispatch_q.kind  <= entry_q[pick_win].kind;
     end else if (issue_state_q != IssIdle) begin
       slack_q <= slack_next;
       limit_q <= limit_next;
       if (issue_state_q == IssCapture) begin
+        issue_budget_q <= record.budget;
+        issue_first_slot_q <= record.first_slot;
+        issue_info_q <= launch_info(
+            issue_win_q, entry_q[issue_win_q], record, carry_q[issue_win_q], issue_deadline_q
+        );
+
         dispatch_q.art_lo <= issue_art_lo_q ? art_lo_i : '0;
         dispatch_q.art_hi <= issue_art_hi_q ? art_hi_i : '0;
+        dispatch_q.d <= DistW'(record.d);
+        dispatch_q.w_space <= record.w_space;
+        dispatch_q.w_time <= record.w_time;
+        dispatch_q.layers <= record.layers;
+        dispatch_q.lower_open <= record.lower_open;
+        dispatch_q.upper_open <= record.upper_open;
+        if (dispatch_q.kind == WinA) begin
+          dispatch_q.space_lo       <= issue_base;
+          dispatch_q.space_hi       <= issue_base + LayerW'(record.c) - 1'b1;
+          dispatch_q.time_lo        <= issue_base;
+          dispatch_q.time_hi        <= issue_base + LayerW'(record.c);
+          dispatch_q.cross_lo_en    <= !record.a_first;
+          dispatch_q.cross_lo_layer <= issue_base;
+          dispatch_q.cross_hi_en    <= 1'b1;
+          dispatch_q.cross_hi_layer <= issue_base + LayerW'(record.c);
+        end else begin
+          dispatch_q.space_lo <= '0;
+          dispatch_q.space_hi <= record.layers - 1'b1;
+          dispatch_q.time_lo  <= issue_alone_q ? '0 : LayerW'(1);
+          dispatch_q.time_hi  <= record.upper_open ? record.layers : record.layers - 1'b1;
+        end
       end
     end
   end
@@ -819,26 +932,34 @@ module sbq_scheduler
 
   // The launch leaves a cycle after the dispatch, with the copies it was
   // dispatched to. No copy finishes in that cycle, and a copy withdrawn in it
-  // belongs to an engine already retired, which the checker leaves out.
+  // belongs to an engine already retired, which the checker leaves out. A
+  // not-decoded launch takes the cycle after its record read, in which no
+  // dispatch fires.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       launch_valid_o <= 1'b0;
       not_decoded_o  <= 1'b0;
     end else begin
-      launch_valid_o <= fire || undecoded_launch;
-      not_decoded_o  <= undecoded_launch;
+      launch_valid_o <= fire || undecoded_q;
+      not_decoded_o  <= undecoded_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      launch_o <= launch_info(issue_win_q, entry_q[issue_win_q], carry_q[issue_win_q], cycle_i);
-      launch_o.limit <= limit_q;
-      launch_o.copies <= issue_copies_q;
+      launch_o         <= issue_info_q;
+      launch_o.limit   <= limit_q;
+      launch_o.copies  <= issue_copies_q;
       launch_o.primary <= issue_primary_q;
-    end else if (undecoded_launch) begin
-      launch_o <=
-          launch_info(undecoded_win, entry_q[undecoded_win], carry_q[undecoded_win], cycle_i);
+    end else if (undecoded_q) begin
+      launch_o <= launch_info(
+          undecoded_win_q,
+          entry_q[undecoded_win_q],
+          record,
+          carry_q[undecoded_win_q],
+          widen(
+              entry_q[undecoded_win_q].deadline, cycle_i)
+      );
     end
   end
 
@@ -924,7 +1045,7 @@ module sbq_scheduler
           end
           EntReady: begin
             if (pick_issue && pick_onehot[w]) state_q[w] <= EntPicked;
-            else if (undecoded_launch && undecoded_win == WinW'(w)) state_q[w] <= EntLaunched;
+            else if (undecoded_q && undecoded_win_q == WinW'(w)) state_q[w] <= EntLaunched;
           end
           EntPicked: begin
             if (fire) state_q[w] <= EntLaunched;
@@ -977,54 +1098,21 @@ module sbq_scheduler
     end
   end
 
-  // New entry contents. A field that the records of one event share is
-  // taken from one record, so that each table bit has one write source per
-  // window kind. The epoch fields are written with the epoch of a pending B
-  // window and with every A or F record, and a new B window takes them too,
-  // although it reads them only once its own epoch has been written.
-  slot_t [Entries-1:0] entry_new;
+  // New table fields. A field that the records of one event share is taken
+  // from one record, so that each table bit has one write source per window
+  // kind. The epoch fields are written with the epoch of a pending B window
+  // and with every A or F record, and a new B window takes them too, although
+  // it reads them only once its own epoch has been written.
+  table_t [Entries-1:0] entry_new;
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
-      logic z;
-      z = write_z[w];
-      entry_new[w] = '0;
-      entry_new[w].basis = basis_e'(z);
-      entry_new[w].kind = write_a[w] ? WinA : (write_b[w] ? WinB : WinF);
-      entry_new[w].alone = write_f[w] && rec_f[0].alone;
-      entry_new[w].a_first = write_a[w] && rec_a[0].a_first;
-      entry_new[w].lower_open   = write_a[w] ? rec_a[z].lower_open : write_f[w] && rec_f[z].lower_open;
-      entry_new[w].upper_open   = write_a[w] ? rec_a[0].upper_open : write_f[w] && rec_f[z].upper_open;
-      entry_new[w].xcfg = rec_a[0].xcfg;
-      entry_new[w].aborted = write_f[w] && rec_f[0].aborted;
-      entry_new[w].lo_target_en = write_a[w] && rec_a[0].lo_target_en;
-      entry_new[w].lo_target = write_a[w] ? rec_a[z].lo_target : '0;
-      entry_new[w].hi_target_en = write_a[w] && rec_a[0].hi_target_en;
-      entry_new[w].hi_target = write_a[w] ? rec_a[z].hi_target : '0;
-      if (write_a[w]) begin
-        entry_new[w].layers      = rec_a[0].layers;
-        entry_new[w].first_slot  = rec_a[0].first_slot;
-        entry_new[w].first_round = rec_a[0].first_round;
-        entry_new[w].last_round  = rec_a[0].last_round;
-        entry_new[w].defects     = rec_a[z].defects;
-      end else if (write_b[w]) begin
-        entry_new[w].layers      = rec_b[0].layers;
-        entry_new[w].first_slot  = rec_b[0].first_slot;
-        entry_new[w].first_round = rec_b[0].first_round;
-        entry_new[w].last_round  = rec_b[0].last_round;
-        entry_new[w].defects     = rec_b[z].defects;
-      end else begin
-        entry_new[w].layers      = rec_f[z].layers;
-        entry_new[w].first_slot  = rec_f[0].first_slot;
-        entry_new[w].first_round = rec_f[0].first_round;
-        entry_new[w].last_round  = rec_f[z].last_round;
-        entry_new[w].defects     = rec_f[z].defects;
-      end
-
-      // epoch fields
+      entry_new[w]              = '0;
+      entry_new[w].basis        = basis_e'(write_z[w]);
+      entry_new[w].kind         = write_a[w] ? WinA : (write_b[w] ? WinB : WinF);
+      entry_new[w].alone        = write_f[w] && rec_f[0].alone;
       entry_new[w].has_epoch    = !write_b[w];
       entry_new[w].rel          = pending_rel;
-      entry_new[w].section      = {write_a[w], z};
       entry_new[w].deadline     = TimeW'(write_a[w] ? rec_a[0].deadline : pending_deadline);
       entry_new[w].first_engine = write_a[w] ? rec_a[0].first_engine : pending_first_engine;
     end
@@ -1037,12 +1125,66 @@ module sbq_scheduler
       end else if (write_epoch[w]) begin
         entry_q[w].has_epoch    <= entry_new[w].has_epoch;
         entry_q[w].rel          <= entry_new[w].rel;
-        entry_q[w].section      <= entry_new[w].section;
         entry_q[w].deadline     <= entry_new[w].deadline;
         entry_q[w].first_engine <= entry_new[w].first_engine;
       end
     end
   end
+
+  // ===========================================================================
+  // Record RAMs
+  // ===========================================================================
+
+  // Each basis has its own RAM, so the A and F records of a close or an end
+  // are written at once. The B record of a close follows a cycle later.
+  logic    [1:0]           record_write;
+  logic    [1:0][WinW-1:0] record_write_win;
+  record_t [1:0]           record_new;
+  logic    [1:0]           record_defer;
+  record_t [1:0]           record_defer_new;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      record_write[b]     = a_close || is_end;
+      record_write_win[b] = a_close ? new_a_win[b] : f_win[b];
+      record_new[b]       = to_record(a_close ? rec_a[b] : rec_f[b]);
+      record_defer[b]     = a_close;
+      record_defer_new[b] = to_record(rec_b[b]);
+    end
+  end
+
+  assign record_idle = !pick_port && !read_stage_q.valid && !undecoded_launch;
+  assign record_read = !record_idle || window_release;
+
+  always_comb begin
+    if (pick_port) begin
+      record_win = pick_port_win;
+    end else if (read_stage_q.valid) begin
+      record_win = read_stage_q.win;
+    end else if (undecoded_launch) begin
+      record_win = undecoded_win;
+    end else begin
+      record_win = release_win;
+    end
+  end
+
+  sbq_sched_records #(
+      .Cfg     (Cfg),
+      .record_t(record_t)
+  ) u_records (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_valid_i(record_write),
+      .write_win_i  (record_write_win),
+      .write_i      (record_new),
+      .defer_valid_i(record_defer),
+      .defer_win_i  (new_b_win),
+      .defer_i      (record_defer_new),
+      .read_valid_i (record_read),
+      .read_win_i   (record_win),
+      .read_basis_i (entry_q[record_win].basis),
+      .read_o       (record)
+  );
 
   // ===========================================================================
   // Free entries toward ingest
@@ -1177,17 +1319,25 @@ module sbq_scheduler
   a_f_after_lower :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) order_f_launch);
 
+  // Table times in full. Only entries with an epoch are checked, because a B
+  // window takes its deadline with its epoch.
+  logic [CycleW-1:0] deadline_full_q[Entries];
+  logic [CycleW-1:0] latest_full_q  [Entries];
+  logic [CycleW-1:0] need_full;
+
+  assign need_full = deadline_full_q[issue_win_q] - latest_full_q[issue_win_q];
+
   // dispatch inside the deadline with the specified limit
   a_dispatch_limit :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) fire |-> $signed(
       issue_deadline_q - cycle_i
   ) >= $signed(
-      {15'b0, issue_need_q}
+      need_full
   ) && CycleW'(limit_q) == ((issue_deadline_q - cycle_i < CycleW'(issue_budget_q)) ?
                             issue_deadline_q - cycle_i : CycleW'(issue_budget_q)) &&
-      NeedW'(limit_q) >= issue_need_q && issue_deadline_q == widen(
+      CycleW'(limit_q) >= need_full && issue_deadline_q == widen(
       entry_q[issue_win_q].deadline, cycle_i
-  ));
+  ) && issue_deadline_q == deadline_full_q[issue_win_q]);
 
   a_dispatch_copies :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
@@ -1229,11 +1379,6 @@ module sbq_scheduler
       rec_f[0].deadline == pending_deadline && rec_f[1].deadline == pending_deadline &&
       rec_f[0].first_engine == pending_first_engine &&
       rec_f[1].first_engine == pending_first_engine);
-
-  // Table times against their full values. Only entries with an epoch are
-  // checked, because a B window takes its deadline with its epoch.
-  logic [CycleW-1:0] deadline_full_q[Entries];
-  logic [CycleW-1:0] latest_full_q  [Entries];
 
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < Entries; w++) begin

@@ -695,7 +695,7 @@ class Bench:
             if not hopeless and room >= need + 24:
                 if os.environ.get("SBQ_DEBUG"):
                     u = self.dut.u_scheduler
-                    self.dut._log.info(f"rtl need {int(u.need_q[win].value)} latest {int(u.latest_q[win].value):#x} deadline {deadline:#x} now {self.now:#x} defects {w.defects}")
+                    self.dut._log.info(f"rtl latest {int(u.latest_q[win].value):#x} deadline {deadline:#x} now {self.now:#x} defects {w.defects}")
                 self.error(f"{w.name()} not decoded with room {room} need {need}")
         else:
             limit = int(dut.ln_limit_o.value)
@@ -1509,8 +1509,10 @@ async def test_random(dut):
 
 SOURCES = [
     sbq_runner.RTL / "sbq_pkg.sv",
+    sbq_runner.RTL / "sbq_ram_1r1w.sv",
     sbq_runner.RTL / "sbq_sched_edf.sv",
     sbq_runner.RTL / "sbq_sched_pick.sv",
+    sbq_runner.RTL / "sbq_sched_records.sv",
     sbq_runner.RTL / "sbq_sched_engines.sv",
     sbq_runner.RTL / "sbq_sched_windows.sv",
     sbq_runner.RTL / "sbq_scheduler.sv",
