@@ -43,6 +43,7 @@ module sbq_sched_windows
     output logic       [ Cfg.REL_W-1:0]           pending_rel_o,
     output logic       [    CycleW-1:0]           pending_deadline_o,
     output logic       [      EngW-1:0]           pending_first_eng_o,
+    output entry_t     [           1:0]           rec_p_o,
     // F windows at a closing packet or an abort
     output logic                                  end_o,
     output entry_t     [           1:0]           rec_f_o,
@@ -237,6 +238,7 @@ module sbq_sched_windows
   entry_t [       1:0] rec_a;
   entry_t [       1:0] rec_b;
   entry_t [       1:0] rec_f;
+  entry_t [       1:0] rec_p;
 
   assign engine_next1 = next_engine(rotation_q, eligible_q);
   assign engine_next2 = next_engine(engine_next1, eligible_q);
@@ -299,6 +301,17 @@ module sbq_sched_windows
       rec_f[b].deadline     = deadline_b;
       rec_f[b].aborted      = !is_closing;
       rec_f[b].first_engine = engine_next1;
+
+      // B_k again in the cycle after its close, from the state it left
+      rec_p[b]              = '0;
+      rec_p[b].basis        = basis_e'(b);
+      rec_p[b].kind         = WinB;
+      rec_p[b].layers       = layers_old_q;
+      rec_p[b].first_slot   = slot_old_q;
+      rec_p[b].first_round  = round_old_q;
+      rec_p[b].last_round   = last_round_q;
+      rec_p[b].xcfg         = xcfg_q;
+      rec_p[b].defects      = defects_old_q[b];
     end
   end
 
@@ -485,6 +498,7 @@ module sbq_sched_windows
   assign rec_a_o             = rec_a;
   assign rec_b_o             = rec_b;
   assign rec_f_o             = rec_f;
+  assign rec_p_o             = rec_p;
   assign pending_rel_o       = rel_free_id_i;
   assign pending_deadline_o  = deadline_b;
   assign pending_first_eng_o = engine_next1;

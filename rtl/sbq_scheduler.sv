@@ -162,7 +162,18 @@ module sbq_scheduler
   } table_t;
 
   // The rest of a window is read one entry at a time and sits in the record
-  // RAMs, with distances sized for the build.
+  // RAMs, with distances sized for the build. The section part goes to the
+  // checker with the launch.
+  typedef struct packed {
+    logic [RoundW-1:0] first_round;
+    logic [RoundW-1:0] last_round;
+    logic [SizeW-1:0]  d;
+    logic              lo_target_en;
+    logic [WinW-1:0]   lo_target;
+    logic              hi_target_en;
+    logic [WinW-1:0]   hi_target;
+  } section_t;
+
   typedef struct packed {
     logic               a_first;
     logic               lower_open;
@@ -170,19 +181,13 @@ module sbq_scheduler
     logic               aborted;
     logic [LayerW-1:0]  layers;
     logic [SlotW-1:0]   first_slot;
-    logic [RoundW-1:0]  first_round;
-    logic [RoundW-1:0]  last_round;
-    logic [SizeW-1:0]   d;
+    section_t           section;
     logic [SizeW-1:0]   c;
     logic [SizeW-1:0]   u;
     logic [WeightW-1:0] w_space;
     logic [WeightW-1:0] w_time;
     logic [BudgetW-1:0] budget;
     logic [DefectW-1:0] defects;
-    logic               lo_target_en;
-    logic [WinW-1:0]    lo_target;
-    logic               hi_target_en;
-    logic [WinW-1:0]    hi_target;
   } record_t;
 
   entry_state_e               state_q      [Entries];
@@ -224,7 +229,7 @@ module sbq_scheduler
 
   // waiver: the launch carries only some fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic win_info_t launch_info(logic [WinW-1:0] win, table_t entry, record_t record,
+  function automatic win_info_t launch_info(logic [WinW-1:0] win, table_t entry, section_t section,
                                             win_flags_t carry, logic [CycleW-1:0] deadline);
     /* verilator lint_on UNUSEDSIGNAL */
     launch_info              = '0;
@@ -233,15 +238,15 @@ module sbq_scheduler
     launch_info.kind         = entry.kind;
     launch_info.rel          = entry.rel;
     launch_info.section      = {entry.kind == WinA, entry.basis == BasisZ};
-    launch_info.first_round  = record.first_round;
-    launch_info.last_round   = record.last_round;
-    launch_info.d            = DistW'(record.d);
+    launch_info.first_round  = section.first_round;
+    launch_info.last_round   = section.last_round;
+    launch_info.d            = DistW'(section.d);
     launch_info.deadline     = deadline;
     launch_info.carry        = carry;
-    launch_info.lo_target_en = record.lo_target_en;
-    launch_info.lo_target    = record.lo_target;
-    launch_info.hi_target_en = record.hi_target_en;
-    launch_info.hi_target    = record.hi_target;
+    launch_info.lo_target_en = section.lo_target_en;
+    launch_info.lo_target    = section.lo_target;
+    launch_info.hi_target_en = section.hi_target_en;
+    launch_info.hi_target    = section.hi_target;
   endfunction
 
   // record of a window as the RAMs hold it
@@ -249,26 +254,26 @@ module sbq_scheduler
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic record_t to_record(entry_t entry);
     /* verilator lint_on UNUSEDSIGNAL */
-    to_record              = '0;
-    to_record.a_first      = entry.a_first;
-    to_record.lower_open   = entry.lower_open;
-    to_record.upper_open   = entry.upper_open;
-    to_record.aborted      = entry.aborted;
-    to_record.layers       = entry.layers;
-    to_record.first_slot   = entry.first_slot;
-    to_record.first_round  = entry.first_round;
-    to_record.last_round   = entry.last_round;
-    to_record.d            = SizeW'(entry.xcfg.d);
-    to_record.c            = SizeW'(entry.xcfg.c);
-    to_record.u            = SizeW'(entry.xcfg.u);
-    to_record.w_space      = entry.xcfg.w_space;
-    to_record.w_time       = entry.xcfg.w_time;
-    to_record.budget       = entry.xcfg.budget;
-    to_record.defects      = entry.defects;
-    to_record.lo_target_en = entry.lo_target_en;
-    to_record.lo_target    = entry.lo_target;
-    to_record.hi_target_en = entry.hi_target_en;
-    to_record.hi_target    = entry.hi_target;
+    to_record                      = '0;
+    to_record.a_first              = entry.a_first;
+    to_record.lower_open           = entry.lower_open;
+    to_record.upper_open           = entry.upper_open;
+    to_record.aborted              = entry.aborted;
+    to_record.layers               = entry.layers;
+    to_record.first_slot           = entry.first_slot;
+    to_record.section.first_round  = entry.first_round;
+    to_record.section.last_round   = entry.last_round;
+    to_record.section.d            = SizeW'(entry.xcfg.d);
+    to_record.section.lo_target_en = entry.lo_target_en;
+    to_record.section.lo_target    = entry.lo_target;
+    to_record.section.hi_target_en = entry.hi_target_en;
+    to_record.section.hi_target    = entry.hi_target;
+    to_record.c                    = SizeW'(entry.xcfg.c);
+    to_record.u                    = SizeW'(entry.xcfg.u);
+    to_record.w_space              = entry.xcfg.w_space;
+    to_record.w_time               = entry.xcfg.w_time;
+    to_record.budget               = entry.xcfg.budget;
+    to_record.defects              = entry.defects;
   endfunction
 
   // ===========================================================================
@@ -332,6 +337,7 @@ module sbq_scheduler
   entry_t    [       1:0]           rec_a;
   entry_t    [       1:0]           rec_b;
   entry_t    [       1:0]           rec_f;
+  entry_t    [       1:0]           rec_p;
   logic      [  RelW-1:0]           pending_rel;
   logic      [CycleW-1:0]           pending_deadline;
   logic      [  EngW-1:0]           pending_first_engine;
@@ -369,6 +375,7 @@ module sbq_scheduler
       .pending_first_eng_o(pending_first_engine),
       .end_o              (is_end),
       .rec_f_o            (rec_f),
+      .rec_p_o            (rec_p),
       .phantom_valid_o    (phantom_valid),
       .phantom_o          (phantom),
       .phantom_take_i     (phantom_take)
@@ -380,7 +387,6 @@ module sbq_scheduler
 
   // One read per cycle, data in the next. The pick comes first, then the
   // qualify read stage, a not-decoded launch and a range release.
-  logic               record_read;
   logic    [WinW-1:0] record_win;
   logic               record_idle;
   record_t            record;
@@ -603,19 +609,23 @@ module sbq_scheduler
   // Expiry and not-decoded release
   // ===========================================================================
 
-  logic [  TimeW-1:0]            cycle_ahead_q;
-  logic [  TimeW-1:0]            cycle_wait_q;
-  logic [Entries-1:0][TimeW-1:0] room;
-  logic [Entries-1:0][TimeW-1:0] wait_room;
-  logic [Entries-1:0]            patient;
+  // A window runs out of room once the look-ahead cycle passes its latest
+  // dispatch cycle, and of patience once the wait cycle does. Both happen
+  // once, as the cycle counter steps by one, so each is a flag set by an
+  // equal compare. The flags start with one subtraction at the done stage,
+  // against the look-ahead and wait cycles of the next cycle.
+  logic [  TimeW-1:0] cycle_ahead_q;
+  logic [  TimeW-1:0] cycle_wait_q;
+  logic [Entries-1:0] late_q;
+  logic [Entries-1:0] waited_q;
+  logic [  TimeW-1:0] late_start;
+  logic [  TimeW-1:0] waited_start;
+  logic [Entries-1:0] patient;
 
-  always_comb begin
-    for (int w = 0; w < Entries; w++) begin
-      room[w]      = latest_q[w] - cycle_ahead_q;
-      wait_room[w] = latest_q[w] - cycle_wait_q;
-      patient[w]   = !wait_room[w][TimeW-1];
-    end
-  end
+  assign late_start   = latest_new + ~cycle_ahead_q;
+  assign waited_start = latest_new + ~cycle_wait_q;
+  assign patient      = ~waited_q;
+
   logic            undecoded_launch;
   logic [WinW-1:0] undecoded_win;
   logic            fire;
@@ -625,11 +635,20 @@ module sbq_scheduler
       cycle_ahead_q <= '0;
       cycle_wait_q  <= '0;
       expired_q     <= '0;
+      late_q        <= '0;
+      waited_q      <= '0;
     end else begin
       cycle_ahead_q <= cycle_i[TimeW-1:0] + TimeW'(Lookahead);
       cycle_wait_q  <= cycle_i[TimeW-1:0] + TimeW'(WaitMargin + 1);
       for (int w = 0; w < Entries; w++) begin
-        expired_q[w] <= ready_mask[w] && (hopeless_q[w] || room[w][TimeW-1]);
+        expired_q[w] <= ready_mask[w] && (hopeless_q[w] || late_q[w]);
+        if (done_stage_q.valid && done_stage_q.win == WinW'(w)) begin
+          late_q[w]   <= late_start[TimeW-1];
+          waited_q[w] <= waited_start[TimeW-1];
+        end else begin
+          late_q[w]   <= late_q[w] || latest_q[w] == cycle_ahead_q;
+          waited_q[w] <= waited_q[w] || latest_q[w] == cycle_wait_q;
+        end
       end
     end
   end
@@ -792,7 +811,7 @@ module sbq_scheduler
   dispatch_t                          dispatch_q;
   logic         [     SlotW-1:0]      issue_first_slot_q;
   logic         [    CycleW-1:0]      issue_deadline_q;
-  win_info_t                          issue_info_q;
+  section_t                           issue_section_q;
   logic                               issue_ok;
   logic                               issue_cancel;
   logic         [NumEngines-1:0]      avail_now;
@@ -874,13 +893,11 @@ module sbq_scheduler
       if (issue_state_q == IssCapture) begin
         issue_budget_q <= record.budget;
         issue_first_slot_q <= record.first_slot;
-        issue_info_q <= launch_info(
-            issue_win_q, entry_q[issue_win_q], record, carry_q[issue_win_q], issue_deadline_q
-        );
+        issue_section_q <= record.section;
 
         dispatch_q.art_lo <= issue_art_lo_q ? art_lo_i : '0;
         dispatch_q.art_hi <= issue_art_hi_q ? art_hi_i : '0;
-        dispatch_q.d <= DistW'(record.d);
+        dispatch_q.d <= DistW'(record.section.d);
         dispatch_q.w_space <= record.w_space;
         dispatch_q.w_time <= record.w_time;
         dispatch_q.layers <= record.layers;
@@ -947,15 +964,17 @@ module sbq_scheduler
 
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      launch_o         <= issue_info_q;
-      launch_o.limit   <= limit_q;
-      launch_o.copies  <= issue_copies_q;
+      launch_o <= launch_info(
+          issue_win_q, entry_q[issue_win_q], issue_section_q, carry_q[issue_win_q], issue_deadline_q
+      );
+      launch_o.limit <= limit_q;
+      launch_o.copies <= issue_copies_q;
       launch_o.primary <= issue_primary_q;
     end else if (undecoded_q) begin
       launch_o <= launch_info(
           undecoded_win_q,
           entry_q[undecoded_win_q],
-          record,
+          record.section,
           carry_q[undecoded_win_q],
           widen(
               entry_q[undecoded_win_q].deadline, cycle_i)
@@ -1136,25 +1155,35 @@ module sbq_scheduler
   // ===========================================================================
 
   // Each basis has its own RAM, so the A and F records of a close or an end
-  // are written at once. The B record of a close follows a cycle later.
+  // are written at once. The B record of a close follows a cycle later, from
+  // the state that the close left in the window unit.
+  logic                    record_late_q;
   logic    [1:0]           record_write;
   logic    [1:0][WinW-1:0] record_write_win;
   record_t [1:0]           record_new;
-  logic    [1:0]           record_defer;
-  record_t [1:0]           record_defer_new;
+  logic    [1:0]           record_late;
+  record_t [1:0]           record_late_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_late_q <= 1'b0;
+    end else begin
+      record_late_q <= a_close;
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       record_write[b]     = a_close || is_end;
       record_write_win[b] = a_close ? new_a_win[b] : f_win[b];
       record_new[b]       = to_record(a_close ? rec_a[b] : rec_f[b]);
-      record_defer[b]     = a_close;
-      record_defer_new[b] = to_record(rec_b[b]);
+      record_late[b]      = record_late_q;
+      record_late_new[b]  = to_record(rec_p[b]);
     end
   end
 
   assign record_idle = !pick_port && !read_stage_q.valid && !undecoded_launch;
-  assign record_read = !record_idle || window_release;
+
 
   always_comb begin
     if (pick_port) begin
@@ -1177,10 +1206,9 @@ module sbq_scheduler
       .write_valid_i(record_write),
       .write_win_i  (record_write_win),
       .write_i      (record_new),
-      .defer_valid_i(record_defer),
-      .defer_win_i  (new_b_win),
-      .defer_i      (record_defer_new),
-      .read_valid_i (record_read),
+      .late_valid_i (record_late),
+      .late_win_i   (pending_win),
+      .late_i       (record_late_new),
       .read_win_i   (record_win),
       .read_basis_i (entry_q[record_win].basis),
       .read_o       (record)
@@ -1343,6 +1371,25 @@ module sbq_scheduler
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     fire |-> issue_copies_q != '0 && issue_copies_q[issue_primary_q]);
 
+  // Expiry flags against the subtraction they stand for. The flags of a
+  // ready window are checked, because they start at its done stage.
+  logic [Entries-1:0][TimeW-1:0] room;
+  logic [Entries-1:0][TimeW-1:0] wait_room;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      room[w]      = latest_q[w] - cycle_ahead_q;
+      wait_room[w] = latest_q[w] - cycle_wait_q;
+    end
+  end
+
+  for (genvar w = 0; w < Entries; w++) begin : gen_expiry_assert
+    a_late_flag :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+      state_q[w] == EntReady |-> late_q[w] == room[w][TimeW-1] &&
+        waited_q[w] == wait_room[w][TimeW-1]);
+  end
+
   // a window waiting for scrubbing engines is still far from its expiry
   a_hold_in_time :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
@@ -1403,6 +1450,31 @@ module sbq_scheduler
     assert property (@(posedge clk_i) disable iff (!sbq_checking) state_q[w] == EntReady |-> widen(
         latest_q[w], cycle_i
     ) == latest_full_q[w]);
+  end
+
+  // Record RAMs: the late B record is the one built at its close, and no
+  // record is read in the cycle it is written.
+  record_t [1:0] record_b_q;
+  logic          record_used;
+
+  assign record_used = pick_port || read_stage_q.valid || undecoded_launch || window_release;
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < 2; b++) begin
+      record_b_q[b] <= to_record(rec_b[b]);
+    end
+  end
+
+  a_late_record :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    record_late_q && !is_end |-> record_late_new == record_b_q);
+
+  for (genvar b = 0; b < 2; b++) begin : gen_record_assert
+    a_record_unread :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+      record_used && entry_q[record_win].basis == basis_e'(b) |->
+        !(record_write[b] && record_win == record_write_win[b]) &&
+        !(record_late[b] && record_win == pending_win[b]));
   end
 
   a_rd_req_taken :
