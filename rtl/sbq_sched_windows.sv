@@ -11,7 +11,7 @@ module sbq_sched_windows
     parameter  type         round_evt_t = logic,
     parameter  type         epoch_t     = logic,
     parameter  type         rb_range_t  = logic,
-    parameter  type         entry_t     = logic,
+    parameter  type         record_t    = logic,
     localparam int unsigned NumEngines  = Cfg.NUM_ENGINES,
     localparam int unsigned Entries     = Cfg.WIN_ENTRIES,
     localparam int unsigned WinW        = Cfg.WIN_W,
@@ -35,18 +35,21 @@ module sbq_sched_windows
     output logic                                  create_o,
     output logic       [           1:0][WinW-1:0] new_a_win_o,
     output logic       [           1:0][WinW-1:0] new_b_win_o,
-    output entry_t     [           1:0]           rec_a_o,
-    output entry_t     [           1:0]           rec_b_o,
+    output logic       [    CycleW-1:0]           deadline_a_o,
+    output logic       [      EngW-1:0]           first_engine_a_o,
     // pending B windows
     output logic                                  pending_o,
     output logic       [           1:0][WinW-1:0] pending_win_o,
     output logic       [ Cfg.REL_W-1:0]           pending_rel_o,
     output logic       [    CycleW-1:0]           pending_deadline_o,
     output logic       [      EngW-1:0]           pending_first_eng_o,
-    output entry_t     [           1:0]           rec_p_o,
     // F windows at a closing packet or an abort
     output logic                                  end_o,
-    output entry_t     [           1:0]           rec_f_o,
+    output logic                                  alone_o,
+    // records of the A or F windows of an event, and of the B windows in the
+    // cycle after their close
+    output record_t    [           1:0]           record_o,
+    output record_t    [           1:0]           record_late_o,
     // ranges of windows that will never exist
     output logic                                  phantom_valid_o,
     output rb_range_t                             phantom_o,
@@ -61,6 +64,7 @@ module sbq_sched_windows
   localparam int unsigned LayerW = Cfg.LAYER_W;
   localparam int unsigned DefectW = Cfg.DEFECT_W;
   localparam int unsigned PhaseW = $clog2(2 * Cfg.D_MAX);
+  localparam int unsigned SizeW = $clog2(Cfg.D_MAX + 1);
   localparam int unsigned NewWindows = 4;
   localparam int unsigned Phantoms = 6;
 
@@ -231,14 +235,14 @@ module sbq_sched_windows
   // Window records
   // ===========================================================================
 
-  logic   [  EngW-1:0] engine_next1;
-  logic   [  EngW-1:0] engine_next2;
-  logic   [CycleW-1:0] deadline_a;
-  logic   [CycleW-1:0] deadline_b;
-  entry_t [       1:0] rec_a;
-  entry_t [       1:0] rec_b;
-  entry_t [       1:0] rec_f;
-  entry_t [       1:0] rec_p;
+  logic    [  EngW-1:0] engine_next1;
+  logic    [  EngW-1:0] engine_next2;
+  logic    [CycleW-1:0] deadline_a;
+  logic    [CycleW-1:0] deadline_b;
+  logic                 alone;
+  record_t [       1:0] rec_a;
+  record_t [       1:0] rec_f;
+  record_t [       1:0] rec_p;
 
   assign engine_next1 = next_engine(rotation_q, eligible_q);
   assign engine_next2 = next_engine(engine_next1, eligible_q);
@@ -248,72 +252,60 @@ module sbq_sched_windows
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       // A_k
-      rec_a[b]              = '0;
-      rec_a[b].basis        = basis_e'(b);
-      rec_a[b].kind         = WinA;
-      rec_a[b].a_first      = !pending_q;
-      rec_a[b].lower_open   = pending_q || (basis_e'(b) != xcfg_q.init_basis);
-      rec_a[b].upper_open   = 1'b1;
-      rec_a[b].layers       = layers_old_eff;
-      rec_a[b].first_slot   = slot_old_q;
-      rec_a[b].first_round  = round_commit_first_q;
-      rec_a[b].last_round   = round_commit_last_q;
-      rec_a[b].xcfg         = xcfg_q;
-      rec_a[b].defects      = defects_old_eff[b];
-      rec_a[b].has_epoch    = 1'b1;
-      rec_a[b].rel          = rel_free_id_i;
-      rec_a[b].section      = 2'd2 + 2'(b);
-      rec_a[b].deadline     = deadline_a;
-      rec_a[b].lo_target_en = pending_q;
-      rec_a[b].lo_target    = pending_win_q[b];
-      rec_a[b].hi_target_en = 1'b1;
-      rec_a[b].hi_target    = new_b_win[b];
-      rec_a[b].first_engine = rotation_q;
-
-      // B_k, epoch still open
-      rec_b[b]              = '0;
-      rec_b[b].basis        = basis_e'(b);
-      rec_b[b].kind         = WinB;
-      rec_b[b].layers       = layers_new_eff;
-      rec_b[b].first_slot   = slot_new_eff;
-      rec_b[b].first_round  = round_new_eff;
-      rec_b[b].last_round   = evt_q.round;
-      rec_b[b].xcfg         = xcfg_q;
-      rec_b[b].defects      = defects_new_eff[b];
-      rec_b[b].first_engine = engine_next1;
+      rec_a[b]                      = '0;
+      rec_a[b].a_first              = !pending_q;
+      rec_a[b].lower_open           = pending_q || (basis_e'(b) != xcfg_q.init_basis);
+      rec_a[b].upper_open           = 1'b1;
+      rec_a[b].layers               = layers_old_eff;
+      rec_a[b].first_slot           = slot_old_q;
+      rec_a[b].section.first_round  = round_commit_first_q;
+      rec_a[b].section.last_round   = round_commit_last_q;
+      rec_a[b].section.d            = SizeW'(xcfg_q.d);
+      rec_a[b].section.lo_target_en = pending_q;
+      rec_a[b].section.lo_target    = pending_win_q[b];
+      rec_a[b].section.hi_target_en = 1'b1;
+      rec_a[b].section.hi_target    = new_b_win[b];
+      rec_a[b].c                    = SizeW'(xcfg_q.c);
+      rec_a[b].u                    = SizeW'(xcfg_q.u);
+      rec_a[b].w_space              = xcfg_q.w_space;
+      rec_a[b].w_time               = xcfg_q.w_time;
+      rec_a[b].budget               = xcfg_q.budget;
+      rec_a[b].defects              = defects_old_eff[b];
 
       // F, either taking over B_k or alone
-      rec_f[b]              = '0;
-      rec_f[b].basis        = basis_e'(b);
-      rec_f[b].kind         = WinF;
-      rec_f[b].alone        = !pending_q;
-      rec_f[b].lower_open   = !pending_q && (basis_e'(b) != xcfg_q.init_basis);
-      rec_f[b].upper_open   = !readout_layer[b];
-      rec_f[b].layers       = layers_old_q + LayerW'(readout_layer[b]);
-      rec_f[b].first_slot   = slot_old_q;
-      rec_f[b].first_round  = round_old_q;
-      rec_f[b].last_round   = readout_layer[b] ? evt_q.round : last_round_q;
-      rec_f[b].xcfg         = xcfg_q;
-      rec_f[b].defects      = defects_old_q[b] + (readout_layer[b] ? count[b] : '0);
-      rec_f[b].has_epoch    = 1'b1;
-      rec_f[b].rel          = rel_free_id_i;
-      rec_f[b].section      = 2'(b);
-      rec_f[b].deadline     = deadline_b;
-      rec_f[b].aborted      = !is_closing;
-      rec_f[b].first_engine = engine_next1;
+      rec_f[b]                      = '0;
+      rec_f[b].lower_open           = !pending_q && (basis_e'(b) != xcfg_q.init_basis);
+      rec_f[b].upper_open           = !readout_layer[b];
+      rec_f[b].aborted              = !is_closing;
+      rec_f[b].layers               = layers_old_q + LayerW'(readout_layer[b]);
+      rec_f[b].first_slot           = slot_old_q;
+      rec_f[b].section.first_round  = round_old_q;
+      rec_f[b].section.last_round   = readout_layer[b] ? evt_q.round : last_round_q;
+      rec_f[b].section.d            = SizeW'(xcfg_q.d);
+      rec_f[b].c                    = SizeW'(xcfg_q.c);
+      rec_f[b].u                    = SizeW'(xcfg_q.u);
+      rec_f[b].w_space              = xcfg_q.w_space;
+      rec_f[b].w_time               = xcfg_q.w_time;
+      rec_f[b].budget               = xcfg_q.budget;
+      rec_f[b].defects              = defects_old_q[b] + (readout_layer[b] ? count[b] : '0);
 
-      // B_k again in the cycle after its close, from the state it left
-      rec_p[b]              = '0;
-      rec_p[b].basis        = basis_e'(b);
-      rec_p[b].kind         = WinB;
-      rec_p[b].layers       = layers_old_q;
-      rec_p[b].first_slot   = slot_old_q;
-      rec_p[b].first_round  = round_old_q;
-      rec_p[b].last_round   = last_round_q;
-      rec_p[b].xcfg         = xcfg_q;
-      rec_p[b].defects      = defects_old_q[b];
+      // B_k in the cycle after its close, from the state that the close left
+      rec_p[b]                      = '0;
+      rec_p[b].layers               = layers_old_q;
+      rec_p[b].first_slot           = slot_old_q;
+      rec_p[b].section.first_round  = round_old_q;
+      rec_p[b].section.last_round   = last_round_q;
+      rec_p[b].section.d            = SizeW'(xcfg_q.d);
+      rec_p[b].c                    = SizeW'(xcfg_q.c);
+      rec_p[b].u                    = SizeW'(xcfg_q.u);
+      rec_p[b].w_space              = xcfg_q.w_space;
+      rec_p[b].w_time               = xcfg_q.w_time;
+      rec_p[b].budget               = xcfg_q.budget;
+      rec_p[b].defects              = defects_old_q[b];
     end
   end
+
+  assign alone = !pending_q;
 
   // ===========================================================================
   // Epoch allocation
@@ -495,10 +487,11 @@ module sbq_sched_windows
   assign pending_win_o       = pending_win_q;
   assign new_a_win_o         = new_a_win;
   assign new_b_win_o         = new_b_win;
-  assign rec_a_o             = rec_a;
-  assign rec_b_o             = rec_b;
-  assign rec_f_o             = rec_f;
-  assign rec_p_o             = rec_p;
+  assign deadline_a_o        = deadline_a;
+  assign first_engine_a_o    = rotation_q;
+  assign alone_o             = alone;
+  assign record_o            = a_close ? rec_a : rec_f;
+  assign record_late_o       = rec_p;
   assign pending_rel_o       = rel_free_id_i;
   assign pending_deadline_o  = deadline_b;
   assign pending_first_eng_o = engine_next1;
@@ -534,6 +527,36 @@ module sbq_sched_windows
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) is_first |-> !exp_active_q);
+
+  // the late B record is the one that its close would have written
+  record_t [1:0] rec_b;
+  record_t [1:0] rec_b_q;
+  logic          a_close_q;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      rec_b[b]                     = '0;
+      rec_b[b].layers              = layers_new_eff;
+      rec_b[b].first_slot          = slot_new_eff;
+      rec_b[b].section.first_round = round_new_eff;
+      rec_b[b].section.last_round  = evt_q.round;
+      rec_b[b].section.d           = SizeW'(xcfg_q.d);
+      rec_b[b].c                   = SizeW'(xcfg_q.c);
+      rec_b[b].u                   = SizeW'(xcfg_q.u);
+      rec_b[b].w_space             = xcfg_q.w_space;
+      rec_b[b].w_time              = xcfg_q.w_time;
+      rec_b[b].budget              = xcfg_q.budget;
+      rec_b[b].defects             = defects_new_eff[b];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rec_b_q   <= rec_b;
+    a_close_q <= a_close;
+  end
+
+  a_late_record :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) a_close_q |-> rec_p == rec_b_q);
 
   a_closing_slot :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)

@@ -124,30 +124,6 @@ module sbq_scheduler
     EntRelease  = 3'd7
   } entry_state_e;
 
-  typedef struct packed {
-    basis_e             basis;
-    win_kind_e          kind;
-    logic               alone;
-    logic               a_first;
-    logic               lower_open;
-    logic               upper_open;
-    logic [LayerW-1:0]  layers;
-    logic [SlotW-1:0]   first_slot;
-    logic [RoundW-1:0]  first_round;
-    logic [RoundW-1:0]  last_round;
-    xcfg_t              xcfg;
-    logic [DefectW-1:0] defects;
-    logic               has_epoch;
-    logic [RelW-1:0]    rel;
-    logic [1:0]         section;
-    logic [CycleW-1:0]  deadline;
-    logic               aborted;
-    logic               lo_target_en;
-    logic [WinW-1:0]    lo_target;
-    logic               hi_target_en;
-    logic [WinW-1:0]    hi_target;
-    logic [EngW-1:0]    first_engine;
-  } entry_t;
 
   // Fields that the qualify, pick and expiry compare across every entry stay
   // in flops. Deadlines are kept in TimeW bits.
@@ -193,7 +169,6 @@ module sbq_scheduler
   entry_state_e               state_q      [Entries];
   table_t                     entry_q      [Entries];
   logic         [  TimeW-1:0] latest_q     [Entries];
-  win_flags_t                 carry_q      [Entries];
   logic         [Entries-1:0] hopeless_q;
   logic         [Entries-1:0] expired_q;
 
@@ -249,31 +224,16 @@ module sbq_scheduler
     launch_info.hi_target    = section.hi_target;
   endfunction
 
-  // record of a window as the RAMs hold it
-  // waiver: the table fields of the window stay in flops
+
+  // Flags that a B or F window carries from its A neighbours. They are read
+  // from the handoff with the record, and hold from the qualify on because
+  // both neighbours have handed off by then.
+  // waiver: the carry needs only some fields of the entry and the record
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic record_t to_record(entry_t entry);
+  function automatic win_flags_t carry(table_t entry, record_t record, win_flags_t handed);
     /* verilator lint_on UNUSEDSIGNAL */
-    to_record                      = '0;
-    to_record.a_first              = entry.a_first;
-    to_record.lower_open           = entry.lower_open;
-    to_record.upper_open           = entry.upper_open;
-    to_record.aborted              = entry.aborted;
-    to_record.layers               = entry.layers;
-    to_record.first_slot           = entry.first_slot;
-    to_record.section.first_round  = entry.first_round;
-    to_record.section.last_round   = entry.last_round;
-    to_record.section.d            = SizeW'(entry.xcfg.d);
-    to_record.section.lo_target_en = entry.lo_target_en;
-    to_record.section.lo_target    = entry.lo_target;
-    to_record.section.hi_target_en = entry.hi_target_en;
-    to_record.section.hi_target    = entry.hi_target;
-    to_record.c                    = SizeW'(entry.xcfg.c);
-    to_record.u                    = SizeW'(entry.xcfg.u);
-    to_record.w_space              = entry.xcfg.w_space;
-    to_record.w_time               = entry.xcfg.w_time;
-    to_record.budget               = entry.xcfg.budget;
-    to_record.defects              = entry.defects;
+    carry         = (entry.kind != WinA && !entry.alone) ? handed : '0;
+    carry.aborted = carry.aborted || record.aborted;
   endfunction
 
   // ===========================================================================
@@ -334,10 +294,11 @@ module sbq_scheduler
   logic      [       1:0][WinW-1:0] pending_win;
   logic      [       1:0][WinW-1:0] new_a_win;
   logic      [       1:0][WinW-1:0] new_b_win;
-  entry_t    [       1:0]           rec_a;
-  entry_t    [       1:0]           rec_b;
-  entry_t    [       1:0]           rec_f;
-  entry_t    [       1:0]           rec_p;
+  logic      [CycleW-1:0]           deadline_a;
+  logic      [  EngW-1:0]           first_engine_a;
+  logic                             alone_f;
+  record_t   [       1:0]           record_event;
+  record_t   [       1:0]           record_late_new;
   logic      [  RelW-1:0]           pending_rel;
   logic      [CycleW-1:0]           pending_deadline;
   logic      [  EngW-1:0]           pending_first_engine;
@@ -350,7 +311,7 @@ module sbq_scheduler
       .round_evt_t(round_evt_t),
       .epoch_t    (epoch_t),
       .rb_range_t (rb_range_t),
-      .entry_t    (entry_t)
+      .record_t   (record_t)
   ) u_windows (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -366,16 +327,17 @@ module sbq_scheduler
       .create_o           (a_close),
       .new_a_win_o        (new_a_win),
       .new_b_win_o        (new_b_win),
-      .rec_a_o            (rec_a),
-      .rec_b_o            (rec_b),
+      .deadline_a_o       (deadline_a),
+      .first_engine_a_o   (first_engine_a),
       .pending_o          (pending),
       .pending_win_o      (pending_win),
       .pending_rel_o      (pending_rel),
       .pending_deadline_o (pending_deadline),
       .pending_first_eng_o(pending_first_engine),
       .end_o              (is_end),
-      .rec_f_o            (rec_f),
-      .rec_p_o            (rec_p),
+      .alone_o            (alone_f),
+      .record_o           (record_event),
+      .record_late_o      (record_late_new),
       .phantom_valid_o    (phantom_valid),
       .phantom_o          (phantom),
       .phantom_take_i     (phantom_take)
@@ -475,9 +437,6 @@ module sbq_scheduler
   qualify_tail_t                              need_stage_q;
   qualify_tail_t                              done_stage_q;
   logic           [Chunks-1:0][ChunkCntW-1:0] chunk_count_q;
-  win_flags_t                                 carry_sum_q;
-  win_flags_t                                 carry_need_q;
-  win_flags_t                                 carry_done_q;
   logic           [ NeedW-1:0]                need_part_q;
   logic           [ NeedW-1:0]                need_total_q;
 
@@ -487,8 +446,7 @@ module sbq_scheduler
   logic           [  WinW-1:0]                qualify_win;
   logic                                       qualify_take;
   logic           [ TimeW-1:0]                latest_new;
-  logic                                       hopeless_new;
-  win_flags_t                                 carry_new;
+  logic                                       hopeless_done_q;
 
   // The pick owns the handoff and record read ports in the cycle it reports
   // a window.
@@ -543,22 +501,13 @@ module sbq_scheduler
   logic [DefectW-1:0] defects_need_q;
   logic [BudgetW-1:0] budget_sum_q;
   logic [BudgetW-1:0] budget_need_q;
-  logic [BudgetW-1:0] budget_done_q;
-  logic               aborted_sum_q;
-  logic               aborted_need_q;
-  logic               aborted_done_q;
 
   always_ff @(posedge clk_i) begin
     chunk_count_q  <= chunk_count;
-    carry_sum_q    <= count_stage_q.art ? carry_i : '0;
     defects_sum_q  <= record.defects;
     budget_sum_q   <= record.budget;
-    aborted_sum_q  <= record.aborted;
     defects_need_q <= defects_sum_q;
     budget_need_q  <= budget_sum_q;
-    aborted_need_q <= aborted_sum_q;
-    budget_done_q  <= budget_need_q;
-    aborted_done_q <= aborted_need_q;
   end
 
   // chunk sum
@@ -570,38 +519,33 @@ module sbq_scheduler
   end
 
   always_ff @(posedge clk_i) begin
-    need_part_q  <= NeedW'(NeedBase) + NeedW'(CostLoad) * NeedW'(art_count);
-    carry_need_q <= carry_sum_q;
+    need_part_q <= NeedW'(NeedBase) + NeedW'(CostLoad) * NeedW'(art_count);
   end
 
   // need of the load
+  logic [NeedW-1:0] need_total;
+
+  assign need_total = need_part_q + NeedW'(CostLoad) * NeedW'(defects_need_q);
+
   always_ff @(posedge clk_i) begin
-    need_total_q <= need_part_q + NeedW'(CostLoad) * NeedW'(defects_need_q);
-    carry_done_q <= carry_need_q;
+    need_total_q <= need_total;
+    hopeless_done_q <= (BudgetW + 1)'(need_total) > (BudgetW + 1)'(budget_need_q);
   end
 
   // latest dispatch cycle
-  always_comb begin
-    latest_new   = entry_q[done_stage_q.win].deadline - TimeW'(need_total_q);
-    hopeless_new = (BudgetW + 1)'(need_total_q) > (BudgetW + 1)'(budget_done_q);
-    carry_new    = carry_done_q;
-    if (aborted_done_q) begin
-      carry_new.aborted = 1'b1;
-    end
-  end
+  assign latest_new = entry_q[done_stage_q.win].deadline - TimeW'(need_total_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hopeless_q <= '0;
     end else if (done_stage_q.valid) begin
-      hopeless_q[done_stage_q.win] <= hopeless_new;
+      hopeless_q[done_stage_q.win] <= hopeless_done_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (done_stage_q.valid) begin
       latest_q[done_stage_q.win] <= latest_new;
-      carry_q[done_stage_q.win]  <= carry_new;
     end
   end
 
@@ -773,8 +717,7 @@ module sbq_scheduler
   assign pick_issue = pick_valid && !pick_no_engine && !pick_hold;
   assign preempt = pick_valid && pick_no_engine && !pick_hold;
   assign pick_port = pick_done && pick_found;
-  assign art_win_o = pick_port ? pick_port_win : read_stage_q.win;
-
+  assign art_win_o = record_win;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_busy_q <= 1'b0;
@@ -812,6 +755,7 @@ module sbq_scheduler
   logic         [     SlotW-1:0]      issue_first_slot_q;
   logic         [    CycleW-1:0]      issue_deadline_q;
   section_t                           issue_section_q;
+  win_flags_t                         issue_carry_q;
   logic                               issue_ok;
   logic                               issue_cancel;
   logic         [NumEngines-1:0]      avail_now;
@@ -894,6 +838,7 @@ module sbq_scheduler
         issue_budget_q <= record.budget;
         issue_first_slot_q <= record.first_slot;
         issue_section_q <= record.section;
+        issue_carry_q <= carry(entry_q[issue_win_q], record, carry_i);
 
         dispatch_q.art_lo <= issue_art_lo_q ? art_lo_i : '0;
         dispatch_q.art_hi <= issue_art_hi_q ? art_hi_i : '0;
@@ -965,7 +910,7 @@ module sbq_scheduler
   always_ff @(posedge clk_i) begin
     if (fire) begin
       launch_o <= launch_info(
-          issue_win_q, entry_q[issue_win_q], issue_section_q, carry_q[issue_win_q], issue_deadline_q
+          issue_win_q, entry_q[issue_win_q], issue_section_q, issue_carry_q, issue_deadline_q
       );
       launch_o.limit <= limit_q;
       launch_o.copies <= issue_copies_q;
@@ -975,7 +920,9 @@ module sbq_scheduler
           undecoded_win_q,
           entry_q[undecoded_win_q],
           record.section,
-          carry_q[undecoded_win_q],
+          carry(
+              entry_q[undecoded_win_q], record, carry_i
+          ),
           widen(
               entry_q[undecoded_win_q].deadline, cycle_i)
       );
@@ -1117,11 +1064,10 @@ module sbq_scheduler
     end
   end
 
-  // New table fields. A field that the records of one event share is taken
-  // from one record, so that each table bit has one write source per window
-  // kind. The epoch fields are written with the epoch of a pending B window
-  // and with every A or F record, and a new B window takes them too, although
-  // it reads them only once its own epoch has been written.
+  // New table fields. The epoch fields are written with the epoch of a
+  // pending B window and with every A or F window, and a new B window takes
+  // them too, although it reads them only once its own epoch has been
+  // written.
   table_t [Entries-1:0] entry_new;
 
   always_comb begin
@@ -1129,11 +1075,11 @@ module sbq_scheduler
       entry_new[w]              = '0;
       entry_new[w].basis        = basis_e'(write_z[w]);
       entry_new[w].kind         = write_a[w] ? WinA : (write_b[w] ? WinB : WinF);
-      entry_new[w].alone        = write_f[w] && rec_f[0].alone;
+      entry_new[w].alone        = write_f[w] && alone_f;
       entry_new[w].has_epoch    = !write_b[w];
       entry_new[w].rel          = pending_rel;
-      entry_new[w].deadline     = TimeW'(write_a[w] ? rec_a[0].deadline : pending_deadline);
-      entry_new[w].first_engine = write_a[w] ? rec_a[0].first_engine : pending_first_engine;
+      entry_new[w].deadline     = TimeW'(write_a[w] ? deadline_a : pending_deadline);
+      entry_new[w].first_engine = write_a[w] ? first_engine_a : pending_first_engine;
     end
   end
 
@@ -1157,12 +1103,10 @@ module sbq_scheduler
   // Each basis has its own RAM, so the A and F records of a close or an end
   // are written at once. The B record of a close follows a cycle later, from
   // the state that the close left in the window unit.
-  logic                    record_late_q;
-  logic    [1:0]           record_write;
-  logic    [1:0][WinW-1:0] record_write_win;
-  record_t [1:0]           record_new;
-  logic    [1:0]           record_late;
-  record_t [1:0]           record_late_new;
+  logic                 record_late_q;
+  logic [1:0]           record_write;
+  logic [1:0][WinW-1:0] record_write_win;
+  logic [1:0]           record_late;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1176,13 +1120,12 @@ module sbq_scheduler
     for (int b = 0; b < 2; b++) begin
       record_write[b]     = a_close || is_end;
       record_write_win[b] = a_close ? new_a_win[b] : f_win[b];
-      record_new[b]       = to_record(a_close ? rec_a[b] : rec_f[b]);
       record_late[b]      = record_late_q;
-      record_late_new[b]  = to_record(rec_p[b]);
     end
   end
 
   assign record_idle = !pick_port && !read_stage_q.valid && !undecoded_launch;
+
 
 
   always_comb begin
@@ -1205,7 +1148,7 @@ module sbq_scheduler
       .rst_ni       (rst_ni),
       .write_valid_i(record_write),
       .write_win_i  (record_write_win),
-      .write_i      (record_new),
+      .write_i      (record_event),
       .late_valid_i (record_late),
       .late_win_i   (pending_win),
       .late_i       (record_late_new),
@@ -1401,36 +1344,11 @@ module sbq_scheduler
       dispatch_valid_o[e] |-> eligible_q[e] && idle_i[e] && ready_i[e]);
   end
 
-  // records of one event agree on the fields the table takes from one of them
-  a_records_shared :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    a_close |-> rec_a[1].a_first == rec_a[0].a_first && rec_a[1].upper_open == rec_a[0].upper_open &&
-      rec_a[1].layers == rec_a[0].layers && rec_a[1].first_slot == rec_a[0].first_slot &&
-      rec_a[1].first_round == rec_a[0].first_round && rec_a[1].last_round == rec_a[0].last_round &&
-      rec_a[1].xcfg == rec_a[0].xcfg && rec_a[1].deadline == rec_a[0].deadline &&
-      rec_a[1].lo_target_en == rec_a[0].lo_target_en &&
-      rec_a[1].hi_target_en == rec_a[0].hi_target_en &&
-      rec_a[1].first_engine == rec_a[0].first_engine && rec_a[0].rel == pending_rel &&
-      rec_a[1].rel == pending_rel && rec_b[1].layers == rec_b[0].layers &&
-      rec_b[1].first_slot == rec_b[0].first_slot && rec_b[1].first_round == rec_b[0].first_round &&
-      rec_b[1].last_round == rec_b[0].last_round && rec_b[0].xcfg == rec_a[0].xcfg &&
-      rec_b[1].xcfg == rec_a[0].xcfg && rec_b[0].first_engine == pending_first_engine &&
-      rec_b[1].first_engine == pending_first_engine);
-
-  a_f_records_shared :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    is_end |-> rec_f[1].alone == rec_f[0].alone && rec_f[1].first_slot == rec_f[0].first_slot &&
-      rec_f[1].first_round == rec_f[0].first_round && rec_f[1].aborted == rec_f[0].aborted &&
-      rec_f[0].xcfg == rec_a[0].xcfg && rec_f[1].xcfg == rec_a[0].xcfg &&
-      rec_f[0].rel == pending_rel && rec_f[1].rel == pending_rel &&
-      rec_f[0].deadline == pending_deadline && rec_f[1].deadline == pending_deadline &&
-      rec_f[0].first_engine == pending_first_engine &&
-      rec_f[1].first_engine == pending_first_engine);
 
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < Entries; w++) begin
       if (write_a[w] || write_b[w] || write_f[w] || write_epoch[w]) begin
-        deadline_full_q[w] <= write_a[w] ? rec_a[0].deadline : pending_deadline;
+        deadline_full_q[w] <= write_a[w] ? deadline_a : pending_deadline;
       end
     end
     if (done_stage_q.valid) begin
@@ -1452,22 +1370,10 @@ module sbq_scheduler
     ) == latest_full_q[w]);
   end
 
-  // Record RAMs: the late B record is the one built at its close, and no
-  // record is read in the cycle it is written.
-  record_t [1:0] record_b_q;
-  logic          record_used;
+  // no record is read in the cycle it is written
+  logic record_used;
 
   assign record_used = pick_port || read_stage_q.valid || undecoded_launch || window_release;
-
-  always_ff @(posedge clk_i) begin
-    for (int b = 0; b < 2; b++) begin
-      record_b_q[b] <= to_record(rec_b[b]);
-    end
-  end
-
-  a_late_record :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    record_late_q && !is_end |-> record_late_new == record_b_q);
 
   for (genvar b = 0; b < 2; b++) begin : gen_record_assert
     a_record_unread :

@@ -523,7 +523,7 @@ module sbq_control_formal (
     for (int w = 0; w < Entries; w++) begin
       if (u_scheduler.write_a[w] || u_scheduler.write_b[w] || u_scheduler.write_f[w] ||
           u_scheduler.write_epoch[w]) begin
-        deadline_full_q[w] <= u_scheduler.write_a[w] ? u_scheduler.rec_a[0].deadline :
+        deadline_full_q[w] <= u_scheduler.write_a[w] ? u_scheduler.deadline_a :
             u_scheduler.pending_deadline;
       end
     end
