@@ -124,7 +124,6 @@ module sbq_scheduler
     EntRelease  = 3'd7
   } entry_state_e;
 
-
   // Fields that the qualify, pick and expiry compare across every entry stay
   // in flops. Deadlines are kept in TimeW bits.
   typedef struct packed {
@@ -223,7 +222,6 @@ module sbq_scheduler
     launch_info.hi_target_en = section.hi_target_en;
     launch_info.hi_target    = section.hi_target;
   endfunction
-
 
   // Flags that a B or F window carries from its A neighbours. They are read
   // from the handoff with the record, and hold from the qualify on because
@@ -718,6 +716,7 @@ module sbq_scheduler
   assign preempt = pick_valid && pick_no_engine && !pick_hold;
   assign pick_port = pick_done && pick_found;
   assign art_win_o = record_win;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_busy_q <= 1'b0;
@@ -897,6 +896,14 @@ module sbq_scheduler
   // belongs to an engine already retired, which the checker leaves out. A
   // not-decoded launch takes the cycle after its record read, in which no
   // dispatch fires.
+  table_t                  undecoded_entry;
+  win_flags_t              undecoded_carry;
+  logic       [CycleW-1:0] undecoded_deadline;
+
+  assign undecoded_entry    = entry_q[undecoded_win_q];
+  assign undecoded_carry    = carry(undecoded_entry, record, carry_i);
+  assign undecoded_deadline = widen(undecoded_entry.deadline, cycle_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       launch_valid_o <= 1'b0;
@@ -916,16 +923,8 @@ module sbq_scheduler
       launch_o.copies <= issue_copies_q;
       launch_o.primary <= issue_primary_q;
     end else if (undecoded_q) begin
-      launch_o <= launch_info(
-          undecoded_win_q,
-          entry_q[undecoded_win_q],
-          record.section,
-          carry(
-              entry_q[undecoded_win_q], record, carry_i
-          ),
-          widen(
-              entry_q[undecoded_win_q].deadline, cycle_i)
-      );
+      launch_o <= launch_info(undecoded_win_q, undecoded_entry, record.section, undecoded_carry,
+                              undecoded_deadline);
     end
   end
 
@@ -1125,8 +1124,6 @@ module sbq_scheduler
   end
 
   assign record_idle = !pick_port && !read_stage_q.valid && !undecoded_launch;
-
-
 
   always_comb begin
     if (pick_port) begin
@@ -1343,7 +1340,6 @@ module sbq_scheduler
     assert property (@(posedge clk_i) disable iff (!sbq_checking)
       dispatch_valid_o[e] |-> eligible_q[e] && idle_i[e] && ready_i[e]);
   end
-
 
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < Entries; w++) begin
