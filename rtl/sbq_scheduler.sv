@@ -1194,6 +1194,7 @@ module sbq_scheduler
   logic                  order_launch_held;
   logic                  order_issue_held;
   logic                  order_pick_held;
+  logic                  order_undecoded_held;
   logic                  order_b_launch;
   logic                  order_f_launch;
 
@@ -1231,6 +1232,9 @@ module sbq_scheduler
   // the one-hot and the binary pick result name the same entry
   assign order_pick_held = !pick_done || pick_onehot == Entries'(1) << pick_win;
 
+  // a window chosen for a not-decoded launch is still ready in the launch cycle
+  assign order_undecoded_held = !undecoded_q || state_q[undecoded_win_q] == EntReady;
+
   assign order_b_launch = !(launch_valid_o && entry_q[launch_o.win].kind == WinB) ||
       (lo_ok_i[launch_o.win] && hi_ok_i[launch_o.win]);
   assign order_f_launch = !(launch_valid_o && entry_q[launch_o.win].kind == WinF &&
@@ -1249,6 +1253,7 @@ module sbq_scheduler
       f_launch_held : assert (order_launch_held);
       f_issue_held : assert (order_issue_held);
       f_pick_held : assert (order_pick_held);
+      f_undecoded_held : assert (order_undecoded_held);
     end
   end
 `endif
@@ -1404,6 +1409,9 @@ module sbq_scheduler
 
   a_pick_held :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) order_pick_held);
+
+  a_undecoded_held :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_undecoded_held);
 `endif
   `undef SBQ_SCHED_ORDER_CHECKS
 
