@@ -63,7 +63,7 @@ module sbq_sched_windows
   localparam int unsigned SlotW = Cfg.SLOT_W;
   localparam int unsigned LayerW = Cfg.LAYER_W;
   localparam int unsigned DefectW = Cfg.DEFECT_W;
-  localparam int unsigned PhaseW = $clog2(2 * Cfg.D_MAX);
+  localparam int unsigned PhaseW = DistW + 1;
   localparam int unsigned SizeW = $clog2(Cfg.D_MAX + 1);
   localparam int unsigned NewWindows = 4;
   localparam int unsigned Phantoms = 6;
