@@ -81,7 +81,7 @@ module sbq_scheduler
   localparam int unsigned LayerW = Cfg.LAYER_W;
   localparam int unsigned DefectW = Cfg.DEFECT_W;
   localparam int unsigned Vpl = Cfg.VPL;
-  localparam int unsigned NeedW = BudgetW + 1;
+  localparam int unsigned SizeW = $clog2(Cfg.D_MAX + 1);
   localparam int unsigned FreeCountW = $clog2(Entries + 1);
   localparam int unsigned ChunkW = 32;
   localparam int unsigned ArtBits = 2 * Vpl;
@@ -90,6 +90,10 @@ module sbq_scheduler
   localparam int unsigned ArtCountW = $clog2(ArtBits + 1);
   localparam int unsigned NeedBase = CostStart + CostFinish + DispatchSlack;
   localparam int unsigned NewWindows = 4;
+
+  // The need of a load is bounded by the widest defect count and both masks.
+  localparam int unsigned NeedMax = NeedBase + CostLoad * ((1 << DefectW) - 1 + ArtBits);
+  localparam int unsigned NeedW = $clog2(NeedMax + 1);
 
   // Deadlines and latest dispatch cycles are kept in the table as their low
   // TimeW bits. Every one that is read lies within L of the cycle counter, so
@@ -122,62 +126,50 @@ module sbq_scheduler
     EntRelease  = 3'd7
   } entry_state_e;
 
+  // Fields that the qualify, pick and expiry compare across every entry stay
+  // in flops. Deadlines are kept in TimeW bits.
   typedef struct packed {
-    basis_e             basis;
-    win_kind_e          kind;
-    logic               alone;
-    logic               a_first;
-    logic               lower_open;
-    logic               upper_open;
-    logic [LayerW-1:0]  layers;
-    logic [SlotW-1:0]   first_slot;
-    logic [RoundW-1:0]  first_round;
-    logic [RoundW-1:0]  last_round;
-    xcfg_t              xcfg;
-    logic [DefectW-1:0] defects;
-    logic               has_epoch;
-    logic [RelW-1:0]    rel;
-    logic [1:0]         section;
-    logic [CycleW-1:0]  deadline;
-    logic               aborted;
-    logic               lo_target_en;
-    logic [WinW-1:0]    lo_target;
-    logic               hi_target_en;
-    logic [WinW-1:0]    hi_target;
-    logic [EngW-1:0]    first_engine;
-  } entry_t;
+    basis_e           basis;
+    win_kind_e        kind;
+    logic             alone;
+    logic             has_epoch;
+    logic [RelW-1:0]  rel;
+    logic [TimeW-1:0] deadline;
+    logic [EngW-1:0]  first_engine;
+  } table_t;
 
-  // table entry: a window record with its deadline in TimeW bits
+  // The rest of a window is read one entry at a time and sits in the record
+  // RAMs, with distances sized for the build. The section part goes to the
+  // checker with the launch.
   typedef struct packed {
-    basis_e             basis;
-    win_kind_e          kind;
-    logic               alone;
+    logic [RoundW-1:0] first_round;
+    logic [RoundW-1:0] last_round;
+    logic [SizeW-1:0]  d;
+    logic              lo_target_en;
+    logic [WinW-1:0]   lo_target;
+    logic              hi_target_en;
+    logic [WinW-1:0]   hi_target;
+  } section_t;
+
+  typedef struct packed {
     logic               a_first;
     logic               lower_open;
     logic               upper_open;
+    logic               aborted;
     logic [LayerW-1:0]  layers;
     logic [SlotW-1:0]   first_slot;
-    logic [RoundW-1:0]  first_round;
-    logic [RoundW-1:0]  last_round;
-    xcfg_t              xcfg;
+    section_t           section;
+    logic [SizeW-1:0]   c;
+    logic [SizeW-1:0]   u;
+    logic [WeightW-1:0] w_space;
+    logic [WeightW-1:0] w_time;
+    logic [BudgetW-1:0] budget;
     logic [DefectW-1:0] defects;
-    logic               has_epoch;
-    logic [RelW-1:0]    rel;
-    logic [1:0]         section;
-    logic [TimeW-1:0]   deadline;
-    logic               aborted;
-    logic               lo_target_en;
-    logic [WinW-1:0]    lo_target;
-    logic               hi_target_en;
-    logic [WinW-1:0]    hi_target;
-    logic [EngW-1:0]    first_engine;
-  } slot_t;
+  } record_t;
 
   entry_state_e               state_q      [Entries];
-  slot_t                      entry_q      [Entries];
-  logic         [  NeedW-1:0] need_q       [Entries];
+  table_t                     entry_q      [Entries];
   logic         [  TimeW-1:0] latest_q     [Entries];
-  win_flags_t                 carry_q      [Entries];
   logic         [Entries-1:0] hopeless_q;
   logic         [Entries-1:0] expired_q;
 
@@ -213,24 +205,35 @@ module sbq_scheduler
 
   // waiver: the launch carries only some fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic win_info_t launch_info(logic [WinW-1:0] win, slot_t entry, win_flags_t carry,
-                                            logic [CycleW-1:0] now);
+  function automatic win_info_t launch_info(logic [WinW-1:0] win, table_t entry, section_t section,
+                                            win_flags_t carry, logic [CycleW-1:0] deadline);
     /* verilator lint_on UNUSEDSIGNAL */
     launch_info              = '0;
     launch_info.win          = win;
     launch_info.basis        = entry.basis;
     launch_info.kind         = entry.kind;
     launch_info.rel          = entry.rel;
-    launch_info.section      = entry.section;
-    launch_info.first_round  = entry.first_round;
-    launch_info.last_round   = entry.last_round;
-    launch_info.d            = entry.xcfg.d;
-    launch_info.deadline     = widen(entry.deadline, now);
+    launch_info.section      = {entry.kind == WinA, entry.basis == BasisZ};
+    launch_info.first_round  = section.first_round;
+    launch_info.last_round   = section.last_round;
+    launch_info.d            = DistW'(section.d);
+    launch_info.deadline     = deadline;
     launch_info.carry        = carry;
-    launch_info.lo_target_en = entry.lo_target_en;
-    launch_info.lo_target    = entry.lo_target;
-    launch_info.hi_target_en = entry.hi_target_en;
-    launch_info.hi_target    = entry.hi_target;
+    launch_info.lo_target_en = section.lo_target_en;
+    launch_info.lo_target    = section.lo_target;
+    launch_info.hi_target_en = section.hi_target_en;
+    launch_info.hi_target    = section.hi_target;
+  endfunction
+
+  // Flags that a B or F window carries from its A neighbours. They are read
+  // from the handoff with the record, and hold from the qualify on because
+  // both neighbours have handed off by then.
+  // waiver: the carry needs only some fields of the entry and the record
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic win_flags_t carry(table_t entry, record_t record, win_flags_t handed);
+    /* verilator lint_on UNUSEDSIGNAL */
+    carry         = (entry.kind != WinA && !entry.alone) ? handed : '0;
+    carry.aborted = carry.aborted || record.aborted;
   endfunction
 
   // ===========================================================================
@@ -291,9 +294,11 @@ module sbq_scheduler
   logic      [       1:0][WinW-1:0] pending_win;
   logic      [       1:0][WinW-1:0] new_a_win;
   logic      [       1:0][WinW-1:0] new_b_win;
-  entry_t    [       1:0]           rec_a;
-  entry_t    [       1:0]           rec_b;
-  entry_t    [       1:0]           rec_f;
+  logic      [CycleW-1:0]           deadline_a;
+  logic      [  EngW-1:0]           first_engine_a;
+  logic                             alone_f;
+  record_t   [       1:0]           record_event;
+  record_t   [       1:0]           record_late_new;
   logic      [  RelW-1:0]           pending_rel;
   logic      [CycleW-1:0]           pending_deadline;
   logic      [  EngW-1:0]           pending_first_engine;
@@ -306,7 +311,7 @@ module sbq_scheduler
       .round_evt_t(round_evt_t),
       .epoch_t    (epoch_t),
       .rb_range_t (rb_range_t),
-      .entry_t    (entry_t)
+      .record_t   (record_t)
   ) u_windows (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -322,47 +327,68 @@ module sbq_scheduler
       .create_o           (a_close),
       .new_a_win_o        (new_a_win),
       .new_b_win_o        (new_b_win),
-      .rec_a_o            (rec_a),
-      .rec_b_o            (rec_b),
+      .deadline_a_o       (deadline_a),
+      .first_engine_a_o   (first_engine_a),
       .pending_o          (pending),
       .pending_win_o      (pending_win),
       .pending_rel_o      (pending_rel),
       .pending_deadline_o (pending_deadline),
       .pending_first_eng_o(pending_first_engine),
       .end_o              (is_end),
-      .rec_f_o            (rec_f),
+      .alone_o            (alone_f),
+      .record_o           (record_event),
+      .record_late_o      (record_late_new),
       .phantom_valid_o    (phantom_valid),
       .phantom_o          (phantom),
       .phantom_take_i     (phantom_take)
   );
 
   // ===========================================================================
+  // Record port
+  // ===========================================================================
+
+  // One read per cycle, data in the next. The pick comes first, then the
+  // qualify read stage, a not-decoded launch and a range release.
+  logic    [WinW-1:0] record_win;
+  logic               record_idle;
+  record_t            record;
+
+  // ===========================================================================
   // Release of round-buffer ranges
   // ===========================================================================
 
-  logic            window_release;
-  logic [WinW-1:0] release_win;
+  // A window's range is read from its record, so it leaves a cycle after its
+  // entry is freed. A phantom range waits in that cycle.
+  logic               window_release;
+  logic    [WinW-1:0] release_win;
+  logic               release_q;
+  basis_e             release_basis_q;
 
   assign release_win    = lowest(release_mask);
-  assign phantom_take   = phantom_valid;
-  assign window_release = !phantom_valid && |release_mask;
+  assign phantom_take   = phantom_valid && !release_q;
+  assign window_release = !phantom_valid && |release_mask && record_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rel_valid_o <= 1'b0;
+      release_q   <= 1'b0;
     end else begin
-      rel_valid_o <= phantom_valid || window_release;
+      rel_valid_o <= phantom_take || release_q;
+      release_q   <= window_release;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (phantom_valid) begin
-      rel_o <= phantom;
-    end else begin
+    if (window_release) begin
+      release_basis_q <= entry_q[release_win].basis;
+    end
+    if (release_q) begin
       rel_o       <= '0;
-      rel_o.basis <= entry_q[release_win].basis;
-      rel_o.first <= entry_q[release_win].first_slot;
-      rel_o.count <= entry_q[release_win].layers;
+      rel_o.basis <= release_basis_q;
+      rel_o.first <= record.first_slot;
+      rel_o.count <= record.layers;
+    end else if (phantom_take) begin
+      rel_o <= phantom;
     end
   end
 
@@ -411,9 +437,6 @@ module sbq_scheduler
   qualify_tail_t                              need_stage_q;
   qualify_tail_t                              done_stage_q;
   logic           [Chunks-1:0][ChunkCntW-1:0] chunk_count_q;
-  win_flags_t                                 carry_sum_q;
-  win_flags_t                                 carry_need_q;
-  win_flags_t                                 carry_done_q;
   logic           [ NeedW-1:0]                need_part_q;
   logic           [ NeedW-1:0]                need_total_q;
 
@@ -423,11 +446,11 @@ module sbq_scheduler
   logic           [  WinW-1:0]                qualify_win;
   logic                                       qualify_take;
   logic           [ TimeW-1:0]                latest_new;
-  logic                                       hopeless_new;
-  win_flags_t                                 carry_new;
+  logic                                       hopeless_done_q;
 
-  // The pick owns the handoff read port in the cycle it reports a window.
-  assign read_go      = !read_stage_q.art || !pick_port;
+  // The pick owns the handoff and record read ports in the cycle it reports
+  // a window.
+  assign read_go      = !pick_port;
   assign read_load    = !read_stage_q.valid || read_go;
   assign qualify_win  = lowest(qualify_mask);
   assign qualify_take = read_load && |qualify_mask;
@@ -473,9 +496,18 @@ module sbq_scheduler
     end
   end
 
+  // record fields of the load, read with the masks
+  logic [DefectW-1:0] defects_sum_q;
+  logic [DefectW-1:0] defects_need_q;
+  logic [BudgetW-1:0] budget_sum_q;
+  logic [BudgetW-1:0] budget_need_q;
+
   always_ff @(posedge clk_i) begin
-    chunk_count_q <= chunk_count;
-    carry_sum_q   <= count_stage_q.art ? carry_i : '0;
+    chunk_count_q  <= chunk_count;
+    defects_sum_q  <= record.defects;
+    budget_sum_q   <= record.budget;
+    defects_need_q <= defects_sum_q;
+    budget_need_q  <= budget_sum_q;
   end
 
   // chunk sum
@@ -487,39 +519,33 @@ module sbq_scheduler
   end
 
   always_ff @(posedge clk_i) begin
-    need_part_q  <= NeedW'(NeedBase) + NeedW'(CostLoad) * NeedW'(art_count);
-    carry_need_q <= carry_sum_q;
+    need_part_q <= NeedW'(NeedBase) + NeedW'(CostLoad) * NeedW'(art_count);
   end
 
   // need of the load
+  logic [NeedW-1:0] need_total;
+
+  assign need_total = need_part_q + NeedW'(CostLoad) * NeedW'(defects_need_q);
+
   always_ff @(posedge clk_i) begin
-    need_total_q <= need_part_q + NeedW'(CostLoad) * NeedW'(entry_q[need_stage_q.win].defects);
-    carry_done_q <= carry_need_q;
+    need_total_q <= need_total;
+    hopeless_done_q <= (BudgetW + 1)'(need_total) > (BudgetW + 1)'(budget_need_q);
   end
 
   // latest dispatch cycle
-  always_comb begin
-    latest_new   = entry_q[done_stage_q.win].deadline - TimeW'(need_total_q);
-    hopeless_new = need_total_q > NeedW'(entry_q[done_stage_q.win].xcfg.budget);
-    carry_new    = carry_done_q;
-    if (entry_q[done_stage_q.win].aborted) begin
-      carry_new.aborted = 1'b1;
-    end
-  end
+  assign latest_new = entry_q[done_stage_q.win].deadline - TimeW'(need_total_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hopeless_q <= '0;
     end else if (done_stage_q.valid) begin
-      hopeless_q[done_stage_q.win] <= hopeless_new;
+      hopeless_q[done_stage_q.win] <= hopeless_done_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (done_stage_q.valid) begin
-      need_q[done_stage_q.win]   <= need_total_q;
       latest_q[done_stage_q.win] <= latest_new;
-      carry_q[done_stage_q.win]  <= carry_new;
     end
   end
 
@@ -527,19 +553,23 @@ module sbq_scheduler
   // Expiry and not-decoded release
   // ===========================================================================
 
-  logic [  TimeW-1:0]            cycle_ahead_q;
-  logic [  TimeW-1:0]            cycle_wait_q;
-  logic [Entries-1:0][TimeW-1:0] room;
-  logic [Entries-1:0][TimeW-1:0] wait_room;
-  logic [Entries-1:0]            patient;
+  // A window runs out of room once the look-ahead cycle passes its latest
+  // dispatch cycle, and of patience once the wait cycle does. Both happen
+  // once, as the cycle counter steps by one, so each is a flag set by an
+  // equal compare. The flags start with one subtraction at the done stage,
+  // against the look-ahead and wait cycles of the next cycle.
+  logic [  TimeW-1:0] cycle_ahead_q;
+  logic [  TimeW-1:0] cycle_wait_q;
+  logic [Entries-1:0] late_q;
+  logic [Entries-1:0] waited_q;
+  logic [  TimeW-1:0] late_start;
+  logic [  TimeW-1:0] waited_start;
+  logic [Entries-1:0] patient;
 
-  always_comb begin
-    for (int w = 0; w < Entries; w++) begin
-      room[w]      = latest_q[w] - cycle_ahead_q;
-      wait_room[w] = latest_q[w] - cycle_wait_q;
-      patient[w]   = !wait_room[w][TimeW-1];
-    end
-  end
+  assign late_start   = latest_new + ~cycle_ahead_q;
+  assign waited_start = latest_new + ~cycle_wait_q;
+  assign patient      = ~waited_q;
+
   logic            undecoded_launch;
   logic [WinW-1:0] undecoded_win;
   logic            fire;
@@ -549,17 +579,51 @@ module sbq_scheduler
       cycle_ahead_q <= '0;
       cycle_wait_q  <= '0;
       expired_q     <= '0;
+      late_q        <= '0;
+      waited_q      <= '0;
     end else begin
       cycle_ahead_q <= cycle_i[TimeW-1:0] + TimeW'(Lookahead);
       cycle_wait_q  <= cycle_i[TimeW-1:0] + TimeW'(WaitMargin + 1);
       for (int w = 0; w < Entries; w++) begin
-        expired_q[w] <= ready_mask[w] && (hopeless_q[w] || room[w][TimeW-1]);
+        expired_q[w] <= ready_mask[w] && (hopeless_q[w] || late_q[w]);
+        if (done_stage_q.valid && done_stage_q.win == WinW'(w)) begin
+          late_q[w]   <= late_start[TimeW-1];
+          waited_q[w] <= waited_start[TimeW-1];
+        end else begin
+          late_q[w]   <= late_q[w] || latest_q[w] == cycle_ahead_q;
+          waited_q[w] <= waited_q[w] || latest_q[w] == cycle_wait_q;
+        end
       end
     end
   end
 
-  assign undecoded_win    = lowest(expired_q & ready_mask);
-  assign undecoded_launch = |(expired_q & ready_mask) && !fire;
+  // A window that can no longer be dispatched leaves as not decoded once its
+  // record has been read, a cycle after this choice. It stays ready in that
+  // cycle, so its state changes with the launch, and it is kept out of the
+  // next choice and the pick.
+  logic               undecoded_q;
+  logic [   WinW-1:0] undecoded_win_q;
+  logic [Entries-1:0] undecoded_hold;
+  logic [Entries-1:0] undecoded_cand;
+
+  assign undecoded_hold   = undecoded_q ? Entries'(1) << undecoded_win_q : '0;
+  assign undecoded_cand   = expired_q & ready_mask & ~undecoded_hold;
+  assign undecoded_win    = lowest(undecoded_cand);
+  assign undecoded_launch = |undecoded_cand && !pick_port && !read_stage_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      undecoded_q <= 1'b0;
+    end else begin
+      undecoded_q <= undecoded_launch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (undecoded_launch) begin
+      undecoded_win_q <= undecoded_win;
+    end
+  end
 
   // ===========================================================================
   // Pick
@@ -650,11 +714,11 @@ module sbq_scheduler
   end
 
   assign pick_valid = pick_done && pick_found &&
-                      |(pick_onehot & ready_mask & ~expired_q & ~hopeless_q);
+                      |(pick_onehot & ready_mask & ~expired_q & ~hopeless_q & ~undecoded_hold);
   assign pick_issue = pick_valid && !pick_no_engine && !pick_hold;
   assign preempt = pick_valid && pick_no_engine && !pick_hold;
   assign pick_port = pick_done && pick_found;
-  assign art_win_o = pick_port ? pick_port_win : read_stage_q.win;
+  assign art_win_o = record_win;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -683,19 +747,23 @@ module sbq_scheduler
   logic         [NumEngines-1:0][1:0] issue_rank_q;
   logic                               issue_art_lo_q;
   logic                               issue_art_hi_q;
-  logic         [     NeedW-1:0]      issue_need_q;
+  logic                               issue_alone_q;
   logic         [   BudgetW-1:0]      issue_budget_q;
+  logic         [    CycleW-1:0]      issue_room_q;
   logic         [    CycleW-1:0]      slack_q;
   logic         [      CycleW:0]      margin_q;
   logic         [   BudgetW-1:0]      limit_q;
   dispatch_t                          dispatch_q;
   logic         [     SlotW-1:0]      issue_first_slot_q;
   logic         [    CycleW-1:0]      issue_deadline_q;
+  section_t                           issue_section_q;
+  win_flags_t                         issue_carry_q;
   logic                               issue_ok;
   logic                               issue_cancel;
   logic         [NumEngines-1:0]      avail_now;
   basis_e                             issue_basis;
   logic         [    CycleW-1:0]      slack_next;
+  logic         [   BudgetW-1:0]      budget_now;
   logic         [   BudgetW-1:0]      limit_next;
   logic         [      CycleW:0]      margin_next;
 
@@ -704,20 +772,23 @@ module sbq_scheduler
   assign issue_ok     = issue_state_q == IssFire && !margin_q[CycleW] &&
                         (issue_copies_q & ~avail_now) == '0;
   assign issue_cancel = issue_state_q == IssFire && !issue_ok;
-  assign fire = issue_ok && rd_free[issue_basis];
+  assign fire = issue_ok && rd_free[issue_basis] && !undecoded_q;
   assign issue_end = fire || issue_cancel;
 
   // The limit and the margin over the need follow the cycle while the round
   // buffer port is busy, so the checks hold in the cycle of the dispatch.
+  // The margin starts from the latest dispatch cycle, which already holds
+  // the need, and the budget comes with the record in the capture cycle.
   always_comb begin
     slack_next = slack_q - 1'b1;
-    if ($signed(slack_q) <= $signed({{(CycleW - BudgetW) {1'b0}}, issue_budget_q})) begin
+    budget_now = (issue_state_q == IssCapture) ? record.budget : issue_budget_q;
+    if ($signed(slack_q) <= $signed({{(CycleW - BudgetW) {1'b0}}, budget_now})) begin
       limit_next = slack_q[BudgetW-1:0] - 1'b1;
     end else begin
-      limit_next = issue_budget_q;
+      limit_next = budget_now;
     end
     if (issue_state_q == IssCapture) begin
-      margin_next = {slack_q[CycleW-1], slack_q} + ~{{(CycleW + 1 - NeedW) {1'b0}}, issue_need_q};
+      margin_next = {issue_room_q[CycleW-1], issue_room_q} - 1'b1;
     end else begin
       margin_next = margin_q - 1'b1;
     end
@@ -735,62 +806,65 @@ module sbq_scheduler
     end
   end
 
-  // waiver: the issue stage copies only some fields of the entry
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_t              pick_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [LayerW-1:0] pick_base;
-  logic  [ TimeW-1:0] pick_slack;
+  // The pick reads the record as it reports the window, so the record and
+  // the masks arrive together in the capture cycle.
+  logic [LayerW-1:0] issue_base;
+  logic [ TimeW-1:0] pick_slack;
+  logic [ TimeW-1:0] pick_room;
 
-  assign pick_entry = entry_q[pick_win];
-  assign pick_base  = pick_entry.a_first ? '0 : LayerW'(pick_entry.xcfg.u);
-  assign pick_slack = pick_entry.deadline + ~cycle_i[TimeW-1:0];
+  assign issue_base = record.a_first ? '0 : LayerW'(record.u);
+  assign pick_slack = entry_q[pick_win].deadline + ~cycle_i[TimeW-1:0];
+  assign pick_room  = latest_q[pick_win] + ~cycle_i[TimeW-1:0];
 
   always_ff @(posedge clk_i) begin
     if (pick_issue) begin
-      issue_win_q           <= pick_win;
-      issue_copies_q        <= pick_copies;
-      issue_primary_q       <= pick_primary;
-      issue_rank_q          <= pick_rank;
-      issue_art_lo_q        <= pick_entry.kind != WinA && !pick_entry.alone;
-      issue_art_hi_q        <= pick_entry.kind == WinB;
-      issue_need_q          <= need_q[pick_win];
-      issue_budget_q        <= pick_entry.xcfg.budget;
-      slack_q               <= {{(CycleW - TimeW) {pick_slack[TimeW-1]}}, pick_slack};
-      issue_first_slot_q    <= pick_entry.first_slot;
-      issue_deadline_q      <= widen(pick_entry.deadline, cycle_i);
+      issue_win_q      <= pick_win;
+      issue_copies_q   <= pick_copies;
+      issue_primary_q  <= pick_primary;
+      issue_rank_q     <= pick_rank;
+      issue_art_lo_q   <= entry_q[pick_win].kind != WinA && !entry_q[pick_win].alone;
+      issue_art_hi_q   <= entry_q[pick_win].kind == WinB;
+      issue_alone_q    <= entry_q[pick_win].alone;
+      slack_q          <= {{(CycleW - TimeW) {pick_slack[TimeW-1]}}, pick_slack};
+      issue_room_q     <= {{(CycleW - TimeW) {pick_room[TimeW-1]}}, pick_room};
+      issue_deadline_q <= widen(entry_q[pick_win].deadline, cycle_i);
 
-      dispatch_q            <= '0;
-      dispatch_q.win        <= pick_win;
-      dispatch_q.basis      <= pick_entry.basis;
-      dispatch_q.kind       <= pick_entry.kind;
-      dispatch_q.d          <= pick_entry.xcfg.d;
-      dispatch_q.w_space    <= pick_entry.xcfg.w_space;
-      dispatch_q.w_time     <= pick_entry.xcfg.w_time;
-      dispatch_q.layers     <= pick_entry.layers;
-      dispatch_q.lower_open <= pick_entry.lower_open;
-      dispatch_q.upper_open <= pick_entry.upper_open;
-      if (pick_entry.kind == WinA) begin
-        dispatch_q.space_lo       <= pick_base;
-        dispatch_q.space_hi       <= pick_base + LayerW'(pick_entry.xcfg.c) - 1'b1;
-        dispatch_q.time_lo        <= pick_base;
-        dispatch_q.time_hi        <= pick_base + LayerW'(pick_entry.xcfg.c);
-        dispatch_q.cross_lo_en    <= !pick_entry.a_first;
-        dispatch_q.cross_lo_layer <= pick_base;
-        dispatch_q.cross_hi_en    <= 1'b1;
-        dispatch_q.cross_hi_layer <= pick_base + LayerW'(pick_entry.xcfg.c);
-      end else begin
-        dispatch_q.space_lo <= '0;
-        dispatch_q.space_hi <= pick_entry.layers - 1'b1;
-        dispatch_q.time_lo  <= pick_entry.alone ? '0 : LayerW'(1);
-        dispatch_q.time_hi  <= pick_entry.upper_open ? pick_entry.layers : pick_entry.layers - 1'b1;
-      end
+      dispatch_q       <= '0;
+      dispatch_q.win   <= pick_win;
+      dispatch_q.basis <= entry_q[pick_win].basis;
+      dispatch_q.kind  <= entry_q[pick_win].kind;
     end else if (issue_state_q != IssIdle) begin
       slack_q <= slack_next;
       limit_q <= limit_next;
       if (issue_state_q == IssCapture) begin
+        issue_budget_q <= record.budget;
+        issue_first_slot_q <= record.first_slot;
+        issue_section_q <= record.section;
+        issue_carry_q <= carry(entry_q[issue_win_q], record, carry_i);
+
         dispatch_q.art_lo <= issue_art_lo_q ? art_lo_i : '0;
         dispatch_q.art_hi <= issue_art_hi_q ? art_hi_i : '0;
+        dispatch_q.d <= DistW'(record.section.d);
+        dispatch_q.w_space <= record.w_space;
+        dispatch_q.w_time <= record.w_time;
+        dispatch_q.layers <= record.layers;
+        dispatch_q.lower_open <= record.lower_open;
+        dispatch_q.upper_open <= record.upper_open;
+        if (dispatch_q.kind == WinA) begin
+          dispatch_q.space_lo       <= issue_base;
+          dispatch_q.space_hi       <= issue_base + LayerW'(record.c) - 1'b1;
+          dispatch_q.time_lo        <= issue_base;
+          dispatch_q.time_hi        <= issue_base + LayerW'(record.c);
+          dispatch_q.cross_lo_en    <= !record.a_first;
+          dispatch_q.cross_lo_layer <= issue_base;
+          dispatch_q.cross_hi_en    <= 1'b1;
+          dispatch_q.cross_hi_layer <= issue_base + LayerW'(record.c);
+        end else begin
+          dispatch_q.space_lo <= '0;
+          dispatch_q.space_hi <= record.layers - 1'b1;
+          dispatch_q.time_lo  <= issue_alone_q ? '0 : LayerW'(1);
+          dispatch_q.time_hi  <= record.upper_open ? record.layers : record.layers - 1'b1;
+        end
       end
     end
   end
@@ -822,26 +896,38 @@ module sbq_scheduler
 
   // The launch leaves a cycle after the dispatch, with the copies it was
   // dispatched to. No copy finishes in that cycle, and a copy withdrawn in it
-  // belongs to an engine already retired, which the checker leaves out.
+  // belongs to an engine already retired, which the checker leaves out. A
+  // not-decoded launch takes the cycle after its record read, in which no
+  // dispatch fires.
+  table_t                  undecoded_entry;
+  win_flags_t              undecoded_carry;
+  logic       [CycleW-1:0] undecoded_deadline;
+
+  assign undecoded_entry    = entry_q[undecoded_win_q];
+  assign undecoded_carry    = carry(undecoded_entry, record, carry_i);
+  assign undecoded_deadline = widen(undecoded_entry.deadline, cycle_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       launch_valid_o <= 1'b0;
       not_decoded_o  <= 1'b0;
     end else begin
-      launch_valid_o <= fire || undecoded_launch;
-      not_decoded_o  <= undecoded_launch;
+      launch_valid_o <= fire || undecoded_q;
+      not_decoded_o  <= undecoded_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fire) begin
-      launch_o <= launch_info(issue_win_q, entry_q[issue_win_q], carry_q[issue_win_q], cycle_i);
+      launch_o <= launch_info(
+          issue_win_q, entry_q[issue_win_q], issue_section_q, issue_carry_q, issue_deadline_q
+      );
       launch_o.limit <= limit_q;
       launch_o.copies <= issue_copies_q;
       launch_o.primary <= issue_primary_q;
-    end else if (undecoded_launch) begin
-      launch_o <=
-          launch_info(undecoded_win, entry_q[undecoded_win], carry_q[undecoded_win], cycle_i);
+    end else if (undecoded_q) begin
+      launch_o <= launch_info(undecoded_win_q, undecoded_entry, record.section, undecoded_carry,
+                              undecoded_deadline);
     end
   end
 
@@ -927,7 +1013,7 @@ module sbq_scheduler
           end
           EntReady: begin
             if (pick_issue && pick_onehot[w]) state_q[w] <= EntPicked;
-            else if (undecoded_launch && undecoded_win == WinW'(w)) state_q[w] <= EntLaunched;
+            else if (undecoded_q && undecoded_win_q == WinW'(w)) state_q[w] <= EntLaunched;
           end
           EntPicked: begin
             if (fire) state_q[w] <= EntLaunched;
@@ -980,56 +1066,22 @@ module sbq_scheduler
     end
   end
 
-  // New entry contents. A field that the records of one event share is
-  // taken from one record, so that each table bit has one write source per
-  // window kind. The epoch fields are written with the epoch of a pending B
-  // window and with every A or F record, and a new B window takes them too,
-  // although it reads them only once its own epoch has been written.
-  slot_t [Entries-1:0] entry_new;
+  // New table fields. The epoch fields are written with the epoch of a
+  // pending B window and with every A or F window, and a new B window takes
+  // them too, although it reads them only once its own epoch has been
+  // written.
+  table_t [Entries-1:0] entry_new;
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
-      logic z;
-      z = write_z[w];
-      entry_new[w] = '0;
-      entry_new[w].basis = basis_e'(z);
-      entry_new[w].kind = write_a[w] ? WinA : (write_b[w] ? WinB : WinF);
-      entry_new[w].alone = write_f[w] && rec_f[0].alone;
-      entry_new[w].a_first = write_a[w] && rec_a[0].a_first;
-      entry_new[w].lower_open   = write_a[w] ? rec_a[z].lower_open : write_f[w] && rec_f[z].lower_open;
-      entry_new[w].upper_open   = write_a[w] ? rec_a[0].upper_open : write_f[w] && rec_f[z].upper_open;
-      entry_new[w].xcfg = rec_a[0].xcfg;
-      entry_new[w].aborted = write_f[w] && rec_f[0].aborted;
-      entry_new[w].lo_target_en = write_a[w] && rec_a[0].lo_target_en;
-      entry_new[w].lo_target = write_a[w] ? rec_a[z].lo_target : '0;
-      entry_new[w].hi_target_en = write_a[w] && rec_a[0].hi_target_en;
-      entry_new[w].hi_target = write_a[w] ? rec_a[z].hi_target : '0;
-      if (write_a[w]) begin
-        entry_new[w].layers      = rec_a[0].layers;
-        entry_new[w].first_slot  = rec_a[0].first_slot;
-        entry_new[w].first_round = rec_a[0].first_round;
-        entry_new[w].last_round  = rec_a[0].last_round;
-        entry_new[w].defects     = rec_a[z].defects;
-      end else if (write_b[w]) begin
-        entry_new[w].layers      = rec_b[0].layers;
-        entry_new[w].first_slot  = rec_b[0].first_slot;
-        entry_new[w].first_round = rec_b[0].first_round;
-        entry_new[w].last_round  = rec_b[0].last_round;
-        entry_new[w].defects     = rec_b[z].defects;
-      end else begin
-        entry_new[w].layers      = rec_f[z].layers;
-        entry_new[w].first_slot  = rec_f[0].first_slot;
-        entry_new[w].first_round = rec_f[0].first_round;
-        entry_new[w].last_round  = rec_f[z].last_round;
-        entry_new[w].defects     = rec_f[z].defects;
-      end
-
-      // epoch fields
+      entry_new[w]              = '0;
+      entry_new[w].basis        = basis_e'(write_z[w]);
+      entry_new[w].kind         = write_a[w] ? WinA : (write_b[w] ? WinB : WinF);
+      entry_new[w].alone        = write_f[w] && alone_f;
       entry_new[w].has_epoch    = !write_b[w];
       entry_new[w].rel          = pending_rel;
-      entry_new[w].section      = {write_a[w], z};
-      entry_new[w].deadline     = TimeW'(write_a[w] ? rec_a[0].deadline : pending_deadline);
-      entry_new[w].first_engine = write_a[w] ? rec_a[0].first_engine : pending_first_engine;
+      entry_new[w].deadline     = TimeW'(write_a[w] ? deadline_a : pending_deadline);
+      entry_new[w].first_engine = write_a[w] ? first_engine_a : pending_first_engine;
     end
   end
 
@@ -1040,12 +1092,70 @@ module sbq_scheduler
       end else if (write_epoch[w]) begin
         entry_q[w].has_epoch    <= entry_new[w].has_epoch;
         entry_q[w].rel          <= entry_new[w].rel;
-        entry_q[w].section      <= entry_new[w].section;
         entry_q[w].deadline     <= entry_new[w].deadline;
         entry_q[w].first_engine <= entry_new[w].first_engine;
       end
     end
   end
+
+  // ===========================================================================
+  // Record RAMs
+  // ===========================================================================
+
+  // Each basis has its own RAM, so the A and F records of a close or an end
+  // are written at once. The B record of a close follows a cycle later, from
+  // the state that the close left in the window unit.
+  logic                 record_late_q;
+  logic [1:0]           record_write;
+  logic [1:0][WinW-1:0] record_write_win;
+  logic [1:0]           record_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_late_q <= 1'b0;
+    end else begin
+      record_late_q <= a_close;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      record_write[b]     = a_close || is_end;
+      record_write_win[b] = a_close ? new_a_win[b] : f_win[b];
+      record_late[b]      = record_late_q;
+    end
+  end
+
+  assign record_idle = !pick_port && !read_stage_q.valid && !undecoded_launch;
+
+  always_comb begin
+    if (pick_port) begin
+      record_win = pick_port_win;
+    end else if (read_stage_q.valid) begin
+      record_win = read_stage_q.win;
+    end else if (undecoded_launch) begin
+      record_win = undecoded_win;
+    end else begin
+      record_win = release_win;
+    end
+  end
+
+  sbq_sched_records #(
+      .Cfg     (Cfg),
+      .record_t(record_t)
+  ) u_records (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_valid_i(record_write),
+      .write_win_i  (record_write_win),
+      .write_i      (record_event),
+      .late_valid_i (record_late),
+      .late_win_i   (pending_win),
+      .late_i       (record_late_new),
+      .read_win_i   (record_win),
+      .read_basis_i (entry_q[record_win].basis),
+      .read_o       (record)
+  );
 
   // ===========================================================================
   // Free entries toward ingest
@@ -1087,6 +1197,7 @@ module sbq_scheduler
   logic                  order_launch_held;
   logic                  order_issue_held;
   logic                  order_pick_held;
+  logic                  order_undecoded_held;
   logic                  order_b_launch;
   logic                  order_f_launch;
 
@@ -1124,6 +1235,9 @@ module sbq_scheduler
   // the one-hot and the binary pick result name the same entry
   assign order_pick_held = !pick_done || pick_onehot == Entries'(1) << pick_win;
 
+  // a window chosen for a not-decoded launch is still ready in the launch cycle
+  assign order_undecoded_held = !undecoded_q || state_q[undecoded_win_q] == EntReady;
+
   assign order_b_launch = !(launch_valid_o && entry_q[launch_o.win].kind == WinB) ||
       (lo_ok_i[launch_o.win] && hi_ok_i[launch_o.win]);
   assign order_f_launch = !(launch_valid_o && entry_q[launch_o.win].kind == WinF &&
@@ -1142,6 +1256,7 @@ module sbq_scheduler
       f_launch_held : assert (order_launch_held);
       f_issue_held : assert (order_issue_held);
       f_pick_held : assert (order_pick_held);
+      f_undecoded_held : assert (order_undecoded_held);
     end
   end
 `endif
@@ -1180,21 +1295,48 @@ module sbq_scheduler
   a_f_after_lower :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) order_f_launch);
 
+  // Table times in full. Only entries with an epoch are checked, because a B
+  // window takes its deadline with its epoch.
+  logic [CycleW-1:0] deadline_full_q[Entries];
+  logic [CycleW-1:0] latest_full_q  [Entries];
+  logic [CycleW-1:0] need_full;
+
+  assign need_full = deadline_full_q[issue_win_q] - latest_full_q[issue_win_q];
+
   // dispatch inside the deadline with the specified limit
   a_dispatch_limit :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) fire |-> $signed(
       issue_deadline_q - cycle_i
   ) >= $signed(
-      {15'b0, issue_need_q}
+      need_full
   ) && CycleW'(limit_q) == ((issue_deadline_q - cycle_i < CycleW'(issue_budget_q)) ?
                             issue_deadline_q - cycle_i : CycleW'(issue_budget_q)) &&
-      NeedW'(limit_q) >= issue_need_q && issue_deadline_q == widen(
+      CycleW'(limit_q) >= need_full && issue_deadline_q == widen(
       entry_q[issue_win_q].deadline, cycle_i
-  ));
+  ) && issue_deadline_q == deadline_full_q[issue_win_q]);
 
   a_dispatch_copies :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     fire |-> issue_copies_q != '0 && issue_copies_q[issue_primary_q]);
+
+  // Expiry flags against the subtraction they stand for. The flags of a
+  // ready window are checked, because they start at its done stage.
+  logic [Entries-1:0][TimeW-1:0] room;
+  logic [Entries-1:0][TimeW-1:0] wait_room;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      room[w]      = latest_q[w] - cycle_ahead_q;
+      wait_room[w] = latest_q[w] - cycle_wait_q;
+    end
+  end
+
+  for (genvar w = 0; w < Entries; w++) begin : gen_expiry_assert
+    a_late_flag :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+      state_q[w] == EntReady |-> late_q[w] == room[w][TimeW-1] &&
+        waited_q[w] == wait_room[w][TimeW-1]);
+  end
 
   // a window waiting for scrubbing engines is still far from its expiry
   a_hold_in_time :
@@ -1207,41 +1349,10 @@ module sbq_scheduler
       dispatch_valid_o[e] |-> eligible_q[e] && idle_i[e] && ready_i[e]);
   end
 
-  // records of one event agree on the fields the table takes from one of them
-  a_records_shared :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    a_close |-> rec_a[1].a_first == rec_a[0].a_first && rec_a[1].upper_open == rec_a[0].upper_open &&
-      rec_a[1].layers == rec_a[0].layers && rec_a[1].first_slot == rec_a[0].first_slot &&
-      rec_a[1].first_round == rec_a[0].first_round && rec_a[1].last_round == rec_a[0].last_round &&
-      rec_a[1].xcfg == rec_a[0].xcfg && rec_a[1].deadline == rec_a[0].deadline &&
-      rec_a[1].lo_target_en == rec_a[0].lo_target_en &&
-      rec_a[1].hi_target_en == rec_a[0].hi_target_en &&
-      rec_a[1].first_engine == rec_a[0].first_engine && rec_a[0].rel == pending_rel &&
-      rec_a[1].rel == pending_rel && rec_b[1].layers == rec_b[0].layers &&
-      rec_b[1].first_slot == rec_b[0].first_slot && rec_b[1].first_round == rec_b[0].first_round &&
-      rec_b[1].last_round == rec_b[0].last_round && rec_b[0].xcfg == rec_a[0].xcfg &&
-      rec_b[1].xcfg == rec_a[0].xcfg && rec_b[0].first_engine == pending_first_engine &&
-      rec_b[1].first_engine == pending_first_engine);
-
-  a_f_records_shared :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    is_end |-> rec_f[1].alone == rec_f[0].alone && rec_f[1].first_slot == rec_f[0].first_slot &&
-      rec_f[1].first_round == rec_f[0].first_round && rec_f[1].aborted == rec_f[0].aborted &&
-      rec_f[0].xcfg == rec_a[0].xcfg && rec_f[1].xcfg == rec_a[0].xcfg &&
-      rec_f[0].rel == pending_rel && rec_f[1].rel == pending_rel &&
-      rec_f[0].deadline == pending_deadline && rec_f[1].deadline == pending_deadline &&
-      rec_f[0].first_engine == pending_first_engine &&
-      rec_f[1].first_engine == pending_first_engine);
-
-  // Table times against their full values. Only entries with an epoch are
-  // checked, because a B window takes its deadline with its epoch.
-  logic [CycleW-1:0] deadline_full_q[Entries];
-  logic [CycleW-1:0] latest_full_q  [Entries];
-
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < Entries; w++) begin
       if (write_a[w] || write_b[w] || write_f[w] || write_epoch[w]) begin
-        deadline_full_q[w] <= write_a[w] ? rec_a[0].deadline : pending_deadline;
+        deadline_full_q[w] <= write_a[w] ? deadline_a : pending_deadline;
       end
     end
     if (done_stage_q.valid) begin
@@ -1261,6 +1372,19 @@ module sbq_scheduler
     assert property (@(posedge clk_i) disable iff (!sbq_checking) state_q[w] == EntReady |-> widen(
         latest_q[w], cycle_i
     ) == latest_full_q[w]);
+  end
+
+  // no record is read in the cycle it is written
+  logic record_used;
+
+  assign record_used = pick_port || read_stage_q.valid || undecoded_launch || window_release;
+
+  for (genvar b = 0; b < 2; b++) begin : gen_record_assert
+    a_record_unread :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+      record_used && entry_q[record_win].basis == basis_e'(b) |->
+        !(record_write[b] && record_win == record_write_win[b]) &&
+        !(record_late[b] && record_win == pending_win[b]));
   end
 
   a_rd_req_taken :
@@ -1288,6 +1412,9 @@ module sbq_scheduler
 
   a_pick_held :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) order_pick_held);
+
+  a_undecoded_held :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_undecoded_held);
 `endif
   `undef SBQ_SCHED_ORDER_CHECKS
 
