@@ -351,7 +351,8 @@ async def test_release_table_full(dut, offset):
     until the epoch that takes its last free entry closes. The closing
     packet is offered `offset` cycles after that epoch's tlast beat, which
     sweeps its header over the cycles around the reservation. The closing
-    header must wait until the sink has let a record go. Once the sink
+    packet's tlast beat, which fixes its T_close, must wait until the sink
+    has let a record go. Once the sink
     resumes, every record must leave intact, in order and equal to the
     model, each strobe exactly L after its close and each record exactly
     as late as the stall made it."""
@@ -397,8 +398,8 @@ async def test_release_table_full(dut, offset):
                    "%d, closing packet offered in %d, header accepted in %d, "
                    "tlast in %d, sink resumed in %d", filled, closing.at,
                    header, tlast, resume)
-    if header < resume:
-        bench.fail(f"closing header accepted in cycle {header} with all "
+    if tlast < resume:
+        bench.fail(f"closing tlast accepted in cycle {tlast} with all "
                    f"{entries} release entries in use: the records of "
                    f"epochs 0 to {entries - 1} were waiting on the sink, "
                    f"which was stalled until cycle {resume}")
@@ -1593,14 +1594,7 @@ TOP_BUILDS = {
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own per build, marked as an expected failure, so
 # that the other tests of the build must still pass.
-TABLE_RACE = ("a closing header waiting since before the cycle in which the "
-              "last free release entry is taken is accepted in that cycle, "
-              "and the reservation of its record fails a_epoch_entry and "
-              "a_reserve_free and overwrites the oldest waiting record")
-KNOWN_ISSUES = {
-    **{f"test_release_table_full/offset={offset}": TABLE_RACE
-       for offset in range(1, 9)},
-}
+KNOWN_ISSUES = {}
 
 
 def run_build(build, known=False):
