@@ -9,8 +9,9 @@ no part in it. Each finding below was shown with a concrete failing case and
 led to a change of the specification. A second review of the plan added
 findings R11 to R16. Findings R17 to R19 came later from the stuck-node tests,
 the retirement tests and the layout of the default engine, R20 and R21
-from the fault probe of the top (``make soak-top``), and R22 from the
-induction of the epoch proof. The last column
+from the fault probe of the top (``make soak-top``), R22 from the
+induction of the epoch proof, and R23 to R27 from a reading of the
+testbench and its measurements. The last column
 names the test or run that covers the finding, or says that it does not exist
 yet.
 
@@ -267,7 +268,58 @@ The findings are listed below in the order they were raised.
        count of the free release entries less those promised to beats not
        yet reserved. The beat takes a credit, and the release timer returns
        it one cycle after an entry leaves use.
-     - ``test_top.py::test_release_table_full``;
+     - ``test_top.py::test_release_table_full``, which failed at offsets 1
+       to 8 of its 16 on the RTL before the fix (``a_epoch_entry`` and
+       ``a_reserve_free`` fired, and the record of epoch 0 left cut to six
+       beats) and passes at all 16 on the fix;
        ``test_ingest.py::test_release_room``; formal proof ``epoch``
        ``prove_count`` (reservation into a free entry, unbounded, with no
        bound on the entries in use)
+   * - R23
+     - A record leaves several cycles after the record ahead of it has
+       sent its last beat, behind a chain of records during which the sink
+       stalled once. The top-level bench accepted it, because it excused any
+       lateness after a stall anywhere in the chain.
+     - medium
+     - Each record is due in its release cycle or in the cycle after the
+       last beat of the record ahead, whichever is later, and any other
+       first-beat cycle fails. A record whose ``m_axis_cmt_tvalid`` drops
+       between its first and last beat fails too.
+     - every top-level test through ``dv/tests/sbq_env.py``; the rule moved
+       by one cycle made ``test_top.py::test_commit_backpressure`` fail
+   * - R24
+     - A mistyped test name in ``test_top_stuck.py`` ran nothing and passed,
+       because that file did not check that a build ran its whole list.
+     - low
+     - The file runs its builds through the same runner as the other
+       top-level files, which fails when fewer tests ran than were named.
+     - every build of ``test_top_stuck.py``; a misspelt name gave "0 of the
+       1 tests ran"
+   * - R25
+     - A window on three copies whose only majority copy belongs to an
+       engine retired by that verdict is run again although outvoted copies
+       exist. Only the checker bench exercised it.
+     - medium
+     - No change of the rule. A top-level test builds the case with faults
+       at two engines' ports and checks the rerun, its flags and timing.
+     - ``test_top.py::test_vote_majority_retired``
+   * - R26
+     - A window that lost a copy to a deadline abort, and one whose only
+       other copy belongs to an engine retired after its result, had no
+       top-level test.
+     - medium
+     - No change of the rule. A top-level test holds an engine's result
+       past the deadline and checks the kept copy, the retirement by two
+       lone strikes and the not-decoded release with its carried flags.
+     - ``test_top.py::test_abort_sendback``
+   * - R27
+     - The engine's rate per tree edge (2.21 to 2.82 cycles) includes the
+       leaf search, so whether the peel meets its target of two cycles per
+       edge was unknown.
+     - low
+     - The peel phase is measured on its own. It takes 1.13 to 1.43 cycles
+       per peeled edge and the leaf search 1.05 to 1.34 cycles per tree
+       edge, so the peel meets its target and the two phases in sequence do
+       not. No RTL change.
+     - ``test_engine_smoke.py::test_step_costs``, which fails above two
+       cycles per peeled edge
