@@ -8,7 +8,7 @@ module sbq_frame #(
     parameter sbq_pkg::sbq_cfg_t Cfg     = sbq_pkg::SbqCfgDefault,
     parameter type               final_t = logic,
     parameter type               epoch_t = logic,
-    parameter int unsigned       BeatW   = 6
+    parameter int unsigned       BeatW   = Cfg.BEAT_W
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -45,7 +45,8 @@ module sbq_frame #(
   localparam int unsigned DMax = Cfg.D_MAX;
   localparam int unsigned Half = Cfg.HALF;
   localparam int unsigned Vpl = Cfg.VPL;
-  localparam int unsigned AccW = 2 * DataW;
+  // A row of at most D_MAX bits joins a part beat of at most DataW - 1 bits.
+  localparam int unsigned AccW = DataW + DMax;
   localparam int unsigned FillW = $clog2(AccW + 1);
   localparam int unsigned RowW = $clog2(DMax + 2);
 

@@ -32,6 +32,7 @@ package sbq_pkg;
     int unsigned WIN_W;
     int unsigned REL_W;
     int unsigned DEFECT_W;
+    int unsigned BEAT_W;
   } sbq_cfg_t;
 
   function automatic int unsigned sbq_clog2(int unsigned value);
@@ -75,6 +76,7 @@ package sbq_pkg;
     cfg.WIN_W       = sbq_clog2(cfg.WIN_ENTRIES);
     cfg.REL_W       = sbq_clog2(cfg.REL_ENTRIES);
     cfg.DEFECT_W    = sbq_clog2(cfg.LAYERS_MAX * cfg.S_MAX + 1);
+    cfg.BEAT_W      = sbq_clog2(cfg.R_MAX + 1);
     return cfg;
   endfunction
 

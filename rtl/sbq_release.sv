@@ -7,7 +7,7 @@
 module sbq_release #(
     parameter sbq_pkg::sbq_cfg_t Cfg     = sbq_pkg::SbqCfgDefault,
     parameter type               epoch_t = logic,
-    parameter int unsigned       BeatW   = 6
+    parameter int unsigned       BeatW   = Cfg.BEAT_W
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,

@@ -540,7 +540,7 @@ module sbq_top #(
 
   logic                              body_valid;
   logic   [           Cfg.REL_W-1:0] body_rel;
-  logic   [                     5:0] body_beat;
+  logic   [          Cfg.BEAT_W-1:0] body_beat;
   logic   [               DataW-1:0] body_data;
   logic                              done_valid;
   logic   [           Cfg.REL_W-1:0] done_rel;

@@ -28,7 +28,7 @@ module sbq_frame_syn (
   parameter int unsigned NumEngines = 4;
 
   localparam sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::sbq_cfg(DMax, NumEngines);
-  localparam int unsigned BeatW = 6;
+  localparam int unsigned BeatW = Cfg.BEAT_W;
 
   `SBQ_TYPEDEF_ALL(Cfg)
 

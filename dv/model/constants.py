@@ -152,5 +152,9 @@ class Cfg:
     def DEFECT_W(self):
         return clog2(self.LAYERS_MAX * self.S_MAX + 1)
 
+    @property
+    def BEAT_W(self):
+        return clog2(self.R_MAX + 1)
+
     def field(self, name):
         return getattr(self, name)

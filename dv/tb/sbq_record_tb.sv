@@ -39,17 +39,17 @@ module sbq_record_tb #(
 
   `SBQ_TYPEDEF_ALL(Cfg)
 
-  epoch_t                 reserve;
-  final_t                 final_result;
-  logic                   body_valid;
-  logic   [Cfg.REL_W-1:0] body_rel;
-  logic   [          5:0] body_beat;
-  logic   [         63:0] body_data;
-  logic                   done_valid;
-  logic   [Cfg.REL_W-1:0] done_rel;
-  logic   [          1:0] done_flip;
-  logic   [Cfg.REL_W-1:0] free_id;
-  logic   [          1:0] frame_parity;
+  epoch_t                  reserve;
+  final_t                  final_result;
+  logic                    body_valid;
+  logic   [ Cfg.REL_W-1:0] body_rel;
+  logic   [Cfg.BEAT_W-1:0] body_beat;
+  logic   [          63:0] body_data;
+  logic                    done_valid;
+  logic   [ Cfg.REL_W-1:0] done_rel;
+  logic   [           1:0] done_flip;
+  logic   [ Cfg.REL_W-1:0] free_id;
+  logic   [           1:0] frame_parity;
 
   assign reserve      = reserve_i[$bits(epoch_t)-1:0];
   assign final_result = final_i[$bits(final_t)-1:0];
