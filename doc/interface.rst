@@ -529,7 +529,10 @@ the scheduler allocates its entry, some cycles after ``T_close``, so ingest also
 keeps the releases it has fixed until they start (at most ``REL_ENTRIES``) and
 checks the interval against them. ``tready`` stays low in every cycle where
 either check fails or that list is full. Pending releases lie at fixed future
-cycles, so the hold ends. Two release intervals never overlap.
+cycles, so the hold ends. Two release intervals never overlap. Cycle numbers
+are compared modulo 2^22 in this check, so a record that the sink has held
+back for more than about 3 million cycles can cause a hold of up to
+``2 * R_MAX`` cycles that no pending release needs.
 
 Deadlines and limits
 --------------------

@@ -56,8 +56,8 @@ module sbq_ingest #(
   localparam int unsigned EntryW = sbq_clog2(Entries);
   localparam int unsigned LimitW = LatencyW + 1;
 
-  localparam logic [CycleW-1:0] RecordMax = CycleW'(Cfg.R_MAX);
-  localparam logic [CycleW-1:0] ClashSpan = CycleW'(2 * Cfg.R_MAX - 1);
+  localparam logic [SpacingW-1:0] RecordMax = SpacingW'(Cfg.R_MAX);
+  localparam logic [SpacingW-1:0] ClashSpan = SpacingW'(2 * Cfg.R_MAX - 1);
   localparam logic [RoundW-1:0] RoundFirst = RoundW'(1);
 
   typedef enum logic [1:0] {
@@ -93,7 +93,7 @@ module sbq_ingest #(
   endfunction
 
   // |a - b| < R_MAX on the wrapping cycle count
-  function automatic logic clash(logic [CycleW-1:0] a, logic [CycleW-1:0] b);
+  function automatic logic clash(logic [SpacingW-1:0] a, logic [SpacingW-1:0] b);
     return (a - b + RecordMax - 1'b1) < ClashSpan;
   endfunction
 
@@ -180,22 +180,22 @@ module sbq_ingest #(
   // The release timer learns of a release only when the scheduler reserves its
   // entry, long after T_close, so ingest keeps its own releases until they
   // start and checks a new one against them as well.
-  logic [        1:0]             answer_valid_q;
-  logic [ CycleW-1:0]             target_q;
-  logic [ CycleW-1:0]             target_now_q;
-  logic                           own_ok_q;
-  logic [Entries-1:0]             own_valid_q;
-  logic [Entries-1:0][CycleW-1:0] own_start_q;
-  logic [Entries-1:0]             own_clash;
-  logic [Entries-1:0]             own_started;
-  logic [Entries-1:0][CycleW-1:0] since_start;
-  logic [ EntryW-1:0]             own_free_index;
-  logic                           own_full;
-  logic                           spacing_ok;
+  logic [        1:0]               answer_valid_q;
+  logic [ CycleW-1:0]               target_q;
+  logic [ CycleW-1:0]               target_now_q;
+  logic                             own_ok_q;
+  logic [Entries-1:0]               own_valid_q;
+  logic [Entries-1:0][  CycleW-1:0] own_start_q;
+  logic [Entries-1:0]               own_clash;
+  logic [Entries-1:0]               own_started;
+  logic [Entries-1:0][SpacingW-1:0] since_start;
+  logic [ EntryW-1:0]               own_free_index;
+  logic                             own_full;
+  logic                             spacing_ok;
 
   // The query time is registered from the previous cycle's count, so that
   // the add does not chain into the release timer's compare.
-  logic [ CycleW-1:0]             spacing_time_q;
+  logic [ CycleW-1:0]               spacing_time_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) spacing_time_q <= '0;
@@ -206,9 +206,11 @@ module sbq_ingest #(
   assign spacing_time_o  = spacing_time_q;
 
   for (genvar e = 0; e < Entries; e++) begin : g_own
-    assign own_clash[e]   = own_valid_q[e] && clash(own_start_q[e], target_q);
-    assign own_started[e] = own_valid_q[e] && !since_start[e][CycleW-1];
-    assign since_start[e] = cycle_i - own_start_q[e];
+    assign own_clash[e] = own_valid_q[e] && clash(
+        own_start_q[e][SpacingW-1:0], target_q[SpacingW-1:0]
+    );
+    assign own_started[e] = own_valid_q[e] && !since_start[e][SpacingW-1];
+    assign since_start[e] = cycle_i[SpacingW-1:0] - own_start_q[e][SpacingW-1:0];
   end
 
   always_comb begin

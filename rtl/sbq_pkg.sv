@@ -109,6 +109,11 @@ package sbq_pkg;
 
   localparam int unsigned Tail          = 240;
   localparam int unsigned SpacingLead   = 2;
+
+  // Release spacing is compared modulo 2^SpacingW. Every release still to
+  // start lies within L of the cycle counter, so the short compare finds every
+  // true overlap and only adds a hold for a record held back that long.
+  localparam int unsigned SpacingW      = LatencyW + 2;
   localparam int unsigned DispatchSlack = 64;
   localparam int unsigned ScrubDivisor  = 31;
   localparam int unsigned AbortCycles   = 16;

@@ -15,7 +15,10 @@ module sbq_release #(
     output logic   [sbq_pkg::CycleW-1:0] cycle_o,
     // spacing query
     input  logic                         query_valid_i,
+    // compared in its low SpacingW bits
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic   [sbq_pkg::CycleW-1:0] query_time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                         query_ok_o,
     // reservation
     output logic                         free_o,
@@ -58,7 +61,7 @@ module sbq_release #(
   localparam int unsigned BodyAddrW = $clog2(BodyDepth);
   localparam int unsigned QueueW = $clog2(Entries + 1);
 
-  localparam logic [CycleW-1:0] RecordMax = CycleW'(Cfg.R_MAX);
+  localparam logic [SpacingW-1:0] RecordMax = SpacingW'(Cfg.R_MAX);
 
   // ===========================================================================
   // Record length per distance and section count
@@ -215,14 +218,14 @@ module sbq_release #(
   // The query time is registered on entry and compared with the table of the
   // next cycle, which already holds a reservation made in the query cycle. A
   // reservation in the compare cycle itself is checked on the side.
-  logic [CycleW-1:0] query_time_q;
-  logic              query_valid_q;
-  logic [CycleW-1:0] late_diff;
-  logic              late_clash;
-  logic              table_clash;
+  logic [SpacingW-1:0] query_time_q;
+  logic                query_valid_q;
+  logic [SpacingW-1:0] late_diff;
+  logic                late_clash;
+  logic                table_clash;
 
-  function automatic logic clash(logic [CycleW-1:0] diff);
-    return (diff < RecordMax) || (diff > (~RecordMax + CycleW'(1)));
+  function automatic logic clash(logic [SpacingW-1:0] diff);
+    return (diff < RecordMax) || (diff > (~RecordMax + SpacingW'(1)));
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -230,18 +233,20 @@ module sbq_release #(
       query_time_q  <= '0;
       query_valid_q <= 1'b0;
     end else begin
-      query_time_q  <= query_time_i;
+      query_time_q  <= query_time_i[SpacingW-1:0];
       query_valid_q <= query_valid_i;
     end
   end
 
-  assign late_diff  = query_time_q - reserve_i.release_cycle;
+  assign late_diff  = query_time_q - reserve_i.release_cycle[SpacingW-1:0];
   assign late_clash = reserve_valid_i && clash(late_diff);
 
   always_comb begin
     table_clash = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      if (used_q[e] && clash(query_time_q - due_q[e])) table_clash = 1'b1;
+      if (used_q[e] && clash(query_time_q - due_q[e][SpacingW-1:0])) begin
+        table_clash = 1'b1;
+      end
     end
   end
 
