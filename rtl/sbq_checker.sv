@@ -65,6 +65,10 @@ module sbq_checker #(
   localparam int unsigned PairFirst[NumPairs] = '{0, 0, 1};
   localparam int unsigned PairSecond[NumPairs] = '{1, 2, 2};
 
+  // With two engines the third slot is never filled, so only the first pair
+  // is compared.
+  localparam int unsigned LivePairs = (NumEngines < NumSlots) ? 1 : NumPairs;
+
   // Wide compares are split in 8-bit chunks, ORed in the next stage.
   localparam int unsigned ChunkW = 8;
   localparam int unsigned PeelW = sbq_pkg::CheckW + Cfg.DQ_BITS + 2 * Cfg.VPL;
@@ -270,7 +274,13 @@ module sbq_checker #(
   logic [FuseChunks-1:0] fuse_chunk[NumPairs];
   logic [PeelChunks-1:0] peel_chunk[NumPairs];
 
-  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+  for (genvar p = LivePairs; p < NumPairs; p++) begin : g_pair_unused
+    assign grow_chunk[p] = '0;
+    assign fuse_chunk[p] = '0;
+    assign peel_chunk[p] = '0;
+  end
+
+  for (genvar p = 0; p < LivePairs; p++) begin : g_pair
     logic [GrowChunks*ChunkW-1:0] grow_diff;
     logic [FuseChunks*ChunkW-1:0] fuse_diff;
     logic [PeelChunks*ChunkW-1:0] peel_diff;
@@ -611,8 +621,16 @@ module sbq_checker #(
     end
   end
 
+  // The deadline is not stored, because no unit behind the checker reads it.
+  win_info_t launch_kept;
+
+  always_comb begin
+    launch_kept          = launch_i;
+    launch_kept.deadline = '0;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (launch_valid_i) info_q[launch_i.win] <= launch_i;
+    if (launch_valid_i) info_q[launch_i.win] <= launch_kept;
   end
 
   // ===========================================================================

@@ -312,7 +312,8 @@ class CheckerModel:
         if err:
             own |= FLAG["mismatch"]
         masks = win.data[chosen].masks() if chosen is not None else (0, 0, 0)
-        final = {"info": dict(win.info), "flags": own | win.info["carry"],
+        final = {"info": dict(win.info, deadline=0),
+                 "flags": own | win.info["carry"],
                  "data_mask": masks[0], "cross_lo": masks[1],
                  "cross_hi": masks[2]}
         compared = usable if len(usable) >= 2 else []
