@@ -556,6 +556,23 @@ module sbq_top #(
   logic                              cmt_tready;
   logic                              strobe;
 
+  // Only the section fields of a final result are queued, because the frame
+  // reads nothing else and the queue would otherwise hold every window field.
+  final_t                            final_section;
+
+  always_comb begin
+    final_section                   = final_result;
+    final_section.info.win          = '0;
+    final_section.info.deadline     = '0;
+    final_section.info.carry        = '0;
+    final_section.info.lo_target_en = 1'b0;
+    final_section.info.lo_target    = '0;
+    final_section.info.hi_target_en = 1'b0;
+    final_section.info.hi_target    = '0;
+    final_section.info.copies       = '0;
+    final_section.info.primary      = '0;
+  end
+
   sbq_fifo #(
       .Depth (FinalDepth),
       .data_t(final_t)
@@ -565,7 +582,7 @@ module sbq_top #(
       .flush_i     (1'b0),
       .push_valid_i(final_valid),
       .push_ready_o(final_push_ready),
-      .push_data_i (final_result),
+      .push_data_i (final_section),
       .pop_valid_o (frame_valid),
       .pop_ready_i (frame_ready),
       .pop_data_o  (frame_final),
