@@ -32,6 +32,7 @@ package sbq_pkg;
     int unsigned WIN_W;
     int unsigned REL_W;
     int unsigned DEFECT_W;
+    int unsigned BEAT_W;
   } sbq_cfg_t;
 
   function automatic int unsigned sbq_clog2(int unsigned value);
@@ -75,6 +76,7 @@ package sbq_pkg;
     cfg.WIN_W       = sbq_clog2(cfg.WIN_ENTRIES);
     cfg.REL_W       = sbq_clog2(cfg.REL_ENTRIES);
     cfg.DEFECT_W    = sbq_clog2(cfg.LAYERS_MAX * cfg.S_MAX + 1);
+    cfg.BEAT_W      = sbq_clog2(cfg.R_MAX + 1);
     return cfg;
   endfunction
 
@@ -107,6 +109,11 @@ package sbq_pkg;
 
   localparam int unsigned Tail          = 240;
   localparam int unsigned SpacingLead   = 2;
+
+  // Release spacing is compared modulo 2^SpacingW. Every release still to
+  // start lies within L of the cycle counter, so the short compare finds every
+  // true overlap and only adds a hold for a record held back that long.
+  localparam int unsigned SpacingW      = LatencyW + 2;
   localparam int unsigned DispatchSlack = 64;
   localparam int unsigned ScrubDivisor  = 31;
   localparam int unsigned AbortCycles   = 16;
