@@ -45,11 +45,20 @@ module sbq_engine #(
   localparam int unsigned Half = Cfg.HALF;
   localparam int unsigned Vpl = Cfg.VPL;
   localparam int unsigned DMax = Cfg.D_MAX;
-  localparam int unsigned AccW = 24;
   localparam int unsigned CycW = BudgetW + 1;
   localparam int unsigned OddW = Cfg.DEFECT_W;
   localparam int unsigned FusW = Cfg.DEFECT_W + 3;
-  localparam int unsigned TreeW = Cfg.DEFECT_W + 3;
+  localparam int unsigned TreeW = Cfg.DEFECT_W;
+
+  // Work is only charged past the limit by the load, which has no
+  // reservation, so the larger of the limit and the largest load work bounds
+  // every sum that the accumulator and the reservation form.
+  localparam int unsigned LoadMax = Cfg.LAYERS_MAX * Cfg.S_MAX + 2 * Vpl;
+  localparam int unsigned LoadWork = CostStart + CostLoad * LoadMax + CostPass + CostVisit +
+      VisitFanout * (CostFuse + CostTree) + CostStop + CostFinish;
+  localparam int unsigned AccW = sbq_clog2(
+      (LoadWork >= (1 << BudgetW)) ? LoadWork + 1 : (1 << BudgetW)
+  );
   localparam int unsigned PopW = sbq_clog2(2 * Vpl + 1);
 
   // memory scrub
@@ -650,19 +659,34 @@ module sbq_engine #(
   pass_within_cost :
   assert property (@(posedge clk_i)
       state_q == StFuseWait && fuse_idle && (pass_visits != '0 || pass_overflow) |->
-      AccW'(pass_cycles_q) + AccW'(1) <= pass_cost)
+      32'(pass_cycles_q) + 32'(1) <= 32'(pass_cost))
   else $error("pass of %0d cycles, cost %0d", pass_cycles_q + 1, pass_cost);
 
   peel_within_cost :
   assert property (@(posedge clk_i)
       result_pulse && !abort_fire && !backstop_fire |->
-      AccW'(peel_cycles_q) + AccW'(2) <= AccW'(tree_count_q) * AccW'(CostTree) + AccW'(CostFinish))
+      32'(peel_cycles_q) + 32'(2) <= 32'(tree_count_q) * CostTree + CostFinish)
   else $error("peeling of %0d cycles, %0d tree edges", peel_cycles_q + 2, tree_count_q);
 
   window_within_steps :
   assert property (@(posedge clk_i)
       result_pulse && !abort_fire |->
-      !backstop_fire && AccW'(cycles_q) <= used_q + AccW'(CostFinish));
+      !backstop_fire && 32'(cycles_q) <= 32'(used_q) + CostFinish);
+
+  // the neighbour logic is as wide as D_MAX
+  distance_within_build :
+  assert property (@(posedge clk_i) dispatch |-> desc_in.d <= DistW'(DMax));
+
+  // the accumulator and the reservation are sized to hold every sum
+  work_within_width :
+  assert property (@(posedge clk_i)
+      state_q == StFuseWait && fuse_idle |-> 33'(used_q) + 33'(pass_cost) < 33'(1) << AccW);
+
+  reservation_within_width :
+  assert property (@(posedge clk_i)
+      pass_start |-> 33'(used_q) + 33'(tree_count_q) * 33'(CostTree) + 33'(CostFinish) +
+      33'(CostPass + CostVisit + VisitFanout * (CostFuse + CostTree) + CostStop) <
+      33'(1) << AccW);
 
   aborted_result_at_once :
   assert property (@(posedge clk_i) abort_fire |=> result_valid_o && result_o.aborted);

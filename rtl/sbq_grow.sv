@@ -8,7 +8,7 @@ module sbq_grow #(
     parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
     parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0],
     parameter type fuse_edge_t = logic [2*$bits(vtx_t)+3:0],
-    parameter int unsigned AccW = 24
+    parameter int unsigned AccW = sbq_pkg::BudgetW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -116,10 +116,14 @@ module sbq_grow #(
     return folded;
   endfunction
 
+  // formed at the table width, then widened to the word field
   function automatic logic [AddrW-1:0] vtx_addr(vtx_t vtx);
-    vertex_t v;
+    vertex_t                 v;
+    logic    [Cfg.VTX_W-1:0] addr;
     v = vertex_t'(vtx);
-    return AddrW'(v.layer) * AddrW'(Cfg.VPL) + AddrW'(v.i) * AddrW'(Cfg.HALF) + AddrW'(v.jh);
+    addr = Cfg.VTX_W'(v.layer) * Cfg.VTX_W'(Cfg.VPL) + Cfg.VTX_W'(v.i) * Cfg.VTX_W'(Cfg.HALF) +
+        Cfg.VTX_W'(v.jh);
+    return AddrW'(addr);
   endfunction
 
   // ===========================================================================
