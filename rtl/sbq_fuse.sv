@@ -52,7 +52,8 @@ module sbq_fuse #(
 
   localparam int unsigned Depth = (Cfg.LAYERS_MAX + 1) * Cfg.VPL;
   localparam int unsigned AddrW = Cfg.VTX_W;
-  localparam int unsigned SizeW = Cfg.VTX_W;
+  // a cluster holds real vertices only, at most LAYERS_MAX * S_MAX
+  localparam int unsigned SizeW = Cfg.DEFECT_W;
   localparam int unsigned OddW = Cfg.DEFECT_W;
   localparam int unsigned Jobs = 8;
   localparam int unsigned JobW = 3;
