@@ -28,8 +28,10 @@ module sbq_nbr #(
   localparam int unsigned LayerW = Cfg.LAYER_W;
   localparam int unsigned RowW = Cfg.ROW_W;
   localparam int unsigned ColW = Cfg.COL_W;
-  // one spare bit so that i - 1 and j - 1 never wrap
-  localparam int unsigned PosW = DistW + 1;
+  // Rows, columns and d are at most D_MAX. One spare bit keeps i + 1 and
+  // j + 1 exact, and i - 1 or j - 1 below zero is all ones, which matches no
+  // position.
+  localparam int unsigned PosW = ((RowW > ColW + 1) ? RowW : ColW + 1) + 1;
 
   typedef struct packed {
     logic [LayerW-1:0] layer;
@@ -160,8 +162,14 @@ module sbq_nbr #(
   logic unused_owner_high;
   assign unused_owner_high = ^{owner_row[PosW-1:RowW], owner_layer[LayerW]};
 
-  assign far_o             = vtx_t'(far_vertex);
-  assign owner_o           = vtx_t'(owner_vertex);
+  // d is at most D_MAX, so its upper bits are zero
+  if (PosW < DistW) begin : g_short_distance
+    logic unused_distance_high;
+    assign unused_distance_high = ^d_i[DistW-1:PosW];
+  end
+
+  assign far_o   = vtx_t'(far_vertex);
+  assign owner_o = vtx_t'(owner_vertex);
 
   // ===========================================================================
   // Assertions
