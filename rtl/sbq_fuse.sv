@@ -102,14 +102,14 @@ module sbq_fuse #(
   } side_state_e;
 
   // One find in progress: the current address and, once read, its word.
-  // Vertices are held by table address only.
+  // Vertices are held by table address only. The start vertex is the job's
+  // own edge end, so its address is formed again when the job retires.
   typedef struct packed {
     side_state_e state;
     addr_t       addr;
     logic        root;
     addr_t       parent_addr;
     root_data_t  data;
-    addr_t       start_addr;
     logic [1:0]  hops;
   } side_t;
 
@@ -155,22 +155,14 @@ module sbq_fuse #(
     return result;
   endfunction
 
-  function automatic side_t side_keep_start(addr_t start_addr, side_t update);
-    side_t result;
-    result            = update;
-    result.start_addr = start_addr;
-    return result;
-  endfunction
-
   // Root flag, parent and data are not read before a landing or a root
   // hand-over writes them, so a new find leaves them as they are.
   function automatic side_t side_start(side_t side, addr_t addr, logic used, logic shared);
     side_t result;
-    result            = side;
-    result.state      = !used ? SideOff : shared ? SideAlias : SideRead;
-    result.addr       = addr;
-    result.start_addr = addr;
-    result.hops       = '0;
+    result       = side;
+    result.state = !used ? SideOff : shared ? SideAlias : SideRead;
+    result.addr  = addr;
+    result.hops  = '0;
     return result;
   endfunction
 
@@ -450,12 +442,12 @@ module sbq_fuse #(
       end
     end
 
-    // a landing keeps the start address, which is fixed at the take
+    // landings
     for (int j = 0; j < Jobs; j++) begin
       for (int k = 0; k < 2; k++) begin
         for (int p = 0; p < Ports; p++) begin
           if (land_q[p].valid && land_q[p].job == JobW'(j) && land_q[p].side == 1'(k)) begin
-            side_d[j][k] = side_keep_start(side_d[j][k].start_addr, land_side[p]);
+            side_d[j][k] = land_side[p];
           end
         end
       end
@@ -670,8 +662,8 @@ module sbq_fuse #(
   // because compression never changes a root.
   always_comb begin
     comp_push     = '0;
-    comp_entry[0] = '{addr: head_a.start_addr, root: head_a.addr};
-    comp_entry[1] = '{addr: head_b.start_addr, root: head_b.addr};
+    comp_entry[0] = '{addr: vtx_addr(job_edge_q[head_q].x), root: head_a.addr};
+    comp_entry[1] = '{addr: vtx_addr(job_edge_q[head_q].far), root: head_b.addr};
     if (decide) begin
       comp_push[0] = head_a.hops >= 2'd2;
       comp_push[1] = head_b.state != SideOff && head_b.hops >= 2'd2;
