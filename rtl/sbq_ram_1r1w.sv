@@ -3,9 +3,11 @@
 // =============================================================================
 
 module sbq_ram_1r1w #(
-    parameter  int unsigned Depth = 256,
-    parameter  int unsigned Width = 32,
-    localparam int unsigned AddrW = sbq_pkg::sbq_clog2(Depth)
+    parameter  int unsigned Depth      = 256,
+    parameter  int unsigned Width      = 32,
+    // every cycle reads, so no word is held between reads
+    parameter  bit          ReadAlways = 1'b0,
+    localparam int unsigned AddrW      = sbq_pkg::sbq_clog2(Depth)
 ) (
     input  logic             clk_i,
     input  logic             re_i,
@@ -263,9 +265,14 @@ module sbq_ram_1r1w #(
     // which keeps the path from clock to read data short. A read of the word
     // being written returns the old word, as in the flop array. The platform
     // views leave that case open, and the macro models follow the flop array.
-    always_ff @(posedge clk_i) begin
-      hold_select_q <= !re_i;
-      hold_q        <= rdata_o;
+    if (ReadAlways) begin : g_no_hold
+      assign hold_select_q = 1'b0;
+      assign hold_q        = '0;
+    end else begin : g_hold
+      always_ff @(posedge clk_i) begin
+        hold_select_q <= !re_i;
+        hold_q        <= rdata_o;
+      end
     end
 
     always_comb begin
@@ -306,6 +313,12 @@ module sbq_ram_1r1w #(
   raddr_in_range :
   assert property (@(posedge clk_i) disable iff (!checks_on) re_i |-> 32'(raddr_i) < Depth)
   else $error("sbq_ram_1r1w: read address %0d outside depth %0d", raddr_i, Depth);
+
+  if (ReadAlways) begin : g_read_always_assert
+    read_always :
+    assert property (@(posedge clk_i) disable iff (!checks_on) re_i)
+    else $error("sbq_ram_1r1w: read enable low with ReadAlways set");
+  end
 
   waddr_in_range :
   assert property (@(posedge clk_i) disable iff (!checks_on) we_i |-> 32'(waddr_i) < Depth)

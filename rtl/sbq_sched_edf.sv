@@ -4,7 +4,7 @@
 
 module sbq_sched_edf #(
     parameter int unsigned Entries = 16,
-    parameter int unsigned KeyW    = 22,
+    parameter int unsigned KeyW    = 23,
     localparam int unsigned IndexW = $clog2(Entries),
     localparam int unsigned Levels = $clog2(Entries)
 ) (
@@ -24,14 +24,36 @@ module sbq_sched_edf #(
     logic [IndexW-1:0] index;
   } node_t;
 
+  // Keys are compared by the sign of their difference, so they may wrap as
+  // long as any two valid keys lie within half the key range of each other.
+  // The left node has the lower index, so it wins a tie.
+  function automatic logic left_wins(logic left_valid, logic [KeyW-1:0] left_key, logic right_valid,
+                                     logic [KeyW-1:0] right_key);
+    logic [KeyW-1:0] difference;
+    difference = left_key - right_key;
+    return left_valid && (!right_valid || difference[KeyW-1] || difference == '0);
+  endfunction
+
   // ===========================================================================
-  // Snapshot and tree levels
+  // Tree levels
   // ===========================================================================
 
-  // Level 0 holds the registered snapshot. Each further level halves the
-  // node count. The left node has the lower index, so it wins a tie.
-  node_t [Entries-1:0] level_q[Levels+1];
-  logic  [Levels:0]    stage_valid_q;
+  // The first level is taken from the live inputs at the start, which stands
+  // for a snapshot. Each further level halves the node count, and one output
+  // stage keeps the latency at a stage per level plus one.
+  node_t [Entries-1:0] leaf;
+  node_t [Entries-1:0] level_q       [1:Levels];
+  logic  [   Levels:0] stage_valid_q;
+  logic                found_q;
+  logic  [ IndexW-1:0] index_q;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      leaf[e].valid = valid_i[e];
+      leaf[e].key   = key_i[e];
+      leaf[e].index = IndexW'(e);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -43,22 +65,27 @@ module sbq_sched_edf #(
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      for (int e = 0; e < Entries; e++) begin
-        level_q[0][e].valid <= valid_i[e];
-        level_q[0][e].key   <= key_i[e];
-        level_q[0][e].index <= IndexW'(e);
+      for (int n = 0; n < Entries / 2; n++) begin
+        if (left_wins(valid_i[2*n], key_i[2*n], valid_i[2*n+1], key_i[2*n+1])) begin
+          level_q[1][n] <= leaf[2*n];
+        end else begin
+          level_q[1][n] <= leaf[2*n+1];
+        end
       end
     end
   end
 
-  for (genvar l = 1; l <= Levels; l++) begin : gen_level
+  for (genvar l = 2; l <= Levels; l++) begin : gen_level
     localparam int unsigned Nodes = Entries >> l;
 
     always_ff @(posedge clk_i) begin
       for (int n = 0; n < Nodes; n++) begin
-        if (level_q[l-1][2*n].valid &&
-            (!level_q[l-1][2*n+1].valid ||
-             level_q[l-1][2*n].key <= level_q[l-1][2*n+1].key)) begin
+        if (left_wins(
+                level_q[l-1][2*n].valid,
+                level_q[l-1][2*n].key,
+                level_q[l-1][2*n+1].valid,
+                level_q[l-1][2*n+1].key
+            )) begin
           level_q[l][n] <= level_q[l-1][2*n];
         end else begin
           level_q[l][n] <= level_q[l-1][2*n+1];
@@ -67,17 +94,22 @@ module sbq_sched_edf #(
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    found_q <= level_q[Levels][0].valid;
+    index_q <= level_q[Levels][0].index;
+  end
+
   assign done_o  = stage_valid_q[Levels];
-  assign found_o = level_q[Levels][0].valid;
-  assign index_o = level_q[Levels][0].index;
+  assign found_o = found_q;
+  assign index_o = index_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   initial begin
-    assert (Entries == (1 << Levels))
-    else $fatal(1, "Entries must be a power of two");
+    assert (Entries == (1 << Levels) && Levels >= 2)
+    else $fatal(1, "Entries must be a power of two, at least four");
   end
 
 endmodule

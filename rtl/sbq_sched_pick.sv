@@ -38,9 +38,8 @@ module sbq_sched_pick
     output logic [NumEngines-1:0][      1:0] rank_o
 );
 
-  // deadline distance in cycles, then the basis as tie-break (X first)
-  localparam int unsigned DistanceW = LatencyW + 1;
-  localparam int unsigned KeyW = DistanceW + 1;
+  // deadline, then the basis as tie-break (X first)
+  localparam int unsigned KeyW = TimeW + 1;
   localparam int unsigned CountW = $clog2(Entries + 1);
   localparam int unsigned EngCountW = $clog2(NumEngines + 1);
   localparam int unsigned MaxCopies = 3;
@@ -49,28 +48,14 @@ module sbq_sched_pick
   // Keys
   // ===========================================================================
 
-  // Candidates are never past their deadline, so the distance is positive and
-  // below L. Anything wider saturates instead of wrapping. The distance is
-  // taken from last cycle's count, which adds one to every key and keeps the
-  // order. Deadlines and the cycle come as their low TimeW bits, which hold
-  // the sign of every difference within L.
-  logic [  TimeW-1:0]           cycle_q;
+  // Deadlines come as their low TimeW bits. Candidates are never past their
+  // deadline and lie within L of the cycle, so the tree orders them by the
+  // sign of their difference and no distance to the cycle is formed.
   logic [Entries-1:0][KeyW-1:0] key;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cycle_q <= '0;
-    else cycle_q <= cycle_i;
-  end
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      logic [TimeW-1:0] distance;
-      distance = deadline_i[e] - cycle_q;
-      if (distance[TimeW-1:DistanceW] != '0) begin
-        key[e] = {{DistanceW{1'b1}}, basis_z_i[e]};
-      end else begin
-        key[e] = {distance[DistanceW-1:0], basis_z_i[e]};
-      end
+      key[e] = {deadline_i[e], basis_z_i[e]};
     end
   end
 
@@ -274,6 +259,17 @@ module sbq_sched_pick
 
 `ifndef SYNTHESIS
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
+  // every candidate is ahead of the cycle by less than half the time range
+  for (genvar e = 0; e < Entries; e++) begin : gen_key_assert
+    logic [TimeW-1:0] ahead;
+
+    assign ahead = deadline_i[e] - cycle_i;
+
+    a_key_in_range :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                     start_i && cand_i[e] |-> !ahead[TimeW-1]);
+  end
 
   a_copies_free :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)

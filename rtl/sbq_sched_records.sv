@@ -58,11 +58,12 @@ module sbq_sched_records
   end
 
   // Every reader takes its data in the cycle after its read, so the RAMs read
-  // in every cycle and the wrapper needs no read hold.
+  // in every cycle and the wrapper keeps no read hold.
   for (genvar b = 0; b < 2; b++) begin : g_basis
     sbq_ram_1r1w #(
-        .Depth(Entries),
-        .Width(RecordW)
+        .Depth     (Entries),
+        .Width     (RecordW),
+        .ReadAlways(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .re_i   (1'b1),
