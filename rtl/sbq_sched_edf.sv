@@ -12,6 +12,7 @@ module sbq_sched_edf #(
     input  logic                         rst_ni,
     input  logic                         start_i,
     input  logic [Entries-1:0]           valid_i,
+    input  logic [Entries-1:0]           last_i,
     input  logic [Entries-1:0][KeyW-1:0] key_i,
     output logic                         done_o,
     output logic                         found_o,
@@ -20,40 +21,47 @@ module sbq_sched_edf #(
 
   typedef struct packed {
     logic              valid;
+    logic              last;
     logic [KeyW-1:0]   key;
     logic [IndexW-1:0] index;
   } node_t;
 
   // Keys are compared by the sign of their difference, so they may wrap as
-  // long as any two valid keys lie within half the key range of each other.
-  // The left node has the lower index, so it wins a tie.
-  function automatic logic left_wins(logic left_valid, logic [KeyW-1:0] left_key, logic right_valid,
-                                     logic [KeyW-1:0] right_key);
+  // long as any two keys that are not last lie within half the key range of
+  // each other. The sum with the inverted right key is the difference less
+  // one, so its sign also covers equal keys, and the left node, with the
+  // lower index, wins a tie. Nodes flagged last rank after every other and
+  // among themselves by the lowest key bit alone.
+  // waiver: the index takes no part in the order
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic left_wins(node_t left, node_t right);
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [KeyW-1:0] difference;
-    difference = left_key - right_key;
-    return left_valid && (!right_valid || difference[KeyW-1] || difference == '0);
+    difference = left.key + ~right.key;
+    if (!left.valid || !right.valid) begin
+      return left.valid;
+    end else if (left.last != right.last) begin
+      return right.last;
+    end else if (left.last) begin
+      return !left.key[0] || right.key[0];
+    end else begin
+      return difference[KeyW-1];
+    end
   endfunction
 
   // ===========================================================================
   // Tree levels
   // ===========================================================================
 
-  // The first level is taken from the live inputs at the start, which stands
-  // for a snapshot. Each further level halves the node count, and one output
-  // stage keeps the latency at a stage per level plus one.
+  // The first level follows the live inputs, and the second loads once, in
+  // the cycle after the start, which stands for a snapshot of the inputs.
+  // Each further level halves the node count, and one output stage keeps the
+  // latency at a stage per level plus one.
   node_t [Entries-1:0] leaf;
   node_t [Entries-1:0] level_q       [1:Levels];
   logic  [   Levels:0] stage_valid_q;
   logic                found_q;
   logic  [ IndexW-1:0] index_q;
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      leaf[e].valid = valid_i[e];
-      leaf[e].key   = key_i[e];
-      leaf[e].index = IndexW'(e);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,14 +71,21 @@ module sbq_sched_edf #(
     end
   end
 
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      leaf[e].valid = valid_i[e];
+      leaf[e].last  = last_i[e];
+      leaf[e].key   = key_i[e];
+      leaf[e].index = IndexW'(e);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      for (int n = 0; n < Entries / 2; n++) begin
-        if (left_wins(valid_i[2*n], key_i[2*n], valid_i[2*n+1], key_i[2*n+1])) begin
-          level_q[1][n] <= leaf[2*n];
-        end else begin
-          level_q[1][n] <= leaf[2*n+1];
-        end
+    for (int n = 0; n < Entries / 2; n++) begin
+      if (left_wins(leaf[2*n], leaf[2*n+1])) begin
+        level_q[1][n] <= leaf[2*n];
+      end else begin
+        level_q[1][n] <= leaf[2*n+1];
       end
     end
   end
@@ -78,17 +93,22 @@ module sbq_sched_edf #(
   for (genvar l = 2; l <= Levels; l++) begin : gen_level
     localparam int unsigned Nodes = Entries >> l;
 
+    logic load;
+
+    if (l == 2) begin : g_snapshot
+      assign load = stage_valid_q[0];
+    end else begin : g_follow
+      assign load = 1'b1;
+    end
+
     always_ff @(posedge clk_i) begin
-      for (int n = 0; n < Nodes; n++) begin
-        if (left_wins(
-                level_q[l-1][2*n].valid,
-                level_q[l-1][2*n].key,
-                level_q[l-1][2*n+1].valid,
-                level_q[l-1][2*n+1].key
-            )) begin
-          level_q[l][n] <= level_q[l-1][2*n];
-        end else begin
-          level_q[l][n] <= level_q[l-1][2*n+1];
+      if (load) begin
+        for (int n = 0; n < Nodes; n++) begin
+          if (left_wins(level_q[l-1][2*n], level_q[l-1][2*n+1])) begin
+            level_q[l][n] <= level_q[l-1][2*n];
+          end else begin
+            level_q[l][n] <= level_q[l-1][2*n+1];
+          end
         end
       end
     end

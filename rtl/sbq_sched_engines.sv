@@ -11,17 +11,18 @@ module sbq_sched_engines
     localparam int unsigned NumEngines = Cfg.NUM_ENGINES,
     localparam int unsigned Entries    = Cfg.WIN_ENTRIES,
     localparam int unsigned WinW       = Cfg.WIN_W,
-    localparam int unsigned EngW       = Cfg.ENG_W
+    localparam int unsigned EngW       = Cfg.ENG_W,
+    localparam int unsigned TimeW      = LatencyW + 2
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
-    input  logic [    CycleW-1:0]      cycle_i,
+    input  logic [     TimeW-1:0]      cycle_i,
     // dispatch of one window
     input  logic                       fire_i,
     input  logic [NumEngines-1:0]      fire_copies_i,
     input  logic [NumEngines-1:0][1:0] fire_rank_i,
     input  logic [      WinW-1:0]      fire_win_i,
-    input  logic [    CycleW-1:0]      fire_deadline_i,
+    input  logic [     TimeW-1:0]      fire_deadline_i,
     // engine results, registered by the scheduler
     input  logic [NumEngines-1:0]      result_valid_i,
     input  logic [NumEngines-1:0]      retired_i,
@@ -40,6 +41,10 @@ module sbq_sched_engines
   // Copy state per engine
   // ===========================================================================
 
+  // Deadlines are kept as their low TimeW bits. A copy is dispatched within L
+  // of its deadline and aborted as it passes, so the sign of its difference
+  // to the cycle counter is exact in those bits.
+
   // Results arrive one cycle after the checker has taken them. A copy is live
   // from its dispatch until it is withdrawn or its result is seen here.
   logic [NumEngines-1:0]                 running_q;
@@ -49,7 +54,7 @@ module sbq_sched_engines
   logic [NumEngines-1:0]                 deadline_hit_q;
   logic [NumEngines-1:0]                 retired_q;
   logic [NumEngines-1:0][      WinW-1:0] win_q;
-  logic [NumEngines-1:0][    CycleW-1:0] deadline_m1_q;
+  logic [NumEngines-1:0][     TimeW-1:0] deadline_m1_q;
   logic [NumEngines-1:0][NumEngines-1:0] younger_q;
   logic [   Entries-1:0]                 has_result_q;
 
@@ -199,7 +204,7 @@ module sbq_sched_engines
   // State update
   // ===========================================================================
 
-  logic [NumEngines-1:0][CycleW-1:0] past_deadline;
+  logic [NumEngines-1:0][TimeW-1:0] past_deadline;
 
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
@@ -237,7 +242,7 @@ module sbq_sched_engines
 
       // deadline compare
       for (int e = 0; e < NumEngines; e++) begin
-        deadline_hit_q[e] <= !past_deadline[e][CycleW-1];
+        deadline_hit_q[e] <= !past_deadline[e][TimeW-1];
       end
 
       // new copies
@@ -268,7 +273,7 @@ module sbq_sched_engines
     for (int e = 0; e < NumEngines; e++) begin
       if (fire_i && fire_copies_i[e]) begin
         win_q[e]         <= fire_win_i;
-        deadline_m1_q[e] <= fire_deadline_i - 1;
+        deadline_m1_q[e] <= fire_deadline_i - 1'b1;
       end
     end
   end
@@ -292,7 +297,7 @@ module sbq_sched_engines
     // a live copy past its deadline has been aborted
     a_deadline_abort :
     assert property (@(posedge clk_i) disable iff (!sbq_checking) live[e] && $signed(
-        cycle_i - deadline_m1_q[e]
+        past_deadline[e]
     ) >= 2 && !$past(
         fire_i && fire_copies_i[e]
     ) |-> abort_sent_q[e]);

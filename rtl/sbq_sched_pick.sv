@@ -48,14 +48,27 @@ module sbq_sched_pick
   // Keys
   // ===========================================================================
 
-  // Deadlines come as their low TimeW bits. Candidates are never past their
-  // deadline and lie within L of the cycle, so the tree orders them by the
-  // sign of their difference and no distance to the cycle is formed.
-  logic [Entries-1:0][KeyW-1:0] key;
+  // Deadlines come as their low TimeW bits, which hold the sign of every
+  // difference within L. The tree orders candidates by the sign of the
+  // difference of their deadlines, so only the sign of each distance to the
+  // cycle is formed. A window sent back past its deadline can be a candidate
+  // for a cycle, and ranks last with the basis alone as its key. The
+  // distance is taken from last cycle's count, which keeps the order.
+  logic [  TimeW-1:0]            cycle_q;
+  logic [Entries-1:0][TimeW-1:0] distance;
+  logic [Entries-1:0]            past;
+  logic [Entries-1:0][ KeyW-1:0] key;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cycle_q <= '0;
+    else cycle_q <= cycle_i;
+  end
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      key[e] = {deadline_i[e], basis_z_i[e]};
+      distance[e] = deadline_i[e] - cycle_q;
+      past[e]     = distance[e][TimeW-1];
+      key[e]      = {deadline_i[e], basis_z_i[e]};
     end
   end
 
@@ -75,6 +88,7 @@ module sbq_sched_pick
       .rst_ni (rst_ni),
       .start_i(start_i),
       .valid_i(cand_i),
+      .last_i (past),
       .key_i  (key),
       .done_o (tree_done),
       .found_o(tree_found),
@@ -260,15 +274,12 @@ module sbq_sched_pick
 `ifndef SYNTHESIS
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
 
-  // every candidate is ahead of the cycle by less than half the time range
+  // A candidate not past its deadline is less than L ahead, so the
+  // candidates ordered by deadline lie within half the key range.
   for (genvar e = 0; e < Entries; e++) begin : gen_key_assert
-    logic [TimeW-1:0] ahead;
-
-    assign ahead = deadline_i[e] - cycle_i;
-
     a_key_in_range :
     assert property (@(posedge clk_i) disable iff (!sbq_checking)
-                     start_i && cand_i[e] |-> !ahead[TimeW-1]);
+                     start_i && cand_i[e] && !past[e] |-> distance[e][TimeW-1:TimeW-2] == '0);
   end
 
   a_copies_free :

@@ -755,7 +755,7 @@ module sbq_scheduler
   logic         [   BudgetW-1:0]      limit_q;
   dispatch_t                          dispatch_q;
   logic         [     SlotW-1:0]      issue_first_slot_q;
-  logic         [    CycleW-1:0]      issue_deadline_q;
+  logic         [    CycleW-1:0]      issue_deadline;
   section_t                           issue_section_q;
   win_flags_t                         issue_carry_q;
   logic                               issue_ok;
@@ -827,7 +827,6 @@ module sbq_scheduler
       issue_alone_q    <= entry_q[pick_win].alone;
       slack_q          <= {{(CycleW - TimeW) {pick_slack[TimeW-1]}}, pick_slack};
       issue_room_q     <= {{(CycleW - TimeW) {pick_room[TimeW-1]}}, pick_room};
-      issue_deadline_q <= widen(entry_q[pick_win].deadline, cycle_i);
 
       dispatch_q       <= '0;
       dispatch_q.win   <= pick_win;
@@ -872,6 +871,10 @@ module sbq_scheduler
   always_ff @(posedge clk_i) begin
     margin_q <= margin_next;
   end
+
+  // The slack counts down with the cycle, so their sum is the full deadline
+  // for as long as the window is in issue.
+  assign issue_deadline = cycle_i + slack_q;
 
   always_comb begin
     dispatch_o       = dispatch_q;
@@ -920,7 +923,7 @@ module sbq_scheduler
   always_ff @(posedge clk_i) begin
     if (fire) begin
       launch_o <= launch_info(
-          issue_win_q, entry_q[issue_win_q], issue_section_q, issue_carry_q, issue_deadline_q
+          issue_win_q, entry_q[issue_win_q], issue_section_q, issue_carry_q, issue_deadline
       );
       launch_o.limit <= limit_q;
       launch_o.copies <= issue_copies_q;
@@ -942,12 +945,12 @@ module sbq_scheduler
   ) u_engines (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .cycle_i        (cycle_i),
+      .cycle_i        (cycle_i[TimeW-1:0]),
       .fire_i         (fire),
       .fire_copies_i  (issue_copies_q),
       .fire_rank_i    (issue_rank_q),
       .fire_win_i     (issue_win_q),
-      .fire_deadline_i(issue_deadline_q),
+      .fire_deadline_i(issue_deadline[TimeW-1:0]),
       .result_valid_i (result_valid_q),
       .retired_i      (retired_i),
       .running_o      (running),
@@ -1306,14 +1309,14 @@ module sbq_scheduler
   // dispatch inside the deadline with the specified limit
   a_dispatch_limit :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) fire |-> $signed(
-      issue_deadline_q - cycle_i
+      issue_deadline - cycle_i
   ) >= $signed(
       need_full
-  ) && CycleW'(limit_q) == ((issue_deadline_q - cycle_i < CycleW'(issue_budget_q)) ?
-                            issue_deadline_q - cycle_i : CycleW'(issue_budget_q)) &&
-      CycleW'(limit_q) >= need_full && issue_deadline_q == widen(
+  ) && CycleW'(limit_q) == ((issue_deadline - cycle_i < CycleW'(issue_budget_q)) ?
+                            issue_deadline - cycle_i : CycleW'(issue_budget_q)) &&
+      CycleW'(limit_q) >= need_full && issue_deadline == widen(
       entry_q[issue_win_q].deadline, cycle_i
-  ) && issue_deadline_q == deadline_full_q[issue_win_q]);
+  ) && issue_deadline == deadline_full_q[issue_win_q]);
 
   a_dispatch_copies :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
