@@ -2,6 +2,8 @@
 // sbq_sched_edf.sv : pipelined earliest-key pick over window entries
 // =============================================================================
 
+`include "sbq_assert.svh"
+
 module sbq_sched_edf #(
     parameter int unsigned Entries = 16,
     parameter int unsigned KeyW    = 23,
@@ -16,7 +18,8 @@ module sbq_sched_edf #(
     input  logic [Entries-1:0][KeyW-1:0] key_i,
     output logic                         done_o,
     output logic                         found_o,
-    output logic [ IndexW-1:0]           index_o
+    output logic [ IndexW-1:0]           index_o,
+    output logic [   KeyW-1:0]           key_o
 );
 
   typedef struct packed {
@@ -32,12 +35,22 @@ module sbq_sched_edf #(
   // one, so its sign also covers equal keys, and the left node, with the
   // lower index, wins a tie. Nodes flagged last rank after every other and
   // among themselves by the lowest key bit alone.
+  // Sign of the sum of the left key and the inverted right key. The carry
+  // ripples bit by bit, which fits the cycle and takes a fraction of the
+  // cells of a lookahead adder.
+  function automatic logic sum_sign(logic [KeyW-1:0] left_key, logic [KeyW-1:0] right_key);
+    logic carry;
+    carry = 1'b0;
+    for (int i = 0; i < KeyW - 1; i++) begin
+      carry = (left_key[i] && !right_key[i]) || (carry && (left_key[i] || !right_key[i]));
+    end
+    return left_key[KeyW-1] ^ !right_key[KeyW-1] ^ carry;
+  endfunction
+
   // waiver: the index takes no part in the order
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic left_wins(node_t left, node_t right);
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [KeyW-1:0] difference;
-    difference = left.key + ~right.key;
     if (!left.valid || !right.valid) begin
       return left.valid;
     end else if (left.last != right.last) begin
@@ -45,7 +58,7 @@ module sbq_sched_edf #(
     end else if (left.last) begin
       return !left.key[0] || right.key[0];
     end else begin
-      return difference[KeyW-1];
+      return sum_sign(left.key, right.key);
     end
   endfunction
 
@@ -55,13 +68,12 @@ module sbq_sched_edf #(
 
   // The first level follows the live inputs, and the second loads once, in
   // the cycle after the start, which stands for a snapshot of the inputs.
-  // Each further level halves the node count, and one output stage keeps the
-  // latency at a stage per level plus one.
+  // Each further level halves the node count. The root settles a cycle
+  // before the done flag and holds until the next start has passed the
+  // second level.
   node_t [Entries-1:0] leaf;
   node_t [Entries-1:0] level_q       [1:Levels];
   logic  [   Levels:0] stage_valid_q;
-  logic                found_q;
-  logic  [ IndexW-1:0] index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,14 +126,10 @@ module sbq_sched_edf #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    found_q <= level_q[Levels][0].valid;
-    index_q <= level_q[Levels][0].index;
-  end
-
   assign done_o  = stage_valid_q[Levels];
-  assign found_o = found_q;
-  assign index_o = index_q;
+  assign found_o = level_q[Levels][0].valid;
+  assign index_o = level_q[Levels][0].index;
+  assign key_o   = level_q[Levels][0].key;
 
   // ===========================================================================
   // Assertions
@@ -131,5 +139,13 @@ module sbq_sched_edf #(
     assert (Entries == (1 << Levels) && Levels >= 2)
     else $fatal(1, "Entries must be a power of two, at least four");
   end
+
+`ifndef SYNTHESIS
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
+  // one pick in the tree at a time
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) start_i |-> stage_valid_q == '0);
+`endif
 
 endmodule

@@ -30,6 +30,8 @@ module sbq_sched_pick
     output logic                             done_o,
     output logic                             found_o,
     output logic [      WinW-1:0]            win_o,
+    output logic [     TimeW-1:0]            deadline_o,
+    output logic                             basis_z_o,
     output logic [   Entries-1:0]            win_onehot_o,
     output logic                             no_engine_o,
     output logic                             hold_o,
@@ -54,10 +56,21 @@ module sbq_sched_pick
   // cycle is formed. A window sent back past its deadline can be a candidate
   // for a cycle, and ranks last with the basis alone as its key. The
   // distance is taken from last cycle's count, which keeps the order.
-  logic [  TimeW-1:0]            cycle_q;
-  logic [Entries-1:0][TimeW-1:0] distance;
-  logic [Entries-1:0]            past;
-  logic [Entries-1:0][ KeyW-1:0] key;
+  logic [  TimeW-1:0] cycle_q;
+  logic [Entries-1:0] past;
+
+  // Sign of a difference of times. The carry ripples bit by bit, which fits
+  // the cycle and takes a fraction of the cells of a lookahead subtractor.
+  function automatic logic difference_sign(logic [TimeW-1:0] left, logic [TimeW-1:0] right);
+    logic carry;
+    carry = 1'b1;
+    for (int i = 0; i < TimeW - 1; i++) begin
+      carry = (left[i] && !right[i]) || (carry && (left[i] || !right[i]));
+    end
+    return left[TimeW-1] ^ !right[TimeW-1] ^ carry;
+  endfunction
+
+  logic [Entries-1:0][KeyW-1:0] key;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cycle_q <= '0;
@@ -66,9 +79,8 @@ module sbq_sched_pick
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      distance[e] = deadline_i[e] - cycle_q;
-      past[e]     = distance[e][TimeW-1];
-      key[e]      = {deadline_i[e], basis_z_i[e]};
+      past[e] = difference_sign(deadline_i[e], cycle_q);
+      key[e]  = {deadline_i[e], basis_z_i[e]};
     end
   end
 
@@ -79,6 +91,7 @@ module sbq_sched_pick
   logic            tree_done;
   logic            tree_found;
   logic [WinW-1:0] tree_index;
+  logic [KeyW-1:0] tree_key;
 
   sbq_sched_edf #(
       .Entries(Entries),
@@ -92,7 +105,8 @@ module sbq_sched_pick
       .key_i  (key),
       .done_o (tree_done),
       .found_o(tree_found),
-      .index_o(tree_index)
+      .index_o(tree_index),
+      .key_o  (tree_key)
   );
 
   // ===========================================================================
@@ -258,6 +272,8 @@ module sbq_sched_pick
     if (tree_done) begin
       found_o      <= tree_found;
       win_o        <= tree_index;
+      deadline_o   <= tree_key[KeyW-1:1];
+      basis_z_o    <= tree_key[0];
       win_onehot_o <= Entries'(1) << tree_index;
       no_engine_o  <= (free_count_q == '0);
       hold_o       <= hold_d;
@@ -277,9 +293,16 @@ module sbq_sched_pick
   // A candidate not past its deadline is less than L ahead, so the
   // candidates ordered by deadline lie within half the key range.
   for (genvar e = 0; e < Entries; e++) begin : gen_key_assert
+    logic [TimeW-1:0] distance;
+
+    assign distance = deadline_i[e] - cycle_q;
+
+    a_past_sign :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking) past[e] == distance[TimeW-1]);
+
     a_key_in_range :
     assert property (@(posedge clk_i) disable iff (!sbq_checking)
-                     start_i && cand_i[e] && !past[e] |-> distance[e][TimeW-1:TimeW-2] == '0);
+                     start_i && cand_i[e] && !past[e] |-> distance[TimeW-1:TimeW-2] == '0);
   end
 
   a_copies_free :

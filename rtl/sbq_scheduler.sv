@@ -640,6 +640,8 @@ module sbq_scheduler
   logic                             pick_done;
   logic                             pick_found;
   logic [      WinW-1:0]            pick_win;
+  logic [     TimeW-1:0]            pick_win_deadline;
+  logic                             pick_win_basis_z;
   logic [   Entries-1:0]            pick_onehot;
   logic [      WinW-1:0]            pick_port_win;
   logic                             pick_no_engine;
@@ -695,6 +697,8 @@ module sbq_scheduler
       .done_o        (pick_done),
       .found_o       (pick_found),
       .win_o         (pick_win),
+      .deadline_o    (pick_win_deadline),
+      .basis_z_o     (pick_win_basis_z),
       .win_onehot_o  (pick_onehot),
       .no_engine_o   (pick_no_engine),
       .hold_o        (pick_hold),
@@ -755,7 +759,7 @@ module sbq_scheduler
   logic         [   BudgetW-1:0]      limit_q;
   dispatch_t                          dispatch_q;
   logic         [     SlotW-1:0]      issue_first_slot_q;
-  logic         [    CycleW-1:0]      issue_deadline;
+  logic         [    CycleW-1:0]      issue_deadline_q;
   section_t                           issue_section_q;
   win_flags_t                         issue_carry_q;
   logic                               issue_ok;
@@ -813,7 +817,7 @@ module sbq_scheduler
   logic [ TimeW-1:0] pick_room;
 
   assign issue_base = record.a_first ? '0 : LayerW'(record.u);
-  assign pick_slack = entry_q[pick_win].deadline + ~cycle_i[TimeW-1:0];
+  assign pick_slack = pick_win_deadline + ~cycle_i[TimeW-1:0];
   assign pick_room  = latest_q[pick_win] + ~cycle_i[TimeW-1:0];
 
   always_ff @(posedge clk_i) begin
@@ -827,10 +831,11 @@ module sbq_scheduler
       issue_alone_q    <= entry_q[pick_win].alone;
       slack_q          <= {{(CycleW - TimeW) {pick_slack[TimeW-1]}}, pick_slack};
       issue_room_q     <= {{(CycleW - TimeW) {pick_room[TimeW-1]}}, pick_room};
+      issue_deadline_q <= widen(pick_win_deadline, cycle_i);
 
       dispatch_q       <= '0;
       dispatch_q.win   <= pick_win;
-      dispatch_q.basis <= entry_q[pick_win].basis;
+      dispatch_q.basis <= basis_e'(pick_win_basis_z);
       dispatch_q.kind  <= entry_q[pick_win].kind;
     end else if (issue_state_q != IssIdle) begin
       slack_q <= slack_next;
@@ -871,10 +876,6 @@ module sbq_scheduler
   always_ff @(posedge clk_i) begin
     margin_q <= margin_next;
   end
-
-  // The slack counts down with the cycle, so their sum is the full deadline
-  // for as long as the window is in issue.
-  assign issue_deadline = cycle_i + slack_q;
 
   always_comb begin
     dispatch_o       = dispatch_q;
@@ -923,7 +924,7 @@ module sbq_scheduler
   always_ff @(posedge clk_i) begin
     if (fire) begin
       launch_o <= launch_info(
-          issue_win_q, entry_q[issue_win_q], issue_section_q, issue_carry_q, issue_deadline
+          issue_win_q, entry_q[issue_win_q], issue_section_q, issue_carry_q, issue_deadline_q
       );
       launch_o.limit <= limit_q;
       launch_o.copies <= issue_copies_q;
@@ -950,7 +951,7 @@ module sbq_scheduler
       .fire_copies_i  (issue_copies_q),
       .fire_rank_i    (issue_rank_q),
       .fire_win_i     (issue_win_q),
-      .fire_deadline_i(issue_deadline[TimeW-1:0]),
+      .fire_deadline_i(issue_deadline_q[TimeW-1:0]),
       .result_valid_i (result_valid_q),
       .retired_i      (retired_i),
       .running_o      (running),
@@ -1309,14 +1310,20 @@ module sbq_scheduler
   // dispatch inside the deadline with the specified limit
   a_dispatch_limit :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) fire |-> $signed(
-      issue_deadline - cycle_i
+      issue_deadline_q - cycle_i
   ) >= $signed(
       need_full
-  ) && CycleW'(limit_q) == ((issue_deadline - cycle_i < CycleW'(issue_budget_q)) ?
-                            issue_deadline - cycle_i : CycleW'(issue_budget_q)) &&
-      CycleW'(limit_q) >= need_full && issue_deadline == widen(
+  ) && CycleW'(limit_q) == ((issue_deadline_q - cycle_i < CycleW'(issue_budget_q)) ?
+                            issue_deadline_q - cycle_i : CycleW'(issue_budget_q)) &&
+      CycleW'(limit_q) >= need_full && issue_deadline_q == widen(
       entry_q[issue_win_q].deadline, cycle_i
-  ) && issue_deadline == deadline_full_q[issue_win_q]);
+  ) && issue_deadline_q == deadline_full_q[issue_win_q]);
+
+  // the deadline and basis that the tree carried are those of the entry
+  a_pick_key :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    pick_valid |-> pick_win_deadline == entry_q[pick_win].deadline &&
+      pick_win_basis_z == (entry_q[pick_win].basis == BasisZ));
 
   a_dispatch_copies :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
