@@ -30,6 +30,8 @@ module sbq_sched_pick
     output logic                             done_o,
     output logic                             found_o,
     output logic [      WinW-1:0]            win_o,
+    output logic [     TimeW-1:0]            deadline_o,
+    output logic                             basis_z_o,
     output logic [   Entries-1:0]            win_onehot_o,
     output logic                             no_engine_o,
     output logic                             hold_o,
@@ -38,9 +40,8 @@ module sbq_sched_pick
     output logic [NumEngines-1:0][      1:0] rank_o
 );
 
-  // deadline distance in cycles, then the basis as tie-break (X first)
-  localparam int unsigned DistanceW = LatencyW + 1;
-  localparam int unsigned KeyW = DistanceW + 1;
+  // deadline, then the basis as tie-break (X first)
+  localparam int unsigned KeyW = TimeW + 1;
   localparam int unsigned CountW = $clog2(Entries + 1);
   localparam int unsigned EngCountW = $clog2(NumEngines + 1);
   localparam int unsigned MaxCopies = 3;
@@ -49,12 +50,26 @@ module sbq_sched_pick
   // Keys
   // ===========================================================================
 
-  // Candidates are never past their deadline, so the distance is positive and
-  // below L. Anything wider saturates instead of wrapping. The distance is
-  // taken from last cycle's count, which adds one to every key and keeps the
-  // order. Deadlines and the cycle come as their low TimeW bits, which hold
-  // the sign of every difference within L.
-  logic [  TimeW-1:0]           cycle_q;
+  // Deadlines come as their low TimeW bits, which hold the sign of every
+  // difference within L. The tree orders candidates by the sign of the
+  // difference of their deadlines, so only the sign of each distance to the
+  // cycle is formed. A window sent back past its deadline can be a candidate
+  // for a cycle, and ranks last with the basis alone as its key. The
+  // distance is taken from last cycle's count, which keeps the order.
+  logic [  TimeW-1:0] cycle_q;
+  logic [Entries-1:0] past;
+
+  // Sign of a difference of times. The carry ripples bit by bit, which fits
+  // the cycle and takes a fraction of the cells of a lookahead subtractor.
+  function automatic logic difference_sign(logic [TimeW-1:0] left, logic [TimeW-1:0] right);
+    logic carry;
+    carry = 1'b1;
+    for (int i = 0; i < TimeW - 1; i++) begin
+      carry = (left[i] && !right[i]) || (carry && (left[i] || !right[i]));
+    end
+    return left[TimeW-1] ^ !right[TimeW-1] ^ carry;
+  endfunction
+
   logic [Entries-1:0][KeyW-1:0] key;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -64,13 +79,8 @@ module sbq_sched_pick
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      logic [TimeW-1:0] distance;
-      distance = deadline_i[e] - cycle_q;
-      if (distance[TimeW-1:DistanceW] != '0) begin
-        key[e] = {{DistanceW{1'b1}}, basis_z_i[e]};
-      end else begin
-        key[e] = {distance[DistanceW-1:0], basis_z_i[e]};
-      end
+      past[e] = difference_sign(deadline_i[e], cycle_q);
+      key[e]  = {deadline_i[e], basis_z_i[e]};
     end
   end
 
@@ -81,6 +91,7 @@ module sbq_sched_pick
   logic            tree_done;
   logic            tree_found;
   logic [WinW-1:0] tree_index;
+  logic [KeyW-1:0] tree_key;
 
   sbq_sched_edf #(
       .Entries(Entries),
@@ -90,10 +101,12 @@ module sbq_sched_pick
       .rst_ni (rst_ni),
       .start_i(start_i),
       .valid_i(cand_i),
+      .last_i (past),
       .key_i  (key),
       .done_o (tree_done),
       .found_o(tree_found),
-      .index_o(tree_index)
+      .index_o(tree_index),
+      .key_o  (tree_key)
   );
 
   // ===========================================================================
@@ -259,6 +272,8 @@ module sbq_sched_pick
     if (tree_done) begin
       found_o      <= tree_found;
       win_o        <= tree_index;
+      deadline_o   <= tree_key[KeyW-1:1];
+      basis_z_o    <= tree_key[0];
       win_onehot_o <= Entries'(1) << tree_index;
       no_engine_o  <= (free_count_q == '0);
       hold_o       <= hold_d;
@@ -274,6 +289,21 @@ module sbq_sched_pick
 
 `ifndef SYNTHESIS
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
+  // A candidate not past its deadline is less than L ahead, so the
+  // candidates ordered by deadline lie within half the key range.
+  for (genvar e = 0; e < Entries; e++) begin : gen_key_assert
+    logic [TimeW-1:0] distance;
+
+    assign distance = deadline_i[e] - cycle_q;
+
+    a_past_sign :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking) past[e] == distance[TimeW-1]);
+
+    a_key_in_range :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                     start_i && cand_i[e] && !past[e] |-> distance[TimeW-1:TimeW-2] == '0);
+  end
 
   a_copies_free :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
