@@ -326,11 +326,9 @@ module sbq_epoch_formal (
   always_comb begin
     for (int e = 0; e < RelEntries; e++) begin
       logic [CycleW-1:0] ahead;
-      logic [CycleW-1:0] behind;
       ahead = epoch.release_cycle - u_release.due_q[e];
-      behind = u_release.due_q[e] - epoch.release_cycle;
       pending_apart[e] = !(u_release.used_q[e] && !u_release.fired_q[e]) ||
-          (ahead >= RecordMax && behind >= RecordMax);
+          (ahead >= RecordMax && ahead <= ~RecordMax + CycleW'(1));
     end
   end
 
@@ -411,12 +409,25 @@ module sbq_epoch_formal (
   // reserved lie R_MAX apart, except an own release and its reserved entry.
   localparam int unsigned OwnEntries = RelEntries;
 
+  // Both distances are written as the units under proof compute them, one
+  // difference each, so the solver meets the same terms on both sides. A
+  // second difference of the operands swapped costs it an adder identity per
+  // pair and left the induction undecided.
   function automatic logic apart(logic [CycleW-1:0] first, logic [CycleW-1:0] second);
-    return first - second >= RecordMax && second - first >= RecordMax;
+    logic [CycleW-1:0] diff;
+    diff = first - second;
+    return diff >= RecordMax && diff <= ~RecordMax + CycleW'(1);
+  endfunction
+
+  // the same rule as ingest applies it to its own releases
+  function automatic logic near(logic [CycleW-1:0] first, logic [CycleW-1:0] second);
+    return (first - second + RecordMax - CycleW'(1)) < CycleW'(2 * Cfg.R_MAX - 1);
   endfunction
 
   logic [RelEntries-1:0] used_apart;
   logic [OwnEntries-1:0] own_apart;
+  logic [OwnEntries-1:0] own_pair_apart;
+  logic [OwnEntries-1:0] own_used_apart;
   logic [OwnEntries-1:0] own_ahead;
   logic [OwnEntries-1:0] close_own;
   logic [RelEntries-1:0] close_apart;
@@ -438,12 +449,13 @@ module sbq_epoch_formal (
       close_apart[e] = !u_release.used_q[e] || apart(close_due, u_release.due_q[e]);
     end
     for (int o = 0; o < OwnEntries; o++) begin
-      own_apart[o] = 1'b1;
+      own_pair_apart[o] = 1'b1;
+      own_used_apart[o] = 1'b1;
       for (int p = o + 1; p < OwnEntries; p++) begin
         if (u_ingest.own_valid_q[o] && u_ingest.own_valid_q[p] && !apart(
                 u_ingest.own_start_q[o], u_ingest.own_start_q[p]
             )) begin
-          own_apart[o] = 1'b0;
+          own_pair_apart[o] = 1'b0;
         end
       end
       for (int e = 0; e < RelEntries; e++) begin
@@ -452,9 +464,10 @@ module sbq_epoch_formal (
             !apart(
                 u_ingest.own_start_q[o], u_release.due_q[e]
             )) begin
-          own_apart[o] = 1'b0;
+          own_used_apart[o] = 1'b0;
         end
       end
+      own_apart[o] = own_pair_apart[o] && own_used_apart[o];
       own_ahead[o] = !u_ingest.own_valid_q[o] ||
           u_ingest.own_start_q[o] - cycle <= CycleW'(latency_q) + CycleW'(4);
       close_own[o] = u_ingest.own_valid_q[o] && u_ingest.own_start_q[o] == close_due;
@@ -468,6 +481,149 @@ module sbq_epoch_formal (
     close_where[1] = !u_ingest.evt_valid_q || u_ingest.evt_q.cycle == close_cycle_q;
     close_where[2] = !u_ingest.unpack_busy || u_ingest.pkt_first_q ||
         u_ingest.close_cycle_q == close_cycle_q;
+  end
+
+  // ===========================================================================
+  // Spacing facts, proved one group per task
+  // ===========================================================================
+
+  // The spacing invariants together were too much for one solver call, while
+  // each group closes in about a minute. A group task asserts its facts in
+  // the current cycle and assumes every fact of every group in all earlier
+  // cycles, so the groups together are an induction on time and none of them
+  // assumes what it proves.
+  localparam int unsigned Facts = 15;
+
+  logic [Facts-1:0] spacing_fact;
+  logic             facts_held_q;
+
+  always_comb begin
+    spacing_fact[0]  = !epoch_valid || epoch.release_cycle == close_due_q[0];
+    spacing_fact[1]  = !epoch_valid || (rel_free && epoch.rel == rel_free_id);
+    spacing_fact[2]  = !epoch_valid || !u_release.used_q[epoch.rel];
+    spacing_fact[3]  = !epoch_valid || (reserve_lead >= CycleW'(2) && reserve_lead < Half);
+    spacing_fact[4]  = !epoch_valid || epoch.sections == 3'd2 || epoch.sections == 3'd4;
+    spacing_fact[5]  = !epoch_valid || epoch.d == DistW'(3);
+    spacing_fact[6]  = !epoch_valid || &pending_apart;
+    spacing_fact[7]  = &used_apart;
+    spacing_fact[8]  = &own_pair_apart;
+    spacing_fact[9]  = &own_ahead;
+    spacing_fact[10] = close_count_q == '0 || |close_own;
+    spacing_fact[11] = close_count_q == '0 || &close_apart;
+    spacing_fact[12] = close_count_q == '0 || u_release.used_q != '1;
+    spacing_fact[13] = &own_used_apart[OwnEntries/2-1:0];
+    spacing_fact[14] = &own_used_apart[OwnEntries-1:OwnEntries/2];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) facts_held_q <= 1'b1;
+    else facts_held_q <= facts_held_q && (first_q || &spacing_fact);
+  end
+
+  always @* begin
+    facts_past : assume (facts_held_q);
+    if (rst_ni && !first_q) begin
+      fact_at_latency : assert (spacing_fact[0]);
+      fact_reserve_free : assert (spacing_fact[1]);
+      fact_reserve_unused : assert (spacing_fact[2]);
+      fact_reserve_ahead : assert (spacing_fact[3]);
+      fact_reserve_sections : assert (spacing_fact[4]);
+      fact_reserve_distance : assert (spacing_fact[5]);
+      fact_reserve_apart : assert (spacing_fact[6]);
+      fact_used_apart : assert (spacing_fact[7]);
+      fact_own_pairs : assert (spacing_fact[8]);
+      fact_own_ahead : assert (spacing_fact[9]);
+      fact_close_own : assert (spacing_fact[10]);
+      fact_close_apart : assert (spacing_fact[11]);
+      fact_close_room : assert (spacing_fact[12]);
+      fact_own_used_low : assert (spacing_fact[13]);
+      fact_own_used_high : assert (spacing_fact[14]);
+    end
+  end
+
+  // ===========================================================================
+  // Spacing query pipeline
+  // ===========================================================================
+
+  // Latency that ingest held one, two and three cycles ago. It is zero from
+  // reset to the first round-0 header and L of the run from then on.
+  logic [2:0][LatencyW-1:0] ingest_latency_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ingest_latency_q <= '0;
+    else ingest_latency_q <= {ingest_latency_q[1:0], u_ingest.xcfg_q.latency};
+  end
+
+  logic close_fire_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) close_fire_q <= 1'b0;
+    else close_fire_q <= close_fire;
+  end
+
+  // Distance lemmas. Every invariant states a distance in one operand order,
+  // and a new release meets the old ones in either order. The swap and the
+  // link to ingest's rule hold for every pair of values, which lemma_swap
+  // proves on free operands, so they are assumed on the stored times.
+  logic [CycleW-1:0] lemma_first;
+  logic [CycleW-1:0] lemma_second;
+
+  assign lemma_first  = s_tdata_i[CycleW-1:0];
+  assign lemma_second = s_tdata_i[2*CycleW-1:CycleW];
+
+  function automatic logic swap_ok(logic [CycleW-1:0] first, logic [CycleW-1:0] second);
+    return apart(first, second) == apart(second, first) &&
+        near(first, second) == !apart(first, second);
+  endfunction
+
+  always @* begin
+    if (!first_q) begin
+      for (int e = 0; e < RelEntries; e++) begin
+        assume (swap_ok(close_due, u_release.due_q[e]));
+        assume (swap_ok(u_ingest.target_now_q, u_release.due_q[e]));
+        for (int f = e + 1; f < RelEntries; f++) begin
+          assume (swap_ok(u_release.due_q[e], u_release.due_q[f]));
+        end
+      end
+      for (int o = 0; o < OwnEntries; o++) begin
+        assume (swap_ok(close_due, u_ingest.own_start_q[o]));
+        assume (swap_ok(u_ingest.own_start_q[o], u_ingest.target_now_q));
+        for (int e = 0; e < RelEntries; e++) begin
+          assume (swap_ok(u_ingest.own_start_q[o], u_release.due_q[e]));
+        end
+        for (int p = o + 1; p < OwnEntries; p++) begin
+          assume (swap_ok(u_ingest.own_start_q[o], u_ingest.own_start_q[p]));
+        end
+      end
+    end
+  end
+
+  // A query answer covers the release table and the own releases of the
+  // cycle before, so the closing beat of that cycle is the only own release
+  // it may clash with.
+  logic [RelEntries-1:0] answer_table;
+  logic [OwnEntries-1:0] answer_own;
+  logic [    CycleW-1:0] target_due;
+
+  assign target_due = cycle + CycleW'(latency_q);
+
+  always_comb begin
+    for (int e = 0; e < RelEntries; e++) begin
+      answer_table[e] = !u_release.used_q[e] || apart(u_ingest.target_now_q, u_release.due_q[e]);
+    end
+    for (int o = 0; o < OwnEntries; o++) begin
+      answer_own[o] = !u_ingest.own_valid_q[o] ||
+          !near(u_ingest.own_start_q[o], u_ingest.target_now_q) ||
+          (u_ingest.own_start_q[o] == u_ingest.target_now_q - CycleW'(1) && close_fire_q);
+    end
+  end
+
+  // the unpack unit, once started, stays busy or hands over its event
+  logic unpack_started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) unpack_started_q <= 1'b0;
+    else unpack_started_q <= u_ingest.launch;
   end
 `endif
 
@@ -607,6 +763,51 @@ module sbq_epoch_formal (
       inv_close_own : assert (close_count_q == '0 || |close_own);
       inv_close_apart : assert (close_count_q == '0 || &close_apart);
       inv_close_room : assert (close_count_q == '0 || u_release.used_q != '1);
+
+      // spacing query pipeline, own releases and the answers they give
+      spc_latency_value :
+      assert (u_ingest.xcfg_q.latency == '0 || u_ingest.xcfg_q.latency == latency_q);
+      spc_latency_past :
+      assert (ingest_latency_q[0] == '0 || ingest_latency_q[0] == latency_q);
+      spc_latency_order :
+      assert ((ingest_latency_q[2] == '0 || ingest_latency_q[1] == latency_q) &&
+                                (ingest_latency_q[1] == '0 || ingest_latency_q[0] == latency_q) &&
+                                (ingest_latency_q[0] == '0 || u_ingest.xcfg_q.latency == latency_q));
+      spc_latency_active :
+      assert (!u_ingest.active_q || ingest_latency_q[0] == latency_q);
+      spc_latency_first :
+      assert (!u_ingest.active_q || ingest_latency_q[1] == latency_q || unpack_started_q);
+      spc_latency_settled :
+      assert (!u_ingest.active_q || ingest_latency_q[2] == latency_q ||
+                                  u_ingest.unpack_busy || u_ingest.evt_valid_q);
+      spc_unpack_started : assert (!unpack_started_q || u_ingest.unpack_busy);
+      spc_time :
+      assert (!u_ingest.run_q || u_ingest.spacing_time_q ==
+                        cycle + CycleW'(2) + CycleW'(ingest_latency_q[0]));
+      spc_target :
+      assert (!u_ingest.answer_valid_q[0] || u_ingest.target_q ==
+                          cycle + CycleW'(1) + CycleW'(ingest_latency_q[1]));
+      spc_target_now :
+      assert (!u_ingest.answer_valid_q[1] || u_ingest.target_now_q ==
+                              cycle + CycleW'(ingest_latency_q[2]));
+      spc_run : assert (u_ingest.run_q || u_ingest.answer_valid_q == '0);
+      spc_answer_order : assert (!u_ingest.answer_valid_q[1] || u_ingest.answer_valid_q[0]);
+      spc_answer_run : assert (!u_ingest.answer_valid_q[0] || u_ingest.run_q);
+      spc_query_time : assert (u_release.query_time_q == u_ingest.target_q);
+      spc_query_valid : assert (u_release.query_valid_q == u_ingest.answer_valid_q[0]);
+      spc_answer_table : assert (!spacing_ok || &answer_table);
+      spc_answer_own : assert (!u_ingest.own_ok_q || &answer_own);
+      spc_held_header :
+      assert (!u_ingest.hdr_held_q || (held_q && u_ingest.in_header &&
+                                                        u_ingest.hdr_close_q == u_ingest.fixes_close));
+      spc_close_checked :
+      assert (!(u_ingest.fire && u_ingest.fixes_close) ||
+                                 (u_ingest.answer_valid_q[1] && spacing_ok && u_ingest.own_ok_q &&
+                                  !u_ingest.own_full));
+      spc_close_single : assert (!(close_fire && close_fire_q));
+      lemma_swap : assert (swap_ok(lemma_first, lemma_second));
+      spc_close_target :
+      assert (!(u_ingest.fire && u_ingest.fixes_close) || u_ingest.target_now_q == target_due);
 `endif
 
       reach_epoch : cover (epoch_valid && epoch.epoch == EpochW'(1));
