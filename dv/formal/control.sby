@@ -20,92 +20,88 @@
 # table times in 22 bits equal to their full values where they are read.
 #
 # Assumptions and what discharges them:
-#   admission, closing beats R_MAX apart  epoch.sby prove_count (count),
-#                                         prove_spacing (spacing, undecided
-#                                         so far, one L per run)
+#   admission, closing beats R_MAX apart  epoch.sby prove_count (count) and
+#                                         spacing_a..e (spacing), with one L
+#                                         per run and six release entries at
+#                                         most, which epoch.sby assumes
 #   events of one experiment in order     sbq_ingest as built, in epoch.sby
 #   engines, enables, sink, round buffer  free or fixed inputs, nothing to
 #                                         discharge
 #
-# bmc is bounded, depth 16. With C = U = 3 an epoch is six rounds, so the
-# depth holds one whole epoch and its reservation. Dispatch comes later than
-# step 16, so the properties on copies, final results and handoff are not
-# exercised by this depth.
+# bmc is bounded with free inputs, depth 16 (one epoch with C = U = 3 and
+# its reservation, before the first dispatch). bmc_dispatch is the same to
+# depth 24, past the first dispatch and A final result of the fixed path
+# below (step 22), and runs outside make formal. cover reaches an
+# epoch reservation from the free inputs.
 #
-# deep, reach and reach_a follow one experiment of C = U = 1, rounds 0 to 3
-# at the first cycle the admission rules allow, engines that finish in the
-# cycle after their dispatch with equal empty results, and a round buffer
-# that is always ready, which fixes one path through the control. reach
-# carries the negation of the release of epoch 1 (B_0 and A_1) after B_0's
-# final result as an assertion and expects it to fail, deep checks every
-# property to depth 530 on the same path, and reach_a expects the negation
-# of an A window's final result to fail, which it does at step 22, so the
-# path is not cut short by the assumptions. On abc bmc3 the path slowed to
-# 15 s a step past step 40, so deep and reach have not been run to their
-# depth. All three stay outside make formal.
+# The path tasks follow one experiment of C = U = 1, rounds 0 to 3 at the
+# first cycle the admission rules allow, a round buffer that is always ready
+# and equal empty results. In path_cover the engines finish in the cycle
+# after their dispatch, and in path_hang_cover they never finish, so every
+# copy is aborted at its deadline. Every input that matters is a constant
+# and registers without reset start at zero, so the run has one trace, and
+# smtbmc checks every assertion on that trace up to the last cover it
+# reaches. The covers are the first A and B dispatches and final results,
+# the release of epoch 0 (A_0) and the release of epoch 1 (B_0 and A_1)
+# after B_0's final result, and in path_hang_cover an abort. A cover that is
+# not reached fails the task. Driving the path with constants instead of
+# assumptions took the 11,007 free initial values and 866 free undefined
+# bits out of every frame, which made abc bmc3 reach the first A final
+# result (step 22) in 3 s instead of 4 minutes. Both path tasks run outside
+# make formal.
+#
+# path_cover reached the reservation of epoch 1 at step 20, an A final
+# result at step 22 and a B final result at step 52 in under 3 minutes, and
+# then slowed to about 5 s a step (step 77 at 5 minutes). The releases come
+# near step 505, because L = 496 is the smallest legal value, so both path
+# tasks need about an hour or more.
 
 [tasks]
-bmc
-deep
-reach
-reach_a
+bmc: free
+bmc_dispatch: free
 cover
+path_cover: path fast
+path_hang_cover: path hang
 
 [options]
-bmc: mode bmc
+free: mode bmc
 bmc: depth 16
-deep: mode bmc
-deep: depth 530
-reach: mode bmc
-reach: depth 530
-reach: expect fail
-reach_a: mode bmc
-reach_a: depth 30
-reach_a: expect fail
+bmc_dispatch: depth 24
 cover: mode cover
 cover: depth 40
+path_cover: mode cover
+path_hang_cover: mode cover
+path: depth 530
 bmc: timeout 600
-deep: timeout 14400
-reach: timeout 14400
-reach_a: timeout 1800
+bmc_dispatch: timeout 1800
 cover: timeout 600
+path: timeout 14400
 
 [engines]
-bmc: smtbmc yices
-deep: abc bmc3
-reach: abc bmc3
-reach_a: abc bmc3
+free: smtbmc yices
 cover: smtbmc yices
+path_cover: smtbmc yices
+path_hang_cover: smtbmc yices
 
 [script]
-bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
+free: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
 cover: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
-deep: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
-reach: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP -DSBQ_CONTROL_REACH sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
-reach_a: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP -DSBQ_CONTROL_REACH_A sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
+fast: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
+hang: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP -DSBQ_CONTROL_HANG sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
 prep -top sbq_control_formal
 async2sync
 memory_map
 opt -fast
-# abc reads a flat AIG without undefined constants
-deep: flatten
-deep: memory_map -formal
-deep: techmap
-deep: opt -fast
-deep: setundef -anyseq
-deep: opt_clean
-reach: flatten
-reach_a: flatten
-reach: memory_map -formal
-reach_a: memory_map -formal
-reach: techmap
-reach_a: techmap
-reach: opt -fast
-reach_a: opt -fast
-reach: setundef -anyseq
-reach_a: setundef -anyseq
-reach: opt_clean
-reach_a: opt_clean
+# the path tasks start registers that have no reset at zero and tie
+# undefined bits to zero, so the fixed path has one trace
+path: flatten
+path: memory_map -formal
+path: techmap
+path: opt -fast
+path: setundef -zero -init
+path: opt_clean
+cover: chformal -remove sbq_control_formal/path_*
+path: chformal -remove sbq_control_formal/reach_*
 
 [files]
 rtl/sbq_pkg.sv

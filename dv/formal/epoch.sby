@@ -30,7 +30,7 @@
 #                  answer covers the table and the own releases of the cycle
 #                  before, and every closing beat is checked and recorded
 #                  at T_close + L (k-induction, depth 2, on prove_count)
-#   spacing_a..g   the release time, the reservation rules and the spacing
+#   spacing_a..e   the release time, the reservation rules and the spacing
 #                  invariants, one group per task (k-induction, depth 2, on
 #                  prove_count, prove_pipe and lemma)
 # Each spacing group asserts its facts in the current cycle and assumes the
@@ -51,7 +51,7 @@
 # use. The induction finds this state, and the tasks keep two entries free.
 #
 # Times on a loaded machine: lemma 5 s, prove_count 20 s, prove_pipe 1 min,
-# spacing_a..g 1 to 3 min each (bitwuzla; yices stays undecided on the same
+# spacing_a..e 1 to 3 min each (bitwuzla; yices stays undecided on the same
 # queries). prove_spacing was undecided after 20 and 50 minutes and stays
 # outside make formal.
 #
@@ -70,8 +70,6 @@ spacing_b: split
 spacing_c: split
 spacing_d: split
 spacing_e: split
-spacing_f: split
-spacing_g: split
 bmc
 cover
 
@@ -111,10 +109,10 @@ cover: smtbmc yices
 bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
 cover: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
 prove_count: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
-split: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
+split: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME -DSBQ_EPOCH_LEMMA sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
 lemma: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
 prove_pipe: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
-prove_spacing: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
+prove_spacing: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME -DSBQ_EPOCH_LEMMA sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
 prep -top sbq_epoch_formal
 async2sync
 memory_map
@@ -140,8 +138,6 @@ spacing_b: chformal -remove sbq_epoch_formal/fact_* sbq_epoch_formal/fact_reserv
 spacing_c: chformal -remove sbq_epoch_formal/fact_* sbq_epoch_formal/fact_close_apart sbq_epoch_formal/fact_reserve_apart %u %d
 spacing_d: chformal -remove sbq_epoch_formal/fact_* sbq_epoch_formal/fact_used_apart %d
 spacing_e: chformal -remove sbq_epoch_formal/fact_* sbq_epoch_formal/fact_own_pairs %d
-spacing_f: chformal -remove sbq_epoch_formal/fact_* sbq_epoch_formal/fact_own_used_low %d
-spacing_g: chformal -remove sbq_epoch_formal/fact_* sbq_epoch_formal/fact_own_used_high %d
 prove_count: chformal -remove sbq_epoch_formal/reserve_* sbq_epoch_formal/epoch_at_latency sbq_epoch_formal/inv_used_apart sbq_epoch_formal/inv_own_apart sbq_epoch_formal/inv_own_ahead sbq_epoch_formal/inv_close_own sbq_epoch_formal/inv_close_apart sbq_epoch_formal/inv_close_room sbq_epoch_formal/spc_*
 prove_pipe: chformal -remove sbq_epoch_formal/reserve_* sbq_epoch_formal/epoch_at_latency sbq_epoch_formal/inv_used_apart sbq_epoch_formal/inv_own_apart sbq_epoch_formal/inv_own_ahead sbq_epoch_formal/inv_close_own sbq_epoch_formal/inv_close_apart sbq_epoch_formal/inv_close_room
 prove_pipe: chformal -assert2assume sbq_epoch_formal/t:$assert sbq_epoch_formal/spc_* %d

@@ -9,14 +9,15 @@
 # queries, completion and the sink are free, and the record body is never
 # written.
 #
-# Assumptions and the proofs meant to discharge them. epoch.sby
-# prove_spacing holds the first four and was still undecided when last run,
-# so they rest on its bounded run (epoch.sby bmc) for now:
-#   entry offered as free, not in use   reserve_free, reserve_unused, which
-#                                       also need two release entries free
-#   2 to 2^31 - 1 cycles ahead          reserve_ahead
-#   R_MAX from every pending release    reserve_apart
-#   2 or 4 sections at d = 3            reserve_sections, reserve_distance
+# Assumptions and the proofs that discharge them. The epoch.sby facts are
+# proved unbounded by its split tasks, under that file's own assumptions of
+# one L per run and at most six release entries in use:
+#   entry offered as free, not in use   fact_reserve_free, fact_reserve_unused
+#                                       (epoch.sby spacing_a)
+#   2 to 2^31 - 1 cycles ahead          fact_reserve_ahead (spacing_b)
+#   R_MAX from every pending release    fact_reserve_apart (spacing_c)
+#   2 or 4 sections at d = 3            fact_reserve_sections and
+#                                       fact_reserve_distance (spacing_a)
 #   free queries, completion and sink   none needed, any behaviour is allowed
 #   record body not written             none needed, its read data is free
 #

@@ -54,6 +54,29 @@ module sbq_control_formal (
   // Declarations
   // ===========================================================================
 
+  // stimulus, from the free inputs or, in the deep run, from one fixed path
+  logic                       evt_go;
+  logic [                1:0] evt_end;
+  logic [                1:0] evt_lag;
+  logic [                1:0] evt_count_x;
+  logic [                1:0] evt_count_z;
+  logic [         StampW-1:0] evt_stamp;
+  logic [                1:0] cfg_c;
+  logic [                1:0] cfg_u;
+  logic                       cfg_init_basis;
+  logic                       cfg_readout_basis;
+  logic [                1:0] rd_req_ready;
+  logic [                1:0] scrubbed;
+  logic [                1:0] finish;
+  logic                       overflow;
+  logic [          StepW-1:0] grow_sig;
+  logic [                7:0] fuse_check;
+  logic [                7:0] peel_sig;
+  logic [                8:0] data_mask;
+  logic [                7:0] cross_lo;
+  logic [                7:0] cross_hi;
+  logic                       copy_differs;
+
   logic       [    CycleW-1:0] cycle;
   logic                        evt_valid;
   round_evt_t                  evt;
@@ -118,15 +141,15 @@ module sbq_control_formal (
   logic       [Cfg.SLOT_W-1:0] slot_next;
   logic       [    CycleW-1:0] evt_cycle;
 
-  assign evt_round = evt_go_i && evt_end_i == 2'd0;
-  assign evt_closing = evt_go_i && evt_end_i == 2'd1;
-  assign evt_abort = evt_go_i && evt_end_i == 2'd2;
+  assign evt_round = evt_go && evt_end == 2'd0;
+  assign evt_closing = evt_go && evt_end == 2'd1;
+  assign evt_abort = evt_go && evt_end == 2'd2;
   assign slot_next = (slot_q == Cfg.SLOT_W'(Cfg.RING_SLOTS - 1)) ? '0 : slot_q + 1'b1;
-  assign evt_cycle = evt_abort ? cycle - CycleW'(1) : cycle - CycleW'(evt_lag_i) - CycleW'(1);
+  assign evt_cycle = evt_abort ? cycle - CycleW'(1) : cycle - CycleW'(evt_lag) - CycleW'(1);
 
   // Every A close and every end of an experiment closes an epoch. Round 0
   // never does, because C and U are at least 1.
-  assign evt_fixes_close = evt_go_i && (evt_end_i != 2'd0 || (active_q && phase_q == phase_last_q));
+  assign evt_fixes_close = evt_go && (evt_end != 2'd0 || (active_q && phase_q == phase_last_q));
 
   always_comb begin
     evt                    = '0;
@@ -135,22 +158,22 @@ module sbq_control_formal (
     evt.round              = evt_abort ? good_round_q : active_q ? round_q : '0;
     evt.slot               = evt_abort ? good_slot_q : slot_q;
     evt.cycle              = evt_cycle;
-    evt.stamp              = evt_stamp_i;
-    evt.count_x            = (Cfg.PLAQ_W + 1)'(evt_count_x_i);
-    evt.count_z            = (Cfg.PLAQ_W + 1)'(evt_count_z_i);
+    evt.stamp              = evt_stamp;
+    evt.count_x            = (Cfg.PLAQ_W + 1)'(evt_count_x);
+    evt.count_z            = (Cfg.PLAQ_W + 1)'(evt_count_z);
     evt.xcfg               = '0;
     evt.xcfg.d             = DistW'(3);
-    evt.xcfg.c             = DistW'(cfg_c_i);
-    evt.xcfg.u             = DistW'(cfg_u_i);
+    evt.xcfg.c             = DistW'(cfg_c);
+    evt.xcfg.u             = DistW'(cfg_u);
     evt.xcfg.w_space       = WeightW'(2);
     evt.xcfg.w_time        = WeightW'(2);
     evt.xcfg.latency       = Latency;
     evt.xcfg.budget        = Budget;
-    evt.xcfg.init_basis    = basis_e'(cfg_init_basis_i);
-    evt.xcfg.readout_basis = basis_e'(cfg_readout_basis_i);
+    evt.xcfg.init_basis    = basis_e'(cfg_init_basis);
+    evt.xcfg.readout_basis = basis_e'(cfg_readout_basis);
   end
 
-  assign evt_valid = evt_go_i;
+  assign evt_valid = evt_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,7 +189,7 @@ module sbq_control_formal (
       closed_once_q <= 1'b0;
     end else begin
       gap_q <= (gap_q == 2'd3) ? gap_q : gap_q + 2'd1;
-      if (evt_go_i) gap_q <= '0;
+      if (evt_go) gap_q <= '0;
       if (evt_fixes_close) begin
         last_close_q  <= evt_cycle;
         closed_once_q <= 1'b1;
@@ -178,8 +201,8 @@ module sbq_control_formal (
         good_slot_q  <= slot_q;
         good_round_q <= active_q ? round_q : '0;
         if (!active_q) begin
-          phase_last_q <= 3'(cfg_c_i) + 3'(cfg_u_i) - 3'd1;
-          phase_q      <= (3'(cfg_c_i) + 3'(cfg_u_i) == 3'd1) ? '0 : 3'd1;
+          phase_last_q <= 3'(cfg_c) + 3'(cfg_u) - 3'd1;
+          phase_q      <= (3'(cfg_c) + 3'(cfg_u) == 3'd1) ? '0 : 3'd1;
         end else begin
           phase_q <= (phase_q == phase_last_q) ? '0 : phase_q + 3'd1;
         end
@@ -212,7 +235,7 @@ module sbq_control_formal (
       .win_free_o      (win_free),
       .cycle_i         (cycle),
       .rd_req_valid_o  (rd_req_valid),
-      .rd_req_ready_i  (rd_req_ready_i),
+      .rd_req_ready_i  (rd_req_ready),
       .rd_req_o        (rd_req),
       .rel_valid_o     (rb_rel_valid),
       .rel_o           (rb_rel),
@@ -254,14 +277,14 @@ module sbq_control_formal (
     // the second engine's copy differs when the solver says so
     always_comb begin
       payload            = '0;
-      payload.overflow   = overflow_i;
-      payload.steps      = grow_sig_i;
-      payload.grow_sig   = CheckW'(grow_sig_i);
-      payload.fuse_check = CheckW'(fuse_check_i);
-      payload.peel_sig   = CheckW'(peel_sig_i) ^ CheckW'(e == 1 && copy_differs_i);
-      payload.data_mask  = data_mask_i;
-      payload.cross_lo   = cross_lo_i;
-      payload.cross_hi   = cross_hi_i;
+      payload.overflow   = overflow;
+      payload.steps      = grow_sig;
+      payload.grow_sig   = CheckW'(grow_sig);
+      payload.fuse_check = CheckW'(fuse_check);
+      payload.peel_sig   = CheckW'(peel_sig) ^ CheckW'(e == 1 && copy_differs);
+      payload.data_mask  = data_mask;
+      payload.cross_lo   = cross_lo;
+      payload.cross_hi   = cross_hi;
     end
 
     sbq_engine_abstract #(
@@ -279,8 +302,8 @@ module sbq_control_formal (
         .abort_i         (abort[e]),
         .result_valid_o  (result_valid[e]),
         .result_o        (result[e]),
-        .scrubbed_i      (scrubbed_i[e]),
-        .finish_i        (finish_i[e]),
+        .scrubbed_i      (scrubbed[e]),
+        .finish_i        (finish[e]),
         .payload_i       (payload)
     );
 
@@ -566,7 +589,7 @@ module sbq_control_formal (
       end
       if (evt_fixes_close) begin
         close_due_q[close_count_q-3'(epoch_valid)] <= evt_cycle + CycleW'(Latency);
-        close_end_q[close_count_q-3'(epoch_valid)] <= evt_end_i != 2'd0;
+        close_end_q[close_count_q-3'(epoch_valid)] <= evt_end != 2'd0;
       end
       close_count_q <= close_count_q + 3'(evt_fixes_close) - 3'(epoch_valid);
     end
@@ -583,11 +606,11 @@ module sbq_control_formal (
   always @* begin
     if (first_q) assume (!rst_ni);
     if (!first_q) assume (rst_ni);
-    if (evt_go_i) begin
+    if (evt_go) begin
       // ingest admission: table entries, a release entry, the packet length
       assume (win_free && rel_free && gap_q >= 2'd1);
-      assume (evt_end_i != 2'd3);
-      if (!active_q) assume (evt_end_i == 2'd0 && cfg_c_i != '0 && cfg_u_i != '0);
+      assume (evt_end != 2'd3);
+      if (!active_q) assume (evt_end == 2'd0 && cfg_c != '0 && cfg_u != '0);
       // release spacing, R_MAX = 14 beats at D_MAX 3
       if (evt_fixes_close && closed_once_q) begin
         assume (evt_cycle - last_close_q >= CycleW'(Cfg.R_MAX));
@@ -601,29 +624,65 @@ module sbq_control_formal (
   // epoch 1, which holds B_0 and A_1. Rounds 0 to 3 come at the first cycle
   // the admission rules allow, engines are scrubbed at once and finish in the
   // cycle after their dispatch with equal empty results, and the round buffer
-  // port is always ready, so the run follows one path.
+  // port is always ready. The path is driven by constants rather than
+  // assumed, so the run has one trace and no free value in any frame.
   logic [2:0] events_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) events_q <= '0;
-    else if (evt_go_i && events_q != 3'd7) events_q <= events_q + 3'd1;
+    else if (evt_go && events_q != 3'd7) events_q <= events_q + 3'd1;
   end
 
-  always @* begin
-    assume (cfg_c_i == 2'd1 && cfg_u_i == 2'd1);
-    assume (cfg_init_basis_i == 1'b0 && cfg_readout_basis_i == 1'b0);
-    assume (scrubbed_i == 2'b11 && finish_i == 2'b11 && rd_req_ready_i == 2'b11);
-    assume (evt_lag_i == '0 && evt_count_x_i == '0 && evt_count_z_i == '0 && evt_stamp_i == '0);
-    assume (!overflow_i && grow_count_i == '0 && fuse_check_i == '0 && peel_sig_i == '0);
-    assume (data_mask_i == '0 && cross_lo_i == '0 && cross_hi_i == '0 && !copy_differs_i);
-    assume (evt_end_i == 2'd0);
-    if (!first_q) begin
-      // the closing test must not read evt_go_i itself
-      assume (evt_go_i == (events_q < 3'd4 && win_free && rel_free && gap_q >= 2'd1 &&
-                           !(active_q && phase_q == phase_last_q && closed_once_q &&
-                             evt_cycle - last_close_q < CycleW'(Cfg.R_MAX))));
-    end
-  end
+  assign evt_go = !first_q && events_q < 3'd4 && win_free && rel_free && gap_q >= 2'd1 &&
+      !(active_q && phase_q == phase_last_q && closed_once_q &&
+        cycle - CycleW'(1) - last_close_q < CycleW'(Cfg.R_MAX));
+  assign evt_end           = 2'd0;
+  assign evt_lag           = '0;
+  assign evt_count_x       = '0;
+  assign evt_count_z       = '0;
+  assign evt_stamp         = '0;
+  assign cfg_c             = 2'd1;
+  assign cfg_u             = 2'd1;
+  assign cfg_init_basis    = 1'b0;
+  assign cfg_readout_basis = 1'b0;
+  assign rd_req_ready      = 2'b11;
+  assign scrubbed          = 2'b11;
+`ifdef SBQ_CONTROL_HANG
+  // engines that never finish, so every copy is aborted at its deadline
+  assign finish            = 2'b00;
+`else
+  assign finish            = 2'b11;
+`endif
+  assign overflow          = 1'b0;
+  assign grow_sig          = '0;
+  assign fuse_check        = '0;
+  assign peel_sig          = '0;
+  assign data_mask         = '0;
+  assign cross_lo          = '0;
+  assign cross_hi          = '0;
+  assign copy_differs      = 1'b0;
+`else
+  assign evt_go            = evt_go_i;
+  assign evt_end           = evt_end_i;
+  assign evt_lag           = evt_lag_i;
+  assign evt_count_x       = evt_count_x_i;
+  assign evt_count_z       = evt_count_z_i;
+  assign evt_stamp         = evt_stamp_i;
+  assign cfg_c             = cfg_c_i;
+  assign cfg_u             = cfg_u_i;
+  assign cfg_init_basis    = cfg_init_basis_i;
+  assign cfg_readout_basis = cfg_readout_basis_i;
+  assign rd_req_ready      = rd_req_ready_i;
+  assign scrubbed          = scrubbed_i;
+  assign finish            = finish_i;
+  assign overflow          = overflow_i;
+  assign grow_sig          = grow_sig_i;
+  assign fuse_check        = fuse_check_i;
+  assign peel_sig          = peel_sig_i;
+  assign data_mask         = data_mask_i;
+  assign cross_lo          = cross_lo_i;
+  assign cross_hi          = cross_hi_i;
+  assign copy_differs      = copy_differs_i;
 `endif
 
   // ===========================================================================
@@ -690,6 +749,19 @@ module sbq_control_formal (
       reach_duplicated : cover (dispatch_valid == 2'b11);
 `ifdef SBQ_CONTROL_REACH_A
       reach_a_final_trace : assert (!(final_valid && final_result.info.kind == WinA));
+`endif
+`ifdef SBQ_CONTROL_DEEP
+      // events of the fixed path, each of which its cover task must reach
+      path_a_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinA);
+      path_a_final : cover (final_valid && final_result.info.kind == WinA);
+      path_b_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinB);
+      path_b_final : cover (final_valid && final_result.info.kind == WinB);
+      path_release_0 : cover (strobe && u_release.epoch_q[u_release.fire_rel].epoch == '0);
+      path_release_1 :
+      cover (strobe && u_release.epoch_q[u_release.fire_rel].epoch == EpochW'(1) && b_final_q);
+`ifdef SBQ_CONTROL_HANG
+      path_abort : cover (abort != '0);
+`endif
 `endif
 `ifdef SBQ_CONTROL_REACH
       // The deep run finds its trace with a bounded check of the negation.

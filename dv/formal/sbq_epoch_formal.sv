@@ -491,8 +491,12 @@ module sbq_epoch_formal (
   // each group closes in about a minute. A group task asserts its facts in
   // the current cycle and assumes every fact of every group in all earlier
   // cycles, so the groups together are an induction on time and none of them
-  // assumes what it proves.
-  localparam int unsigned Facts = 15;
+  // assumes what it proves. The facts hold an own release apart from the
+  // other own releases only. Its distance to table entries other than its
+  // own reservation is not needed by the other facts, and as a group of its
+  // own it stayed undecided after 10 minutes. inv_own_apart still states it
+  // for prove_spacing.
+  localparam int unsigned Facts = 13;
 
   logic [Facts-1:0] spacing_fact;
   logic             facts_held_q;
@@ -511,8 +515,6 @@ module sbq_epoch_formal (
     spacing_fact[10] = close_count_q == '0 || |close_own;
     spacing_fact[11] = close_count_q == '0 || &close_apart;
     spacing_fact[12] = close_count_q == '0 || u_release.used_q != '1;
-    spacing_fact[13] = &own_used_apart[OwnEntries/2-1:0];
-    spacing_fact[14] = &own_used_apart[OwnEntries-1:OwnEntries/2];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -536,8 +538,6 @@ module sbq_epoch_formal (
       fact_close_own : assert (spacing_fact[10]);
       fact_close_apart : assert (spacing_fact[11]);
       fact_close_room : assert (spacing_fact[12]);
-      fact_own_used_low : assert (spacing_fact[13]);
-      fact_own_used_high : assert (spacing_fact[14]);
     end
   end
 
@@ -576,6 +576,7 @@ module sbq_epoch_formal (
         near(first, second) == !apart(first, second);
   endfunction
 
+`ifdef SBQ_EPOCH_LEMMA
   always @* begin
     if (!first_q) begin
       for (int e = 0; e < RelEntries; e++) begin
@@ -597,6 +598,7 @@ module sbq_epoch_formal (
       end
     end
   end
+`endif
 
   // A query answer covers the release table and the own releases of the
   // cycle before, so the closing beat of that cycle is the only own release
