@@ -28,15 +28,20 @@
 #   engines, enables, sink, round buffer  free or fixed inputs, nothing to
 #                                         discharge
 #
-# bmc is bounded with free inputs, depth 16 (one epoch with C = U = 3 and
-# its reservation, before the first dispatch). bmc_dispatch is the same to
-# depth 24, past the first dispatch and A final result of the fixed path
-# below (step 22), and runs outside make formal. cover reaches an
-# epoch reservation from the free inputs.
+# bmc is bounded with free inputs, depth 16, and bmc_dispatch the same to
+# depth 24 (12 minutes, outside make formal). A window is dispatched only
+# when its limit covers the fixed need of 144 cycles, so with the smallest
+# legal BUDGET (128) every window is released not decoded, as the interface
+# specification allows. No dispatch, copy result, handoff or abort is then
+# reachable, and the properties on them hold vacuously in both tasks. The
+# final results that they reach (an A window at step 22, a B window at step
+# 52) are not-decoded results. cover reaches an epoch reservation from the
+# free inputs.
 #
 # The path tasks follow one experiment of C = U = 1, rounds 0 to 3 at the
 # first cycle the admission rules allow, a round buffer that is always ready
-# and equal empty results. In path_cover the engines finish in the cycle
+# and equal empty results, with L = 624 and BUDGET = 192 so that an empty A
+# window can be dispatched. In path_cover the engines finish in the cycle
 # after their dispatch, and in path_hang_cover they never finish, so every
 # copy is aborted at its deadline. Every input that matters is a constant
 # and registers without reset start at zero, so the run has one trace, and
@@ -45,16 +50,11 @@
 # the release of epoch 0 (A_0) and the release of epoch 1 (B_0 and A_1)
 # after B_0's final result, and in path_hang_cover an abort. A cover that is
 # not reached fails the task. Driving the path with constants instead of
-# assumptions took the 11,007 free initial values and 866 free undefined
-# bits out of every frame, which made abc bmc3 reach the first A final
-# result (step 22) in 3 s instead of 4 minutes. Both path tasks run outside
-# make formal.
-#
-# path_cover reached the reservation of epoch 1 at step 20, an A final
-# result at step 22 and a B final result at step 52 in under 3 minutes, and
-# then slowed to about 5 s a step (step 77 at 5 minutes). The releases come
-# near step 505, because L = 496 is the smallest legal value, so both path
-# tasks need about an hour or more.
+# assumptions took 11,007 free initial values and 866 free undefined bits
+# out of every frame (abc bmc3 reached step 22 in 3 s instead of 4 minutes).
+# With these values no cover was reached by step 57 of path_cover (about 2
+# minutes), so no dispatch was seen. That has not been analysed, and both
+# path tasks are unfinished. They run outside make formal.
 
 [tasks]
 bmc: free
@@ -71,7 +71,7 @@ cover: mode cover
 cover: depth 40
 path_cover: mode cover
 path_hang_cover: mode cover
-path: depth 530
+path: depth 660
 bmc: timeout 600
 bmc_dispatch: timeout 1800
 cover: timeout 600

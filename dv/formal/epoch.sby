@@ -49,11 +49,15 @@
 # before. A reservation in the admission cycle can take the last free entry,
 # and the closing beat behind that header is then reserved into an entry in
 # use. The induction finds this state, and the tasks keep two entries free.
+# With that assumption deleted from a copy of the harness, prove_pipe and
+# spacing_b..e still pass, on the count invariants that prove_count
+# proves with it.
 #
-# Times on a loaded machine: lemma 5 s, prove_count 20 s, prove_pipe 1 min,
-# spacing_a..e 1 to 3 min each (bitwuzla; yices stays undecided on the same
-# queries). prove_spacing was undecided after 20 and 50 minutes and stays
-# outside make formal.
+# Times with two solver runs at a time on a loaded machine: lemma 5 s,
+# prove_count 13 s, prove_pipe 46 s, spacing_a..e 23 s to 4.5 minutes each
+# (bitwuzla). Yices stayed undecided on prove_pipe's answer invariants. The
+# one-call prove_spacing was undecided after 20 and 50 minutes before these
+# invariants, was not run again with them, and stays outside make formal.
 #
 # bmc checks the same properties from reset with L and BUDGET free per
 # experiment, to depth 26 (abc bmc3, 20 minutes with the machine loaded),

@@ -47,8 +47,16 @@ module sbq_control_formal (
   `SBQ_TYPEDEF_ALL(Cfg)
 
   // scaled rates at d = 3
+`ifdef SBQ_CONTROL_DEEP
+  // A window is dispatched only when its limit covers the fixed need of 144
+  // cycles plus pick latency, so the smallest legal BUDGET (128) releases
+  // every window not decoded. The path runs take a BUDGET above that need.
+  localparam logic [LatencyW-1:0] Latency = LatencyW'(624);
+  localparam logic [BudgetW-1:0] Budget = BudgetW'(192);
+`else
   localparam logic [LatencyW-1:0] Latency = LatencyW'(496);
   localparam logic [BudgetW-1:0] Budget = BudgetW'(128);
+`endif
 
   // ===========================================================================
   // Declarations
