@@ -10,8 +10,9 @@ led to a change of the specification. A second review of the plan added
 findings R11 to R16. Findings R17 to R19 came later from the stuck-node tests,
 the retirement tests and the layout of the default engine, R20 and R21
 from the fault probe of the top (``make soak-top``), R22 from the
-induction of the epoch proof, and R23 to R27 from a reading of the
-testbench and its measurements. The last column
+induction of the epoch proof, R23 to R27 from a reading of the
+testbench and its measurements, and R28 from a review of this release's
+changes by a reviewer who took no part in them. The last column
 names the test or run that covers the finding, or says that it does not exist
 yet.
 
@@ -323,3 +324,16 @@ The findings are listed below in the order they were raised.
        not. No RTL change.
      - ``test_engine_smoke.py::test_step_costs``, which fails above two
        cycles per peeled edge
+   * - R28
+     - Four engines, engine 0 faulty with a partner strike and engine 1
+       busy. Three windows are ready and engines 0, 2 and 3 are idle, so
+       each window takes one copy. The pairing of R21 gave the first copy to
+       the struck engine, so the earliest window ran on engine 0 alone and
+       its wrong result left without a flag, every time engine 0 was idle.
+     - medium
+     - The struck engine goes first only in a window of two or more copies.
+       A window of one copy goes to an idle engine without a partner strike
+       where one exists.
+     - assertion ``a_lone_clean`` of ``sbq_sched_pick`` in every scheduler
+       and top-level test; ``test_scheduler.py::test_pairing_strike``. The
+       case was found by reading the RTL, and no test builds it on purpose

@@ -616,7 +616,9 @@ starting at the window's offset, with one exception for partner strikes
 (see Duplicate checking):
 
 #. The first copy, which is the primary, goes to the first idle engine that
-   has a partner strike, or to the first idle engine when none has.
+   has a partner strike when the window takes two or more copies, and to the
+   first idle engine without a partner strike when it takes one. When no
+   idle engine qualifies, it goes to the first idle engine.
 #. The second copy goes to the first other idle engine that is not in the
    partner set of the first, or to the first other idle engine when every
    one is.

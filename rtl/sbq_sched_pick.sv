@@ -188,9 +188,11 @@ module sbq_sched_pick
 
   // Free engines are taken in order from the window's first engine, so the
   // pairing follows the epoch schedule set at window creation. A free engine
-  // with a partner strike goes first, and its second copy skips the partners
-  // it has mismatched while another free engine remains, so that a repeated
-  // fault meets a new partner.
+  // with a partner strike goes first in a window of two or more copies, and
+  // its second copy skips the partners it has mismatched while another free
+  // engine remains, so that a repeated fault meets a new partner. A window of
+  // one copy goes to a free engine without a partner strike where one exists,
+  // because its result is not checked.
   logic [EngW-1:0] first_engine;
 
   assign first_engine = first_engine_i[tree_index];
@@ -214,7 +216,9 @@ module sbq_sched_pick
   endfunction
 
   logic [        EngW:0]      lead_struck;
+  logic [        EngW:0]      lead_clean;
   logic [        EngW:0]      lead_any;
+  logic [        EngW:0]      lead_pick;
   logic [      EngW-1:0]      lead;
   logic [NumEngines-1:0]      rest;
   logic [NumEngines-1:0]      fresh;
@@ -228,8 +232,10 @@ module sbq_sched_pick
   logic [NumEngines-1:0][1:0] rank_d;
 
   assign lead_struck  = first_in_rotation(struck_q, first_engine);
+  assign lead_clean   = first_in_rotation(avail_q & ~struck_q, first_engine);
   assign lead_any     = first_in_rotation(avail_q, first_engine);
-  assign lead         = lead_struck[EngW] ? lead_struck[EngW-1:0] : lead_any[EngW-1:0];
+  assign lead_pick    = (copies_count >= 2'd2) ? lead_struck : lead_clean;
+  assign lead         = lead_pick[EngW] ? lead_pick[EngW-1:0] : lead_any[EngW-1:0];
   assign rest         = avail_q & ~(NumEngines'(1) << lead);
   assign fresh        = rest & ~partners_q[lead];
   assign second_fresh = first_in_rotation(fresh, first_engine);
@@ -315,6 +321,13 @@ module sbq_sched_pick
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
                    tree_done && second[EngW] && copies_count >= 2'd2 && fresh != '0 |->
                    !partners_q[lead][second[EngW-1:0]]);
+
+  // a lone copy goes to an engine with a partner strike only when every
+  // free engine has one
+  a_lone_clean :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   tree_done && copies_count == 2'd1 && (avail_q & ~struck_q) != '0 |->
+                   !struck_q[lead]);
 
   a_copies_count :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
