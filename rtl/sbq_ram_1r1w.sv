@@ -125,16 +125,16 @@ module sbq_ram_1r1w #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [AddrW-1:0] write_word;
     logic [AddrW-1:0] read_word;
-    logic [WideW-1:0] rdata_masked  [ Rows];
+    logic [WideW-1:0] rdata_masked[ Rows];
     /* verilator lint_on UNUSEDSIGNAL */
     logic [ RowW-1:0] write_row;
     logic [ RowW-1:0] read_row;
     logic [LaneW-1:0] read_lane;
     logic [WideW-1:0] wdata_wide;
     logic [WideW-1:0] wmask_wide;
-    logic [Width-1:0] hold_q;
-    logic             hold_select_q;
-    logic [Terms-1:0] read_terms    [Width];
+    logic [Width-1:0] hold_word;
+    logic             hold_select;
+    logic [Terms-1:0] read_terms  [Width];
 
     assign write_word = waddr_i >> Fold;
     assign read_word  = raddr_i >> Fold;
@@ -266,18 +266,24 @@ module sbq_ram_1r1w #(
     // being written returns the old word, as in the flop array. The platform
     // views leave that case open, and the macro models follow the flop array.
     if (ReadAlways) begin : g_no_hold
-      assign hold_select_q = 1'b0;
-      assign hold_q        = '0;
+      assign hold_select = 1'b0;
+      assign hold_word   = '0;
     end else begin : g_hold
+      logic [Width-1:0] hold_q;
+      logic             hold_select_q;
+
       always_ff @(posedge clk_i) begin
         hold_select_q <= !re_i;
         hold_q        <= rdata_o;
       end
+
+      assign hold_select = hold_select_q;
+      assign hold_word   = hold_q;
     end
 
     always_comb begin
       for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
-        read_terms[bit_index][0] = hold_select_q && hold_q[bit_index];
+        read_terms[bit_index][0] = hold_select && hold_word[bit_index];
         for (int unsigned row = 0; row < Rows; row++) begin
           for (int unsigned lane = 0; lane < Lanes; lane++) begin
             read_terms[bit_index][1+row*Lanes+lane] = rdata_masked[row][lane*Width+bit_index];
