@@ -806,7 +806,7 @@ module sbq_epoch_formal (
       spc_run : assert (u_ingest.run_q || u_ingest.answer_valid_q == '0);
       spc_answer_order : assert (!u_ingest.answer_valid_q[1] || u_ingest.answer_valid_q[0]);
       spc_answer_run : assert (!u_ingest.answer_valid_q[0] || u_ingest.run_q);
-      spc_query_time : assert (u_release.query_time_q == u_ingest.target_q);
+      spc_query_time : assert (u_release.query_time_q == u_ingest.target_q[SpacingW-1:0]);
       spc_query_valid : assert (u_release.query_valid_q == u_ingest.answer_valid_q[0]);
       spc_answer_table : assert (!spacing_ok || &answer_table);
       spc_answer_own : assert (!u_ingest.own_ok_q || &answer_own);
