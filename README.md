@@ -30,9 +30,12 @@ cycles (L) after the closing beat of the last round it depends on.
   deterministic step counter and a reservation rule for overflow.
 - Duplicate checker: two copies compared on a growth signature, the fusion
   checksum and the peel output, three voted, strikes and retirement of a
-  faulty engine, and a window whose copy is lost to a retirement run again.
+  faulty engine (two partners, two lone strikes, or a partner and an
+  outvote), a pairing that moves an engine with a partner strike to a new
+  partner, and a window whose copy is lost to a retirement run again.
 - Release timer that presents every record and pulses the strobe exactly `L`
-  cycles after its closing beat, with release spacing and back-pressure.
+  cycles after its closing beat, with release spacing, back-pressure and a
+  release-entry credit that ingest takes for every beat that fixes a release.
 - APB4 register file with sticky status, interrupt, counters and the last
   error buffer, no wait states and read data and error driven from flops,
   and a C header in `sw/sbq_regs.h`.
@@ -91,18 +94,22 @@ Outside CI:
 ## Measured results
 
 The figures below name the make target that took them and the RTL they were
-taken on. This release changed the engine (growth signature, registered table
-reads in the fusion, peeling and growth units, the loader's output register),
-the checker and scheduler (a window sent back after a retirement) and
-the release timer (beats of a record and a queued record follow without an idle cycle). A figure taken before those changes says so.
+taken on. This release changed the ingest and release timer (the release-entry
+credit, spacing compares and record beat index sized from the build), the
+checker (a partner strike and an outvote retire, one copy pair at two
+engines), the scheduler (window records in a RAM, a pick tree on deadline
+differences, pairing away from a struck partner) and the engine (work
+accumulator, tree count, cluster size and neighbour positions sized from the
+build). A figure taken before those changes says so.
 
 ### Release timing and model agreement
 
 Every record and strobe of every top-level test (`dv/tests/test_top*.py`) is
-checked against `T_close + L` with zero cycles of deviation. A record that
-leaves after its release cycle passes only when the sink held
-`m_axis_cmt_tready` low while the records ahead of it were sent, and every
-record of a non-overflow window is checked against the model. Each of those
+checked against `T_close + L` with zero cycles of deviation. A record is due
+in its release cycle, or in the cycle after the last beat of the record ahead
+of it when the sink's stalls held that record past this release, and a record
+presented in any other cycle fails the test. Every record of a non-overflow
+window is checked against the model. Each of those
 tests passes on this release's RTL or stands in the known issues.
 
 ### Decoding sanity
@@ -121,7 +128,7 @@ the model. It was not run again on this release's RTL.
 ### Duplicate checker
 
 Measured by `make test` (`dv/tests/test_top_stuck.py`) on this release's
-engine and checker, default build, d = 11 and 0.1 % noise, with a fault held
+checker and pairing, default build, d = 11 and 0.1 % noise, with a fault held
 inside one engine.
 
 | Test | Node held | Outcome |
@@ -133,8 +140,8 @@ inside one engine.
 `test_top.py::test_stuck_engine` (data-mask bit of engine 2's result at 1)
 retired engine 2 six windows after the fault on this release's RTL. No healthy engine was retired and
 every record left on time in each run. `test_top_stuck.py::test_duplicated_share`
-found 44 of 44 windows run on two or more copies, on the RTL of the release
-before.
+found 44 of 44 windows run on two or more copies, on this release's checker
+and pairing.
 
 The fault probe, measured by `make soak-top` (`test_top_stuck.py::test_fault_probe`)
 on this release's engine, holds one node of engine 1 of four from epoch 2 of a
@@ -168,8 +175,33 @@ engine 1 fails the run), because Verilator 5.052 ignores the scope of
 In all 133 runs no healthy engine was retired, no record was lost, every
 record left at exactly `L`, and the pool never hung. The cycle backstop fired
 once, on the faulted engine (link table bit 0 at 1, seed 2001), which was
-retired 11 windows later. The 35 runs over 20 windows are listed in the known
-issues.
+retired 11 windows later. The table above was taken on the RTL of the release
+before. The runs below were taken again on this release's checker and pairing
+(`SBQ_PROBE_EXTRA` names single nodes). For every run over 20 windows or
+never retired, the probe writes to `build/stuck_probe.md` the windows in which
+engine 1's compared value differed, the partner or vote of each, and the
+strikes after each verdict. The windows column gives each differing window
+with its partner (E0 to E3), or the two engines that outvoted engine 1.
+
+| Node of engine 1 | Held | Seed | Release before | This release | Differing windows on this release |
+|---|---|---|---|---|---|
+| space support bank 0 bit 2, bank 0 bit 0, bank 1 bit 1 | 1, 0, 1 | 1001 | 22 | 22 | 10 with E2, 22 with E0 |
+| time support bank 2, bit 0 | 0 | 1001 | 22 | 19 | 10 with E2, 19 with E3 |
+| time support bank 3, bit 1 | 1 | 1001 | 23 | 23 | 2 windows |
+| peeling state, bit 4 | 1 | 1001, 3001 | 27, 26 | 27, 26 | 2 windows each |
+| visited bank 0 and bank 2, bit 0 | 0 | 3001 | never | never | 18 with E2 |
+| peeling state, bit 8 | 0 | 2001 | never | 26 | 1 and 4 with E2, 26 with E3 |
+| link table bits 0, 3, 7, 9 | 0, 1, 1, 1 | 2001 | never | never | 6 with E0 |
+| link table bit 14 | 0 | 2001 | 3 | 3 | 2 windows |
+
+Peeling state bit 8 at 0 on seed 2001 had mismatched engine 2 and been
+outvoted by engines 0 and 3 without a retirement on the release before, which
+was a checker fault (design review R20). Its run and the time support run now
+retire sooner because of the pairing change of R21. The runs that stay over 20
+windows change two windows of the faulted engine at most, and the never
+retired link and visited runs change one window in 34, so no rule that needs
+two windows retires them. The other 115 runs of the table were not taken
+again on this release.
 
 ### Engine-count sweep
 
@@ -198,18 +230,24 @@ not run on this release's engine.
 ### Engine step rates
 
 Measured by `make test` (`dv/tests/test_engine_smoke.py::test_step_costs`,
-`D_MAX` = 17 build) on this release's engine. The targets are one frontier
+`D_MAX` = 17 build) on this release's engine before its sizing changes, which
+the test passed again without a change of its checks. The targets are one frontier
 vertex, one fusion and one peeled edge per two cycles or better. The frontier
 figure is the slope of pass cycles over visits, so it includes the fill of
-each pass, which weighs most at d = 5 (11 passes, 53 visits). The tree-edge
-figure includes the leaf search. `CostPass` is 24.
+each pass, which weighs most at d = 5 (11 passes, 53 visits). The peeling
+unit first walks its tree-edge list to find the leaves (leaf search) and then
+peels. The test measures both phases and fails when the peel is slower than
+two cycles per peeled edge. `CostPass` is 24.
 
-| d | Cycles per frontier vertex | Per fusion | Per tree edge (leaf search and peel) | Worst pass turnaround |
-|---|---|---|---|---|
-| 5 | 2.13 | 0.42 | 2.82 | 19 |
-| 7 | 2.02 | 0.91 | 2.39 | 20 |
-| 11 | 2.00 | 1.16 | 2.24 | 21 |
-| 17 | 2.00 | 1.12 | 2.21 | 19 |
+| d | Cycles per frontier vertex | Per fusion | Per tree edge (leaf search and peel) | Leaf search per tree edge | Peel per peeled edge | Worst pass turnaround |
+|---|---|---|---|---|---|---|
+| 5 | 2.13 | 0.42 | 2.82 | 1.34 | 1.43 | 19 |
+| 7 | 2.02 | 0.91 | 2.39 | 1.08 | 1.27 | 20 |
+| 11 | 2.00 | 1.16 | 2.24 | 1.05 | 1.19 | 21 |
+| 17 | 2.00 | 1.12 | 2.21 | 1.08 | 1.13 | 19 |
+
+The peel meets its target at every d, and the leaf search and the peel in
+sequence do not.
 
 ### Synthesis
 
@@ -274,40 +312,55 @@ equal to the model. It was not run on this release's RTL.
 ### Formal proofs
 
 The tasks of `make formal` were measured by that target on this release's
-RTL, with two tasks at a time on a machine that other jobs kept loaded. The
-tasks marked `make formal-deep` were run one by one on the RTL before the
-growth read stage and the release timer change, with about 20 runnable jobs
-on eight cores. Each proof file in `dv/formal` states what it contains, what it assumes
-and why its depth was chosen.
+RTL, two tasks at a time on a machine that a layout run and other builds kept
+loaded. The `make formal-deep` rows say which RTL they were run on. Each proof
+file in `dv/formal` states what it contains, what it assumes and why its depth
+was chosen.
 
 | Proof | Property | Scope | Engine | Bound | Result | Time |
 |---|---|---|---|---|---|---|
-| `release_timing` prove | every reserved record fires once, exactly in its release cycle, with the strobe | release timer | smtbmc bitwuzla | unbounded (k-induction, depth 2) | pass | 201 s |
-| `release_timing` one_due | at most one record falls due per cycle | release timer | smtbmc bitwuzla | unbounded (depth 1) | pass | 15 s |
-| `release_timing` bmc | the same as prove, without the induction invariants | release timer | smtbmc yices | 18 cycles | pass | 72 s |
+| `release_timing` prove | every reserved record fires once, exactly in its release cycle, with the strobe | release timer | smtbmc bitwuzla | unbounded (k-induction, depth 2) | pass | 146 s |
+| `release_timing` one_due | at most one record falls due per cycle | release timer | smtbmc bitwuzla | unbounded (depth 1) | pass | 13 s |
+| `release_timing` bmc | the same as prove, without the induction invariants | release timer | smtbmc yices | 18 cycles | pass | 78 s |
 | `unpack_latency` prove | the unpack unit is busy at most 18 cycles (18 is reached) | ingest unpack, `D_MAX` 3 | abc pdr | unbounded | pass | 1 s |
-| `epoch` prove_count | every closing beat that ingest accepts gives exactly one reservation, of the right kind | ingest, scheduler and release timer | smtbmc yices | unbounded (k-induction, depth 6) | pass | 9 s |
-| `epoch` prove_spacing | the reservation is at `T_close + L`, in a free entry, and apart from every pending release by `R_MAX` | the same | smtbmc yices, bitwuzla | unbounded | undecided (time-out at 20 and 50 min, `make formal-deep`) | |
-| `sched_order` prove | no B launch before both handoff flags, no F launch before its lower flag | scheduler | smtbmc yices | unbounded (k-induction, depth 2) | pass | 19 s |
-| `fuse_parity` bmc | a root's parity and flag equal the XOR and OR of its cluster's defects and boundaries | fusion unit, four vertices | smtbmc bitwuzla | 15 cycles | pass | 76 s |
-| `fuse_parity` bmc_pair | the same | fusion unit, two vertices | smtbmc bitwuzla | 13 cycles | pass | 34 s |
-| `fuse_parity` deep | the same, through a path compression (cover at step 14) and a find on a merged pair of defects (cover at step 15) | fusion unit, four vertices | smtbmc bitwuzla | 16 cycles | pass (`make formal-deep`) | 12 min, covers 36 min |
-| `control` bmc | each epoch reserved once at `T_close + L`, B and F launches after their masks, each mask written once, each result taken once, one final result per launch by its deadline plus 16 cycles, 22-bit table times equal to the full ones | scheduler, checker, handoff and release timer with two abstract engines that may hang, d = 3, L = 496, BUDGET = 128 | smtbmc yices | 16 cycles (ends before the first dispatch) | pass | 73 s |
-| `control` reach_a | an A window's final result is reachable | the same | abc bmc3 | step 22 | reached (`make formal-deep`) | 4 min |
-| `control` deep | the release of the B window after the first A window | the same | abc bmc3 | 530 cycles asked | not completed (42 steps in 4 min, then about 15 s a step) | |
+| `epoch` lemma | the distance rules of the harness, their operand swap and ingest's own rule agree | harness functions on free 32-bit values | smtbmc bitwuzla | 3 cycles (combinational) | pass | 4 s |
+| `epoch` prove_count | every closing beat that ingest accepts gives exactly one reservation, of the right kind, into an entry offered as free and not in use, with the release-entry credit equal to the entries not in use less the beats not yet reserved | ingest, scheduler and release timer, `D_MAX` 3, two engines | smtbmc yices | unbounded (k-induction, depth 6) | pass | 6 s |
+| `epoch` prove_pipe | the spacing query pipeline: query times against the cycle counter, the `L` that ingest used, answers that cover the table and ingest's own releases, every closing beat checked and recorded at `T_close + L` | the same | smtbmc bitwuzla | unbounded (one step) | pass | 25 s |
+| `epoch` spacing_a to spacing_e | reservation at `T_close + L` into a free, unused entry with 2 or 4 sections at d = 3, 2 to 2^31 - 1 cycles ahead, `R_MAX` from every pending release, entries in use and ingest's own releases pairwise apart | the same | smtbmc bitwuzla | unbounded (one step of an induction on time over the five groups) | SPACING_RESULT |
+| `sched_order` prove | no B launch before both handoff flags, no F launch before its lower flag | scheduler | smtbmc yices | unbounded (k-induction, depth 2) | pass | 10 s |
+| `fuse_parity` bmc | a root's parity and flag equal the XOR and OR of its cluster's defects and boundaries | fusion unit, four vertices | smtbmc bitwuzla | 15 cycles | pass | 46 s |
+| `fuse_parity` bmc_pair | the same | fusion unit, two vertices | smtbmc bitwuzla | 13 cycles | pass | 16 s |
+| `fuse_parity` deep | the same, through a path compression (cover at step 14) and a find on a merged pair of defects (cover at step 15) | fusion unit, four vertices | smtbmc bitwuzla | 16 cycles | pass (`make formal-deep`, on the fusion unit of the release before) | 12 min, covers 36 min |
+| `control` bmc | each epoch reserved once at `T_close + L`, B and F launches after their masks, each mask written once, each result taken once, one final result per launch by its deadline plus 16 cycles, 22-bit table times equal to the full ones | scheduler, checker, handoff and release timer with two abstract engines that may hang, d = 3, L = 496, BUDGET = 128 | smtbmc yices | 16 cycles | pass, but no window is dispatched (see below) | 42 s |
+| `control` bmc_dispatch | the same | the same | smtbmc yices | 24 cycles | pass, no dispatch (`make formal-deep`, on the RTL before the scheduler's record RAM) | 744 s |
+| `control` path_cover, path_hang_cover | every assertion of `control` on one constant path of C = U = 1 with L = 624 and BUDGET = 192, with engines that finish at once or never, and covers of the first dispatches, final results and the releases of epochs 0 and 1 | the same | smtbmc yices | 660 cycles asked | not finished, no cover reached by step 59 (`make formal-deep`) | stopped at 2 min |
 
-The table below gives each assumption of the release-timing chain and what discharges it.
+A window is dispatched only when its work limit covers the fixed dispatch
+need of 144 cycles, so at the smallest legal BUDGET (128) every window of the
+`control` harness is released not decoded, as the interface specification
+allows. The README of the release before stated that dispatch came later
+than step 16, which was wrong: the `control` bmc tasks reach no dispatch, and
+their properties on copies, results, masks and aborts hold only vacuously.
+
+The table below gives each assumption of the release-timing chain and what
+discharges it.
 
 | Assumption | Made by | Discharged by |
 |---|---|---|
-| every reservation is in a free, unused entry, 2 to 2^31 - 1 cycles ahead | `release_timing` | `epoch` prove_spacing, undecided |
-| reservations are apart by `R_MAX` from every pending release | `release_timing` | `epoch` prove_spacing, undecided |
-| one legal L and BUDGET per experiment | `epoch` | not discharged (a bmc with free values per experiment reached 26 cycles) |
-| at most six release entries in use | `epoch` | not discharged (see the known issue on a header accepted as the last entry is reserved) |
-| the unpack unit is busy at most 18 cycles | `epoch` | `unpack_latency` prove |
+| every reservation is in a free, unused entry, 2 to 2^31 - 1 cycles ahead, with 2 or 4 sections | `release_timing` | `epoch` prove_count, spacing_a and spacing_b |
+| reservations are apart by `R_MAX` from every pending release | `release_timing` | `epoch` spacing_c |
+| the facts of every spacing group in earlier cycles | each of `epoch` spacing_a to spacing_e | the five groups together, an induction on time |
+| the count and phase invariants, the spacing pipeline invariants and the distance lemma | `epoch` spacing tasks | `epoch` prove_count, prove_pipe and lemma |
+| one legal L and BUDGET per experiment | `epoch` | not discharged (a bmc with free values per experiment reached 26 cycles on the release before) |
+| the unpack unit is busy at most 20 cycles | `epoch` | `unpack_latency` prove (18) |
+| admission and closing beats `R_MAX` apart | `control` | `epoch` prove_count and spacing_a to spacing_e |
 | handoff flags fall only at a clear | `sched_order` | not discharged |
 
-So exactly once is proved unbounded, and exactly at `L` only to 16 cycles.
+So every window is reserved once and released at exactly `T_close + L`,
+unbounded, at d = 3 with two engines, under one legal L and BUDGET per
+experiment. That each result is taken once, each final result and mask given
+once, and every launched window finished by its deadline plus 16 cycles is
+asserted in the `control` harness, but no proof reaches a dispatch.
 
 ### Coverage
 
@@ -338,61 +391,62 @@ on this release. The last one, on the release before the one before, took
 
 ## Known issues
 
-- Layout, first attempt of the hierarchical plan: neither layout target is
-  laid out clean. The `D_MAX` 5 engine block stopped in detailed routing with
-  9,633 router violations after the first pass, the scheduler block was not
-  run, and the top was run to its power grid only, with the engines alone as
-  blocks. The default engine, on the RTL with the fusion,
-  peeling and loader read stages, had +32.2 ps of setup slack after clock tree
-  synthesis where the attempt before had -169.8 ps, and its global routing
-  finished with no overflow, but the repair after global routing was still
-  running when this release was made, so detailed routing and the sign-off
-  check were not reached. The gate-level run therefore still uses a
-  synthesized netlist, and a routed netlist with blocks and clock tree has not
-  been simulated.
-- The scheduler is 36,621 cells at `D_MAX` 5 with two engines, against an aim
-  of 15,000 with its per-window record in a RAM behind the wrapper. That
-  rework was not made.
+LAYOUT_ITEM
+- The scheduler is 21,349 cells at `D_MAX` 5 with two engines
+  (`make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2`, 36,621 on the release
+  before), against an aim of 15,000. Its window records are in a RAM, and the
+  pick tree keeps no key snapshot. Most of what is left is per-entry state
+  that the pick and the expiry compare in parallel (the entry table, the
+  latest dispatch cycles, two 22-bit equality compares per entry) for its 16
+  entries, whose number follows `L` and the window scheme, not `D_MAX`. This
+  was the second attempt, and the aim stands missed.
 - Area that does not scale with distance: the `D_MAX` 3 two-engine top is
-  137,802 cells, 92 % of the `D_MAX` 5 one. Cells per module at `D_MAX` 3, 5
-  and the default build were not reported on this release, and the release
-  timer and ingest were not reduced.
-- The default top was not synthesized again on this release. Its last figure,
-  +184.7 ps (`make synth-full`), is below the 300 ps aim and lies on the
-  loader-to-peeling path that this release registered.
-- A header can be accepted in the cycle in which the scheduler reserves the
-  last free release entry, because ingest judges release room on a flag
-  registered one cycle earlier. Two cycles later the scheduler reserves again
-  with no entry free and overwrites entry 0 while it is in use. The `epoch`
-  k-induction found this from a state with seven entries in use and one
-  record streaming under sink back-pressure. It was not reproduced from reset,
-  and the simulation assertions `a_reserve_free` and `a_epoch_entry` would
-  fire on it. It is not fixed, so the `epoch` proofs assume at most six
-  entries in use.
-- Formal: released exactly once is proved unbounded (`epoch` prove_count), but
-  exactly at `L` and the spacing rule that the release-timer proof assumes are
-  undecided (`epoch` prove_spacing timed out at 20 and 50 minutes). The
-  composed control bmc ends at 16 cycles, before the first dispatch, so result
-  taken once, final result once, mask written once and the final result by
-  the deadline plus 16 cycles are asserted there but not exercised, and the
-  deep run did not reach the release of a B window. That every launched window
-  reaches a final result is not proved. The frame is in no proof. The order
-  proof assumes handoff flags that fall only at a clear.
-- The release timer starts only one record when two entries fall due in the
-  same cycle. `release_timing` one_due proves this unreachable under the
-  release proof's assumptions, which rest on the undecided spacing proof.
+  120,148 cells, 90 % of the `D_MAX` 5 one (134,090, `make synth-top`). The
+  release timer, ingest, checker, frame, top glue and engines were cut to
+  their build's sizes on this release, but the engine (28,137 at `D_MAX` 3
+  against 34,010) and the scheduler (21,042 against 21,612) keep most of
+  their cells in pipelines whose size follows the rates, not the distance.
+- The growth pass of the engine and the peel each meet their rate, but the
+  peeling unit's leaf search and its peel run one after the other, so the
+  rate per tree edge is 2.21 to 2.82 cycles (`test_step_costs`).
+- A B window picked when only the two engines of a mismatched pair are idle
+  runs on that pair again (design review R21), because the window does not
+  wait for a third engine. A repeated partner adds no strike.
 - The stuck growth node is retired later than 20 windows on its seed at four
   engines (22), at eight (21), and not within 34 windows at three
   (`test_top_stuck.py::test_stuck_grow` and `test_stuck_grow_rare`, expected
-  failures), although the checker now compares the growth signature. The held
-  bit changes the growth of 2 of the 12 windows that the faulted engine shares
-  with another, and retirement needs two different partners. In the fault
-  probe 35 of 133 runs were over 20 windows: every support node on seed 1001
-  (22 or 23), the CI peeling node on seeds 1001 and 3001 (27 and 26), and 24
-  runs never retired within 34 windows (11 link table bits, 11 peeling state
-  bits, and the visited bit at 0 on seed 3001). Peeling state bit 8 at 0 on
-  seed 2001 changed 4 windows and was not retired, which has not been
-  examined.
+  failures). The held bit changes the growth of 2 of the 12 windows that the
+  faulted engine shares with another, and retirement needs two different
+  engines. In the fault probe the runs over 20 windows change the faulted
+  engine's compared values in two windows at most, and the never retired
+  link table and visited runs in one window in 34 (see Duplicate checker).
+  The runs of the probe that were not taken again on this release are listed
+  there with the figures of the release before.
+- Formal: the `control` harness reaches no dispatch at the smallest legal
+  BUDGET, and its runs on one constant path with a larger BUDGET reached no
+  cover within the time given, so result taken once, final result once, mask
+  written once and the final result by the deadline plus 16 cycles are
+  asserted but not exercised, and no proof follows a window from dispatch to
+  release. That every launched window reaches a final result is not proved.
+  The frame is in no proof. The `epoch` proofs assume one legal L and BUDGET
+  per experiment, and the order proof assumes handoff flags that fall only at
+  a clear. The single-call `epoch` prove_spacing stays undecided, and the
+  split tasks prove the same facts.
+- The release timer starts only one record when two entries fall due in the
+  same cycle. `release_timing` one_due proves this unreachable under the
+  release proof's assumptions, and `epoch` spacing_a to spacing_c discharge
+  those, under one legal L and BUDGET per experiment.
+- Ingest and the release timer compare release spacing modulo 2^22. A record
+  that the sink holds back for more than about three million cycles can make
+  ingest hold a closing beat for up to `2 * R_MAX` cycles more than needed,
+  as the interface specification states.
+- The long engine run, the decoding sanity run, the engine-count sweep, the
+  gate-level run and 115 of the 133 fault-probe runs were not taken on this
+  release's RTL. The two-core CI time was not taken.
+- `rtl/sbq_scheduler.sv` holds about 900 lines of logic, past the split size
+  of the style rules, because the formal harnesses reach into its state.
+  `rtl/sbq_ingest.sv` and `rtl/sbq_release.sv` are at about 600 lines with
+  their assertions.
 - The fault probe cannot turn off the faulted engine's assertions alone,
   because Verilator 5.052 ignores the scope of `$assertoff`. Runs stopped by
   such an assertion are run again with the error limit raised, every assertion
@@ -405,18 +459,10 @@ on this release. The last one, on the release before the one before, took
   partners within three epochs, not two as design review finding R8 asks
   (`test_top_sweep.py::test_pairing_epochs` at three engines, expected
   failure). The reason is in the design review table.
-- A window of three copies whose only majority copy belongs to an engine
-  retired by that verdict is now run again although outvoted copies exist.
-  This has no test. A window that also lost a copy to a deadline abort is sent
-  back and released not decoded about 12 cycles later than before, inside
-  `TAIL`, and only the scheduler test exercises it.
 - An engine can still be dispatched up to three cycles after its retirement
   is written. That copy is withdrawn and the window runs again.
 - One pick is in flight at a time in the scheduler, about 9 cycles per
   dispatch.
-- The per-tree-edge rate, which includes the leaf search, is 2.21 to 2.82
-  cycles (`test_step_costs`), above the two cycles per peeled edge of the
-  targets. The peel alone is not measured separately.
 - The stopped-pass cost (`CostStop`, 8 steps) rests on measurement and a bound
   of eight lookups in flight, not on a proved worst case. The worst walk fill
   and fusion tail at d = 11 add up to 23 of the 24 cycles of `CostPass`.
@@ -424,9 +470,6 @@ on this release. The last one, on the release before the one before, took
   growth signature's stop word, was not reached by the tests or a
   1,500-window engine run. It was checked only with lookup stalls forced in a
   local run, which matched the model.
-- The long engine run, the decoding sanity run, the engine-count sweep, the
-  gate-level run and the default top's synthesis were not taken on this
-  release's RTL.
 - Mutant row M12 (`rtl/sbq_grow_eval.sv`, the write phase of the visited
   bits) is proved equivalent by k-induction at depth 8 on the `D_MAX` 3 build
   (`dv/formal/mutant_M12.sby`), under the engine's drive rules only and with an
@@ -436,16 +479,12 @@ on this release. The last one, on the release before the one before, took
   this only on an abort, and that the scrub rewrites such a word before its
   tag returns is checked by an assertion in simulation, not proved. Rows M17 and M30 are waived as equivalent, with
   their reasons in `dv/mutants/waived.tsv`, and M27 is proved equivalent by
-  `dv/mutants/eqy/M27.eqy`. Rows M20 and M21 left the table because their
-  lines are gone.
+  `dv/mutants/eqy/M27.eqy`. Rows M08, M20 and M21 left the table because
+  their lines are gone.
 - The frontier lists and the feed queue of the growth unit each hold the same
   two-entry landing logic behind their registered reads
   (`rtl/sbq_grow_front.sv` and `rtl/sbq_grow_feed.sv`), written twice rather
   than as one module.
-- The late-record check of the top-level bench accepts a late record when the
-  sink held `tready` low in any cycle since the chain of queued records began,
-  however late. `test_top_stuck.py` does not use the check that a build's test
-  list matched every test, so a mistyped name there runs nothing.
 - Many read-data bits of the engine's link and peel-state RAMs, held at a
   fixed value, stop the simulation on an engine assertion, so retirement for
   those nodes is tested only in the fault probe.
@@ -457,8 +496,8 @@ on this release. The last one, on the release before the one before, took
 - The scheduler keeps window deadlines and latest dispatch cycles in 22 bits
   and rebuilds full cycle values from the cycle counter, which holds while
   every stored time lies within 2^21 cycles of the counter (`L` is a 20-bit
-  field). Simulation assertions and the control bmc (16 cycles) compare them
-  with full-width copies, and no unbounded proof covers it.
+  field). Simulation assertions and the `control` bmc (16 cycles) compare
+  them with full-width copies, and no unbounded proof covers it.
 - The minimum input delay of the SDC (300 ps) is a requirement on the
   integrator, stated in the interface specification. The round buffer's hold
   slack at the fast corner was +12.6 ps in its last layout, below the flow's
