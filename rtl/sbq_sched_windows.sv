@@ -244,6 +244,29 @@ module sbq_sched_windows
   record_t [       1:0] rec_f;
   record_t [       1:0] rec_p;
 
+  // Fields that every window record of the experiment fills the same way.
+  // Only the configuration fields that a record holds are read from cfg.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic record_t window_record(
+      xcfg_t cfg, logic [LayerW-1:0] layers, logic [SlotW-1:0] first_slot,
+      logic [RoundW-1:0] first_round, logic [RoundW-1:0] last_round, logic [DefectW-1:0] defects);
+    record_t record;
+    record                     = '0;
+    record.layers              = layers;
+    record.first_slot          = first_slot;
+    record.section.first_round = first_round;
+    record.section.last_round  = last_round;
+    record.section.d           = SizeW'(cfg.d);
+    record.c                   = SizeW'(cfg.c);
+    record.u                   = SizeW'(cfg.u);
+    record.w_space             = cfg.w_space;
+    record.w_time              = cfg.w_time;
+    record.budget              = cfg.budget;
+    record.defects             = defects;
+    return record;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign engine_next1 = next_engine(rotation_q, eligible_q);
   assign engine_next2 = next_engine(engine_next1, eligible_q);
   assign deadline_a   = evt_q.cycle + a_offset_q;
@@ -252,56 +275,38 @@ module sbq_sched_windows
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       // A_k
-      rec_a[b]                      = '0;
-      rec_a[b].a_first              = !pending_q;
-      rec_a[b].lower_open           = pending_q || (basis_e'(b) != xcfg_q.init_basis);
-      rec_a[b].upper_open           = 1'b1;
-      rec_a[b].layers               = layers_old_eff;
-      rec_a[b].first_slot           = slot_old_q;
-      rec_a[b].section.first_round  = round_commit_first_q;
-      rec_a[b].section.last_round   = round_commit_last_q;
-      rec_a[b].section.d            = SizeW'(xcfg_q.d);
+      rec_a[b] = window_record(
+        xcfg_q,
+        layers_old_eff,
+        slot_old_q,
+        round_commit_first_q,
+        round_commit_last_q,
+        defects_old_eff[b]
+      );
+      rec_a[b].a_first = !pending_q;
+      rec_a[b].lower_open = pending_q || (basis_e'(b) != xcfg_q.init_basis);
+      rec_a[b].upper_open = 1'b1;
       rec_a[b].section.lo_target_en = pending_q;
-      rec_a[b].section.lo_target    = pending_win_q[b];
+      rec_a[b].section.lo_target = pending_win_q[b];
       rec_a[b].section.hi_target_en = 1'b1;
-      rec_a[b].section.hi_target    = new_b_win[b];
-      rec_a[b].c                    = SizeW'(xcfg_q.c);
-      rec_a[b].u                    = SizeW'(xcfg_q.u);
-      rec_a[b].w_space              = xcfg_q.w_space;
-      rec_a[b].w_time               = xcfg_q.w_time;
-      rec_a[b].budget               = xcfg_q.budget;
-      rec_a[b].defects              = defects_old_eff[b];
+      rec_a[b].section.hi_target = new_b_win[b];
 
       // F, either taking over B_k or alone
-      rec_f[b]                      = '0;
-      rec_f[b].lower_open           = !pending_q && (basis_e'(b) != xcfg_q.init_basis);
-      rec_f[b].upper_open           = !readout_layer[b];
-      rec_f[b].aborted              = !is_closing;
-      rec_f[b].layers               = layers_old_q + LayerW'(readout_layer[b]);
-      rec_f[b].first_slot           = slot_old_q;
-      rec_f[b].section.first_round  = round_old_q;
-      rec_f[b].section.last_round   = readout_layer[b] ? evt_q.round : last_round_q;
-      rec_f[b].section.d            = SizeW'(xcfg_q.d);
-      rec_f[b].c                    = SizeW'(xcfg_q.c);
-      rec_f[b].u                    = SizeW'(xcfg_q.u);
-      rec_f[b].w_space              = xcfg_q.w_space;
-      rec_f[b].w_time               = xcfg_q.w_time;
-      rec_f[b].budget               = xcfg_q.budget;
-      rec_f[b].defects              = defects_old_q[b] + (readout_layer[b] ? count[b] : '0);
+      rec_f[b] = window_record(
+        xcfg_q,
+        layers_old_q + LayerW'(readout_layer[b]),
+        slot_old_q,
+        round_old_q,
+        readout_layer[b] ? evt_q.round : last_round_q,
+        defects_old_q[b] + (readout_layer[b] ? count[b] : '0)
+      );
+      rec_f[b].lower_open = !pending_q && (basis_e'(b) != xcfg_q.init_basis);
+      rec_f[b].upper_open = !readout_layer[b];
+      rec_f[b].aborted = !is_closing;
 
       // B_k in the cycle after its close, from the state that the close left
-      rec_p[b]                      = '0;
-      rec_p[b].layers               = layers_old_q;
-      rec_p[b].first_slot           = slot_old_q;
-      rec_p[b].section.first_round  = round_old_q;
-      rec_p[b].section.last_round   = last_round_q;
-      rec_p[b].section.d            = SizeW'(xcfg_q.d);
-      rec_p[b].c                    = SizeW'(xcfg_q.c);
-      rec_p[b].u                    = SizeW'(xcfg_q.u);
-      rec_p[b].w_space              = xcfg_q.w_space;
-      rec_p[b].w_time               = xcfg_q.w_time;
-      rec_p[b].budget               = xcfg_q.budget;
-      rec_p[b].defects              = defects_old_q[b];
+      rec_p[b] = window_record(xcfg_q, layers_old_q, slot_old_q, round_old_q, last_round_q,
+                               defects_old_q[b]);
     end
   end
 
@@ -535,18 +540,8 @@ module sbq_sched_windows
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      rec_b[b]                     = '0;
-      rec_b[b].layers              = layers_new_eff;
-      rec_b[b].first_slot          = slot_new_eff;
-      rec_b[b].section.first_round = round_new_eff;
-      rec_b[b].section.last_round  = evt_q.round;
-      rec_b[b].section.d           = SizeW'(xcfg_q.d);
-      rec_b[b].c                   = SizeW'(xcfg_q.c);
-      rec_b[b].u                   = SizeW'(xcfg_q.u);
-      rec_b[b].w_space             = xcfg_q.w_space;
-      rec_b[b].w_time              = xcfg_q.w_time;
-      rec_b[b].budget              = xcfg_q.budget;
-      rec_b[b].defects             = defects_new_eff[b];
+      rec_b[b] = window_record(xcfg_q, layers_new_eff, slot_new_eff, round_new_eff, evt_q.round,
+                               defects_new_eff[b]);
     end
   end
 
