@@ -89,7 +89,7 @@ Outside CI:
 | `make top-sweep` | the engine-count builds of `dv/tests/test_top_sweep.py` with every test |
 | `make soak-engine` | the engine bench over `SOAK_WINDOWS` random windows per `D_MAX` of 3, 5, 11 and 17, with stream bubbles, dispatch delays, aborts, core resets and noise up to overflow |
 | `make soak-top` | the fault probe of `dv/tests/test_top_stuck.py`: growth, fusion and peeling nodes held in one engine on three seeds, the stuck growth node at three and eight engines, and the stuck-bit probe of the engine RAMs |
-| `make formal-deep` | the proofs too long for CI: the release spacing proof, the composed control to the release of a B window, the covers of the epoch proof and the deep fusion tasks |
+| `make formal-deep` | the proofs too long for CI: the spacing proof in one solver call, the epoch bmc and covers, the composed control bmc to 24 cycles and its runs on one constant path, and the deep fusion tasks |
 
 ## Measured results
 
@@ -283,21 +283,23 @@ still shows the engine path that this release cut.
 
 Layout at 2,083 ps at both corners. The `D_MAX` 5 two-engine top is laid out
 in the flow's hierarchical mode (`make pnr-tophier`), and the default engine
-whole (`make pnr-engine`). Neither target reached a clean routed result on
-this release. The runs below are what was reached, each on the RTL it names.
+whole (`make pnr-engine`). Neither target reached a clean routed result. The
+runs below are what was reached, each on the RTL it names.
 
 | Target | RTL | Cells | Setup WC (ps) | DRC, unrouted | Stage reached | Run time |
 |---|---|---|---|---|---|---|
-| engine block, `D_MAX` 5 (flow of `syn/sbq_engine_syn`, routed to M6) | release before, without this release's engine changes | 29,845 before placement, 33,002 after repair, 19 macros | +196.6 after global routing (estimated wires), no hold violation | 9,633 router violations after the first detailed routing pass | stopped in detailed routing to free memory for the default engine | 65 min to global routing, 65 min in detailed routing |
-| top, `D_MAX` 5, two engine blocks (`SBQ_UNIT=tophier`, floorplan only) | release before | 83,718 instances with the blocks | not timed | not routed | floorplan, macro placement and power grid, with no error | 8 min |
-| engine, `D_MAX` 11 (`make pnr-engine`) | this release's fusion, peeling and loader read stages, without the growth signature and the growth read stage | 47,797 before placement, 93 macros | +32.2 after clock tree synthesis (placement estimates), no setup or hold violation, 31 maximum slew violations | not reached | global routing with no overflow (23 % of the routing resources), then its repair, still running when this release was made | 47 min to clock tree synthesis, 29 min of global routing |
+| engine, `D_MAX` 11 (`make pnr-engine`) | release before, with the growth read stage | 50,215 at synthesis, 93 macros | +25.1 after clock tree synthesis (placement estimates), -116.6 hold before the repair after global routing | not reached | global routing failed with congestion (GRT-0116): 319 overflowing edges after 30 extra iterations (114 on M4, 192 on M6, 29.8 % of the routing resources used), around the read data of the fusion unit's link-table macros | 33 min to clock tree synthesis, 98 min of global routing |
+| engine block, `D_MAX` 5 (flow of `syn/sbq_engine_syn`, routed to M6) | two releases before | 29,845 before placement, 33,002 after repair, 19 macros | +196.6 after global routing (estimated wires), no hold violation | 9,633 router violations after the first detailed routing pass | stopped in detailed routing | 65 min to global routing, 65 min in detailed routing |
+| top, `D_MAX` 5, two engine blocks (`SBQ_UNIT=tophier`, floorplan only) | two releases before | 83,718 instances with the blocks | not timed | not routed | floorplan, macro placement and power grid, with no error | 8 min |
 
-The hierarchical top's floorplan shows the flat remainder with only the
-engines hardened is 83,718 instances, past what routes in this machine's
-memory, so `make pnr-tophier` hardens the scheduler as well. The engine
-block's global routing used 12 % of the routing resources with no overflow,
-and its first detailed routing pass left 9,633 violations. The block's abstract used by the
-floorplan run was taken from its global routing stage.
+The default engine's run of the release before reached global routing with no
+overflow on RTL without the growth read stage, and its repair after global
+routing was still running when that release was made. On this RTL the
+congestion sits where each fusion link table is folded over nine macros. The
+hierarchical top's floorplan showed a flat remainder of 83,718 instances with
+only the engines hardened, so `make pnr-tophier` hardens the scheduler as
+well. The scheduler and the other units are smaller on this release (see
+Synthesis), and the hierarchical top was not run again.
 
 ### Gate-level run
 
@@ -391,7 +393,14 @@ on this release. The last one, on the release before the one before, took
 
 ## Known issues
 
-LAYOUT_ITEM
+- Layout: neither target is laid out clean. The default engine failed in
+  global routing with 319 overflowing edges around the fusion link-table
+  macros (`make pnr-engine`, the third run of that target, on the RTL of the
+  release before), after +25.1 ps of setup slack after clock tree synthesis.
+  The `D_MAX` 5 hierarchical top was run to its floorplan with the engines as
+  blocks, and its engine block to detailed routing, two releases before.
+  The gate-level run therefore still uses a synthesized netlist, and a
+  routed netlist with blocks and clock tree has not been simulated.
 - The scheduler is 21,349 cells at `D_MAX` 5 with two engines
   (`make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2`, 36,621 on the release
   before), against an aim of 15,000. Its window records are in a RAM, and the
