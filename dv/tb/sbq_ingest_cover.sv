@@ -16,7 +16,7 @@ module sbq_ingest_cover (
     input logic tlast_i,
     input logic length_error_i,
     input logic pkt_first_i,
-    input logic spacing_hold_i,
+    input logic close_hold_i,
     input logic header_hold_i,
     input logic valid_i
 );
@@ -68,7 +68,7 @@ module sbq_ingest_cover (
   covergroup cg_ingest_hold;
     option.per_instance = 0;
     cp_header_hold: coverpoint header_hold_i {bins hit = {1};}
-    cp_spacing_hold: coverpoint spacing_hold_i {bins hit = {1};}
+    cp_close_hold: coverpoint close_hold_i {bins hit = {1};}
   endgroup
 
   cg_ingest_error error_cg = new();
@@ -95,7 +95,7 @@ bind sbq_ingest sbq_ingest_cover u_ingest_cover (
     .tlast_i       (s_axis_tlast_i),
     .length_error_i(length_error),
     .pkt_first_i   (pkt_first_q),
-    .spacing_hold_i(spacing_hold),
+    .close_hold_i  (close_hold),
     .header_hold_i (header_hold),
     .valid_i       (s_axis_tvalid_i)
 );
