@@ -114,7 +114,7 @@ tests passes on this release's RTL or stands in the known issues.
 
 ### Decoding sanity
 
-Measured by `make sanity` on the RTL of the release before this one (`D_MAX` 7
+Measured by `make sanity` on the RTL of two releases before this one (`D_MAX` 7
 build, scaled rates, 1 % data and measurement noise, 100 trials of four commit
 periods per distance, 400 periods). The bench seed is 1100 and the experiment
 of trial n at distance d has seed 1100 + 1000 d + n. Every record agreed with
@@ -206,11 +206,11 @@ again on this release.
 ### Engine-count sweep
 
 Measured by `make top-sweep` (`D_MAX` 5, d = 5, 0.5 % noise, 20 windows, one
-engine retired by software in mid-run) on the RTL of the release before this
-one, with every test of the sweep passing. A window run on three copies
+engine retired by software in mid-run) on the RTL of two releases before
+this one, with every test of the sweep passing. A window run on three copies
 counts in both columns. It was not run again in full on this release. The
-three-engine build's retirement and pairing tests and its engine sweep were
-run on this release's scheduler and checker.
+three-engine build's tests were run on this release's scheduler and checker,
+with the pairing test at three engines still an expected failure.
 
 | Engines | Duplicated windows | Voted windows |
 |---|---|---|
@@ -222,7 +222,7 @@ run on this release's scheduler and checker.
 ### Long engine run
 
 Measured by `make soak-engine` (2,000 windows per `D_MAX`, seeds 101 to 108)
-on the engine RTL of the release before this one: 2,000 random windows at
+on the engine RTL of two releases before this one: 2,000 random windows at
 each `D_MAX` of 3, 5, 11 and 17, 1,556 of the 8,000 overflow windows, every
 window checked per corrected edge against the model, with no failure. It was
 not run on this release's engine.
@@ -256,28 +256,48 @@ Slow-corner timing before placement at 2,083 ps, measured by `make synth-UNIT`
 high-fanout nets buffered in memory before timing, a third of the period on
 each side of every port). Cells include flops and macros. The slack is that
 of the worst path, with its kind where the worst register-to-register path
-differs. The engine and release rows are this release's RTL. The other rows
-were taken on the RTL of the release before, and the units whose RTL changed
-since are marked.
+differs. The checker, ingest, release and frame rows were taken on this
+release's RTL. Rows marked * were taken before the scheduler's window records
+were filled by one function, and the two-engine tops also before a lone copy
+was kept off a struck engine. The engine and scheduler rows were taken on
+their own changes of this release before the other units' changes were
+merged. The round buffer, handoff and register file rows are from an
+earlier release. Their RTL has not changed since, except for a new parameter
+of the RAM wrapper that they leave at its default, and they were not
+synthesized again.
 
 | Target | Make target | Cells | Macros | Setup slack (ps) |
 |---|---|---|---|---|
-| engine, `D_MAX` 11 | `make synth-engine` | 50,215 | 93 | +463.9 (growth data stage to fusion `side_q`) |
-| engine, `D_MAX` 5 | `make synth-engine-d5` | 33,284 | 19 | +316.2, before the growth read stage |
-| scheduler (changed since) | `make synth-scheduler` | 39,744 | 0 | +476.5 input to register, +723.1 register to register |
-| scheduler, `D_MAX` 5, two engines (changed since) | `make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2` | 36,621 | 0 | +494.7 input to register, +715.0 register to register |
-| checker (changed since) | `make synth-checker` | 26,064 | 32 | +572.8 |
+| engine, `D_MAX` 11 | `make synth-engine` | 48,400 | 93 | +519.2 |
+| engine, `D_MAX` 5 | `make synth-engine-d5` | 33,808 | 19 | +412.5 (growth data stage to fusion `side_q`) |
+| scheduler | `make synth-scheduler` | 24,250 | 6 | +493.3, +772.9 register to register |
+| scheduler, `D_MAX` 5, two engines | `make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2` | 21,349 | 6 | +431.8, +797.3 register to register |
+| checker | `make synth-checker` | 25,001 | 32 | +526.3 |
 | round buffer | `make synth-round_buffer` | 14,047 | 10 | +711.3 input to register |
-| ingest | `make synth-ingest` | 12,508 | 0 | +349.3 port to port, +1,032.4 register to register |
-| release | `make synth-release` | 10,612 | 4 | +395.6 input to register, +720.7 register to register |
-| frame | `make synth-frame` | 4,833 | 0 | +949.8 input to register |
+| ingest | `make synth-ingest` | 10,052 | 0 | +383.2 port to port, +1,052.7 register to register |
+| release | `make synth-release` | 9,832 | 2 | +501.7 input to register, +846.9 register to register |
+| frame | `make synth-frame` | 4,764 | 0 | +921.6 input to register |
 | handoff | `make synth-handoff` | 981 | 4 | +1,061.6 macro to output |
 | register file | `make synth-regs` | 2,457 | 0 | +557.1 port to port (reset pin to `pslverr_o`) |
-| top, `D_MAX` 5, two engines | `make synth-top` | 150,020 | 52 | +315.3 register to register (growth unit), +355.6 port to port |
-| top, `D_MAX` 11, four engines | `make synth-full` | 296,075 | 422 | +184.7 register to register (engine loader to peeling state macro), +332.8 port to port |
+| top, `D_MAX` 5, two engines * | `make synth-top` | 134,090 | 55 | +371.0 port to port, +517.4 register to register (growth data stage to fusion `side_q`) |
+| top, `D_MAX` 3, two engines * | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 120,148 | 41 | +371.1 port to port, +639.9 register to register |
+| top, `D_MAX` 11, four engines * | `make synth-full` | 292,733 | 426 | +363.8 port to port, +505.0 register to register (growth data stage to fusion `side_q`) |
 
-The default top was not synthesized again on this release, so its figure
-still shows the engine path that this release cut.
+The table below gives the cells per kept module of the two-engine tops
+(`make synth-top`), on the same RTL.
+
+| Module | `D_MAX` 3 | `D_MAX` 5 |
+|---|---|---|
+| engine (each) | 28,137 | 34,010 |
+| scheduler | 21,042 | 21,612 |
+| checker | 10,530 | 10,092 |
+| release timer | 9,746 | 9,656 |
+| ingest | 7,533 | 8,070 |
+| round buffer | 6,484 | 5,869 |
+| handoff | 1,869 | 3,598 |
+| register file | 2,340 | 2,290 |
+| frame | 1,909 | 2,251 |
+| top | 120,148 | 134,090 |
 
 ### Layout
 
@@ -304,12 +324,13 @@ Synthesis), and the hierarchical top was not run again.
 ### Gate-level run
 
 Measured by `make gls` on the synthesized (not laid-out) `D_MAX` 3 two-engine
-top of the RTL of the release before this one (137,802 cells), in Icarus from
-unknown state with only the pins driven. Every control output
-(`s_axis_syn_tready`, `m_axis_cmt_tvalid`, `flip_strobe_o`, `pready_o`,
-`pslverr_o`, `irq_o`) was known 18 cycles after the reset pins rose, and a
-d = 3 experiment released 3 records, each exactly `L` after its close and
-equal to the model. It was not run on this release's RTL.
+top of this release's RTL before its last scheduler changes (120,148 cells,
+`make synth-top SBQ_DMAX=3 SBQ_ENGINES=2`), in Icarus from unknown state with
+only the pins driven. Every control output (`s_axis_syn_tready`,
+`m_axis_cmt_tvalid`, `flip_strobe_o`, `pready_o`, `pslverr_o`, `irq_o`) was
+known 18 cycles after the reset pins rose, and a d = 3 experiment released 3
+records, each exactly `L` after its close and equal to the model. The run took
+8 minutes.
 
 ### Formal proofs
 
@@ -377,9 +398,10 @@ of `dv/tb/sbq_*_cover.sv` hit. The exclusions and their reasons are in
 Measured by `make mutants` in the CI run below: of the 30 rows, 26 are killed
 by their tests, two are proved equivalent (M27 with eqy, M12 with the
 SymbiYosys miter `dv/formal/mutant_M12.sby`), and two (M17, M30) are waived
-as equivalent with their reasons. Row M20 left the table on this release,
-because the peeling unit's read stage removed its line, and rows M31 and M32
-were drawn in its place and that of M21 (`make mutants-draw`, seed 2).
+as equivalent with their reasons. Row M08 left the table on this release,
+because the scheduler's record RAM removed its line, and row M33 was drawn in
+its place (`make mutants-draw` with `MUTANT_UNITS` set to the scheduler
+unit, `MUTANT_COUNT=1` and `MUTANT_SEED=3`).
 
 ### CI time
 
@@ -449,9 +471,10 @@ on this release. The last one, on the release before the one before, took
   that the sink holds back for more than about three million cycles can make
   ingest hold a closing beat for up to `2 * R_MAX` cycles more than needed,
   as the interface specification states.
-- The long engine run, the decoding sanity run, the engine-count sweep, the
-  gate-level run and 115 of the 133 fault-probe runs were not taken on this
-  release's RTL. The two-core CI time was not taken.
+- The long engine run, the decoding sanity run, the engine-count sweep and
+  115 of the 133 fault-probe runs were not taken on this release's RTL. The
+  gate-level run used a synthesized netlist. The two-core CI time was not
+  taken.
 - `rtl/sbq_scheduler.sv` holds about 900 lines of logic, past the split size
   of the style rules, because the formal harnesses reach into its state.
   `rtl/sbq_ingest.sv` and `rtl/sbq_release.sv` are at about 600 lines with
