@@ -138,13 +138,14 @@ inside one engine.
 | `test_top_stuck.py::test_stuck_grow` | growth support read bit of engine 1 at 1 | retired 22 windows after the fault (known issue) |
 
 `test_top.py::test_stuck_engine` (data-mask bit of engine 2's result at 1)
-retired engine 2 six windows after the fault on this release's RTL. No healthy engine was retired and
+retired engine 2 six windows after the fault on the RTL of the release
+before, and passes on this release's RTL. No healthy engine was retired and
 every record left on time in each run. `test_top_stuck.py::test_duplicated_share`
 found 44 of 44 windows run on two or more copies, on this release's checker
 and pairing.
 
 The fault probe, measured by `make soak-top` (`test_top_stuck.py::test_fault_probe`)
-on this release's engine, holds one node of engine 1 of four from epoch 2 of a
+on the RTL of the release before, holds one node of engine 1 of four from epoch 2 of a
 d = 11 experiment at 0.1 % noise and runs 34 windows after the fault, on seeds
 1001, 2001 and 3001. The table gives the windows to retirement per seed, or nc
 where no compared value changed in the run, or never where a compared value
@@ -175,8 +176,7 @@ engine 1 fails the run), because Verilator 5.052 ignores the scope of
 In all 133 runs no healthy engine was retired, no record was lost, every
 record left at exactly `L`, and the pool never hung. The cycle backstop fired
 once, on the faulted engine (link table bit 0 at 1, seed 2001), which was
-retired 11 windows later. The table above was taken on the RTL of the release
-before. The runs below were taken again on this release's checker and pairing
+retired 11 windows later. The runs below were taken again on this release's checker and pairing
 (`SBQ_PROBE_EXTRA` names single nodes). For every run over 20 windows or
 never retired, the probe writes to `build/stuck_probe.md` the windows in which
 engine 1's compared value differed, the partner or vote of each, and the
@@ -437,9 +437,9 @@ on this release. The last one, on the release before the one before, took
   their build's sizes on this release, but the engine (28,137 at `D_MAX` 3
   against 34,010) and the scheduler (21,042 against 21,612) keep most of
   their cells in pipelines whose size follows the rates, not the distance.
-- The growth pass of the engine and the peel each meet their rate, but the
-  peeling unit's leaf search and its peel run one after the other, so the
-  rate per tree edge is 2.21 to 2.82 cycles (`test_step_costs`).
+- The peel meets its rate of two cycles per peeled edge, but the peeling
+  unit's leaf search and its peel run one after the other, so the rate per
+  tree edge is 2.21 to 2.82 cycles (`test_step_costs`).
 - A B window picked when only the two engines of a mismatched pair are idle
   runs on that pair again (design review R21), because the window does not
   wait for a third engine. A repeated partner adds no strike.
@@ -475,8 +475,8 @@ on this release. The last one, on the release before the one before, took
   115 of the 133 fault-probe runs were not taken on this release's RTL. The
   gate-level run used a synthesized netlist. The two-core CI time was not
   taken.
-- `rtl/sbq_scheduler.sv` holds about 900 lines of logic, past the split size
-  of the style rules, because the formal harnesses reach into its state.
+- `rtl/sbq_scheduler.sv` holds about 900 lines of logic, past the split at
+  about 600 lines that the coding rules set, because the formal harnesses reach into its state.
   `rtl/sbq_ingest.sv` and `rtl/sbq_release.sv` are at about 600 lines with
   their assertions.
 - The fault probe cannot turn off the faulted engine's assertions alone,
