@@ -13,3 +13,6 @@ SBQ_BLOCK   = 1
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 export DESIGN_NICKNAME = sbq_tophier_d$(SBQ_DMAX)_e$(SBQ_ENGINES)_$(DESIGN_NAME)
+# The first detailed routing of this block left 9,633 violations at 35 %, so
+# it gets more room.
+export CORE_UTILIZATION = 30
