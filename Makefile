@@ -19,7 +19,7 @@ BUILDS      := 3:2 5:4 7:4 11:4 17:4 5:3 5:5 3:6 5:7 5:8
 LINT_ONLY   := 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test coverage elab formal formal-deep mutants mutants-draw synth synth-engine-d5 pnr gls sanity top-sweep clean
+.PHONY: all ci lint test coverage elab formal formal-deep mutants mutants-draw synth synth-engine-d5 pnr gls gls-synth sanity top-sweep clean
 
 all: ci
 
@@ -205,11 +205,10 @@ pnr:
 	@status=0; \
 	$(MAKE) pnr-tophier || status=1; \
 	$(MAKE) pnr-engine SBQ_DMAX=11 SBQ_ENGINES=4 || status=1; \
-	for block in $(HIER_BLOCKS); do \
-	  cat $(BUILD)/syn/reports/asap7/sbq_$(HIER_TOP)_$$block/base/layout_check.txt || status=1; \
+	for check in $(foreach block,$(HIER_BLOCKS),$(BUILD)/syn/reports/asap7/sbq_$(HIER_TOP)_$(block)/base/layout_check.txt) \
+	    $(call PNR_CHECK,tophier,$(HIER_DMAX),$(HIER_ENGINES)) $(call PNR_CHECK,engine,11,4); do \
+	  cat $$check && awk 'NR == 1 && / pass$$/ {ok = 1} END {exit !ok}' $$check || status=1; \
 	done; \
-	cat $(call PNR_CHECK,tophier,$(HIER_DMAX),$(HIER_ENGINES)) || status=1; \
-	cat $(call PNR_CHECK,engine,11,4) || status=1; \
 	exit $$status
 
 pnr-units:
@@ -226,6 +225,7 @@ pnr-blocks:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@for block in $(HIER_BLOCKS); do \
 	  views=$(HIER_RESULTS)/sbq_$(HIER_TOP)_$$block/base/$$block; \
+	  rm -f $(BUILD)/syn/reports/asap7/sbq_$(HIER_TOP)_$$block/base/layout_check.txt; \
 	  $(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk generate_abstract; \
 	  $(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk run \
 	    RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl || true; \
@@ -238,7 +238,8 @@ pnr-tophier: pnr-blocks
 	python3 syn/block_netlist.py --top sbq_top \
 	  --netlist $(HIER_RESULTS)/sbq_top_d$(HIER_DMAX)_e$(HIER_ENGINES)/base/1_2_yosys.v \
 	  --out $(BUILD)/syn/blocks/sbq_$(HIER_TOP).v \
-	  $(foreach block,$(HIER_BLOCKS),--block $(block:_syn=)=$(block))
+	  $(foreach block,$(HIER_BLOCKS),--block $(block:_syn=)=$(block) \
+	    --view $(block)=$(HIER_RESULTS)/sbq_$(HIER_TOP)_$(block)/base/1_2_yosys.v)
 	$(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBQ_UNIT=tophier finish
 	$(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBQ_UNIT=tophier run \
 	  RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl
@@ -248,16 +249,25 @@ pnr-%:
 	$(SYN_FLOW) SBQ_UNIT=$* NUM_CORES=$(PNR_CORES) finish
 	$(SYN_FLOW) SBQ_UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl
 
-# The netlist of the D_MAX 3 two-engine top: the routed one when it exists,
-# else the synthesized one.
-GLS_DIR     = $(BUILD)/syn/results/asap7/sbq_top_d3_e2/base
-GLS_NETLIST ?= $(firstword $(wildcard $(GLS_DIR)/6_final.v) $(GLS_DIR)/1_2_yosys.v)
+# make gls runs the laid-out hierarchical top, its routed netlist with the
+# routed netlist of each block, and fails when the layout has not been run.
+# make gls-synth runs the synthesized D_MAX 3 two-engine top, which the flow
+# synthesizes again when its sources have changed.
+GLS_MODELS    = $(wildcard dv/tb/asap7/*.sv)
+GLS_NETLISTS  = $(HIER_RESULTS)/sbq_$(HIER_TOP)/base/6_final.v \
+                $(foreach block,$(HIER_BLOCKS),$(HIER_RESULTS)/sbq_$(HIER_TOP)_$(block)/base/6_final.v)
+GLS_SYNTH_DIR = $(HIER_RESULTS)/sbq_top_d3_e2/base
 
 gls:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@test -f $(GLS_NETLIST) || $(SYN_FLOW) SBQ_UNIT=top SBQ_DMAX=3 SBQ_ENGINES=2 synth
-	python3 dv/tests/gls_run.py --netlist $(GLS_NETLIST) \
-	  --models $(wildcard dv/tb/asap7/*.sv)
+	python3 dv/tests/gls_run.py --dmax $(HIER_DMAX) --engines $(HIER_ENGINES) \
+	  --netlist $(GLS_NETLISTS) --models $(GLS_MODELS)
+
+gls-synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(SYN_FLOW) SBQ_UNIT=top SBQ_DMAX=3 SBQ_ENGINES=2 synth
+	python3 dv/tests/gls_run.py --dmax 3 --engines 2 \
+	  --netlist $(GLS_SYNTH_DIR)/1_2_yosys.v --models $(GLS_MODELS)
 
 # -----------------------------------------------------------------------------
 # decoding sanity: logical failure rates at d = 5 and 7, 1 % noise

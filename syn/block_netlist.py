@@ -19,6 +19,17 @@ def split_modules(text):
     return [(m.group(1).lstrip("\\"), m.group(0)) for m in pattern.finditer(text)]
 
 
+def ports(body):
+    """Direction and width of every port declared in a module body."""
+    found = {}
+    pattern = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?"
+                         r"(?:\[(\d+):(\d+)\]\s*)?(\\\S+|\w+)\s*;", re.M)
+    for m in pattern.finditer(body):
+        width = abs(int(m.group(2)) - int(m.group(3))) + 1 if m.group(2) else 1
+        found[m.group(4)] = (m.group(1), width)
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True)
@@ -27,6 +38,9 @@ def main():
     parser.add_argument("--block", action="append", required=True,
                         metavar="MODULE=BLOCK",
                         help="RTL module and the block that replaces it")
+    parser.add_argument("--view", action="append", required=True,
+                        metavar="BLOCK=NETLIST",
+                        help="synthesized netlist of a block, for its ports")
     args = parser.parse_args()
 
     blocks = dict(pair.split("=", 1) for pair in args.block)
@@ -41,8 +55,24 @@ def main():
         base, _, path = name.partition("$")
         if base in blocks and path:
             replaced[name] = (blocks[base], path)
-    if not replaced:
-        sys.exit("block_netlist: no instance of " + ", ".join(blocks))
+    missing = set(blocks) - {name.partition("$")[0] for name in replaced}
+    if missing:
+        sys.exit("block_netlist: no instance of " + ", ".join(sorted(missing)))
+
+    # A port that differs would only warn in the layout's link and leave
+    # its pins open, so every instance must match its block exactly.
+    views = dict(pair.split("=", 1) for pair in args.view)
+    bodies = dict(modules)
+    for old, (block, path) in sorted(replaced.items()):
+        if block not in views:
+            sys.exit(f"block_netlist: no view of {block}")
+        view = dict(split_modules(open(views[block]).read()))
+        if block not in view:
+            sys.exit(f"block_netlist: {block} missing in {views[block]}")
+        if not ports(view[block]):
+            sys.exit(f"block_netlist: no port of {block} parsed")
+        if ports(bodies[old]) != ports(view[block]):
+            sys.exit(f"block_netlist: ports of {path} differ from {block}")
 
     kept = []
     for name, body in modules:

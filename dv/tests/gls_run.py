@@ -20,9 +20,6 @@ from sbq_env import (  # noqa: E402
     CLOCK_PS, RESET_GRACE, Bench, base_seed, generate, run_experiments,
     scaled_cfg)
 
-D_MAX = 3
-ENGINES = 2
-BUILD = "gls_top"
 
 # Control outputs that must be known once the resets have been released.
 CONTROL_OUTPUTS = ("s_axis_syn_tready", "m_axis_cmt_tvalid", "flip_strobe_o",
@@ -111,15 +108,14 @@ async def test_gls_reset_from_x(dut):
     bench.task.cancel()
 
 
-@cocotb.test()
-async def test_gls_d3(dut):
-    """From X, a short d = 3 experiment with every record exactly L after
-    its close and the control outputs known throughout."""
-    seed = base_seed(1) * 1000 + 1
-    bench = await NetlistBench.create(dut, seed, "test_gls_d3")
+async def run_gls_experiment(dut, distance, rounds, seed):
+    """From X, a short experiment at one distance with every record
+    exactly L after its close and equal to the model, and the control
+    outputs known throughout."""
+    bench = await NetlistBench.create(dut, seed, f"test_gls_d{distance}")
     bench.sb.full_limit = True
-    xcfg = scaled_cfg(3)
-    exp = generate(3, 13, 0.02, seed=seed)
+    xcfg = scaled_cfg(distance)
+    exp = generate(distance, rounds, 0.02, seed=seed)
     await run_experiments(bench, [(xcfg, exp)])
     await bench.check_counters()
     still = unknown(dut, CONTROL_OUTPUTS)
@@ -131,12 +127,26 @@ async def test_gls_d3(dut):
                    bench.sb.tally["records"])
 
 
+@cocotb.test()
+async def test_gls_d3(dut):
+    """A d = 3 experiment on the netlist."""
+    await run_gls_experiment(dut, 3, 13, base_seed(1) * 1000 + 1)
+
+
+@cocotb.test(skip=int(os.environ.get("SBQ_DMAX", "3")) < 5)
+async def test_gls_d5(dut):
+    """A d = 5 experiment on the netlist of a build with D_MAX 5 or more."""
+    await run_gls_experiment(dut, 5, 21, base_seed(1) * 1000 + 2)
+
+
 def main():
     parser = argparse.ArgumentParser(
-        description="Gate-level run of the D_MAX 3 two-engine top netlist "
-                    "in Icarus, from X.")
-    parser.add_argument("--netlist", required=True,
-                        help="netlist of sbq_top from the layout flow")
+        description="Gate-level run of a top netlist in Icarus, from X.")
+    parser.add_argument("--netlist", required=True, nargs="+",
+                        help="netlist of sbq_top from the layout flow, and "
+                             "those of its hardened blocks")
+    parser.add_argument("--dmax", type=int, required=True)
+    parser.add_argument("--engines", type=int, required=True)
     parser.add_argument("--models", nargs="*", default=[],
                         help="behavioural models of the macros used")
     parser.add_argument("--seed", type=int, default=1)
@@ -150,16 +160,21 @@ def main():
         return 1
     cells = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
     libraries = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
-    netlist = Path(args.netlist).resolve()
-    for path in [netlist] + libraries + [Path(m) for m in args.models]:
+    netlists = [Path(n).resolve() for n in args.netlist]
+    for path in netlists + libraries + [Path(m) for m in args.models]:
         if not path.is_file():
             print(f"missing {path}")
             return 1
 
-    build_dir = sbq_runner.BUILD / BUILD
+    build = f"gls_top_d{args.dmax}_e{args.engines}"
+    build_dir = sbq_runner.BUILD / build
+    testcases = ["test_gls_reset_from_x", "test_gls_d3"]
+    if args.dmax >= 5:
+        testcases.append("test_gls_d5")
     runner = get_runner("icarus")
     runner.build(
-        sources=[str(netlist)] + [str(p) for p in libraries] + args.models,
+        sources=[str(n) for n in netlists] + [str(p) for p in libraries]
+        + args.models,
         hdl_toplevel="sbq_top",
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
@@ -168,18 +183,20 @@ def main():
     results = runner.test(
         test_module="gls_run",
         hdl_toplevel="sbq_top",
-        testcase=["test_gls_reset_from_x", "test_gls_d3"],
+        testcase=testcases,
         seed=args.seed,
         build_dir=build_dir,
         test_dir=build_dir,
-        extra_env={"SBQ_ROOT": str(sbq_runner.ROOT), "SBQ_DMAX": str(D_MAX),
-                   "SBQ_ENGINES": str(ENGINES), "SBQ_SEED": str(args.seed),
-                   "SBQ_BUILD": BUILD, "SBQ_GLS_NETLIST": str(netlist)},
+        extra_env={"SBQ_ROOT": str(sbq_runner.ROOT),
+                   "SBQ_DMAX": str(args.dmax),
+                   "SBQ_ENGINES": str(args.engines),
+                   "SBQ_SEED": str(args.seed), "SBQ_BUILD": build,
+                   "SBQ_GLS_NETLIST": str(netlists[0])},
     )
     tests, failed = get_results(results)
-    print(f"gate-level run: {tests} tests, {failed} failed, netlist "
-          f"{netlist}")
-    return 1 if failed or not tests else 0
+    print(f"gate-level run: {tests} tests, {failed} failed, netlists "
+          + ", ".join(n.name for n in netlists))
+    return 1 if failed or tests < len(testcases) else 0
 
 
 if __name__ == "__main__":

@@ -5,7 +5,7 @@
 # The engine is hardened once at the build of its parent top and placed there
 # as a macro per engine. The flow finds this file by the block's name, and the
 # results folder must carry the parent's nickname.
-SBQ_UNIT    = engine
+override SBQ_UNIT = engine
 SBQ_DMAX    ?= 5
 SBQ_ENGINES ?= 2
 SBQ_BLOCK   = 1

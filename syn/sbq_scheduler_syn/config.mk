@@ -5,7 +5,7 @@
 # The scheduler is hardened as a block because the top's flat remainder would
 # not route in this machine's memory with it. Its window table routed
 # congested at 40 % utilization, so it gets more room.
-SBQ_UNIT    = scheduler
+override SBQ_UNIT = scheduler
 SBQ_DMAX    ?= 5
 SBQ_ENGINES ?= 2
 SBQ_BLOCK   = 1

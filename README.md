@@ -82,9 +82,10 @@ Outside CI:
 | Target | What it runs |
 |---|---|
 | `make synth` | synthesis of the units, the `D_MAX` 5 engine, the `D_MAX` 5 two-engine top and the default top with the OpenROAD flow scripts, with cells per kept module and slow-corner timing before placement (worst path, worst register-to-register path and worst port-to-port path) |
-| `make pnr` | layout of the `D_MAX` 5 two-engine top in the flow's hierarchical mode (`make pnr-tophier`), then of the default engine whole (`make pnr-engine`), from `syn/config.mk` and `syn/constraint.sdc`, each followed by `syn/layout_check.tcl`, which fails on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner |
+| `make pnr` | layout of the `D_MAX` 5 two-engine top in the flow's hierarchical mode (`make pnr-tophier`), then of the default engine whole (`make pnr-engine`), from `syn/config.mk` and `syn/constraint.sdc`, each followed by `syn/layout_check.tcl`, which fails on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner, and `make pnr` fails where any block, the top or the default engine has no passing check |
 | `make pnr-tophier` | `make pnr-blocks` (the engine and the scheduler of that build hardened as blocks, `syn/sbq_engine_syn` and `syn/sbq_scheduler_syn`, each checked and abstracted), the flat synthesis of the top, `syn/block_netlist.py` putting each block in place of its module, then the layout of the top with the blocks as macros; `make pnr-<unit>` with `SBQ_DMAX` and `SBQ_ENGINES` lays out one unit, and `make pnr-units` the units of the `D_MAX` 5 two-engine build one by one |
-| `make gls` | the `D_MAX` 3 two-engine top netlist in Icarus from unknown state |
+| `make gls` | the laid-out `D_MAX` 5 two-engine top (routed netlists of the top and of its blocks, with the clock tree) in Icarus from unknown state, then a d = 3 and a d = 5 experiment, and fails where that layout has not been run |
+| `make gls-synth` | the same run on the synthesized `D_MAX` 3 two-engine top, with a d = 3 experiment, after the flow synthesizes it again where its sources changed |
 | `make sanity` | logical failure rates at 1 % noise, d = 5 and 7 |
 | `make top-sweep` | the engine-count builds of `dv/tests/test_top_sweep.py` with every test |
 | `make soak-engine` | the engine bench over `SOAK_WINDOWS` random windows per `D_MAX` of 3, 5, 11 and 17, with stream bubbles, dispatch delays, aborts, core resets and noise up to overflow |
@@ -323,7 +324,7 @@ Synthesis), and the hierarchical top was not run again.
 
 ### Gate-level run
 
-Measured by `make gls` on the synthesized (not laid-out) `D_MAX` 3 two-engine
+Measured by `make gls-synth` (then named `make gls`) on the synthesized `D_MAX` 3 two-engine
 top of this release's RTL before its last scheduler changes (120,148 cells,
 `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2`), in Icarus from unknown state with
 only the pins driven. Every control output (`s_axis_syn_tready`,
