@@ -11,8 +11,9 @@ findings R11 to R16. Findings R17 to R19 came later from the stuck-node tests,
 the retirement tests and the layout of the default engine, R20 and R21
 from the fault probe of the top (``make soak-top``), R22 from the
 induction of the epoch proof, R23 to R27 from a reading of the
-testbench and its measurements, and R28 from a review of this release's
-changes by a reviewer who took no part in them. The last column
+testbench and its measurements, R28 from a review of this release's
+changes by a reviewer who took no part in them, and R29 to R32 from a review
+of the hierarchical layout flow by a reviewer who took no part in it. The last column
 names the test or run that covers the finding, or says that it does not exist
 yet.
 
@@ -337,3 +338,45 @@ The findings are listed below in the order they were raised.
      - assertion ``a_lone_clean`` of ``sbq_sched_pick`` in every scheduler
        and top-level test; ``test_scheduler.py::test_pairing_strike``. The
        case was found by reading the RTL, and no test builds it on purpose
+   * - R29
+     - The engine block's sign-off check fails on negative setup slack.
+       ``make pnr-blocks`` ignored the check's exit status and ``make pnr``
+       only printed the block's summary, so ``make pnr`` returned success
+       while the summary said FAIL. A summary left from an earlier passing
+       run passed too.
+     - high
+     - ``make pnr-blocks`` removes each block's summary before its check,
+       and ``make pnr`` fails unless the first line of every summary (each
+       block, the top and the default engine) ends in pass.
+     - ``make pnr``. The case was run on a copy of the Makefile with a
+       stand-in flow, not by a test in the repository
+   * - R30
+     - The ``D_MAX`` 3 top's netlist with the ``D_MAX`` 5 blocks in place,
+       or a netlist in which the scheduler was flattened, went through
+       ``syn/block_netlist.py`` with no error. The layout's link only warns
+       on a port of another width or name and leaves those pins open, and an
+       open pin has no net, so no routing or timing check would see it.
+     - medium
+     - Every listed block must be found, and each replaced instance must
+       have the ports of the block's synthesized netlist, with the same
+       direction and width.
+     - ``make pnr-tophier``, which runs the check. The mismatched cases were
+       run by hand on the netlists of a hierarchical run
+   * - R31
+     - ``make gls`` took whatever netlist of the ``D_MAX`` 3 top was on
+       disk and synthesized only when none was, so it simulated a netlist
+       older than the scheduler's last RTL change.
+     - medium
+     - ``make gls`` runs the routed netlists of the hierarchical top and its
+       blocks and fails where they do not exist. ``make gls-synth`` lets the
+       flow synthesize the ``D_MAX`` 3 top again before its run.
+     - ``make gls`` and ``make gls-synth``
+   * - R32
+     - The flow runs a block's own make with the parent's command-line
+       variables, so ``SBQ_UNIT=tophier`` overrode the block configuration
+       and a clean run of the top's flow would have built the top in place
+       of the engine block. ``make pnr-tophier`` does not reach this,
+       because ``make pnr-blocks`` builds the blocks first.
+     - low
+     - The block configurations set their unit with ``override``.
+     - none. The case was evaluated with make on the block configuration
