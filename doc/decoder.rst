@@ -4,11 +4,11 @@ Sandbag-QEC decoding engine reference
 
 .. sectnum::
 
-This document defines the decoding graph of one window and the union-find
-algorithm that every engine runs on it. The algorithm is given as a sequential
-reference. The RTL pipelines it, but its result (every corrected edge, the
-committed masks, the step count and the three check values) is exactly the
-result of the sequential reference, window by window.
+Every engine decodes one window at a time by union-find on the decoding graph
+of that window. The algorithm is defined as a sequential reference. The RTL
+pipelines it, and its result (every corrected edge, the committed masks, the
+step count and the three check values) equals that of the sequential
+reference, window by window.
 
 Code geometry
 =============
@@ -99,7 +99,8 @@ act as one boundary node.
 Edges and ownership
 -------------------
 
-Every edge is owned by one position and stored in one of its three slots.
+Every edge is owned by one position and stored in one of its three slots,
+which are listed below.
 
 .. list-table:: Edge slots
    :header-rows: 1
@@ -122,8 +123,8 @@ Every edge is owned by one position and stored in one of its three slots.
    * - TD
      - a plaquette
      - ``(t-1, i, j)``
-     - ``1 <= t <= n-1``; ``t = 0`` when the lower boundary is open;
-       ``t = n`` when the upper boundary is open
+     - ``1 <= t <= n-1``, and also ``t = 0`` when the lower boundary is open
+       and ``t = n`` when the upper boundary is open
      - time, measurement of ``(i, j)`` in window round ``t - 1``
 
 Only one end of a space edge can be a boundary position, so every edge has at
@@ -135,7 +136,8 @@ Incident edges and growth order
 -------------------------------
 
 A real vertex ``(t, i, j)`` has up to six incident edges. They are visited in
-the order of their direction codes. The opposite of code ``c`` is ``7 - c``.
+the order of their direction codes, which are listed below. The opposite of
+code ``c`` is ``7 - c``.
 
 .. list-table:: Direction codes
    :header-rows: 1
@@ -206,6 +208,8 @@ Reference algorithm
 State
 -----
 
+The algorithm keeps the state below.
+
 .. list-table:: Algorithm state
    :header-rows: 1
 
@@ -258,28 +262,30 @@ While ``odd > 0`` and the frontier is not empty, a growth pass runs, followed
 by a fusion pass. A growth pass walks the frontier in list order. For the
 ``m``-th vertex ``x`` (``m = 0`` first), with ``q`` entries already in the
 fusion queue of this pass and ``T`` entries in the tree-edge list, the
-reservation is::
+reservation is checked first::
 
     need = used + (CostPass if m = 0 else 0) + CostVisit
          + VisitFanout * (CostFuse + CostTree)
          + q * (CostFuse + CostTree) + T * CostTree + CostStop + CostFinish
 
-If ``need > limit`` the window overflows: ``used`` grows by ``CostStop``, the
-pass stops before ``x``, the fusion pass runs on the queue as it stands, no
-further growth pass starts, and peeling follows. A pass that stops before its
-first vertex is not charged ``CostPass``. Otherwise ``used`` grows by ``CostPass`` (when ``m = 0``)
-and by ``CostVisit``, and ``x`` is visited:
+When ``need <= limit``, ``used`` grows by ``CostPass`` (when ``m = 0``) and by
+``CostVisit``, and ``x`` is visited in three steps.
 
 1. ``x`` is *active* when ``find(x)`` has odd parity and no flag. No union
    happens during a growth pass, so this reads the state at the start of the
    pass.
-2. For each incident edge ``e`` of ``x`` in direction order: when ``x`` is
-   active and ``support[e] < weight(e)``, ``support[e]`` grows by 1. When this increment brings ``support[e]`` to
-   ``weight(e)``, the pair ``(x, direction)`` is appended to the fusion queue, and a far end that
-   is a real, unvisited vertex is marked visited and appended to the next
-   frontier.
+2. The incident edges ``e`` of ``x`` are taken in direction order. When ``x``
+   is active and ``support[e] < weight(e)``, ``support[e]`` grows by 1. When
+   this increment brings ``support[e]`` to ``weight(e)``, the pair
+   ``(x, direction)`` is appended to the fusion queue, and a far end that is a
+   real, unvisited vertex is marked visited and appended to the next frontier.
 3. When, after step 2, any incident edge of ``x`` is still below its weight,
    ``x`` itself is appended to the next frontier, active or not.
+
+When ``need > limit``, the window overflows. ``used`` grows by ``CostStop``
+and the pass stops before ``x``. The fusion pass runs on the queue as it
+stands, no further growth pass starts, and peeling follows. A pass that stops
+before its first vertex is not charged ``CostPass``.
 
 Growth signature
 ----------------
@@ -310,8 +316,8 @@ first, with no reflection and no final inversion. The words are listed below.
      - ``0xC0000000 | addr(x)``
 
 ``addr(x)`` is the vertex address ``t * VPL + p``. ``inc`` and ``reach`` are
-6-bit masks in which bit ``c - 1`` stands for direction code ``c``: ``inc``
-marks the edges that got an increment in step 2 and ``reach`` those that
+6-bit masks in which bit ``c - 1`` stands for direction code ``c``. ``inc``
+marks the edges that got an increment in step 2, and ``reach`` marks those that
 reached their weight and were appended to the fusion queue. The pass word is
 folded before the visit word of the same vertex, and the fusion-queue entries
 of one visit are the set bits of ``reach`` in direction order, so the
@@ -326,9 +332,9 @@ Fusion pass
 The fusion pass processes the queue in order. ``used`` grows by ``CostFuse``
 per entry. For entry ``(x, dir)`` with far end ``y``:
 
-* ``y`` is the boundary: with ``r = find(x)``, when ``flag[r] = 0`` the edge is
-  a tree edge and ``flag[r]`` is set. Otherwise nothing happens.
-* ``y`` is real: with ``a = find(x)`` and ``b = find(y)``, nothing happens
+* When ``y`` is the boundary, let ``r = find(x)``. If ``flag[r] = 0``, the
+  edge is a tree edge and ``flag[r]`` is set. Otherwise nothing happens.
+* When ``y`` is real, let ``a = find(x)`` and ``b = find(y)``. Nothing happens
   when ``a = b``. Otherwise the edge is a tree edge unless both ``flag[a]``
   and ``flag[b]`` are set, and ``a`` and ``b`` are united.
 
@@ -340,6 +346,7 @@ parities and the OR of the flags. Each union updates the checksum::
 
 where ``winner`` and ``loser`` are the vertex addresses ``t * VPL + p`` of the
 two roots.
+
 Tree edges are appended to the tree-edge list as ``(x, dir)``. ``odd`` is kept
 equal to the number of roots with odd parity and no flag. After the fusion
 pass the next frontier becomes the frontier.
@@ -421,9 +428,10 @@ bit set, as does every corrected space edge in the commit range.
 Engine protocol
 ===============
 
-An engine takes a window while ``idle_o`` is high: a one-cycle dispatch with the
-descriptor, then the defect stream (the real defects in ascending vertex order
-and one closing beat that carries no defect). Every copy of a window is
+An engine takes a window while ``idle_o`` is high. The window arrives as a
+one-cycle dispatch with the descriptor, followed by the defect stream, which
+holds the real defects in ascending vertex order and one closing beat that
+carries no defect. Every copy of a window is
 dispatched in the same cycle and shares one stream. The engine answers with
 exactly one result pulse per dispatch, at most ``limit`` cycles after the
 dispatch, and drives one correction-stream entry per corrected edge.
@@ -438,7 +446,7 @@ therefore rewritten within 31 windows and no tag can alias. After a core reset
 the engine rewrites every entry before ``ready_o`` rises, which takes at most
 ``(LAYERS_MAX + 1) * VPL + 64`` cycles.
 
-An abort request stops the window at once: the engine delivers a result with
+An abort request stops the window at once. The engine delivers a result with
 the aborted bit within ``AbortCycles`` cycles, drops the rest of its defect
 stream without blocking the other copies, scrubs its slice and is idle again.
 
@@ -447,7 +455,7 @@ Step costs
 
 Every cost is at least the worst-case number of cycles the RTL spends on the
 step, so an engine always delivers its result within ``limit`` cycles of its
-dispatch.
+dispatch. The costs are listed below.
 
 .. list-table:: Step costs in cycles
    :header-rows: 1
@@ -486,12 +494,12 @@ dispatch.
 Worked example
 ==============
 
-Distance 3 on the default build (``HALF = 6``), basis X, one layer, both time
-boundaries closed, weights 2, limit 5000, and one defect at the X plaquette
-``(1, 1)`` (``jh = 0``, ``p = 6``). Its incident edges are UL (DR of the
-boundary position ``(0, 0)``), UR (DL of the plaquette ``(0, 2)``, ``p = 1``),
-DL (to the boundary position ``(2, 0)``) and DR (to the plaquette ``(2, 2)``,
-``p = 13``).
+The example uses distance 3 on the default build (``HALF = 6``), basis X, one
+layer, both time boundaries closed, weights 2, limit 5000 and one defect at
+the X plaquette ``(1, 1)`` (``jh = 0``, ``p = 6``). Its incident edges are UL
+(DR of the boundary position ``(0, 0)``), UR (DL of the plaquette ``(0, 2)``,
+``p = 1``), DL (to the boundary position ``(2, 0)``) and DR (to the plaquette
+``(2, 2)``, ``p = 13``).
 
 Pass 1 grows the four edges to support 1. None reaches weight 2, so the queue
 stays empty and ``(1, 1)`` is appended to the next frontier. Pass 2 grows them

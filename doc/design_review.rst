@@ -6,15 +6,14 @@ Sandbag-QEC design review
 
 The plan of the block was reviewed before design work by reviewers who took
 no part in it. Each finding below was shown with a concrete failing case and
-led to a change of the specification. A second review of the plan added
-findings R11 to R16. Findings R17 to R19 came later from the stuck-node tests,
-the retirement tests and the layout of the default engine, R20 and R21
-from the fault probe of the top (``make soak-top``), R22 from the
-induction of the epoch proof, R23 to R27 from a reading of the
-testbench and its measurements, and R28 from a review of this release's
-changes by a reviewer who took no part in them. The last column
-names the test or run that covers the finding, or says that it does not exist
-yet.
+led to a change of the specification. Findings R1 to R10 come from the first
+review of the plan and R11 to R16 from a second one. The stuck-node tests, the
+retirement tests and the layout of the default engine gave R17 to R19. The
+fault probe of the top (``make soak-top``) gave R20 and R21, and the induction
+of the epoch proof gave R22. R23 to R27 came from a reading of the testbench
+and its measurements. R28 came from a review of the changes of this release
+by a reviewer who took no part in them. The last column names the test or run
+that covers each finding, or states that none exists yet.
 
 Findings
 ========
@@ -38,18 +37,18 @@ The findings are listed below in the order they were raised.
      - high
      - F becomes ready only after the checked result of ``A_k`` is handed
        off, like a B window.
-     - ``test_top.py::test_closing_after_a``;
-       ``test_scheduler.py::test_closing_after_a_close``; formal proof
-       ``sched_order`` (bounded, outside ``make formal``)
+     - * ``test_top.py::test_closing_after_a``
+       * ``test_scheduler.py::test_closing_after_a_close``
+       * formal proof ``sched_order`` (bounded, outside ``make formal``)
    * - R2
      - An experiment ends while ``B_1`` waits for ``A_2``, which never comes.
        Its round slots are never freed and a later experiment stalls.
      - high
      - F takes over the pending ``B_k`` with its table entry, handoff slot
        and dependency on ``A_k``. Every created window reaches a final result.
-     - ``test_top.py::test_back_to_back``;
-       ``test_scheduler.py::test_late_closing_takeover``; that every window
-       reaches a final result is not proved formally
+     - * ``test_top.py::test_back_to_back``
+       * ``test_scheduler.py::test_late_closing_takeover``
+       * no formal proof that every window reaches a final result
    * - R3
      - At d = 3 with rounds back to back, two records are due 2 cycles apart
        and the second leaves late. The same happens between experiments when
@@ -58,9 +57,9 @@ The findings are listed below in the order they were raised.
      - Ingest holds ``tready`` before a beat that fixes a release cycle whose
        interval would overlap a pending one. Overlap is asserted never to
        happen.
-     - ``test_ingest.py::test_admission_holds``;
-       ``test_record.py::spacing_query``; exact-L check of every record in
-       ``test_top.py``
+     - * ``test_ingest.py::test_admission_holds``
+       * ``test_record.py::spacing_query``
+       * exact-L check of every record in ``test_top.py``
    * - R4
      - An overflow A window loses a crossing bit, and the model, which has no
        cycle timing, predicts a different mask for the light B window next to
@@ -69,8 +68,8 @@ The findings are listed below in the order they were raised.
      - The work counter counts algorithm steps with fixed costs, so the model
        predicts overflow exactly. A cycle backstop guards the hard limit and
        must never fire.
-     - ``test_engine.py::test_overflow_prediction``;
-       ``test_top.py::test_overflow_then_light``
+     - * ``test_engine.py::test_overflow_prediction``
+       * ``test_top.py::test_overflow_then_light``
    * - R5
      - A stuck engine is retired but its own result is still used, and its
        crossing masks reach a B window that two healthy engines agree on.
@@ -78,28 +77,29 @@ The findings are listed below in the order they were raised.
      - On a two-copy mismatch the copy of the engine with fewer strikes is
        used, never a retired engine's copy. Flags of an A window carry into
        its B or F neighbours.
-     - ``test_checker.py::test_stuck_engine``,
-       ``test_random_stuck_engine``; ``test_top.py::test_stuck_engine``
+     - * ``test_checker.py::test_stuck_engine``, ``test_random_stuck_engine``
+       * ``test_top.py::test_stuck_engine``
    * - R6
      - A core reset in mid-record joins stale beats to the next record, and a
        packet tail after the reset is parsed as a round-0 header.
      - high
      - ``tuser[0]`` marks the first beat of a record. An experiment starts
        only on a round-0 packet that passes its length check.
-     - ``test_ingest.py::test_reset_tail``;
-       ``test_record.py::reset_mid_record``; ``test_top.py::test_core_reset``;
-       ``test_top_regs.py::test_core_reset_regs``
+     - * ``test_ingest.py::test_reset_tail``
+       * ``test_record.py::reset_mid_record``
+       * ``test_top.py::test_core_reset``
+       * ``test_top_regs.py::test_core_reset_regs``
    * - R7
      - On the ``D_MAX`` = 17 build the initial scrub after a core reset
        outlasts the first window's deadline.
      - high
      - ``s_axis_syn_tready`` stays low after a core reset until every
        enabled engine has scrubbed.
-     - ``test_ingest.py::test_admission_holds``;
-       ``test_engine.py::test_reset_mid_window``;
-       ``test_top.py::test_reset_first_cycle`` on the ``D_MAX`` = 17 build;
-       ``test_top_sweep.py::test_d17_end_to_end`` and ``test_below_dmax17``
-       on the same build
+     - * ``test_ingest.py::test_admission_holds``
+       * ``test_engine.py::test_reset_mid_window``
+       * ``test_top.py::test_reset_first_cycle`` on the ``D_MAX`` = 17 build
+       * ``test_top_sweep.py::test_d17_end_to_end`` and ``test_below_dmax17``
+         on the same build
    * - R8
      - With four engines the B windows reuse the pairs of their A windows
        every epoch, so a stuck engine never meets a second partner.
@@ -112,18 +112,19 @@ The findings are listed below in the order they were raised.
        two pairs, and two different pairs of three engines share one engine,
        so the other two meet one partner each. Two epochs would need another
        sharing rule, which is not made.
-     - ``test_scheduler.py::test_pairing`` (four engines);
-       ``test_top_sweep.py::test_pairing_epochs`` (four engines pass, three
-       engines an expected failure); ``test_top.py::test_stuck_engine``
-       (engine 2 located and retired at d = 11, 0.1 % noise);
-       ``test_top_stuck.py::test_stuck_fuse`` and ``test_stuck_peel``;
-       ``test_top_stuck.py::test_stuck_grow`` at three, four and eight
-       engines (retired later than 20 windows on its seed, a known issue)
+     - * ``test_scheduler.py::test_pairing`` (four engines)
+       * ``test_top_sweep.py::test_pairing_epochs`` (four engines pass, three
+         engines an expected failure)
+       * ``test_top.py::test_stuck_engine`` (engine 2 located and retired at
+         d = 11, 0.1 % noise)
+       * ``test_top_stuck.py::test_stuck_fuse`` and ``test_stuck_peel``
+       * ``test_top_stuck.py::test_stuck_grow`` at three, four and eight
+         engines (retired later than 20 windows on its seed, a known issue)
    * - R9
      - With two engines and heavy last windows, F is left about 975 cycles of
        budget.
      - medium
-     - Replaced by R13: F runs with ``min(BUDGET, deadline - now)`` and is
+     - Replaced by R13. F runs with ``min(BUDGET, deadline - now)`` and is
        flagged overflow when it reaches it. No hold depends on the engine
        count.
      - ``test_top.py::test_two_engine_heavy_end``
@@ -133,8 +134,8 @@ The findings are listed below in the order they were raised.
      - high
      - Edge memories hold ``LAYERS_MAX + 1`` layers. The RAM wrappers assert
        the address range.
-     - ``test_engine.py::test_top_layer_full_window``;
-       ``test_wrappers.py::test_address_range_assertion``
+     - * ``test_engine.py::test_top_layer_full_window``
+       * ``test_wrappers.py::test_address_range_assertion``
    * - R11
      - The 15-bit round index wraps to 0 after 32,767 rounds, which reads as
        a new experiment and aborts a healthy one.
@@ -155,10 +156,10 @@ The findings are listed below in the order they were raised.
      - high
      - The hold on the engine count is removed. F is dispatched by deadline
        with the usual limit and flagged overflow if it reaches it.
-     - ``test_top.py::test_retire_timing``;
-       ``test_top_sweep.py::test_retire_in_flight_strikes``,
-       ``test_retire_in_flight_software`` and ``test_retire_sole_copy``
-       (an engine retired with two of its windows in flight)
+     - * ``test_top.py::test_retire_timing``
+       * ``test_top_sweep.py::test_retire_in_flight_strikes``,
+         ``test_retire_in_flight_software`` and ``test_retire_sole_copy`` (an
+         engine retired with two of its windows in flight)
    * - R14
      - After a fusion pass leaves room for one more growth pass by the old
        per-pass rule, the pass itself overruns the deadline, so every copy is
@@ -166,10 +167,10 @@ The findings are listed below in the order they were raised.
      - high
      - The reservation is checked before every frontier vertex and holds the
        worst case of that visit, the pending fusions and the peeling.
-     - ``test_model.py::test_overflow_mid_pass_peels_even_and_flagged``;
-       ``test_engine.py::test_overflow_prediction`` and
-       ``test_engine_case`` (a window from the long random run, whose cut
-       growth pass overran its cost)
+     - * ``test_model.py::test_overflow_mid_pass_peels_even_and_flagged``
+       * ``test_engine.py::test_overflow_prediction`` and ``test_engine_case``
+         (a window from the long random run, whose cut growth pass overran its
+         cost)
    * - R15
      - A reset pin falling just before the edge that latches the
        configuration at round 0 makes the running core sample register
@@ -177,21 +178,23 @@ The findings are listed below in the order they were raised.
      - medium
      - Reset assertion is synchronized as well. A fence holds the signals
        into the surviving domain before the internal reset asserts.
-     - ``test_wrappers.py::test_wrappers`` (reset controller sequence);
-       ``test_ingest.py::test_admission_holds`` (fence at round 0);
-       ``test_top.py::test_apb_reset``;
-       ``test_top_regs.py::test_apb_reset_regs`` (round 0 offered in and
-       just after an APB reset); ``make gls`` (the controllers
-       of the gate-level top leave reset from an unknown state)
+     - * ``test_wrappers.py::test_wrappers`` (reset controller sequence)
+       * ``test_ingest.py::test_admission_holds`` (fence at round 0)
+       * ``test_top.py::test_apb_reset``
+       * ``test_top_regs.py::test_apb_reset_regs`` (round 0 offered in and just
+         after an APB reset)
+       * ``make gls`` (the controllers of the gate-level top leave reset from
+         an unknown state)
    * - R16
      - A stuck bit in an engine's result masks after the peel signature is
        formed passes the duplicate check, so the faulty engine is never
        retired.
      - high
      - The checker compares the delivered data and crossing masks directly.
-     - ``test_checker.py::test_stuck_engine`` (stuck data-mask bit with an
-       equal peel signature); ``test_top_stuck.py::test_stuck_fuse`` (a
-       held fusion bit that changes only the fusion checksum)
+     - * ``test_checker.py::test_stuck_engine`` (stuck data-mask bit with an
+         equal peel signature)
+       * ``test_top_stuck.py::test_stuck_fuse`` (a held fusion bit that changes
+         only the fusion checksum)
    * - R17
      - A growth support read bit held at 1 in one engine at d = 11 and 0.1 %
        noise. The checker compared the number of support increments, which
@@ -201,12 +204,14 @@ The findings are listed below in the order they were raised.
      - The engine reports a growth signature, a CRC of every charged growth
        step with the vertex, the edges it increments and the edges it hands
        to fusion, and the checker compares it.
-     - ``test_model.py`` (signature of the worked example and of overflow
-       windows folded by hand); ``test_engine.py`` and
-       ``test_engine_smoke.py`` (signature bit-exact with the model);
-       ``test_checker.py``; ``test_top_stuck.py::test_stuck_grow`` (still
-       22 windows on its seed, a known issue, because the held bit changes
-       the growth of 2 of the 12 windows that the engine shares)
+     - * ``test_model.py`` (signature of the worked example and of overflow
+         windows folded by hand)
+       * ``test_engine.py`` and ``test_engine_smoke.py`` (signature bit-exact
+         with the model)
+       * ``test_checker.py``
+       * ``test_top_stuck.py::test_stuck_grow`` (still 22 windows on its seed,
+         a known issue, because the held bit changes the growth of 2 of the 12
+         windows that the engine shares)
    * - R18
      - A software retirement completes two cycles before to two cycles after
        the result of a window's only copy. The result is taken, then found
@@ -216,9 +221,10 @@ The findings are listed below in the order they were raised.
      - The checker sends such a window back to the scheduler, which runs it
        again with its deadline. It is released not decoded only when no
        dispatch fits before that deadline.
-     - ``test_top_sweep.py::test_retire_sole_copy_lead`` and
-       ``test_retire_sole_copy_dispatch`` (decoded at every offset);
-       ``test_scheduler.py::test_checker_requeue``; ``test_checker.py``
+     - * ``test_top_sweep.py::test_retire_sole_copy_lead`` and
+         ``test_retire_sole_copy_dispatch`` (decoded at every offset)
+       * ``test_scheduler.py::test_checker_requeue``
+       * ``test_checker.py``
    * - R19
      - The default engine's fusion link table is nine macros, and its read
        data went straight into the compare and update logic. After clock
@@ -228,8 +234,11 @@ The findings are listed below in the order they were raised.
      - The read data of the fusion tables and the peeling state are
        registered before any logic uses them, with one more update
        forwarded, and the loader's merged vertex leaves through a register.
-     - ``test_fuse.py``; ``test_peel.py``; ``test_engine.py``;
-       ``make synth-engine``; ``make pnr-engine``
+     - * ``test_fuse.py``
+       * ``test_peel.py``
+       * ``test_engine.py``
+       * ``make synth-engine``
+       * ``make pnr-engine``
    * - R20
      - Peeling state bit 8 of engine 1 held at 0 from epoch 2 at d = 11 and
        0.1 % noise, seed 2001. Engine 1 mismatched engine 2 in window 1 and
@@ -240,9 +249,9 @@ The findings are listed below in the order they were raised.
      - An outvote is also kept as a flag, and one partner with an outvote
        retires the engine. An abort names no engine and still counts as a
        lone strike only.
-     - ``test_checker.py::test_partner_and_outvote``; fault probe of
-       ``test_top_stuck.py`` (``make soak-top``), where the run, with the
-       pairing of R21, now retires in window 26
+     - * ``test_checker.py::test_partner_and_outvote``
+       * fault probe of ``test_top_stuck.py`` (``make soak-top``), where the
+         run, with the pairing of R21, now retires in window 26
    * - R21
      - The same run. Engine 1 mismatched engine 2 again in windows 4 and
        11, because both were idle together and taken in rotation order. A
@@ -254,9 +263,9 @@ The findings are listed below in the order they were raised.
        while another idle engine remains. A B window picked when only the
        mismatched pair is idle still runs on that pair (window 4 of the same
        run), and no wait for a third engine is made.
-     - ``test_scheduler.py::test_pairing_strike``; fault probe of
-       ``test_top_stuck.py`` (``make soak-top``), where the time support
-       run now retires in window 19
+     - * ``test_scheduler.py::test_pairing_strike``
+       * fault probe of ``test_top_stuck.py`` (``make soak-top``), where the
+         time support run now retires in window 19
    * - R22
      - Seven release entries are in use and records wait under sink
        back-pressure. Ingest accepts the header of the closing packet in the
@@ -269,13 +278,13 @@ The findings are listed below in the order they were raised.
        count of the free release entries less those promised to beats not
        yet reserved. The beat takes a credit, and the release timer returns
        it one cycle after an entry leaves use.
-     - ``test_top.py::test_release_table_full``, which failed at offsets 1
-       to 8 of its 16 on the RTL before the fix (``a_epoch_entry`` and
-       ``a_reserve_free`` fired, and the record of epoch 0 left cut to six
-       beats) and passes at all 16 on the fix;
-       ``test_ingest.py::test_release_room``; formal proof ``epoch``
-       ``prove_count`` (reservation into a free entry, unbounded, with no
-       bound on the entries in use)
+     - * ``test_top.py::test_release_table_full``, which failed at offsets 1 to
+         8 of its 16 on the RTL before the fix (``a_epoch_entry`` and
+         ``a_reserve_free`` fired, and the record of epoch 0 left cut to six
+         beats) and passes at all 16 on the fix
+       * ``test_ingest.py::test_release_room``
+       * formal proof ``epoch`` ``prove_count`` (reservation into a free entry,
+         unbounded, with no bound on the entries in use)
    * - R23
      - A record leaves several cycles after the record ahead of it has
        sent its last beat, behind a chain of records during which the sink
@@ -286,16 +295,17 @@ The findings are listed below in the order they were raised.
        last beat of the record ahead, whichever is later, and any other
        first-beat cycle fails. A record whose ``m_axis_cmt_tvalid`` drops
        between its first and last beat fails too.
-     - every top-level test through ``dv/tests/sbq_env.py``; the rule moved
-       by one cycle made ``test_top.py::test_commit_backpressure`` fail
+     - * every top-level test through ``dv/tests/sbq_env.py``
+       * the rule moved by one cycle made
+         ``test_top.py::test_commit_backpressure`` fail
    * - R24
      - A mistyped test name in ``test_top_stuck.py`` ran nothing and passed,
        because that file did not check that a build ran its whole list.
      - low
      - The file runs its builds through the same runner as the other
        top-level files, which fails when fewer tests ran than were named.
-     - every build of ``test_top_stuck.py``; a misspelt name gave "0 of the
-       1 tests ran"
+     - * every build of ``test_top_stuck.py``
+       * a misspelt name gave "0 of the 1 tests ran"
    * - R25
      - A window on three copies whose only majority copy belongs to an
        engine retired by that verdict is run again although outvoted copies
@@ -334,6 +344,8 @@ The findings are listed below in the order they were raised.
      - The struck engine goes first only in a window of two or more copies.
        A window of one copy goes to an idle engine without a partner strike
        where one exists.
-     - assertion ``a_lone_clean`` of ``sbq_sched_pick`` in every scheduler
-       and top-level test; ``test_scheduler.py::test_pairing_strike``. The
-       case was found by reading the RTL, and no test builds it on purpose
+     - * assertion ``a_lone_clean`` of ``sbq_sched_pick`` in every scheduler
+         and top-level test
+       * ``test_scheduler.py::test_pairing_strike``
+
+       The case was found by reading the RTL, and no test builds it on purpose.

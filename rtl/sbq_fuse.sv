@@ -70,7 +70,7 @@ module sbq_fuse #(
     logic             flag;
   } root_data_t;
 
-  // parent table word; a root keeps is_self set and no parent
+  // parent table word, is_self set on a root
   typedef struct packed {
     logic [sbq_pkg::TagW-1:0] tag;
     logic                     is_self;
@@ -84,7 +84,7 @@ module sbq_fuse #(
   } root_word_t;
 
   // Table update of one cycle. A merge makes the loser a child of the winner
-  // and gives the winner new data; otherwise only the winner's data changes.
+  // and gives the winner new data. Otherwise only the winner's data changes.
   typedef struct packed {
     logic       valid;
     logic       merge;

@@ -291,9 +291,9 @@ module sbq_grow #(
   // ===========================================================================
 
   // The room left for the next vertex is known one cycle after an accept,
-  // while that vertex is still in the read or data stage. The pass stops there, so a
-  // vertex that the reservation turns away costs no cycle of its own. A pass
-  // only starts on a frontier that is not empty, so its first vertex exists.
+  // while that vertex is still in the read or data stage. The pass stops
+  // there, and a vertex that the reservation turns away costs no cycle of its
+  // own. A pass starts only on a frontier that is not empty.
   assign short       = room_q[RoomW-1];
   assign next_seen   = read_busy || pend_any || visits_q == '0;
   assign stop        = growing_q && short && next_seen;

@@ -446,7 +446,7 @@ module sbq_grow_front #(
     end else begin
       out_count_q <= out_count_q + (PendW + 1)'(find_fire) - (PendW + 1)'(find_rsp_valid_i);
       if (halted_i) begin
-        // answers still owed are dropped; the pointers restart with the next window
+        // owed answers dropped, pointers restart
         pend_count_q <= '0;
         pend_ready_q <= '0;
       end else begin

@@ -90,7 +90,7 @@ module sbq_handoff #(
   logic                [Entries-1:0] lo_here;
   logic                [Entries-1:0] hi_here;
   // Only flags about the quality of the crossing masks travel to the
-  // neighbours; how the A window was run stays with its own section.
+  // neighbours. How the A window was run stays with its own section.
   sbq_pkg::win_flags_t               carried;
 
   always_comb begin
@@ -100,7 +100,7 @@ module sbq_handoff #(
     carried.mismatch    = final_i.flags.mismatch;
   end
 
-  sbq_pkg::win_flags_t               carry_d [Entries];
+  sbq_pkg::win_flags_t carry_d[Entries];
 
   // A clear and a write of one entry in one cycle keep the write.
   always_comb begin

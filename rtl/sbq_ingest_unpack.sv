@@ -143,7 +143,7 @@ module sbq_ingest_unpack #(
   assign edge_row = row_first | row_last;
   assign row_bits = stage_q[DMax-1:0];
 
-  // Edge rows hold (d-1)/2 ancillas, every other row d; data rows hold d
+  // Edge rows hold (d-1)/2 ancillas and the other rows d. Data rows hold d.
   assign shift_amount = (edge_row && !closing_q) ? half_dist_q : dist_q;
 
   // Ancilla scatter by row kind
@@ -252,7 +252,8 @@ module sbq_ingest_unpack #(
     end
   end
 
-  // Staging, references and the data row are datapath, rewritten before use
+  // Staging, references and the data row have no reset, because every word
+  // is rewritten before use.
   always_ff @(posedge clk_i) begin
     if (beat_valid_i) begin
       stage_q[beat_index_i*DataW+:DataW] <= beat_data_i;
@@ -378,7 +379,7 @@ module sbq_ingest_unpack #(
     end
   end
 
-  // Entry payload needs no reset, it is qualified by out_valid_q
+  // entry payload, qualified by out_valid_q
   always_ff @(posedge clk_i) begin
     if (emit || close_issue) out_q <= out_d;
   end

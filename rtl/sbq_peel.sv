@@ -453,7 +453,7 @@ module sbq_peel #(
       .count_o     (walk_count)
   );
 
-  // one lookup per tree edge; both ends share the cluster
+  // one lookup per tree edge, for both ends
   assign pfind_valid_o = phase_q == PhWalk && walk_valid && 32'(outstanding_q) < PendDepth - 2;
   assign pfind_vtx_o = walk_edge.x;
   assign walk_fire = pfind_valid_o && pfind_ready_i;

@@ -86,51 +86,51 @@ package sbq_pkg;
   // Field widths fixed by the interface
   // ===========================================================================
 
-  localparam int unsigned DataW       = 64;
-  localparam int unsigned RoundW      = 15;
-  localparam int unsigned StampW      = 48;
-  localparam int unsigned CycleW      = 32;
-  localparam int unsigned DistW       = 5;
-  localparam int unsigned WeightW     = 4;
-  localparam int unsigned LatencyW    = 20;
-  localparam int unsigned BudgetW     = 16;
-  localparam int unsigned StepW       = 16;
-  localparam int unsigned CheckW      = 32;
-  localparam int unsigned EpochW      = 16;
-  localparam int unsigned TagW        = 5;
-  localparam int unsigned MaxEngines  = 8;
-  localparam int unsigned ErrBufW     = 3;
+  localparam int unsigned DataW = 64;
+  localparam int unsigned RoundW = 15;
+  localparam int unsigned StampW = 48;
+  localparam int unsigned CycleW = 32;
+  localparam int unsigned DistW = 5;
+  localparam int unsigned WeightW = 4;
+  localparam int unsigned LatencyW = 20;
+  localparam int unsigned BudgetW = 16;
+  localparam int unsigned StepW = 16;
+  localparam int unsigned CheckW = 32;
+  localparam int unsigned EpochW = 16;
+  localparam int unsigned TagW = 5;
+  localparam int unsigned MaxEngines = 8;
+  localparam int unsigned ErrBufW = 3;
 
   localparam logic [RoundW-1:0] RoundLast = '1;
 
   // ===========================================================================
-  // Timing constants of the specification
+  // Timing constants
   // ===========================================================================
 
-  localparam int unsigned Tail          = 240;
-  localparam int unsigned SpacingLead   = 2;
+  localparam int unsigned Tail = 240;
+  localparam int unsigned SpacingLead = 2;
 
   // Release spacing is compared modulo 2^SpacingW. Every release still to
   // start lies within L of the cycle counter, so the short compare finds every
   // true overlap and only adds a hold for a record held back that long.
-  localparam int unsigned SpacingW      = LatencyW + 2;
+  localparam int unsigned SpacingW = LatencyW + 2;
   localparam int unsigned DispatchSlack = 64;
-  localparam int unsigned ScrubDivisor  = 31;
-  localparam int unsigned AbortCycles   = 16;
-  localparam int unsigned ResetFence    = 4;
-  localparam int unsigned BudgetMin     = 128;
+  localparam int unsigned ScrubDivisor = 31;
+  localparam int unsigned AbortCycles = 16;
+  localparam int unsigned ResetFence = 4;
+  localparam int unsigned BudgetMin = 128;
 
   // ===========================================================================
   // Engine step costs, in cycles
   // ===========================================================================
 
-  localparam int unsigned CostStart  = 32;
-  localparam int unsigned CostLoad   = 2;
-  localparam int unsigned CostVisit  = 2;
-  localparam int unsigned CostPass   = 24;
-  localparam int unsigned CostStop   = 8;
-  localparam int unsigned CostFuse   = 2;
-  localparam int unsigned CostTree   = 4;
+  localparam int unsigned CostStart = 32;
+  localparam int unsigned CostLoad = 2;
+  localparam int unsigned CostVisit = 2;
+  localparam int unsigned CostPass = 24;
+  localparam int unsigned CostStop = 8;
+  localparam int unsigned CostFuse = 2;
+  localparam int unsigned CostTree = 4;
   localparam int unsigned CostFinish = 48;
   localparam int unsigned VisitFanout = 6;
 
@@ -144,14 +144,14 @@ package sbq_pkg;
   } basis_e;
 
   typedef enum logic [1:0] {
-    WinA     = 2'd0,
-    WinB     = 2'd1,
-    WinF     = 2'd2,
-    WinNone  = 2'd3
+    WinA    = 2'd0,
+    WinB    = 2'd1,
+    WinF    = 2'd2,
+    WinNone = 2'd3
   } win_kind_e;
 
-  // incident edge directions of a vertex, in growth order; the opposite of
-  // code c is 7 - c
+  // Incident edge directions in growth order. The opposite of code c is
+  // 7 - c.
   typedef enum logic [2:0] {
     DirNone = 3'd0,
     DirUl   = 3'd1,
@@ -248,10 +248,10 @@ package sbq_pkg;
   // Register file event positions
   // ===========================================================================
 
-  localparam int unsigned StatusW     = 9;
+  localparam int unsigned StatusW = 9;
   localparam int unsigned NumCounters = 9;
-  localparam int unsigned LiveW       = 3;
-  localparam int unsigned LastErrW    = 17;
+  localparam int unsigned LiveW = 3;
+  localparam int unsigned LastErrW = 17;
 
   typedef enum int unsigned {
     StatusAbort,

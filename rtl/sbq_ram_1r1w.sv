@@ -306,6 +306,7 @@ module sbq_ram_1r1w #(
   // 16 clock edges.
   localparam int unsigned ArmEdges = 16;
 
+  // The edge count starts from its declared value, in simulation only.
   /* verilator lint_off PROCASSINIT */
   int unsigned edges_seen = 0;
   /* verilator lint_on PROCASSINIT */

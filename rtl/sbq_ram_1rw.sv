@@ -278,6 +278,7 @@ module sbq_ram_1rw #(
   // 16 clock edges.
   localparam int unsigned ArmEdges = 16;
 
+  // The edge count starts from its declared value, in simulation only.
   /* verilator lint_off PROCASSINIT */
   int unsigned edges_seen = 0;
   /* verilator lint_on PROCASSINIT */

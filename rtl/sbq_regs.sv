@@ -276,7 +276,7 @@ module sbq_regs #(
     return (old_word & ~mask) | (new_word & mask);
   endfunction
 
-  // Reserved bits of a merged write word are dropped on purpose.
+  // Reserved bits of a merged write word are not stored.
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [WordW-1:0] dist_word;
   logic        [WordW-1:0] latency_word;

@@ -73,9 +73,7 @@ module sbq_round_buffer #(
     return mask;
   endfunction
 
-  // Lowest set bit as a one-hot mask. The prefix OR and the encoder below are
-  // trees of depth log2(Slots), because a bit-serial loop would be a chain of
-  // Slots muxes.
+  // lowest set bit as a one-hot mask
   function automatic slot_mask_t lowest_bit(slot_mask_t mask);
     slot_mask_t seen;
     seen = mask;

@@ -72,6 +72,7 @@ module sbq_rst_sync #(
   // few cycles after power-up, so the checks start after 16 clock edges.
   localparam int unsigned ArmEdges = 16;
 
+  // The edge count starts from its declared value, in simulation only.
   /* verilator lint_off PROCASSINIT */
   int unsigned edges_seen = 0;
   /* verilator lint_on PROCASSINIT */

@@ -29,12 +29,6 @@ module sbq_sched_edf #(
     logic [IndexW-1:0] index;
   } node_t;
 
-  // Keys are compared by the sign of their difference, so they may wrap as
-  // long as any two keys that are not last lie within half the key range of
-  // each other. The sum with the inverted right key is the difference less
-  // one, so its sign also covers equal keys, and the left node, with the
-  // lower index, wins a tie. Nodes flagged last rank after every other and
-  // among themselves by the lowest key bit alone.
   // Sign of the sum of the left key and the inverted right key. The carry
   // ripples bit by bit, which fits the cycle and takes a fraction of the
   // cells of a lookahead adder.
@@ -47,7 +41,13 @@ module sbq_sched_edf #(
     return left_key[KeyW-1] ^ !right_key[KeyW-1] ^ carry;
   endfunction
 
-  // waiver: the index takes no part in the order
+  // Keys are compared by the sign of their difference, so they may wrap as
+  // long as any two keys that are not last lie within half the key range of
+  // each other. The sum with the inverted right key is the difference less
+  // one, so its sign also covers equal keys, and the left node, with the
+  // lower index, wins a tie. Nodes flagged last rank after every other and
+  // among themselves by the lowest key bit alone. The index takes no part in
+  // the order.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic left_wins(node_t left, node_t right);
     /* verilator lint_on UNUSEDSIGNAL */

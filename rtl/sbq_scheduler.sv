@@ -91,7 +91,7 @@ module sbq_scheduler
   localparam int unsigned NeedBase = CostStart + CostFinish + DispatchSlack;
   localparam int unsigned NewWindows = 4;
 
-  // The need of a load is bounded by the widest defect count and both masks.
+  // largest load need
   localparam int unsigned NeedMax = NeedBase + CostLoad * ((1 << DefectW) - 1 + ArtBits);
   localparam int unsigned NeedW = $clog2(NeedMax + 1);
 
@@ -203,7 +203,7 @@ module sbq_scheduler
     widen = now + {{(CycleW - TimeW) {ahead[TimeW-1]}}, ahead};
   endfunction
 
-  // waiver: the launch carries only some fields of the entry
+  // The launch carries only some fields of the entry.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic win_info_t launch_info(logic [WinW-1:0] win, table_t entry, section_t section,
                                             win_flags_t carry, logic [CycleW-1:0] deadline);
@@ -227,8 +227,8 @@ module sbq_scheduler
 
   // Flags that a B or F window carries from its A neighbours. They are read
   // from the handoff with the record, and hold from the qualify on because
-  // both neighbours have handed off by then.
-  // waiver: the carry needs only some fields of the entry and the record
+  // both neighbours have handed off by then. The carry reads only some
+  // fields of the entry and the record.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic win_flags_t carry(table_t entry, record_t record, win_flags_t handed);
     /* verilator lint_on UNUSEDSIGNAL */
@@ -1307,7 +1307,7 @@ module sbq_scheduler
 
   assign need_full = deadline_full_q[issue_win_q] - latest_full_q[issue_win_q];
 
-  // dispatch inside the deadline with the specified limit
+  // dispatch within its limit before the deadline
   a_dispatch_limit :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) fire |-> $signed(
       issue_deadline_q - cycle_i

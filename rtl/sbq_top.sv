@@ -248,8 +248,8 @@ module sbq_top #(
   logic       [         1:0] rd_valid;
   logic       [         1:0] rd_ready;
   defect_t    [         1:0] rd_beat;
-  // Ring occupancy and the scheduler's own not-decoded pulse are observed by
-  // the testbench; the checker counts not-decoded windows.
+  // Ring occupancy and the scheduler's not-decoded pulse are read by the
+  // testbench only. The checker counts not-decoded windows.
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [Cfg.SLOT_W:0] rb_used;
   logic                      sched_not_decoded;

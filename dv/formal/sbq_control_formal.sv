@@ -64,27 +64,27 @@ module sbq_control_formal (
   // ===========================================================================
 
   // stimulus, from the free inputs or, in the deep run, from one fixed path
-  logic                       evt_go;
-  logic [                1:0] evt_end;
-  logic [                1:0] evt_lag;
-  logic [                1:0] evt_count_x;
-  logic [                1:0] evt_count_z;
-  logic [         StampW-1:0] evt_stamp;
-  logic [                1:0] cfg_c;
-  logic [                1:0] cfg_u;
-  logic                       cfg_init_basis;
-  logic                       cfg_readout_basis;
-  logic [                1:0] rd_req_ready;
-  logic [                1:0] scrubbed;
-  logic [                1:0] finish;
-  logic                       overflow;
-  logic [          StepW-1:0] grow_sig;
-  logic [                7:0] fuse_check;
-  logic [                7:0] peel_sig;
-  logic [                8:0] data_mask;
-  logic [                7:0] cross_lo;
-  logic [                7:0] cross_hi;
-  logic                       copy_differs;
+  logic                        evt_go;
+  logic       [           1:0] evt_end;
+  logic       [           1:0] evt_lag;
+  logic       [           1:0] evt_count_x;
+  logic       [           1:0] evt_count_z;
+  logic       [    StampW-1:0] evt_stamp;
+  logic       [           1:0] cfg_c;
+  logic       [           1:0] cfg_u;
+  logic                        cfg_init_basis;
+  logic                        cfg_readout_basis;
+  logic       [           1:0] rd_req_ready;
+  logic       [           1:0] scrubbed;
+  logic       [           1:0] finish;
+  logic                        overflow;
+  logic       [     StepW-1:0] grow_sig;
+  logic       [           7:0] fuse_check;
+  logic       [           7:0] peel_sig;
+  logic       [           8:0] data_mask;
+  logic       [           7:0] cross_lo;
+  logic       [           7:0] cross_hi;
+  logic                        copy_differs;
 
   logic       [    CycleW-1:0] cycle;
   logic                        evt_valid;
@@ -649,31 +649,31 @@ module sbq_control_formal (
   assign evt_go = !first_q && events_q < 3'd4 && win_free && rel_free && gap_q >= 2'd1 &&
       !(active_q && phase_q == phase_last_q && closed_once_q &&
         cycle - CycleW'(1) - last_close_q < CycleW'(Cfg.R_MAX));
-  assign evt_end           = 2'd0;
-  assign evt_lag           = '0;
-  assign evt_count_x       = '0;
-  assign evt_count_z       = '0;
-  assign evt_stamp         = '0;
-  assign cfg_c             = 2'd1;
-  assign cfg_u             = 2'd1;
-  assign cfg_init_basis    = 1'b0;
+  assign evt_end = 2'd0;
+  assign evt_lag = '0;
+  assign evt_count_x = '0;
+  assign evt_count_z = '0;
+  assign evt_stamp = '0;
+  assign cfg_c = 2'd1;
+  assign cfg_u = 2'd1;
+  assign cfg_init_basis = 1'b0;
   assign cfg_readout_basis = 1'b0;
-  assign rd_req_ready      = 2'b11;
-  assign scrubbed          = 2'b11;
+  assign rd_req_ready = 2'b11;
+  assign scrubbed = 2'b11;
 `ifdef SBQ_CONTROL_HANG
   // engines that never finish, so every copy is aborted at its deadline
-  assign finish            = 2'b00;
+  assign finish = 2'b00;
 `else
-  assign finish            = 2'b11;
+  assign finish = 2'b11;
 `endif
-  assign overflow          = 1'b0;
-  assign grow_sig          = '0;
-  assign fuse_check        = '0;
-  assign peel_sig          = '0;
-  assign data_mask         = '0;
-  assign cross_lo          = '0;
-  assign cross_hi          = '0;
-  assign copy_differs      = 1'b0;
+  assign overflow     = 1'b0;
+  assign grow_sig     = '0;
+  assign fuse_check   = '0;
+  assign peel_sig     = '0;
+  assign data_mask    = '0;
+  assign cross_lo     = '0;
+  assign cross_hi     = '0;
+  assign copy_differs = 1'b0;
 `else
   assign evt_go            = evt_go_i;
   assign evt_end           = evt_end_i;

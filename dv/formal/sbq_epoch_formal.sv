@@ -780,14 +780,12 @@ module sbq_epoch_formal (
       // spacing query pipeline, own releases and the answers they give
       spc_latency_value :
       assert (u_ingest.xcfg_q.latency == '0 || u_ingest.xcfg_q.latency == latency_q);
-      spc_latency_past :
-      assert (ingest_latency_q[0] == '0 || ingest_latency_q[0] == latency_q);
+      spc_latency_past : assert (ingest_latency_q[0] == '0 || ingest_latency_q[0] == latency_q);
       spc_latency_order :
       assert ((ingest_latency_q[2] == '0 || ingest_latency_q[1] == latency_q) &&
                                 (ingest_latency_q[1] == '0 || ingest_latency_q[0] == latency_q) &&
                                 (ingest_latency_q[0] == '0 || u_ingest.xcfg_q.latency == latency_q));
-      spc_latency_active :
-      assert (!u_ingest.active_q || ingest_latency_q[0] == latency_q);
+      spc_latency_active : assert (!u_ingest.active_q || ingest_latency_q[0] == latency_q);
       spc_latency_first :
       assert (!u_ingest.active_q || ingest_latency_q[1] == latency_q || unpack_started_q);
       spc_latency_settled :

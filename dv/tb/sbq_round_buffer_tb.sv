@@ -115,6 +115,8 @@ module sbq_round_buffer_tb #(
   // Assertions start at the first clock edge inside reset, because the ports
   // start at random values and the first reset edge can otherwise be checked.
   initial $assertoff;
+
+  // The reset pin is sampled on the clock only to arm the assertions.
   /* verilator lint_off SYNCASYNCNET */
   always @(posedge clk_i) if (!rst_ni) $asserton;
   /* verilator lint_on SYNCASYNCNET */
