@@ -618,7 +618,6 @@ module sbq_engine #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
   default disable iff (!sbq_checking);
 

@@ -175,9 +175,11 @@ module sbq_engine_corr #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-  default disable iff (!sbq_checking); data_bit_in_range :
+  default disable iff (!sbq_checking);
+
+  // mask bit ranges
+  data_bit_in_range :
   assert property (@(posedge clk_i) c2_valid_q && c2_space_q |-> 32'(c2_dq_q) < Cfg.DQ_BITS);
 
   cross_bit_in_range :

@@ -280,9 +280,11 @@ module sbq_engine_load #(
   // the row rotation comes back to the start after a full count
   initial assert (Vpl == Rows * Half);
 
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-  default disable iff (!sbq_checking); buffer_in_range :
+  default disable iff (!sbq_checking);
+
+  // stream buffer and merge
+  buffer_in_range :
   assert property (@(posedge clk_i) 32'(buf_count_q) <= BufDepth);
 
   pop_when_held :

@@ -759,9 +759,11 @@ module sbq_fuse #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-  default disable iff (!sbq_checking); fuse_input_stable :
+  default disable iff (!sbq_checking);
+
+  // input handshakes
+  fuse_input_stable :
   assert property (@(posedge clk_i)
       fuse_valid_i && !fuse_ready_o && !clear_i |=> fuse_valid_i && $stable(
       fuse_edge_i

@@ -415,9 +415,11 @@ module sbq_grow #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-  default disable iff (!sbq_checking); pass_from_rest :
+  default disable iff (!sbq_checking);
+
+  // pass sequence
+  pass_from_rest :
   assert property (@(posedge clk_i) pass_start_i |-> !busy_o);
 
   fusion_after_lookups :

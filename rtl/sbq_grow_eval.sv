@@ -686,7 +686,6 @@ module sbq_grow_eval #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
   default disable iff (!sbq_checking);
 

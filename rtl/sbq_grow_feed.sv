@@ -277,9 +277,11 @@ module sbq_grow_feed #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-  default disable iff (!sbq_checking); queue_fits :
+  default disable iff (!sbq_checking);
+
+  // queue and record registers
+  queue_fits :
   assert property (@(posedge clk_i) 32'(count_q) <= QueueDepth);
 
   fuse_entry_stable :

@@ -480,9 +480,11 @@ module sbq_grow_front #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-  default disable iff (!sbq_checking); response_expected :
+  default disable iff (!sbq_checking);
+
+  // lookups and lists
+  response_expected :
   assert property (@(posedge clk_i) find_rsp_valid_i |-> out_count_q != '0);
 
   next_list_fits :

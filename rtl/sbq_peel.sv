@@ -736,9 +736,11 @@ module sbq_peel #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-  default disable iff (!sbq_checking); tree_in_build_phase :
+  default disable iff (!sbq_checking);
+
+  // tree list and queues
+  tree_in_build_phase :
   assert property (@(posedge clk_i) tree_valid_i && !clear_i |-> phase_q == PhBuild);
 
   tree_list_fits :

@@ -46,8 +46,8 @@ module sbq_sched_edf #(
   // each other. The sum with the inverted right key is the difference less
   // one, so its sign also covers equal keys, and the left node, with the
   // lower index, wins a tie. Nodes flagged last rank after every other and
-  // among themselves by the lowest key bit alone. The index takes no part in
-  // the order.
+  // among themselves by the lowest key bit alone. The index field itself is
+  // not read.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic left_wins(node_t left, node_t right);
     /* verilator lint_on UNUSEDSIGNAL */

@@ -28,6 +28,7 @@ module sbq_fuse_formal (
 
   `SBQ_TYPEDEF_ALL(Cfg)
 
+  // The field name far is fixed by the engine's edge type.
   // verilator lint_off SYMRSVDWORD
   typedef struct packed {
     vtx_t x;

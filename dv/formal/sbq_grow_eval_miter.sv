@@ -372,6 +372,7 @@ module sbq_grow_eval_miter
           .exists_o      (exists[k]),
           .far_o         (far[k]),
           .far_boundary_o(far_boundary[k]),
+          // edge outputs are not needed for a far end
           // verilator lint_off PINCONNECTEMPTY
           .owner_o       (),
           .slot_o        (),
