@@ -70,7 +70,7 @@ module sbq_fuse #(
     logic             flag;
   } root_data_t;
 
-  // parent table word; a root keeps is_self set and no parent
+  // parent table word, is_self set on a root
   typedef struct packed {
     logic [sbq_pkg::TagW-1:0] tag;
     logic                     is_self;
@@ -84,7 +84,7 @@ module sbq_fuse #(
   } root_word_t;
 
   // Table update of one cycle. A merge makes the loser a child of the winner
-  // and gives the winner new data; otherwise only the winner's data changes.
+  // and gives the winner new data. Otherwise only the winner's data changes.
   typedef struct packed {
     logic       valid;
     logic       merge;
@@ -759,9 +759,11 @@ module sbq_fuse #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-  default disable iff (!sbq_checking); fuse_input_stable :
+  default disable iff (!sbq_checking);
+
+  // input handshakes
+  fuse_input_stable :
   assert property (@(posedge clk_i)
       fuse_valid_i && !fuse_ready_o && !clear_i |=> fuse_valid_i && $stable(
       fuse_edge_i

@@ -446,7 +446,7 @@ module sbq_grow_front #(
     end else begin
       out_count_q <= out_count_q + (PendW + 1)'(find_fire) - (PendW + 1)'(find_rsp_valid_i);
       if (halted_i) begin
-        // answers still owed are dropped; the pointers restart with the next window
+        // owed answers dropped, pointers restart
         pend_count_q <= '0;
         pend_ready_q <= '0;
       end else begin
@@ -480,9 +480,11 @@ module sbq_grow_front #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-  default disable iff (!sbq_checking); response_expected :
+  default disable iff (!sbq_checking);
+
+  // lookups and lists
+  response_expected :
   assert property (@(posedge clk_i) find_rsp_valid_i |-> out_count_q != '0);
 
   next_list_fits :

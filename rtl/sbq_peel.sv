@@ -453,7 +453,7 @@ module sbq_peel #(
       .count_o     (walk_count)
   );
 
-  // one lookup per tree edge; both ends share the cluster
+  // one lookup per tree edge, for both ends
   assign pfind_valid_o = phase_q == PhWalk && walk_valid && 32'(outstanding_q) < PendDepth - 2;
   assign pfind_vtx_o = walk_edge.x;
   assign walk_fire = pfind_valid_o && pfind_ready_i;
@@ -736,9 +736,11 @@ module sbq_peel #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Random initial state can show a clock edge at time zero, before reset.
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-  default disable iff (!sbq_checking); tree_in_build_phase :
+  default disable iff (!sbq_checking);
+
+  // tree list and queues
+  tree_in_build_phase :
   assert property (@(posedge clk_i) tree_valid_i && !clear_i |-> phase_q == PhBuild);
 
   tree_list_fits :
