@@ -30,15 +30,23 @@ ci: lint elab formal mutants coverage
 # lint
 # -----------------------------------------------------------------------------
 
+FORMAT_FILES = $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/asap7/*.sv dv/formal/*.sv syn/*.sv)
+
 lint:
-	@for build in $(BUILDS) $(LINT_ONLY); do \
+	@status=0; \
+	for build in $(BUILDS) $(LINT_ONLY); do \
 	  d=$${build%%:*}; n=$${build##*:}; \
 	  echo "lint D_MAX=$$d NUM_ENGINES=$$n"; \
 	  verilator --lint-only -Wall -Irtl $(LINT_CFG) -F $(FILELIST) \
-	    --top-module $(TOP) -GDMax=$$d -GNumEngines=$$n; \
+	    --top-module $(TOP) -GDMax=$$d -GNumEngines=$$n || status=1; \
 	  slang -q -Irtl -F $(FILELIST) --top $(TOP) \
-	    -G DMax=$$d -G NumEngines=$$n; \
-	done
+	    -G DMax=$$d -G NumEngines=$$n || status=1; \
+	done; \
+	for file in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || \
+	    { echo "Verible formatting differs: $$file"; status=1; }; \
+	done; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # test
