@@ -846,141 +846,383 @@ checked only when ingest latches it at round 0. The map follows.
 
    * - Offset
      - Name
-     - Access
-     - Reset
-     - Fields
+     - Content
    * - 0x000
      - ``ID``
-     - RO
-     - 0x5342_5101
      - block identifier
    * - 0x004
      - ``BUILD``
-     - RO
-     - build
-     - 4:0 ``D_MAX``, 11:8 ``NUM_ENGINES``, 23:16 ``R_MAX``
+     - build parameters
    * - 0x008
      - ``DIST``
-     - RW
-     - min(11, ``D_MAX``)
-     - 4:0 ``d``
+     - run-time distance
    * - 0x00C
      - ``WINDOW``
-     - RW
-     - ``C`` = ``U`` = reset ``d``
-     - 4:0 ``C``, 12:8 ``U``
+     - commit and buffer rounds
    * - 0x010
      - ``LATENCY``
-     - RW
-     - 10,560
-     - 19:0 ``L``
+     - release latency ``L``
    * - 0x014
      - ``BUDGET``
-     - RW
-     - 5,000
-     - 15:0 ``BUDGET``
+     - work budget of a window
    * - 0x018
      - ``WEIGHT``
-     - RW
-     - 2, 2
-     - 3:0 ``W_SPACE``, 11:8 ``W_TIME``
+     - edge weights
    * - 0x01C
      - ``BASIS``
-     - RW
-     - 0
-     - 0 initialized basis, 1 readout basis (0 X, 1 Z)
+     - initialized and readout basis
    * - 0x020
      - ``ENG_EN``
-     - RW
-     - all engines
-     - one bit per engine
+     - engine enables
    * - 0x024
      - ``ENG_RETIRE``
-     - WO
-     - 0
-     - writing 1 to bit ``e`` retires engine ``e``
+     - engine retirement requests
    * - 0x028
      - ``ENG_RETIRED``
-     - RO
-     - 0
-     - retired engines, kept by the core until a core reset
+     - retired engines
    * - 0x02C
      - ``ENG_READY``
-     - RO
-     - 0
      - engines that have finished their initial scrub
    * - 0x030
      - ``STATUS``
-     - W1C
-     - 0
-     - sticky: 0 abort, 1 drop, 2 reject, 3 overflow, 4 not decoded,
-       5 mismatch, 6 retired, 7 late, 8 backstop
+     - sticky status
    * - 0x034
      - ``IRQ_EN``
-     - RW
-     - 0
-     - one enable per ``STATUS`` bit
+     - interrupt enables
    * - 0x038
      - ``LIVE``
-     - RO
-     - 0
-     - 0 experiment active, 1 core ready, 2 a syndrome beat was held
+     - core state
    * - 0x03C
      - ``CNT_CLEAR``
-     - WO
-     - 0
-     - writing 1 to bit ``n`` clears counter ``n``
+     - counter clears
    * - 0x040
      - ``CNT_WINDOWS``
-     - RO
-     - 0
      - counter 0: windows with a final result
    * - 0x044
      - ``CNT_DUPLICATED``
-     - RO
-     - 0
-     - counter 1: windows run on two or more copies
+     - counter 1: final results of two or more usable copies
    * - 0x048
      - ``CNT_VOTED``
-     - RO
-     - 0
-     - counter 2: windows run on three copies
+     - counter 2: final results of three usable copies
    * - 0x04C
      - ``CNT_OVERFLOW``
-     - RO
-     - 0
      - counter 3: overflow windows
    * - 0x050
      - ``CNT_NOT_DECODED``
-     - RO
-     - 0
      - counter 4: windows released not decoded
    * - 0x054
      - ``CNT_MISMATCH``
-     - RO
-     - 0
-     - counter 5: windows whose copies disagreed
+     - counter 5: windows whose usable copies disagreed
    * - 0x058
      - ``CNT_LATE``
-     - RO
-     - 0
-     - counter 6: late records (see Back-pressure)
+     - counter 6: late records
    * - 0x05C
      - ``CNT_ABORT``
-     - RO
-     - 0
      - counter 7: aborted experiments
    * - 0x060
      - ``CNT_DROP``
-     - RO
-     - 0
      - counter 8: dropped packets
    * - 0x070
      - ``LAST_ERR``
+     - last error buffer
+
+The fields of every register are listed below. Access is RO (read only),
+RW (read and write), W1C (a 1 written clears the bit) or WO (write only,
+reads 0). Bits that are not listed are reserved. ``D_MAX``, ``NUM_ENGINES``
+and ``R_MAX`` read as built. ``ENG_RETIRED``, ``ENG_READY`` and ``LIVE``
+show levels of the core. A transfer that waits through an APB reset, or
+whose setup phase is the first cycle after it, reads their reset value
+0, and later transfers read the level of the core.
+
+.. list-table:: Register fields
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - ``ID``
+     - 31:0
+     - ``id``
+     - RO
+     - 0x5342_5101
+     - block identifier
+   * - ``BUILD``
+     - 4:0
+     - ``d_max``
+     - RO
+     - build
+     - ``D_MAX``
+   * - ``BUILD``
+     - 11:8
+     - ``num_engines``
+     - RO
+     - build
+     - ``NUM_ENGINES``
+   * - ``BUILD``
+     - 23:16
+     - ``r_max``
+     - RO
+     - build
+     - ``R_MAX``
+   * - ``DIST``
+     - 4:0
+     - ``d``
+     - RW
+     - min(11, ``D_MAX``)
+     - distance ``d``
+   * - ``WINDOW``
+     - 4:0
+     - ``c``
+     - RW
+     - reset ``d``
+     - commit rounds ``C``
+   * - ``WINDOW``
+     - 12:8
+     - ``u``
+     - RW
+     - reset ``d``
+     - buffer rounds ``U``
+   * - ``LATENCY``
+     - 19:0
+     - ``l``
+     - RW
+     - 10,560
+     - ``L`` in cycles
+   * - ``BUDGET``
+     - 15:0
+     - ``budget``
+     - RW
+     - 5,000
+     - ``BUDGET`` in cycles
+   * - ``WEIGHT``
+     - 3:0
+     - ``w_space``
+     - RW
+     - 2
+     - ``W_SPACE``
+   * - ``WEIGHT``
+     - 11:8
+     - ``w_time``
+     - RW
+     - 2
+     - ``W_TIME``
+   * - ``BASIS``
+     - 0
+     - ``init``
+     - RW
+     - 0
+     - initialized basis (0 X, 1 Z)
+   * - ``BASIS``
+     - 1
+     - ``readout``
+     - RW
+     - 0
+     - readout basis (0 X, 1 Z)
+   * - ``ENG_EN``
+     - ``NUM_ENGINES`` - 1:0
+     - ``enable``
+     - RW
+     - all ones
+     - bit ``e`` lets engine ``e`` take new dispatches
+   * - ``ENG_RETIRE``
+     - ``NUM_ENGINES`` - 1:0
+     - ``retire``
+     - WO
+     - 0
+     - a 1 in bit ``e`` requests the retirement of engine ``e``
+   * - ``ENG_RETIRED``
+     - ``NUM_ENGINES`` - 1:0
+     - ``retired``
      - RO
      - 0
-     - 2:0 error buffer, 3 valid, 7:4 engine of copy 0, 11:8 copy 1,
-       15:12 copy 2, 16 three copies
+     - engine ``e`` is retired, kept by the core until a core reset
+   * - ``ENG_READY``
+     - ``NUM_ENGINES`` - 1:0
+     - ``ready``
+     - RO
+     - 0
+     - engine ``e`` has finished its initial scrub
+   * - ``STATUS``
+     - 8:0
+     - ``status``
+     - W1C
+     - 0
+     - sticky event bits of the event table, a 1 written clears its bit
+   * - ``IRQ_EN``
+     - 8:0
+     - ``irq_en``
+     - RW
+     - 0
+     - bit ``n`` passes ``STATUS`` bit ``n`` to ``irq_o``
+   * - ``LIVE``
+     - 0
+     - ``active``
+     - RO
+     - 0
+     - an experiment is active
+   * - ``LIVE``
+     - 1
+     - ``core_ready``
+     - RO
+     - 0
+     - every enabled engine has finished its initial scrub
+   * - ``LIVE``
+     - 2
+     - ``held``
+     - RO
+     - 0
+     - a syndrome beat was held
+   * - ``CNT_CLEAR``
+     - 8:0
+     - ``clear``
+     - WO
+     - 0
+     - a 1 in bit ``n`` clears counter ``n``
+   * - ``CNT_WINDOWS``
+     - 31:0
+     - ``count``
+     - RO
+     - 0
+     - counter 0, adds one per event and wraps
+   * - ``CNT_DUPLICATED``
+     - 31:0
+     - ``count``
+     - RO
+     - 0
+     - counter 1, adds one per event and wraps
+   * - ``CNT_VOTED``
+     - 31:0
+     - ``count``
+     - RO
+     - 0
+     - counter 2, adds one per event and wraps
+   * - ``CNT_OVERFLOW``
+     - 31:0
+     - ``count``
+     - RO
+     - 0
+     - counter 3, adds one per event and wraps
+   * - ``CNT_NOT_DECODED``
+     - 31:0
+     - ``count``
+     - RO
+     - 0
+     - counter 4, adds one per event and wraps
+   * - ``CNT_MISMATCH``
+     - 31:0
+     - ``count``
+     - RO
+     - 0
+     - counter 5, adds one per event and wraps
+   * - ``CNT_LATE``
+     - 31:0
+     - ``count``
+     - RO
+     - 0
+     - counter 6, adds one per event and wraps
+   * - ``CNT_ABORT``
+     - 31:0
+     - ``count``
+     - RO
+     - 0
+     - counter 7, adds one per event and wraps
+   * - ``CNT_DROP``
+     - 31:0
+     - ``count``
+     - RO
+     - 0
+     - counter 8, adds one per event and wraps
+   * - ``LAST_ERR``
+     - 2:0
+     - ``buf``
+     - RO
+     - 0
+     - error buffer of the last mismatch, bit 0 growth signature, bit 1
+       fusion checksum, bit 2 peel output
+   * - ``LAST_ERR``
+     - 3
+     - ``valid``
+     - RO
+     - 0
+     - set by every load
+   * - ``LAST_ERR``
+     - 7:4
+     - ``copy0``
+     - RO
+     - 0
+     - engine of the first compared copy
+   * - ``LAST_ERR``
+     - 11:8
+     - ``copy1``
+     - RO
+     - 0
+     - engine of the second compared copy
+   * - ``LAST_ERR``
+     - 15:12
+     - ``copy2``
+     - RO
+     - 0
+     - engine of the third copy, 0 when two copies were compared
+   * - ``LAST_ERR``
+     - 16
+     - ``three``
+     - RO
+     - 0
+     - three copies were compared
+
+The core reports the events below. Each sets its ``STATUS`` bit and adds
+one to its counter. A window's own flags are those of its verdict, before
+the flags carried from its A neighbours are ORed in, so a section can show
+a flag that no counter counted for it.
+
+.. list-table:: Status and counter events
+   :header-rows: 1
+
+   * - Event
+     - STATUS bit
+     - Counter
+   * - an experiment is aborted (gap, duplicate, length or restart)
+     - 0 ``abort``
+     - ``CNT_ABORT``
+   * - a packet is dropped at its header outside an experiment, or is a
+       round 0 with the end flag or of the wrong length
+     - 1 ``drop``
+     - ``CNT_DROP``
+   * - a round 0 finds the latched configuration invalid
+     - 2 ``reject``
+     - none
+   * - the copy used for a window's final result overflowed
+     - 3 ``overflow``
+     - ``CNT_OVERFLOW``
+   * - a window's final result is not decoded
+     - 4 ``not_decoded``
+     - ``CNT_NOT_DECODED``
+   * - the usable copies of a window disagree in a stage, which also loads
+       ``LAST_ERR``
+     - 5 ``mismatch``
+     - ``CNT_MISMATCH``
+   * - an engine is retired, by ``ENG_RETIRE`` or by the checker
+     - 6 ``retired``
+     - none
+   * - a record is late (section *Back-pressure*)
+     - 7 ``late``
+     - ``CNT_LATE``
+   * - an engine copy runs its whole work limit in cycles without finishing
+       (the cycle backstop, which the step costs make unreachable)
+     - 8 ``backstop``
+     - none
+   * - a window gets its final result, a not-decoded one included
+     - none
+     - ``CNT_WINDOWS``
+   * - a window's final result was compared over two or more usable copies
+     - none
+     - ``CNT_DUPLICATED``
+   * - a window's final result was voted over three usable copies
+     - none
+     - ``CNT_VOTED``
 
 A write takes effect at the end of its access phase. A read returns the
 register as it was in the cycle before the access-phase cycle that completes

@@ -10,13 +10,13 @@
  * that depend on the build take its D_MAX or NUM_ENGINES as an argument. */
 
 /* ===========================================================================
- * ID
+ * ID : read only
  * =========================================================================== */
 #define SBQ_ID_OFFSET                 0x000u
 #define SBQ_ID_RESET                  0x53425101u
 
 /* ===========================================================================
- * BUILD
+ * BUILD : read only, the build parameters
  * =========================================================================== */
 #define SBQ_BUILD_OFFSET              0x004u
 #define SBQ_BUILD_D_MAX_SHIFT         0u
@@ -25,9 +25,13 @@
 #define SBQ_BUILD_NUM_ENGINES_MASK    0x00000F00u
 #define SBQ_BUILD_R_MAX_SHIFT         16u
 #define SBQ_BUILD_R_MAX_MASK          0x00FF0000u
+#define SBQ_BUILD_VALUE(d_max, engines, r_max) \
+                                      (((r_max) << SBQ_BUILD_R_MAX_SHIFT) | \
+                                       ((engines) << SBQ_BUILD_NUM_ENGINES_SHIFT) | \
+                                       (d_max))
 
 /* ===========================================================================
- * DIST
+ * DIST : read-write
  * =========================================================================== */
 #define SBQ_DIST_OFFSET               0x008u
 #define SBQ_DIST_D_SHIFT              0u
@@ -35,7 +39,7 @@
 #define SBQ_DIST_RESET(d_max)         ((d_max) < 11u ? (d_max) : 11u)
 
 /* ===========================================================================
- * WINDOW
+ * WINDOW : read-write
  * =========================================================================== */
 #define SBQ_WINDOW_OFFSET             0x00Cu
 #define SBQ_WINDOW_C_SHIFT            0u
@@ -46,7 +50,7 @@
                                        SBQ_DIST_RESET(d_max))
 
 /* ===========================================================================
- * LATENCY
+ * LATENCY : read-write
  * =========================================================================== */
 #define SBQ_LATENCY_OFFSET            0x010u
 #define SBQ_LATENCY_L_SHIFT           0u
@@ -54,7 +58,7 @@
 #define SBQ_LATENCY_RESET             10560u
 
 /* ===========================================================================
- * BUDGET
+ * BUDGET : read-write
  * =========================================================================== */
 #define SBQ_BUDGET_OFFSET             0x014u
 #define SBQ_BUDGET_BUDGET_SHIFT       0u
@@ -62,7 +66,7 @@
 #define SBQ_BUDGET_RESET              5000u
 
 /* ===========================================================================
- * WEIGHT
+ * WEIGHT : read-write
  * =========================================================================== */
 #define SBQ_WEIGHT_OFFSET             0x018u
 #define SBQ_WEIGHT_W_SPACE_SHIFT      0u
@@ -72,7 +76,7 @@
 #define SBQ_WEIGHT_RESET              0x00000202u
 
 /* ===========================================================================
- * BASIS (0 X, 1 Z)
+ * BASIS : read-write, 0 X and 1 Z
  * =========================================================================== */
 #define SBQ_BASIS_OFFSET              0x01Cu
 #define SBQ_BASIS_INIT_SHIFT          0u
@@ -82,35 +86,35 @@
 #define SBQ_BASIS_RESET               0x00000000u
 
 /* ===========================================================================
- * ENG_EN
+ * ENG_EN : read-write
  * =========================================================================== */
 #define SBQ_ENG_EN_OFFSET             0x020u
 #define SBQ_ENG_EN_MASK(engines)      ((1u << (engines)) - 1u)
 #define SBQ_ENG_EN_RESET(engines)     SBQ_ENG_EN_MASK(engines)
 
 /* ===========================================================================
- * ENG_RETIRE (write only, reads 0)
+ * ENG_RETIRE : write only, reads 0
  * =========================================================================== */
 #define SBQ_ENG_RETIRE_OFFSET         0x024u
 #define SBQ_ENG_RETIRE_MASK(engines)  SBQ_ENG_EN_MASK(engines)
 #define SBQ_ENG_RETIRE_RESET          0x00000000u
 
 /* ===========================================================================
- * ENG_RETIRED
+ * ENG_RETIRED : read only, kept until a core reset
  * =========================================================================== */
 #define SBQ_ENG_RETIRED_OFFSET        0x028u
 #define SBQ_ENG_RETIRED_MASK(engines) SBQ_ENG_EN_MASK(engines)
 #define SBQ_ENG_RETIRED_RESET         0x00000000u
 
 /* ===========================================================================
- * ENG_READY
+ * ENG_READY : read only
  * =========================================================================== */
 #define SBQ_ENG_READY_OFFSET          0x02Cu
 #define SBQ_ENG_READY_MASK(engines)   SBQ_ENG_EN_MASK(engines)
 #define SBQ_ENG_READY_RESET           0x00000000u
 
 /* ===========================================================================
- * STATUS (write 1 to clear)
+ * STATUS : write 1 to clear, sticky
  * =========================================================================== */
 #define SBQ_STATUS_OFFSET             0x030u
 #define SBQ_STATUS_ABORT              (1u << 0)
@@ -126,14 +130,14 @@
 #define SBQ_STATUS_RESET              0x00000000u
 
 /* ===========================================================================
- * IRQ_EN (same bits as STATUS)
+ * IRQ_EN : read-write, same bits as STATUS
  * =========================================================================== */
 #define SBQ_IRQ_EN_OFFSET             0x034u
 #define SBQ_IRQ_EN_MASK               SBQ_STATUS_MASK
 #define SBQ_IRQ_EN_RESET              0x00000000u
 
 /* ===========================================================================
- * LIVE
+ * LIVE : read only
  * =========================================================================== */
 #define SBQ_LIVE_OFFSET               0x038u
 #define SBQ_LIVE_ACTIVE               (1u << 0)
@@ -143,14 +147,14 @@
 #define SBQ_LIVE_RESET                0x00000000u
 
 /* ===========================================================================
- * CNT_CLEAR (write only, reads 0; bit n clears counter n)
+ * CNT_CLEAR : write only, reads 0, bit n clears counter n
  * =========================================================================== */
 #define SBQ_CNT_CLEAR_OFFSET          0x03Cu
 #define SBQ_CNT_CLEAR_MASK            0x000001FFu
 #define SBQ_CNT_CLEAR_RESET           0x00000000u
 
 /* ===========================================================================
- * Counters (32 bits, wrap)
+ * CNT_WINDOWS to CNT_DROP : read only, 32 bits, wrap
  * =========================================================================== */
 #define SBQ_CNT_WINDOWS               0u
 #define SBQ_CNT_DUPLICATED            1u
@@ -176,11 +180,14 @@
 #define SBQ_CNT_RESET                 0x00000000u
 
 /* ===========================================================================
- * LAST_ERR
+ * LAST_ERR : read only, loaded at every mismatch
  * =========================================================================== */
 #define SBQ_LAST_ERR_OFFSET           0x070u
 #define SBQ_LAST_ERR_BUF_SHIFT        0u
 #define SBQ_LAST_ERR_BUF_MASK         0x00000007u
+#define SBQ_LAST_ERR_BUF_GROWTH       (1u << 0)
+#define SBQ_LAST_ERR_BUF_FUSION       (1u << 1)
+#define SBQ_LAST_ERR_BUF_PEEL         (1u << 2)
 #define SBQ_LAST_ERR_VALID            (1u << 3)
 #define SBQ_LAST_ERR_COPY0_SHIFT      4u
 #define SBQ_LAST_ERR_COPY0_MASK       0x000000F0u

@@ -14,6 +14,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import sbq_runner
+from sbq_regmap import RegisterMap
 
 # =============================================================================
 # Register map, from the interface specification, section Registers
@@ -792,6 +793,125 @@ async def test_reset_mid_access(dut):
 
 
 # =============================================================================
+# Fields of the specification's register table
+# =============================================================================
+
+@cocotb.test()
+async def test_spec_fields(dut):
+    """Every field of the specification's register table, read and written
+    over APB: its reset value, its width and position, its access type with
+    its side effect, and reserved bits that read 0 and ignore writes."""
+    bench = await new_bench(dut, seed=11)
+    spec = RegisterMap(bench.d_max, bench.engines)
+    wrong = []
+
+    def expect(what, got, want):
+        if got != want:
+            wrong.append(f"{what}: read 0x{got:08x}, specification "
+                         f"0x{want:08x}")
+
+    # reset values, with the core's levels at 0
+    for reg, offset in spec.offsets.items():
+        read = await bench.read(offset)
+        assert not read.err, reg
+        expect(f"{reg} after reset", read.rdata, spec.reset(reg))
+
+    # width and position of the fields the core drives
+    levels = {"eng_retired": WORD_MASK, "eng_ready": WORD_MASK,
+              "live": WORD_MASK}
+    bench.hw_fn = lambda b: {k: v & ((1 << len(getattr(dut, k + "_i")))
+                                     - 1) for k, v in levels.items()}
+    for reg in ("ENG_RETIRED", "ENG_READY", "LIVE"):
+        read = await bench.read(spec.offsets[reg])
+        expect(f"{reg} with every core level high", read.rdata,
+               spec.mask(reg))
+    bench.hw_fn = None
+    bench.pulse(status_set=(1 << len(dut.status_set_i)) - 1,
+                last_err_valid=1, last_err=(1 << len(dut.last_err_i)) - 1)
+    await bench.run(1)
+    for reg in ("STATUS", "LAST_ERR"):
+        read = await bench.read(spec.offsets[reg])
+        expect(f"{reg} with every input bit set", read.rdata, spec.mask(reg))
+
+    def load_counters(b, value=WORD_MASK):
+        packed = 0
+        for n in range(NUM_COUNTERS):
+            packed |= value << (32 * n)
+        b.dut.u_regs.count_q.value = packed
+        b.model.counters = [value] * NUM_COUNTERS
+
+    bench.at_edge = load_counters
+    await bench.run(2)
+    for reg in COUNTERS:
+        read = await bench.read(spec.offsets[reg])
+        expect(f"{reg} loaded with all ones", read.rdata, spec.mask(reg))
+
+    # each field by its access type
+    for field in spec.fields:
+        reg = field.register
+        offset = spec.offsets[reg]
+        where = f"{reg}.{field.name} ({field.access})"
+        before = (await bench.read(offset)).rdata
+        others = before & ~field.mask
+        if field.access == "RW":
+            for pattern in (field.mask, 0, field.mask & 0x5555_5555,
+                            field.mask & 0xAAAA_AAAA):
+                await bench.write(offset, pattern | (WORD_MASK
+                                                     & ~spec.mask(reg)))
+                await bench.write(offset, pattern | others)
+                read = await bench.read(offset)
+                expect(f"{where} after writing 0x{pattern:x}", read.rdata,
+                       pattern | others)
+            await bench.write(offset, before)
+        elif field.access == "RO":
+            for pattern in (WORD_MASK, 0, field.mask, ~before & WORD_MASK):
+                await bench.write(offset, pattern)
+                read = await bench.read(offset)
+                expect(f"{where} after writing 0x{pattern:x}", read.rdata,
+                       before)
+        elif field.access == "W1C":
+            for bit in range(field.lsb, field.msb + 1):
+                bench.pulse(status_set=field.mask >> field.lsb)
+                await bench.run(1)
+                await bench.write(offset, WORD_MASK & ~field.mask)
+                await bench.write(offset, 0)
+                read = await bench.read(offset)
+                expect(f"{where} after writing 0 and reserved bits",
+                       read.rdata, field.mask)
+                await bench.write(offset, 1 << bit)
+                read = await bench.read(offset)
+                expect(f"{where} after writing 1 to bit {bit}", read.rdata,
+                       field.mask & ~(1 << bit))
+            await bench.write(offset, field.mask)
+        elif reg == "ENG_RETIRE":
+            pulses = list(bench.retire_pulses)
+            for engine in range(field.width):
+                await bench.write(offset, 1 << engine)
+            await bench.write(offset, WORD_MASK & ~field.mask)
+            read = await bench.read(offset)
+            expect(f"{where} read", read.rdata, 0)
+            counts = [a - b for a, b in zip(bench.retire_pulses, pulses)]
+            if counts != [1] * bench.engines:
+                wrong.append(f"{where}: retire_o pulses per engine {counts} "
+                             "for one write of 1 each")
+        elif reg == "CNT_CLEAR":
+            bench.at_edge = lambda b: load_counters(b, 0x1234_5678)
+            await bench.run(2)
+            for n in range(field.lsb, field.msb + 1):
+                await bench.write(offset, WORD_MASK & ~field.mask)
+                await bench.write(offset, 1 << n)
+                for m, name in enumerate(COUNTERS):
+                    read = await bench.read(spec.offsets[name])
+                    expect(f"{name} after {where} bit {n}", read.rdata,
+                           0 if m <= n else 0x1234_5678)
+            read = await bench.read(offset)
+            expect(f"{where} read", read.rdata, 0)
+        else:
+            wrong.append(f"{where}: no check for this access type")
+    assert not wrong, "\n".join(wrong)
+
+
+# =============================================================================
 # Random traffic
 # =============================================================================
 
@@ -933,3 +1053,126 @@ def test_regs_header(tmp_path):
         assert int(value) == checks[name], name
     text = header.read_text()
     assert re.search(r"^/\* =+\n \* sbq_regs\.h : ", text, re.M)
+
+
+ACCESS_WORDS = {"read only": "RO", "read-write": "RW",
+                "write 1 to clear": "W1C", "write only": "WO"}
+
+
+def header_values(tmp_path, expressions):
+    """Values of C expressions over the header, in order."""
+    header = sbq_runner.ROOT / "sw" / "sbq_regs.h"
+    lines = [f'  printf("%u\\n", (unsigned)({e}));' for e in expressions]
+    source = tmp_path / "fields.c"
+    source.write_text(
+        f'#include <stdio.h>\n#include "{header}"\nint main(void) {{\n'
+        + "\n".join(lines) + "\n  return 0;\n}\n")
+    binary = tmp_path / "fields"
+    build = subprocess.run(["cc", "-std=c99", "-Wall", "-Werror", "-o",
+                            str(binary), str(source)], capture_output=True,
+                           text=True)
+    assert build.returncode == 0, build.stderr
+    output = subprocess.run([str(binary)], check=True, capture_output=True,
+                            text=True).stdout.split()
+    return [int(v) for v in output]
+
+
+def header_macros():
+    text = (sbq_runner.ROOT / "sw" / "sbq_regs.h").read_text()
+    return set(re.findall(r"^#define (SBQ_\w+)", text, re.M)), text
+
+
+def field_macros(spec, field, macros, engines):
+    """(expression, expected value) pairs that carry one field of the
+    specification in the header."""
+    reg, name = field.register, field.name.upper()
+    if field.width == 32:
+        return []
+    if reg.startswith("ENG_"):
+        return [(f"SBQ_{reg}_MASK({engines}u)", field.mask)]
+    if reg in ("STATUS", "IRQ_EN", "CNT_CLEAR"):
+        return [(f"SBQ_{reg}_MASK", field.mask)]
+    stem = f"SBQ_{reg}_{name}"
+    if f"{stem}_MASK" in macros:
+        return [(f"{stem}_MASK", field.mask), (f"{stem}_SHIFT", field.lsb)]
+    if field.width == 1 and stem in macros:
+        return [(stem, field.mask)]
+    raise AssertionError(f"{reg}.{field.name}: no {stem}_MASK or {stem} in "
+                         "the header")
+
+
+def reset_macro(reg, d_max, engines, r_max):
+    if reg.startswith("CNT_") and reg != "CNT_CLEAR":
+        return "SBQ_CNT_RESET"
+    if reg in ("DIST", "WINDOW"):
+        return f"SBQ_{reg}_RESET({d_max}u)"
+    if reg == "ENG_EN":
+        return f"SBQ_ENG_EN_RESET({engines}u)"
+    if reg == "BUILD":
+        return f"SBQ_BUILD_VALUE({d_max}u, {engines}u, {r_max}u)"
+    return f"SBQ_{reg}_RESET"
+
+
+@pytest.mark.parametrize("d_max,engines", [(3, 2), (11, 4), (17, 8)])
+def test_regs_header_fields(tmp_path, d_max, engines):
+    """Every register, field, reset value, access type and STATUS bit of the
+    specification's register tables is in the C header, with the same
+    value."""
+    spec = RegisterMap(d_max, engines)
+    macros, text = header_macros()
+    checks = []
+    for reg, offset in spec.offsets.items():
+        checks.append((f"SBQ_{reg}_OFFSET", offset))
+        checks.append((reset_macro(reg, d_max, engines, spec.r_max),
+                       spec.reset(reg)))
+    for field in spec.fields:
+        checks += field_macros(spec, field, macros, engines)
+    for bit, name in spec.status_bits().items():
+        checks.append((f"SBQ_STATUS_{name.upper()}", 1 << bit))
+    for n, reg in enumerate(r for r in spec.offsets if r.startswith("CNT_")
+                            and r != "CNT_CLEAR"):
+        checks.append((f"SBQ_{reg}", n))
+        checks.append((f"SBQ_CNT_OFFSET({n}u)", spec.offsets[reg]))
+    values = header_values(tmp_path, [e for e, _ in checks])
+    wrong = [f"{e} = 0x{v:x}, specification 0x{want:x}"
+             for (e, want), v in zip(checks, values) if v != want]
+    assert not wrong, "; ".join(wrong)
+
+    # access type in each register's banner
+    counters = [r for r in spec.offsets if r.startswith("CNT_")
+                and r != "CNT_CLEAR"]
+    seen = {}
+    for first, last, words in re.findall(
+            r"^ \* (\w+)(?: to (\w+))? : ([a-z1 -]+?)(?:,|$)", text, re.M):
+        names = counters if last else [first]
+        if last:
+            assert (first, last) == (counters[0], counters[-1]), first
+        for name in names:
+            seen[name] = ACCESS_WORDS.get(words.strip(), words)
+    wrong = [f"{reg}: header {seen.get(reg)}, specification "
+             f"{spec.access(reg)}" for reg in spec.offsets
+             if seen.get(reg) != spec.access(reg)]
+    assert not wrong, "; ".join(wrong)
+
+
+def test_regs_spec_tables():
+    """The register model of these tests follows the specification's
+    tables: offsets, access types, field masks and reset values."""
+    for d_max, engines in ((3, 4), (11, 2), (11, 8)):
+        spec = RegisterMap(d_max, engines)
+        model = RegModel(d_max, engines)
+        assert spec.offsets == OFFSETS
+        assert {r: spec.access(r) for r in spec.offsets} == ACCESS
+        assert [spec.status_bits()[n] for n in range(NUM_STATUS)] == \
+            STATUS_BITS
+        assert [r for r in spec.offsets if r.startswith("CNT_")
+                and r != "CNT_CLEAR"] == COUNTERS
+        for reg in RW_REGS:
+            assert spec.mask(reg) == model.rw_mask[reg], reg
+        for reg in spec.offsets:
+            assert spec.reset(reg) == model.reset_value(reg), reg
+        assert spec.mask("STATUS") == STATUS_MASK
+        assert spec.mask("CNT_CLEAR") == COUNT_MASK
+        assert spec.mask("LAST_ERR") == LAST_ERR_MASK
+        assert spec.of("LAST_ERR")[1].mask == LAST_ERR_VALID
+        assert spec.r_max == record_beats(d_max)
