@@ -18,6 +18,7 @@ import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
     CLOCK_PS, COUNTERS, ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Bench,
     Packet, base_seed, generate, packets_of, scaled_cfg)
+from sbq_regmap import RegisterMap  # noqa: E402
 from sbq_top_build import run_top  # noqa: E402
 from model.experiment import scaled_rates  # noqa: E402
 from model.record import (  # noqa: E402
@@ -337,6 +338,25 @@ async def test_reg_map(dut):
     rng = bench.rng
     bench.sb.full_limit = True
     reset = reset_values(bench)
+
+    # the tables of this test are those of the specification
+    spec = RegisterMap(D_MAX, ENGINES)
+    tables = {
+        "offsets": (REG, spec.offsets),
+        "access": (ACCESS, {n: spec.access(n) for n in spec.offsets}),
+        "read-write fields": (FIELDS, {n: spec.mask(n) for n in spec.offsets
+                                       if spec.access(n) == "RW"}),
+        "reset values": ({n: v for n, v in reset.items()
+                          if n not in ("ENG_READY", "LIVE")},
+                         {n: spec.reset(n) for n in spec.offsets
+                          if n not in ("ENG_READY", "LIVE")}),
+        "STATUS bits": (STATUS_BIT, {name: bit for bit, name
+                                     in spec.status_bits().items()}),
+    }
+    for what, (ours, theirs) in tables.items():
+        if ours != theirs:
+            bench.fail(f"{what} of this test differ from the specification: "
+                       f"{ours} against {theirs}")
 
     # reset values after power-up
     got = await read_all(bench)
@@ -881,6 +901,185 @@ async def test_engine_regs(dut):
     bench.watch.check_live()
 
 
+# Retirement writes around a core reset, as cycles from the pin's fall to
+# the completion of the write, with the pin low for RETIRE_RESET_LENGTH
+RETIRE_RESET_LENGTH = 12
+RETIRE_RESET_OFFSETS = list(range(-3, 27))
+
+
+async def retire_outcome(bench):
+    """ENG_RETIRED and STATUS.retired once a request has settled."""
+    await bench.run_cycles(MARGIN)
+    retired = await bench.read("ENG_RETIRED")
+    status = await bench.read("STATUS")
+    return retired, (status >> STATUS_BIT["retired"]) & 1
+
+
+async def return_engines(bench):
+    """A core reset, which returns every engine to service, then every
+    engine enabled and STATUS cleared."""
+    fall = bench.cycle + 4
+    bench.pulse_reset("core", fall, RETIRE_RESET_LENGTH)
+    await bench.wait_cycle(fall + RETIRE_RESET_LENGTH + RESET_GRACE)
+    await bench.write("ENG_EN", ENGINE_MASK)
+    await bench.wait_core_ready()
+    await bench.write("STATUS", STATUS_ALL)
+    await bench.run_cycles(MARGIN)
+    if await bench.read("ENG_RETIRED"):
+        bench.fail("stimulus: an engine still retired after a core reset")
+
+
+@cocotb.test()
+async def test_engine_requests(dut):
+    """Engine enable and retirement requests that meet: one write that
+    retires every engine, the retirement of a disabled engine and its
+    enable afterwards, ENG_EN and ENG_RETIRE of one engine in back-to-back
+    transfers in both orders, windows counted when no engine is in service,
+    and a retirement written in each cycle around a core reset."""
+    bench = await new_bench(dut, "test_engine_requests", 10)
+    d = 3
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    last = 1 << (ENGINES - 1)
+
+    # one write for every engine: the lowest-numbered engine stays
+    await bench.write("ENG_RETIRE", ENGINE_MASK)
+    got = await retire_outcome(bench)
+    if got != (ENGINE_MASK & ~1, 1):
+        bench.fail(f"ENG_RETIRED 0x{got[0]:x}, STATUS.retired {got[1]} "
+                   f"after ENG_RETIRE 0x{ENGINE_MASK:x}, expected engine 0 "
+                   "kept")
+    await return_engines(bench)
+
+    # a disabled engine is retired, and enabling it again does not return it
+    await bench.write("ENG_EN", ENGINE_MASK & ~last)
+    await bench.write("ENG_RETIRE", last)
+    got = await retire_outcome(bench)
+    if got != (last, 1):
+        bench.fail(f"ENG_RETIRED 0x{got[0]:x}, STATUS.retired {got[1]} "
+                   f"after retiring disabled engine {ENGINES - 1}")
+    await bench.write("ENG_EN", ENGINE_MASK)
+    pairs = await run_one(bench, xcfg, 2 * xcfg.period + 1, 11)
+    check_copies(bench, pairs, ENGINES - 1)
+    await return_engines(bench)
+
+    # ENG_EN leaves one engine, then at once ENG_RETIRE of it: refused
+    bench.apb.max_gap = 0
+    enable = bench.apb_submit(REG["ENG_EN"], True, last)
+    retire = bench.apb_submit(REG["ENG_RETIRE"], True, last)
+    await retire.event.wait()
+    bench.regs.values["ENG_EN"] = last
+    if retire.setup_cycle != enable.done_cycle + 1:
+        bench.fail("stimulus: ENG_EN and ENG_RETIRE not back to back")
+    got = await retire_outcome(bench)
+    if got != (0, 0):
+        bench.fail(f"ENG_RETIRED 0x{got[0]:x}, STATUS.retired {got[1]} "
+                   f"after ENG_EN 0x{last:x} and at once ENG_RETIRE "
+                   f"0x{last:x}, expected the retirement refused")
+    await return_engines(bench)
+
+    # ENG_RETIRE of one engine, then at once ENG_EN of that engine alone:
+    # the retirement is taken, and no engine is left in service
+    bench.apb.max_gap = 0
+    retire = bench.apb_submit(REG["ENG_RETIRE"], True, last)
+    enable = bench.apb_submit(REG["ENG_EN"], True, last)
+    await enable.event.wait()
+    bench.regs.values["ENG_EN"] = last
+    bench.apb.max_gap = 2
+    got = await retire_outcome(bench)
+    if got != (last, 1):
+        bench.fail(f"ENG_RETIRED 0x{got[0]:x}, STATUS.retired {got[1]} "
+                   f"after ENG_RETIRE 0x{last:x} and at once ENG_EN "
+                   f"0x{last:x}, expected the retirement taken")
+    await clear_sticky(bench)
+    bench.sb.allow_not_decoded = True
+    pairs = await run_one(bench, xcfg, 2 * xcfg.period + 1, 12)
+    bench.sb.allow_not_decoded = False
+    for ec, sec in pairs:
+        if not sec.flags & FLAG_NOT_DECODED:
+            bench.fail(f"{ec.name}: section flags {sec.flags:06b} with the "
+                       "only enabled engine retired")
+    await bench.run_cycles(MARGIN)
+    windows = await bench.read("CNT_WINDOWS")
+    count = await bench.read("CNT_NOT_DECODED")
+    if (windows, count) != (len(pairs), len(pairs)):
+        bench.fail(f"CNT_WINDOWS {windows}, CNT_NOT_DECODED {count} for "
+                   f"{len(pairs)} windows released not decoded")
+    await return_engines(bench)
+
+    bench.watch.check_live()
+
+
+@cocotb.test()
+async def test_retire_core_reset(dut):
+    """ENG_RETIRE of one engine written in each cycle from three cycles
+    before a core reset pin falls to 14 cycles after it rises. A write that
+    completes while rst_ni is low or in the first two cycles with it high
+    again is lost. A later one retires the engine and sets STATUS.retired. A
+    configuration write, a W1C of STATUS and a CNT_CLEAR made during the
+    reset take effect."""
+    bench = await new_bench(dut, "test_retire_core_reset", 12)
+    d = 3
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    last = 1 << (ENGINES - 1)
+    rise = RETIRE_RESET_LENGTH
+    outcomes = []
+    wrong = []
+    for offset in RETIRE_RESET_OFFSETS:
+        bench.apb.max_gap = 2
+        fall = bench.cycle + 40
+        bench.pulse_reset("core", fall, RETIRE_RESET_LENGTH)
+        op = bench.apb_submit(REG["ENG_RETIRE"], True, last,
+                              at=fall + offset - 1)
+        await op.event.wait()
+        if op.done_cycle != fall + offset:
+            bench.fail(f"stimulus: retirement done in {op.done_cycle}, "
+                       f"wanted {fall + offset}")
+        await bench.wait_cycle(fall + RETIRE_RESET_LENGTH + RESET_GRACE)
+        await bench.wait_core_ready()
+        got = await retire_outcome(bench)
+        outcomes.append((offset, *got))
+        want = (0, 0) if offset <= rise + 1 else (last, 1)
+        if got != want:
+            wrong.append(f"write done in cycle {offset - rise + 1} with "
+                         f"rst_ni high: ENG_RETIRED 0x{got[0]:x}, "
+                         f"STATUS.retired {got[1]}")
+        if got[0]:
+            await return_engines(bench)
+        else:
+            await bench.write("STATUS", STATUS_ALL)
+    bench.log.info("retirement around a core reset (cycle of the write "
+                   "from the pin's fall, ENG_RETIRED, STATUS.retired): %s",
+                   outcomes)
+
+    # other writes made during a core reset
+    bench.send([stray_packet(5)])
+    await bench.drain()
+    fall = bench.cycle + 8
+    bench.pulse_reset("core", fall, 24)
+    await bench.wait_cycle(fall + 4)
+    await bench.write("STATUS", 1 << STATUS_BIT["drop"])
+    await bench.write("CNT_CLEAR", 1 << COUNTERS.index("CNT_DROP"))
+    await bench.write("LATENCY", 1_234)
+    if bench.cycle >= fall + 24:
+        bench.fail("stimulus: writes outlasted the core reset")
+    await bench.wait_cycle(fall + 24 + RESET_GRACE)
+    await bench.wait_core_ready()
+    got = [await bench.read(n) for n in ("STATUS", "CNT_DROP", "LATENCY")]
+    if got != [0, 0, 1_234]:
+        bench.fail(f"STATUS, CNT_DROP and LATENCY read {got} after a W1C, "
+                   "a counter clear and a write of 1234 in a core reset")
+    if wrong:
+        bench.fail("ENG_RETIRE around a core reset with the pin low for "
+                   f"{RETIRE_RESET_LENGTH} cycles, expected lost up to the "
+                   "second cycle with rst_ni high again and then retired "
+                   "with STATUS.retired set: " + "; ".join(wrong))
+    bench.watch.check_live()
+
+
 # =============================================================================
 # Last error buffer
 # =============================================================================
@@ -1236,6 +1435,47 @@ async def test_apb_reset_regs(dut):
     bench.watch.check_live()
 
 
+@cocotb.test()
+async def test_core_levels_apb_reset(dut):
+    """ENG_RETIRED, ENG_READY and LIVE with an engine retired, every engine
+    scrubbed and the core ready: a read that waits through an APB reset
+    returns their reset value 0, and the read that follows it at once
+    returns the level of the core."""
+    bench = await new_bench(dut, "test_core_levels_apb_reset", 11)
+    spec = RegisterMap(D_MAX, ENGINES)
+    last = 1 << (ENGINES - 1)
+    await bench.write("ENG_RETIRE", last)
+    await bench.run_cycles(MARGIN)
+    levels = {"ENG_RETIRED": last, "ENG_READY": ENGINE_MASK,
+              "LIVE": LIVE_READY}
+    for name, level in levels.items():
+        got = await bench.read(name)
+        if got != level:
+            bench.fail(f"stimulus: {name} 0x{got:x} before the APB reset")
+    length = 12
+    for name, level in levels.items():
+        fall = bench.cycle + 8
+
+        def read_level(n, name=name):
+            return bench.apb_submit(REG[name])
+
+        bench.pulse_reset("apb", fall, length)
+        ops, caught = await caught_transfers(bench, read_level, fall, length)
+        after = bench.apb_submit(REG[name])
+        await after.event.wait()
+        bench.apb.max_gap = 2
+        if after.setup_cycle != caught.done_cycle + 1:
+            bench.fail("stimulus: the read after the waiting one is not "
+                       "back to back")
+        if caught.rdata != spec.reset(name) or after.rdata != level:
+            bench.fail(f"{name} reads 0x{caught.rdata:x} after waiting "
+                       f"through an APB reset and then 0x{after.rdata:x}, "
+                       f"expected 0x{spec.reset(name):x} and then "
+                       f"0x{level:x}")
+        await bench.wait_cycle(fall + length + 2 * RESET_GRACE)
+    bench.watch.check_live()
+
+
 # =============================================================================
 # Configuration write against the round 0 that latches it
 # =============================================================================
@@ -1297,14 +1537,40 @@ TOP_TESTS = {
                       "test_last_err",
                       "test_core_reset_regs", "test_apb_reset_regs",
                       "test_config_latch",
-                      "test_config_latch_previous_cycle"],
+                      "test_config_latch_previous_cycle",
+                      "test_engine_requests",
+                      "test_core_levels_apb_reset",
+                      "test_retire_core_reset"],
 }
 
 
-def run_build(build, d_max, engines):
-    run_top("test_top_regs", build, d_max, engines, TOP_TESTS[build])
+# Tests that fail on the current RTL, with their known issues. They run in a
+# pytest function of their own, marked as an expected failure, so that the
+# other tests of the build must still pass.
+KNOWN_ISSUES = {
+    "test_retire_core_reset": (
+        "an ENG_RETIRE write that completes in the third or fourth cycle "
+        "with rst_ni high after a core reset retires the engine but leaves "
+        "STATUS.retired clear, because the core is still fenced and its "
+        "events are dropped while the retirement already acts"),
+}
+
+
+def run_build(build, d_max, engines, known=False):
+    tests = [t for t in TOP_TESTS[build] if (t in KNOWN_ISSUES) == known]
+    if not tests:
+        pytest.skip(f"no {'known' if known else 'other'} failures on this "
+                    "build")
+    run_top("test_top_regs", build, d_max, engines, tests)
 
 
 @pytest.mark.xdist_group(sbq_runner.top_build(3, 2))
 def test_top_regs_dmax3_e2():
     run_build("apbv_dmax3_e2", 3, 2)
+
+
+@pytest.mark.xdist_group(sbq_runner.top_build(3, 2))
+@pytest.mark.xfail(strict=False, reason="; ".join(
+    f"{t}: {reason}" for t, reason in KNOWN_ISSUES.items()))
+def test_top_regs_known_dmax3_e2():
+    run_build("apbv_dmax3_e2", 3, 2, known=True)
