@@ -1254,14 +1254,18 @@ experiment. They pass one flop on their way to the core, so the round 0
 accepted in cycle ``t`` latches the values written by transfers that completed
 in cycle ``t - 2`` or earlier. ``ENG_EN`` and ``ENG_RETIRE`` act on the next
 dispatch. A retirement aborts a running copy of that engine. A retirement is
-refused for the last enabled engine.
+refused for the last enabled engine that is not retired. A disabled engine can
+be retired, and it stays out of service when it is enabled again, until a core
+reset.
 
 Concurrent requests
 -------------------
 
-The outcome of requests that meet in one cycle is fixed below.
+The outcome of requests that meet on one register or engine is fixed below.
+Transfers *at once* are back to back, the second starting its setup phase in
+the cycle after the first completes.
 
-.. list-table:: Requests in one cycle
+.. list-table:: Requests that meet
    :header-rows: 1
 
    * - Requests
@@ -1284,6 +1288,21 @@ The outcome of requests that meet in one cycle is fixed below.
        read of that register
      - the read returns the value after the clear, with the events of the
        write's access phase applied
+   * - one ``ENG_RETIRE`` write for every enabled engine that is not retired
+     - the lowest-numbered of them is kept, the others are retired
+   * - ``ENG_EN`` write that leaves one engine enabled, then at once
+       ``ENG_RETIRE`` of that engine
+     - the retirement is refused
+   * - ``ENG_RETIRE`` of an engine, then at once ``ENG_EN`` that leaves only
+       that engine enabled
+     - the retirement is taken, no engine is left in service and every
+       window is released not decoded
+   * - ``ENG_RETIRE`` write completing while ``rst_ni`` is low or in the first
+       two cycles with it high again
+     - the request is lost and no engine is retired
+   * - any other write, or a read, during a core reset or in the first cycle
+       after it
+     - completes at once and takes effect, the registers keep their values
 
 Resets
 ======

@@ -935,7 +935,7 @@ async def test_engine_requests(dut):
     retires every engine, the retirement of a disabled engine and its
     enable afterwards, ENG_EN and ENG_RETIRE of one engine in back-to-back
     transfers in both orders, windows counted when no engine is in service,
-    and a retirement written in each cycle around a core reset."""
+    and other writes during a core reset and in the first cycle after it."""
     bench = await new_bench(dut, "test_engine_requests", 10)
     d = 3
     xcfg = scaled_cfg(d)
@@ -1008,6 +1008,36 @@ async def test_engine_requests(dut):
                    f"{len(pairs)} windows released not decoded")
     await return_engines(bench)
 
+    # other writes during a core reset and in the first cycle after it
+    bench.send([stray_packet(5)])
+    await bench.drain()
+    fall = bench.cycle + 8
+    length = 24
+    bench.pulse_reset("core", fall, length)
+    await bench.wait_cycle(fall + 4)
+    await bench.write("STATUS", 1 << STATUS_BIT["drop"])
+    await bench.write("CNT_CLEAR", 1 << COUNTERS.index("CNT_DROP"))
+    await bench.write("LATENCY", 1_234)
+    await bench.write("ENG_EN", 0b01)
+    if bench.cycle >= fall + length:
+        bench.fail("stimulus: writes outlasted the core reset")
+    await bench.wait_cycle(fall + length - 2)
+    first = bench.apb_submit(REG["BUDGET"], True, 4_321, at=fall + length)
+    await first.event.wait()
+    if first.setup_cycle != fall + length or first.done_cycle != \
+            fall + length + 1:
+        bench.fail(f"BUDGET write set up in {first.setup_cycle} and done in "
+                   f"{first.done_cycle}, the pin rose in {fall + length}")
+    await bench.wait_cycle(fall + length + RESET_GRACE)
+    await bench.wait_core_ready()
+    names = ("STATUS", "CNT_DROP", "LATENCY", "ENG_EN", "BUDGET")
+    got = [await bench.read(n) for n in names]
+    if got != [0, 0, 1_234, 0b01, 4_321]:
+        bench.fail(f"{', '.join(names)} read {got} after a W1C, a counter "
+                   "clear and writes of 1234 and 0b01 in a core reset, and "
+                   "a write of 4321 in the first cycle after it")
+    await bench.configure(xcfg)
+    await bench.write("ENG_EN", ENGINE_MASK)
     bench.watch.check_live()
 
 
@@ -1016,9 +1046,8 @@ async def test_retire_core_reset(dut):
     """ENG_RETIRE of one engine written in each cycle from three cycles
     before a core reset pin falls to 14 cycles after it rises. A write that
     completes while rst_ni is low or in the first two cycles with it high
-    again is lost. A later one retires the engine and sets STATUS.retired. A
-    configuration write, a W1C of STATUS and a CNT_CLEAR made during the
-    reset take effect."""
+    again is lost. A later one retires the engine and sets
+    STATUS.retired."""
     bench = await new_bench(dut, "test_retire_core_reset", 12)
     d = 3
     xcfg = scaled_cfg(d)
@@ -1055,23 +1084,6 @@ async def test_retire_core_reset(dut):
                    "from the pin's fall, ENG_RETIRED, STATUS.retired): %s",
                    outcomes)
 
-    # other writes made during a core reset
-    bench.send([stray_packet(5)])
-    await bench.drain()
-    fall = bench.cycle + 8
-    bench.pulse_reset("core", fall, 24)
-    await bench.wait_cycle(fall + 4)
-    await bench.write("STATUS", 1 << STATUS_BIT["drop"])
-    await bench.write("CNT_CLEAR", 1 << COUNTERS.index("CNT_DROP"))
-    await bench.write("LATENCY", 1_234)
-    if bench.cycle >= fall + 24:
-        bench.fail("stimulus: writes outlasted the core reset")
-    await bench.wait_cycle(fall + 24 + RESET_GRACE)
-    await bench.wait_core_ready()
-    got = [await bench.read(n) for n in ("STATUS", "CNT_DROP", "LATENCY")]
-    if got != [0, 0, 1_234]:
-        bench.fail(f"STATUS, CNT_DROP and LATENCY read {got} after a W1C, "
-                   "a counter clear and a write of 1234 in a core reset")
     if wrong:
         bench.fail("ENG_RETIRE around a core reset with the pin low for "
                    f"{RETIRE_RESET_LENGTH} cycles, expected lost up to the "
