@@ -1237,8 +1237,10 @@ read, and the next read returns it. Reads have no side effect.
 the core to the register file, so a read that completes in cycle ``a`` returns
 them as the core drove them in cycle ``a - 2``. The core registers ``LIVE``
 bit 2 once more, so it reads 1 exactly when ``s_axis_syn_tvalid`` was high and
-``s_axis_syn_tready`` low in cycle ``a - 3``. Around a core reset these levels
-are held as described in section *Resets*.
+``s_axis_syn_tready`` low in cycle ``a - 3``. A retirement written by a
+transfer that completes in cycle ``w`` shows in ``ENG_RETIRED`` from the read
+that completes in cycle ``w + 5``. Around a core reset these levels are held as
+described in section *Resets*.
 
 ``irq_o`` is driven from a flop and is high exactly when a ``STATUS`` bit and
 its ``IRQ_EN`` bit are both set. A write of 1 to ``ENG_RETIRE`` bit ``e`` sends

@@ -943,8 +943,15 @@ async def test_engine_requests(dut):
     await clear_sticky(bench)
     last = 1 << (ENGINES - 1)
 
-    # one write for every engine: the lowest-numbered engine stays
-    await bench.write("ENG_RETIRE", ENGINE_MASK)
+    # one write for every engine: the lowest-numbered engine stays, and
+    # ENG_RETIRED shows it to a read done five cycles after the write
+    op = await bench.write("ENG_RETIRE", ENGINE_MASK)
+    seen = await bench.access(REG["ENG_RETIRED"], at=op.done_cycle + 4)
+    if seen.done_cycle != op.done_cycle + 5 or \
+            seen.rdata != ENGINE_MASK & ~1:
+        bench.fail(f"ENG_RETIRED 0x{seen.rdata:x} read in cycle "
+                   f"{seen.done_cycle} after a retirement written in "
+                   f"{op.done_cycle}, expected it shown from 5 cycles later")
     got = await retire_outcome(bench)
     if got != (ENGINE_MASK & ~1, 1):
         bench.fail(f"ENG_RETIRED 0x{got[0]:x}, STATUS.retired {got[1]} "
@@ -954,7 +961,12 @@ async def test_engine_requests(dut):
 
     # a disabled engine is retired, and enabling it again does not return it
     await bench.write("ENG_EN", ENGINE_MASK & ~last)
-    await bench.write("ENG_RETIRE", last)
+    op = await bench.write("ENG_RETIRE", last)
+    seen = await bench.access(REG["ENG_RETIRED"], at=op.done_cycle + 3)
+    if seen.done_cycle != op.done_cycle + 4 or seen.rdata:
+        bench.fail(f"ENG_RETIRED 0x{seen.rdata:x} read in cycle "
+                   f"{seen.done_cycle} after a retirement written in "
+                   f"{op.done_cycle}, expected it shown from 5 cycles later")
     got = await retire_outcome(bench)
     if got != (last, 1):
         bench.fail(f"ENG_RETIRED 0x{got[0]:x}, STATUS.retired {got[1]} "
@@ -1148,9 +1160,9 @@ async def test_last_err(dut):
     value = await bench.read("LAST_ERR")
     engines = {(value >> 4) & 0xF, (value >> 8) & 0xF}
     if value & 0x7 != 0b100 or not value & LAST_ERR_VALID or \
-            engines != {0, 1} or value >> 16:
+            engines != {0, 1} or value >> 12:
         bench.fail(f"LAST_ERR 0x{value:05x}, expected error buffer 0b100, "
-                   "valid, engines 0 and 1 and two copies")
+                   "valid, engines 0 and 1, copy 2 at 0 and two copies")
     bench.log.info("LAST_ERR 0x%05x", value)
     status = await bench.read("STATUS")
     count = await bench.read("CNT_MISMATCH")
