@@ -1104,6 +1104,50 @@ async def test_retire_core_reset(dut):
     bench.watch.check_live()
 
 
+@cocotb.test()
+async def test_retire_apb_reset(dut):
+    """ENG_RETIRE of one engine written in each cycle from three cycles
+    before an APB reset pin falls to 14 cycles after it rises, with the
+    outcome logged per cycle of completion. Retirement lives in the core,
+    so a write that completes, whether before the internal reset, in the
+    fence around it or after waiting through it, retires the engine and
+    sets STATUS.retired once the register file has left its reset."""
+    bench = await new_bench(dut, "test_retire_apb_reset", 13)
+    d = 3
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    last = 1 << (ENGINES - 1)
+    rise = RETIRE_RESET_LENGTH
+    outcomes = []
+    wrong = []
+    for offset in RETIRE_RESET_OFFSETS:
+        bench.apb.max_gap = 2
+        fall = bench.cycle + 40
+        bench.pulse_reset("apb", fall, RETIRE_RESET_LENGTH)
+        op = bench.apb_submit(REG["ENG_RETIRE"], True, last,
+                              at=fall + offset - 1)
+        await op.event.wait()
+        await bench.wait_cycle(fall + RETIRE_RESET_LENGTH + 2 * RESET_GRACE)
+        retired = await bench.read("ENG_RETIRED")
+        outcomes.append((offset, op.done_cycle - fall, retired))
+        if retired != last:
+            wrong.append(f"write set up {offset - 1 - rise:+d} and done "
+                         f"{op.done_cycle - fall - rise:+d} cycles from the "
+                         f"pin rising: ENG_RETIRED 0x{retired:x}")
+        if retired:
+            await return_engines(bench)
+        await bench.configure(xcfg)
+    bench.log.info("retirement around an APB reset (cycle of the setup "
+                   "phase from the fall plus one, cycle of completion, "
+                   "ENG_RETIRED): %s", outcomes)
+    if wrong:
+        bench.fail("ENG_RETIRE around an APB reset with the pin low for "
+                   f"{RETIRE_RESET_LENGTH} cycles, expected every completed "
+                   "write to retire the engine: " + "; ".join(wrong))
+    bench.watch.check_live()
+
+
 # =============================================================================
 # Last error buffer
 # =============================================================================
@@ -1564,7 +1608,8 @@ TOP_TESTS = {
                       "test_config_latch_previous_cycle",
                       "test_engine_requests",
                       "test_core_levels_apb_reset",
-                      "test_retire_core_reset"],
+                      "test_retire_core_reset",
+                      "test_retire_apb_reset"],
 }
 
 
@@ -1577,6 +1622,15 @@ KNOWN_ISSUES = {
         "with rst_ni high after a core reset retires the engine but leaves "
         "STATUS.retired clear, because the core is still fenced and its "
         "events are dropped while the retirement already acts"),
+    "test_retire_apb_reset": (
+        "an ENG_RETIRE write that completes while the register file is "
+        "fenced (from the third to the seventh cycle after presetn_i "
+        "falls, and from the release of its internal reset to three cycles "
+        "later, the write that waited through the reset included) "
+        "completes without an error but retires nothing, because the "
+        "retirement pulse is dropped at the fence, while the specification "
+        "has transfers complete normally in the fence and every write of 1 "
+        "send a retirement request"),
 }
 
 
