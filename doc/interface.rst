@@ -367,7 +367,8 @@ are not round 0 are dropped. The outcome of every error is listed below.
 When a header matches several cases, a restart (index 0) is taken first, then a
 duplicate, then a gap. A round-0 header with the end flag set is dropped, after
 aborting a running experiment. A round-0 packet of the wrong length starts no
-experiment and counts as a dropped packet.
+experiment and counts as a dropped packet. A closing packet of the wrong length
+aborts the experiment like any other packet, so no readout layer is added.
 
 An abort ends the experiment at the last good round. Its pending B windows
 become F windows with open upper boundaries, released ``L`` after the beat that
