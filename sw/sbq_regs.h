@@ -31,7 +31,7 @@
                                        (d_max))
 
 /* ===========================================================================
- * DIST : read-write
+ * DIST : read-write, latched at the next round 0 like WINDOW to BASIS
  * =========================================================================== */
 #define SBQ_DIST_OFFSET               0x008u
 #define SBQ_DIST_D_SHIFT              0u
@@ -86,14 +86,14 @@
 #define SBQ_BASIS_RESET               0x00000000u
 
 /* ===========================================================================
- * ENG_EN : read-write
+ * ENG_EN : read-write, acts on the next dispatch
  * =========================================================================== */
 #define SBQ_ENG_EN_OFFSET             0x020u
 #define SBQ_ENG_EN_MASK(engines)      ((1u << (engines)) - 1u)
 #define SBQ_ENG_EN_RESET(engines)     SBQ_ENG_EN_MASK(engines)
 
 /* ===========================================================================
- * ENG_RETIRE : write only, reads 0
+ * ENG_RETIRE : write only, reads 0, never the last engine in service
  * =========================================================================== */
 #define SBQ_ENG_RETIRE_OFFSET         0x024u
 #define SBQ_ENG_RETIRE_MASK(engines)  SBQ_ENG_EN_MASK(engines)
@@ -130,7 +130,7 @@
 #define SBQ_STATUS_RESET              0x00000000u
 
 /* ===========================================================================
- * IRQ_EN : read-write, same bits as STATUS
+ * IRQ_EN : read-write, irq_o is the OR of STATUS & IRQ_EN
  * =========================================================================== */
 #define SBQ_IRQ_EN_OFFSET             0x034u
 #define SBQ_IRQ_EN_MASK               SBQ_STATUS_MASK
