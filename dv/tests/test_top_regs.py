@@ -1624,9 +1624,9 @@ KNOWN_ISSUES = {
         "events are dropped while the retirement already acts"),
     "test_retire_apb_reset": (
         "an ENG_RETIRE write that completes while the register file is "
-        "fenced (from the third to the seventh cycle after presetn_i "
-        "falls, and from the release of its internal reset to three cycles "
-        "later, the write that waited through the reset included) "
+        "fenced (in the third to seventh cycle with presetn_i low, and in "
+        "the fourth to sixth cycle with it high again, which includes the "
+        "write that waited through the internal reset) "
         "completes without an error but retires nothing, because the "
         "retirement pulse is dropped at the fence, while the specification "
         "has transfers complete normally in the fence and every write of 1 "
