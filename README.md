@@ -54,9 +54,12 @@ cycles (L) after the closing beat of the last round it depends on.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
-Yices and Bitwuzla, eqy, and Python 3.11 with cocotb 2.1 and pytest. `.ci/run`
-installs the Python packages and runs the test command:
+The tools of CI are Verilator 5.052, slang, Verible, Yosys with `read_slang`,
+SymbiYosys with Yices and Bitwuzla, eqy, a C compiler for the register
+header's test, and Python 3.11 with cocotb 2.1, pytest, pytest-xdist and
+NumPy. `.ci/run` checks for the tools, installs the Python packages with the
+`pip` of the `python3` on the path (which must accept installs, as a virtual
+environment or a Python of its own does) and runs the test command:
 
 ```
 make ci
@@ -73,7 +76,12 @@ suite runs once.
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
 | `make coverage` | every cocotb bench and the model's unit tests on Verilator coverage builds (fixed seeds, assertions on, random initial state), then `dv/coverage/check_coverage.py` |
 
-`make test` runs the same suite without coverage. The shipped builds, each
+`make test` runs the same suite without coverage. A test named below as
+`file::name` is a cocotb test of that file, and
+`SBQ_TESTCASE=name python3 -m pytest dv/tests/file` runs it alone on each
+build of the file that has it. The targets outside CI also need the OpenROAD
+flow scripts, found through `FLOW_HOME`, for synthesis, layout and the
+gate-level runs, and Icarus Verilog 13 for the gate-level runs. The shipped builds, each
 with a top-level test in CI, are `D_MAX` 3 (two engines), 5, 7, 11 and 17 (four
 engines) and the engine counts 3, 5, 7 and 8 at `D_MAX` 5 and 6 at `D_MAX` 3.
 
