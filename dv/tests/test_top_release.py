@@ -28,7 +28,7 @@ from model.experiment import (  # noqa: E402
 from model.noise import detection_layers  # noqa: E402
 from model.record import FLAG_OVERFLOW  # noqa: E402
 from test_top import offline, sections_seen, time_chain  # noqa: E402
-from test_top_regs import PortWatch  # noqa: E402
+from test_top_regs import PortWatch, caught_transfers  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "3"))
 ENGINES = int(os.environ.get("SBQ_ENGINES", "2"))
@@ -631,15 +631,260 @@ async def test_holds_explained(dut):
 
 
 # =============================================================================
+# Restart at another distance
+# =============================================================================
+
+# (d, L or None for the scaled L, round at which the next experiment's
+# round 0 comes, or None to let the experiment close)
+RESTART_PLAN = [(5, None, 15), (3, 1200, 8), (5, None, None)]
+
+
+@cocotb.test()
+async def test_restart_other_distance(dut):
+    """A d = 5 experiment is cut after 15 rounds by the round 0 of a d = 3
+    experiment, whose configuration was written while the first one ran,
+    and that one is cut after 8 rounds by the round 0 of a d = 5 experiment
+    that closes normally. Each round 0 aborts the running experiment, whose
+    F windows keep its own distance and are released L after that header,
+    and starts the next one at its own distance. The smaller L of the d = 3
+    experiment puts its first release onto the abort release before it.
+    Every record agrees with the model and leaves exactly on L."""
+    bench = await new_bench(dut, "test_restart_other_distance", 7,
+                            holds=True)
+    bench.sb.full_limit = True
+    if D_MAX < 5:
+        bench.fail("stimulus: this test needs D_MAX 5 or more")
+    previous = None
+    for n, (d, latency, cut) in enumerate(RESTART_PLAN):
+        xcfg = scaled_cfg(d) if latency is None else \
+            scaled_cfg(d, latency=latency)
+        period = scaled_rates(d)[0]
+        rounds = cut if cut is not None else 2 * xcfg.period + 3
+        exp = generate(d, rounds, 0.01, seed=bench.seed + n)
+        packets = packets_of(exp, period, closing=cut is None,
+                             label=f"exp{n}")
+        if previous is not None:
+            while len(previous[0].accepted) < len(previous[0].beats):
+                await bench.run_cycles(16)
+        await bench.configure(xcfg)
+        if previous is None:
+            bench.send(packets)
+        else:
+            start = previous[-1].at + scaled_rates(
+                RESTART_PLAN[n - 1][0])[0]
+            if bench.cycle + 8 > start:
+                bench.fail("stimulus: configuration written too late")
+            bench.send(packets, start=start)
+        previous = packets
+    await bench.drain()
+
+    runs = bench.stream.runs
+    shape = [(run.xcfg.d, run.state, run.abort_reason) for run in runs]
+    want = [(5, "aborted", "restart"), (3, "aborted", "restart"),
+            (5, "closed", "")]
+    if shape != want:
+        bench.fail(f"experiments {shape}, expected {want}")
+    finals = [ec for ec, _, _ in bench.sb.checked if ec.final]
+    if [(ec.run.number, ec.abort) for ec in finals] != \
+            [(0, True), (1, True), (2, False)]:
+        bench.fail("final records "
+                   f"{[(ec.name, ec.abort) for ec in finals]}")
+    bench.log.info("held syndrome cycles %s", bench.holds.counts)
+    if not bench.holds.counts["spacing"]:
+        bench.fail("stimulus: no closing beat of the d = 3 experiment was "
+                   "held for the abort release before it")
+    await bench.check_counters()
+    bench.holds.check()
+
+
+# =============================================================================
+# Shortest reset pulses
+# =============================================================================
+
+RESET_PULSE_MIN = 8
+
+
+@cocotb.test()
+async def test_reset_minimum_pulse(dut):
+    """Each reset pin low for the specified minimum of 8 cycles, alone and
+    in mid-traffic. A core reset in the middle of a record, with engine 1
+    retired, cuts the experiment and the record, keeps every
+    register and clears the retirement, and the engines scrub again. An APB
+    reset during the next experiment returns the configuration registers
+    to their reset values while that experiment keeps its own, and a read
+    that waits through it returns a reset value. An APB read and a round 0
+    are offered in the first cycle after the core pulse, and a round 0 in
+    the first cycle after a second APB pulse, which latches the reset
+    values."""
+    bench = await new_bench(dut, "test_reset_minimum_pulse", 8, watch=True,
+                            holds=True)
+    d = 3
+    xcfg = scaled_cfg(d, w_space=3, w_time=1)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await bench.write("ENG_RETIRE", 0b10)
+    await bench.run_cycles(16)
+    if await bench.read("ENG_RETIRED") != 0b10:
+        bench.fail("stimulus: engine 1 not retired")
+
+    # core reset during a record and a packet
+    exp = generate(d, 4 * xcfg.period, 0.02, seed=bench.seed)
+    packets = packets_of(exp, period, closing=False, label="cut")
+    bench.send(packets)
+    while not bench.sb.queue:
+        await bench.run_cycles(16)
+    release = bench.sb.queue[0].release
+    bench.sink.stalls.append((release + 2, release + 40))
+    fall = release + 5
+    rise = fall + RESET_PULSE_MIN
+    bench.pulse_reset("core", fall, RESET_PULSE_MIN)
+    await bench.wait_cycle(fall - 1)
+    if bench.sink.record is None:
+        bench.fail("stimulus: no record in progress at the core reset")
+
+    # the source stops the cut experiment after the packet it is sending
+    bench.syn.queue.clear()
+    bench.log.info("core reset pin low from %d to %d, packet in progress: "
+                   "%s", fall, rise, bench.syn.packet and
+                   bench.syn.packet.label)
+    read = bench.apb_submit(REG["WEIGHT"], at=rise)
+    fresh = generate(d, 3 * xcfg.period + 1, 0.02, seed=bench.seed + 1)
+    first = bench.send_experiment(fresh, xcfg, start=rise)
+    await read.event.wait()
+    if read.done_cycle != rise + 1 or read.rdata != 0x0103:
+        bench.fail(f"WEIGHT read set up in {read.setup_cycle}, done in "
+                   f"{read.done_cycle}, 0x{read.rdata:x}, the core reset pin "
+                   f"rose in {rise}")
+    busy = await bench.scrub_watch()
+    if busy is None:
+        bench.fail("ENG_READY never showed a scrubbing engine after an "
+                   f"{RESET_PULSE_MIN}-cycle core reset")
+    retired = await bench.read("ENG_RETIRED")
+    if retired:
+        bench.fail(f"ENG_RETIRED 0x{retired:x} after an "
+                   f"{RESET_PULSE_MIN}-cycle core reset")
+    while len(first[0].accepted) < len(first[0].beats):
+        await bench.run_cycles(4)
+    if first[0].accepted[0] <= busy:
+        bench.fail(f"round 0 accepted in cycle {first[0].accepted[0]} while "
+                   f"an engine scrubbed in cycle {busy}")
+
+    # APB reset during the next experiment
+    await bench.write("LATENCY", 3000)
+    await bench.write("BUDGET", 700)
+    close = first[xcfg.period - 1]
+    while len(close.accepted) < len(close.beats):
+        await bench.run_cycles(4)
+    fall = close.accepted[-1] + 20
+    rise = fall + RESET_PULSE_MIN
+    bench.pulse_reset("apb", fall, RESET_PULSE_MIN)
+    ops, caught = await caught_transfers(
+        bench, lambda n: bench.apb_submit(REG["LATENCY"]), fall,
+        RESET_PULSE_MIN)
+    bench.apb.max_gap = 2
+    if caught.rdata != 10_560 or \
+            any(op.rdata not in (3000, 10_560) for op in ops):
+        bench.fail(f"LATENCY reads {[op.rdata for op in ops]} across an APB "
+                   f"reset from {fall} to {rise}, the read that waited (set "
+                   f"up in {caught.setup_cycle}, done in {caught.done_cycle}) "
+                   "must return 10560")
+    weight = await bench.read("WEIGHT")
+    if weight != 0x0202:
+        bench.fail(f"WEIGHT reads 0x{weight:x} after an APB reset")
+    while bench.syn.busy():
+        await bench.run_cycles(16)
+    default = scaled_cfg(3, latency=10_560, budget=5_000)
+    last = generate(d, xcfg.period + 1, 0.02, seed=bench.seed + 2)
+    await bench.drain()
+    fall = bench.cycle + 8
+    rise = fall + RESET_PULSE_MIN
+    bench.pulse_reset("apb", fall, RESET_PULSE_MIN)
+    sent = bench.send_experiment(last, default, start=rise)
+    await bench.drain()
+    runs = bench.stream.runs
+    if [run.xcfg for run in runs[1:]] != [xcfg, default]:
+        bench.fail(f"experiments latched {[run.xcfg for run in runs]}")
+    if sent[0].accepted[0] < rise:
+        bench.fail(f"round 0 accepted in cycle {sent[0].accepted[0]}, the "
+                   f"APB reset pin rose in {rise}")
+    if [run.state for run in runs] != ["cut", "closed", "closed"]:
+        bench.fail(f"experiments ended {[run.state for run in runs]}")
+    bench.watch.check_live()
+    bench.holds.check()
+
+
+# =============================================================================
+# Accesses around the end of an APB reset
+# =============================================================================
+
+APB_SWEEP = range(-2, 12)
+
+
+@cocotb.test()
+async def test_apb_release_sweep(dut):
+    """An APB reset of the minimum length with one transfer whose setup
+    phase falls `offset` cycles after the pin rises, for offsets -2 to 11
+    and once a read and once a write. Every transfer completes, a read
+    returns the reset value and never the value written before the reset,
+    and a write is kept."""
+    bench = await new_bench(dut, "test_apb_release_sweep", 9, watch=True)
+    bench.apb.max_gap = 0
+    problems = []
+    for offset in APB_SWEEP:
+        for write in (False, True):
+            await bench.write("LATENCY", 4000 + offset)
+            await bench.write("WEIGHT", 0x0501)
+            fall = bench.cycle + 6
+            rise = fall + RESET_PULSE_MIN
+            bench.pulse_reset("apb", fall, RESET_PULSE_MIN)
+            value = 0x0300 | (offset & 0xF)
+            if write:
+                op = bench.apb_submit(REG["WEIGHT"], True, value,
+                                      at=rise + offset)
+            else:
+                op = bench.apb_submit(REG["LATENCY"], at=rise + offset)
+            await op.event.wait()
+            await bench.wait_cycle(rise + 2 * RESET_PULSE_MIN)
+            after = await bench.read("WEIGHT")
+            latency = await bench.read("LATENCY")
+            bench.log.info("offset %d %s: set up in %d, done in %d, read "
+                           "0x%x, then WEIGHT 0x%x LATENCY %d", offset,
+                           "write" if write else "read", op.setup_cycle,
+                           op.done_cycle, op.rdata, after, latency)
+            if op.err:
+                problems.append(f"offset {offset}: pslverr")
+            if op.setup_cycle != rise + offset:
+                problems.append(f"offset {offset}: set up in "
+                                f"{op.setup_cycle}")
+            if latency != 10_560:
+                problems.append(f"offset {offset}: LATENCY {latency} after "
+                                "the reset")
+            if write and after != value:
+                problems.append(f"offset {offset}: WEIGHT 0x{after:x} after "
+                                f"a write of 0x{value:x} completed in "
+                                f"{op.done_cycle}")
+            if not write and op.rdata != 10_560:
+                problems.append(f"offset {offset}: LATENCY read completed in "
+                                f"{op.done_cycle} returned {op.rdata}")
+            if not write and after != 0x0202:
+                problems.append(f"offset {offset}: WEIGHT 0x{after:x} after "
+                                "the reset")
+    if problems:
+        bench.fail("; ".join(problems))
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
 TOP_TESTS = {
     "dmax3_e2": ["test_chain_across_ba", "test_empty_beside_busy",
                  "test_overflow_then_light_pair",
-                 "test_core_reset_table_full", "test_holds_explained"],
+                 "test_core_reset_table_full", "test_holds_explained",
+                 "test_reset_minimum_pulse", "test_apb_release_sweep"],
     "dmax5": ["test_chain_across_ba", "test_empty_beside_busy",
-              "test_back_to_back_tight", "test_holds_explained"],
+              "test_back_to_back_tight", "test_holds_explained",
+              "test_restart_other_distance"],
 }
 
 TOP_BUILDS = {
