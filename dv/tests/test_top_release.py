@@ -22,7 +22,7 @@ from sbq_env import (  # noqa: E402
     packets_of, run_experiments, scaled_cfg)
 from sbq_top_build import run_top  # noqa: E402
 from model.constants import (  # noqa: E402
-    BASIS_X, BASIS_Z, KIND_A, KIND_B)
+    BASIS_X, BASIS_Z, KIND_A, TAIL)
 from model.experiment import (  # noqa: E402
     dispatch_threshold, inject_random_errors, scaled_rates)
 from model.noise import detection_layers  # noqa: E402
@@ -874,6 +874,57 @@ async def test_apb_release_sweep(dut):
 
 
 # =============================================================================
+# Extremes of L and BUDGET
+# =============================================================================
+
+LATENCY_MAX = (1 << 20) - 1
+BUDGET_MAX = (1 << 16) - 1
+
+# L - 2 * BUDGET of the scaled rates, which leaves an A window dispatched
+# within 320 cycles of its close its full BUDGET
+BUDGET_GAP = 560
+
+
+@cocotb.test()
+async def test_latency_extremes(dut):
+    """Three d = 3 experiments back to back at the scaled round period:
+    the largest L of the LATENCY field, then the smallest L that BUDGET
+    200 allows, then the largest BUDGET with L as far above twice it as
+    at the scaled rates. The records of the second and third experiments
+    leave long before those of the first. Every record leaves exactly L
+    after its close and agrees with the model, and the windows of the
+    first and third experiments run with their full BUDGET."""
+    bench = await new_bench(dut, "test_latency_extremes", 10)
+    d = 3
+    shapes = [(LATENCY_MAX, scaled_rates(d)[2], 7),
+              (2 * 200 + TAIL, 200, 13),
+              (2 * BUDGET_MAX + BUDGET_GAP, BUDGET_MAX, 7)]
+    items = []
+    for n, (latency, budget, rounds) in enumerate(shapes):
+        xcfg = scaled_cfg(d, latency=latency, budget=budget)
+        if not xcfg.valid(D_MAX):
+            bench.fail(f"stimulus: configuration {xcfg} not valid")
+        items.append((xcfg, generate(d, rounds, 0.02, seed=bench.seed + n)))
+    await run_experiments(bench, items, drain=False)
+    await bench.drain(limit=LATENCY_MAX + 20_000)
+    runs = bench.stream.runs
+    if [run.xcfg for run in runs] != [xcfg for xcfg, _ in items]:
+        bench.fail(f"experiments latched {[run.xcfg for run in runs]}")
+    order = [ec.run.number for ec, _, _ in bench.sb.checked]
+    bench.log.info("records in release order by experiment: %s", order)
+    if order[-1] != 0 or order[0] == 0:
+        bench.fail(f"stimulus: records of the first experiment are not "
+                   f"the last to leave ({order})")
+    for ec, rec, _ in bench.sb.checked:
+        budget = ec.run.xcfg.budget
+        for sec in rec.sections:
+            if ec.run.number != 1 and sec.limit != budget:
+                bench.fail(f"{ec.name}: section limit {sec.limit}, "
+                           f"expected BUDGET {budget}")
+    await bench.check_counters()
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
@@ -881,7 +932,8 @@ TOP_TESTS = {
     "dmax3_e2": ["test_chain_across_ba", "test_empty_beside_busy",
                  "test_overflow_then_light_pair",
                  "test_core_reset_table_full", "test_holds_explained",
-                 "test_reset_minimum_pulse", "test_apb_release_sweep"],
+                 "test_reset_minimum_pulse", "test_apb_release_sweep",
+                 "test_latency_extremes"],
     "dmax5": ["test_chain_across_ba", "test_empty_beside_busy",
               "test_back_to_back_tight", "test_holds_explained",
               "test_restart_other_distance"],
