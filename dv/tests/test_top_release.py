@@ -727,7 +727,7 @@ async def test_reset_minimum_pulse(dut):
     if await bench.read("ENG_RETIRED") != 0b10:
         bench.fail("stimulus: engine 1 not retired")
 
-    # core reset during a record and a packet
+    # core reset during a record
     exp = generate(d, 4 * xcfg.period, 0.02, seed=bench.seed)
     packets = packets_of(exp, period, closing=False, label="cut")
     bench.send(packets)
