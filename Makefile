@@ -291,7 +291,7 @@ sanity:
 # -----------------------------------------------------------------------------
 
 top-sweep:
-	SBQ_LONG=1 python3 -m pytest -n $(JOBS) --dist loadgroup dv/tests/test_top_sweep.py
+	SBQ_LONG=1 python3 -m pytest -n $(JOBS) -rA --dist loadgroup dv/tests/test_top_sweep.py
 
 # -----------------------------------------------------------------------------
 # long runs: engine windows per D_MAX of 3, 5, 11 and 17, stuck-bit probe,
