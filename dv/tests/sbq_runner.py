@@ -68,7 +68,8 @@ def top_build(d_max, engines):
 
 
 def run(toplevel, sources, test_module, build_name, parameters=None,
-        defines=None, testcase=None, seed=1, extra_env=None):
+        defines=None, testcase=None, seed=1, extra_env=None,
+        test_filter=None):
     """Build once per build_name and run test_module against toplevel."""
     runner = get_runner("verilator")
     build_dir = BUILD / build_name
@@ -99,6 +100,7 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         test_module=test_module,
         hdl_toplevel=toplevel,
         testcase=testcase,
+        test_filter=test_filter,
         seed=seed,
         build_dir=build_dir,
         test_dir=build_dir,

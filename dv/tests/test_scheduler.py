@@ -8,6 +8,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
@@ -633,11 +634,14 @@ class Bench:
         """Assign every observed epoch to its experiment by release cycle."""
         for exp in self.experiments:
             _, epochs = exp.build()
-            releases = {e["release"]: e for e in epochs}
+            # the stamp tells apart epochs of two experiments released in
+            # one cycle, which the bench does not space
+            releases = {(e["release"], e["stamp"]): e for e in epochs}
             for _, got in self.epochs_seen:
-                if "exp" not in got and got["release"] in releases:
+                key = (got["release"], got["stamp"])
+                if "exp" not in got and key in releases:
                     got["exp"] = exp
-                    releases[got["release"]]["rel"] = got["rel"]
+                    releases[key]["rel"] = got["rel"]
 
     def on_launch(self):
         dut = self.dut
@@ -1203,6 +1207,91 @@ async def test_pairing_strike(dut):
     bench.check_all()
 
 
+def disable_engines(bench, first, last, enabled):
+    """Hook that clears the engine enables from tick first to tick last."""
+    full = (1 << bench.engines) - 1
+
+    def hook(bench):
+        bench.eng_en = 0 if first <= bench.tick < last else enabled(bench) & full
+    return hook
+
+
+@cocotb.test()
+async def test_pick_order(dut):
+    """Ready windows are taken in deadline order, X before Z on equal
+    deadlines. Engines are disabled while A_0 of a first experiment with a
+    long L closes, the experiment is aborted, and A_0 of a second
+    experiment with the scaled L closes. The later windows have the
+    earlier deadlines, and on the four-engine build the deadlines lie on
+    both sides of the 22-bit wrap of the cycle counter."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    bench = await start(dut, 25, engine_time=lambda w, e: 40)
+    period, _, _ = scaled(3)
+    first = bench.experiment(3, latency=20000)
+    second = bench.experiment(3)
+    at = bench.add_rounds(first, first.p, period)
+    bench.add_end(first, "abort", at)
+    second_start = at + period
+    at = bench.add_rounds(second, second.p, period, start=second_start)
+    bench.add_end(second, "closing", at)
+    close = second_start + (second.p - 1) * period
+    await run_until_idle(bench, hook=disable_engines(
+        bench, 600, close + 150, lambda b: (1 << b.engines) - 1))
+    no_not_decoded(bench)
+    order = [w for _, w, _ in bench.dispatch_log if w.kind == KIND_A]
+    names = [w.name() for w in order]
+    want = sorted(order, key=lambda w: (signed32(w.deadline - bench.cycle_base),
+                                        w.basis))
+    dut._log.info(f"A dispatch order {names}, deadlines "
+                  f"{[hex(w.deadline) for w in order]}")
+    if order != want:
+        bench.error(f"A windows dispatched as {names}, deadline order "
+                    f"{[w.name() for w in want]}")
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_lone_clean(dut):
+    """Four engines, engine 0 with a partner strike against engine 1, which
+    stays disabled. Three windows become ready together while engines 0, 2
+    and 3 are idle, so each takes one copy. The two earliest go to engines
+    2 and 3, and only the last, with no clean engine left, runs on
+    engine 0."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    bench = await start(dut, 26, engine_time=lambda w, e: 40)
+    bench.partner_strikes = (1 << 1) << 0 | (1 << 0) << 4
+    period, _, _ = scaled(3)
+    first = bench.experiment(3, latency=20000)
+    second = bench.experiment(3)
+    at = bench.add_rounds(first, first.p, period)
+    bench.add_end(first, "abort", at)
+    second_start = at + period
+    at = bench.add_rounds(second, second.p, period, start=second_start)
+    bench.add_end(second, "closing", at)
+    close = second_start + (second.p - 1) * period
+    released = {}
+
+    def enabled(bench):
+        released.setdefault("tick", bench.tick)
+        return 0b1101
+
+    await run_until_idle(bench, hook=disable_engines(bench, 600, close + 150, enabled))
+    no_not_decoded(bench)
+    picks = [(c, w, copies) for c, w, copies in bench.dispatch_log
+             if w.kind == KIND_A and signed32(c - bench.cycle_base) > close]
+    dut._log.info(f"picks {[(w.name(), bin(copies)) for _, w, copies in picks]}")
+    if len(picks) < 3:
+        bench.error(f"only {len(picks)} A windows dispatched after the enable")
+    else:
+        lone_struck = [w.name() for _, w, copies in picks[:2] if copies & 1]
+        if lone_struck:
+            bench.error(f"{lone_struck} ran on the struck engine 0 while "
+                        "engines 2 and 3 were idle")
+    bench.check_all()
+
+
 @cocotb.test()
 async def test_share_scrubbing(dut):
     """Light windows on four engines that scrub for 60 to 90 cycles after
@@ -1530,6 +1619,108 @@ async def test_random(dut):
     bench.check_all()
 
 
+@cocotb.test()
+async def test_preempt_struck(dut):
+    """Engine 0 carries a partner strike against engine 1, which stays
+    disabled. A_0 X of a first experiment runs on engine 0 and a clean
+    engine, A_0 Z on the third engine, all three for a long time. A_0 of a
+    second experiment with a short L then finds no idle engine and
+    withdraws an extra copy. The withdrawal must not leave A_0 X with its
+    only copy on the struck engine, whose result would then go out
+    unchecked, as a window of one copy avoids a struck engine at the
+    pick."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    bench = await start(dut, 28)
+    bench.partner_strikes = (1 << 1) << 0 | (1 << 0) << 4
+    bench.eng_en = 0b1101
+    period, _, _ = scaled(3)
+    first = bench.experiment(3, latency=20000, budget=5000)
+    second = bench.experiment(3)
+    bench.engine_time = lambda w, e: 2500 if w.exp is first and w.kind == KIND_A else 40
+    at = bench.add_rounds(first, first.p, period)
+    bench.add_end(first, "abort", at)
+    at = bench.add_rounds(second, second.p, period, start=at + period)
+    bench.add_end(second, "closing", at)
+    await run_until_idle(bench)
+    windows, _ = first.build()
+    a0x = [w for w in windows if w.kind == KIND_A and w.basis == 0][0]
+    dispatched = [copies for _, w, copies in bench.dispatch_log if w is a0x]
+    dropped = [e for _, e, win in bench.drops if win == a0x.win]
+    dut._log.info(f"{a0x.name()} dispatched on {[bin(c) for c in dispatched]}, "
+                  f"copies withdrawn {dropped}, preempted "
+                  f"{[(hex(c), w.name()) for c, w in bench.preempted]}")
+    if not bench.preempted:
+        bench.error("stimulus: no copy was withdrawn")
+    for copies in dispatched:
+        kept = copies & ~sum(1 << e for e in dropped)
+        if kept == 1 and copies != 1:
+            bench.error(f"{a0x.name()} left to run on the struck engine 0 alone, "
+                        f"its copies on {bin(copies & ~1)} withdrawn")
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_random_strikes(dut):
+    """Random experiments at different L and BUDGET, with partner strikes
+    that change at random, engines disabled and enabled again, and
+    retirements while windows run."""
+    seed = int(os.environ.get("SBQ_SCHED_SEED", "27"))
+    bench = await start(dut, seed)
+    rng = random.Random(seed * 10)
+    bench.engine_time = lambda w, e: rng.choice([20, 60, 120, 300])
+    bench.final_delay = lambda w: rng.randint(1, 12)
+    bench.rd_ready_prob = 0.6
+    n = bench.engines
+    full = (1 << n) - 1
+    state = dict(retired=0)
+
+    def strikes():
+        words = [0] * n
+        for _ in range(rng.randint(0, 2)):
+            a, b = rng.sample(range(n), 2)
+            words[a] |= 1 << b
+            words[b] |= 1 << a
+        value = 0
+        for e, word in enumerate(words):
+            value |= word << (e * n)
+        return value
+
+    def hook(bench):
+        if rng.random() < 0.003:
+            bench.partner_strikes = strikes()
+        if rng.random() < 0.002:
+            bench.eng_en = rng.randint(1, full)
+        live = full & ~state["retired"]
+        if n > 2 and rng.random() < 0.0005 and bin(live).count("1") > 2:
+            busy = [e for e in range(n) if (live >> e) & 1 and
+                    bench.eng[e]["state"] == "busy"]
+            if busy:
+                state["retired"] |= 1 << rng.choice(busy)
+                bench.retired = state["retired"]
+        if bench.eng_en & ~state["retired"] == 0:
+            bench.eng_en = live
+
+    for _ in range(8):
+        d = rng.choice([3, 5])
+        period, latency, budget = scaled(d)
+        budget = rng.choice([budget, 128, 600])
+        latency = max(2 * budget + TAIL, rng.choice([latency, 2000, 6000]))
+        c, u = rng.randint(1, d), rng.randint(1, d)
+        exp = bench.experiment(d, c=c, u=u, latency=latency, budget=budget,
+                               init_basis=rng.randint(0, 1),
+                               readout_basis=rng.randint(0, 1))
+        rounds = rng.randint(1, 4 * exp.p)
+        at = bench.add_rounds(exp, rounds, period)
+        kind = rng.choice(["closing", "abort"]) if rounds > 1 else "closing"
+        bench.add_end(exp, kind, at + rng.choice([-period + 3, 0, 400]))
+    await run_until_idle(bench, limit=200000, hook=hook)
+    dut._log.info(f"launches {bench.launch_count} not decoded {len(bench.not_decoded)} "
+                  f"drops {len(bench.drops)} preempted {len(bench.preempted)} "
+                  f"retired {state['retired']:#x}")
+    bench.check_all()
+
+
 # =============================================================================
 # Builds
 # =============================================================================
@@ -1554,22 +1745,46 @@ TWO_ENGINE_TESTS = [
     "test_random"]
 
 
-def build(name, engines, cycle_start, tests):
+# Tests that fail on the current RTL, with their known issues. They run in a
+# pytest function of their own, marked as an expected failure, so that the
+# other tests of the build must still pass.
+KNOWN_ISSUES = {
+    "test_preempt_struck": "a withdrawal keeps the primary copy, so a window "
+    "whose primary is on an engine with a partner strike can be left to run "
+    "on that engine alone, unchecked",
+}
+
+
+def build(name, engines, cycle_start, tests, known=False):
     only = os.environ.get("SBQ_SCHEDULER_TESTS")
     if only:
         tests = only.split(",")
+    names = "|".join(KNOWN_ISSUES)
+    if known:
+        test_filter = rf"\.({names})$"
+    elif tests is None and not only:
+        test_filter = rf"^(?!.*\.({names})(/|$))"
+    else:
+        test_filter = None
     sbq_runner.run(
         "sbq_scheduler_tb",
         [str(s) for s in SOURCES],
         "test_scheduler",
         name,
         parameters=dict(DMax=5, NumEngines=engines, CycleStart=cycle_start),
-        testcase=tests,
+        testcase=None if known else tests,
+        test_filter=test_filter,
     )
 
 
 def test_scheduler_e4():
     build("scheduler_e4", 4, 0xFFFFF000, ALL_TESTS)
+
+
+@pytest.mark.xfail(strict=False, reason="; ".join(
+    f"{name}: {text}" for name, text in KNOWN_ISSUES.items()))
+def test_scheduler_e4_known():
+    build("scheduler_e4", 4, 0xFFFFF000, None, known=True)
 
 
 def test_scheduler_e2():

@@ -415,6 +415,71 @@ async def test_release_table_full(dut, offset):
     await bench.check_counters()
 
 
+RESTART_OFFSETS = [1, 2, 3, 5, 8]
+
+
+@cocotb.test()
+@cocotb.parametrize(offset=RESTART_OFFSETS)
+async def test_restart_table_full(dut, offset):
+    """As the release-table test, but the beat after the epoch that takes
+    the last free release entry is the round-0 header of a new experiment
+    with another L. The header reveals an abort of the running experiment,
+    so it must wait for a release entry until the sink lets a record go.
+    The F record of the aborted experiment leaves at the header's
+    acceptance plus the old L, and the new experiment runs at its own L."""
+    bench = await new_bench(dut, f"test_restart_table_full/offset={offset}",
+                            19)
+    bench.sb.full_limit = True
+    entries = bench.cfg.REL_ENTRIES
+    d = 3
+    xcfg = scaled_cfg(d)
+    restart_cfg = scaled_cfg(d, latency=2 * xcfg.latency + 1)
+    period = scaled_rates(d)[0]
+    exp = generate(d, entries * xcfg.period, 0.01, seed=bench.seed)
+    restart = generate(d, 2 * xcfg.period + 2, 0.01, seed=bench.seed + 1)
+    await bench.configure(xcfg)
+    packets = bench.send_experiment(exp, xcfg, closing=False)
+    while len(packets[0].accepted) < len(packets[0].beats):
+        await bench.run_cycles(4)
+    await bench.configure(restart_cfg)
+
+    first_release = packets[xcfg.period - 1].at + xcfg.latency
+    stall_from = first_release - 8
+    bench.sink.stalls.append((stall_from, 1 << 40))
+
+    last_round = packets[-1]
+    await bench.wait_cycle(last_round.at - 2)
+    while len(last_round.accepted) < len(last_round.beats):
+        await bench.run_cycles(1)
+    filled = last_round.accepted[-1]
+
+    restart_packets = packets_of(restart, period, label="restart")
+    bench.send(restart_packets, start=filled + offset)
+    resume = filled + offset + TABLE_HOLD
+    bench.sink.stalls[-1] = (stall_from, resume)
+    bench.kick.set()
+    header = restart_packets[0]
+    while not header.accepted:
+        await bench.run_cycles(1)
+    bench.log.info("release table: last entry taken in cycle %d, round 0 "
+                   "offered in %d, accepted in %d, sink resumed in %d",
+                   filled, header.at, header.accepted[0], resume)
+    if header.accepted[0] < resume:
+        bench.fail(f"round-0 header that aborts the running experiment "
+                   f"accepted in cycle {header.accepted[0]} with all "
+                   f"{entries} release entries in use until {resume}")
+    await bench.drain()
+
+    tally = bench.sb.tally
+    want = entries + 1 + len(restart.packets) // restart_cfg.period
+    bench.log.info("tally %s", tally)
+    if tally["experiments"] != 2 or tally["records"] < want:
+        bench.fail(f"{tally['experiments']} experiments and "
+                   f"{tally['records']} records checked, expected 2 and "
+                   f"at least {want}")
+    await bench.check_counters()
+
+
 # =============================================================================
 # Errors
 # =============================================================================
@@ -1572,7 +1637,9 @@ TOP_TESTS = {
                  "test_empty_window", "test_abort", "test_core_reset",
                  "test_two_engine_heavy_end"]
     + [f"test_release_table_full/offset={offset}"
-       for offset in TABLE_OFFSETS],
+       for offset in TABLE_OFFSETS]
+    + [f"test_restart_table_full/offset={offset}"
+       for offset in RESTART_OFFSETS],
     "dmax5": ["test_scaled_d5_d7", "test_chain_across_ab",
               "test_closing_after_a", "test_overflow_then_light",
               "test_commit_once", "test_apb_reset", "test_retire_timing",
