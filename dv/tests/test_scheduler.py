@@ -1293,6 +1293,32 @@ async def test_lone_clean(dut):
 
 
 @cocotb.test()
+async def test_pairing_standing_strike(dut):
+    """Engines 1 and 2 keep the partner strike of one old mismatch, as the
+    checker keeps it until a retirement or a core reset. Every engine must
+    still meet two different partners within any two consecutive epochs,
+    so that a new fault in any engine meets a second partner."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    bench = await start(dut, 16, engine_time=lambda w, e: 60 if w.kind == KIND_A else 50)
+    bench.partner_strikes = (1 << 2) << 4 | (1 << 1) << 8
+    exp = bench.experiment(3)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, 8 * exp.p, period)
+    bench.add_end(exp, "closing", at)
+    await run_until_idle(bench)
+    no_not_decoded(bench)
+    windows, epochs = exp.build()
+    for k in range(len(epochs) - 2):
+        group = [w for w in windows if w.epoch in (k, k + 1)]
+        met = partners(bench, group)
+        for e, others in met.items():
+            if len(others) < 2:
+                bench.error(f"engine {e} met {sorted(others)} in epochs {k}, {k + 1}")
+    bench.check_all()
+
+
+@cocotb.test()
 async def test_share_scrubbing(dut):
     """Light windows on four engines that scrub for 60 to 90 cycles after
     each result: every window runs on two or more engines, because a window
