@@ -1319,6 +1319,44 @@ async def test_pairing_standing_strike(dut):
 
 
 @cocotb.test()
+async def test_dispatch_margin(dut):
+    """Engines come back when A_0 X has `margin` cycles left before its
+    latest dispatch cycle (deadline less need). A window is released not
+    decoded only when its time to deadline is below its need plus the 12
+    cycles of pick and issue latency, so with a margin of 13 or more it
+    must be dispatched."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    outcome = {}
+    bench = await start(dut, 29, engine_time=lambda w, e: 40)
+    for margin in range(10, 31):
+        await reset(bench)
+        bench.engine_time = lambda w, e: 40
+        exp = bench.experiment(3)
+        period, _, _ = scaled(3)
+        at = bench.add_rounds(exp, exp.p, period)
+        bench.add_end(exp, "closing", at + 2000)
+        state = {}
+
+        def hook(bench, exp=exp, state=state, margin=margin):
+            if "on" not in state and len(exp.rounds) == exp.p:
+                windows, _ = exp.build()
+                a0x = [w for w in windows if w.kind == KIND_A and w.basis == 0][0]
+                state["on"] = (a0x.deadline - a0x.need() - margin) & MASK32
+                state["window"] = a0x
+            on = "on" in state and signed32(bench.now - state["on"]) >= 0
+            bench.eng_en = (1 << bench.engines) - 1 if on or bench.tick < 50 else 0
+
+        await run_until_idle(bench, hook=hook)
+        w = state["window"]
+        outcome[margin] = bool(w.launches and w.launches[0][1])
+    dut._log.info("A_0 X decoded by margin: " +
+                  " ".join(f"{m}:{int(v)}" for m, v in outcome.items()))
+    late = [m for m, decoded in outcome.items() if m >= 13 and not decoded]
+    assert not late, f"released not decoded with margins {late}"
+
+
+@cocotb.test()
 async def test_share_scrubbing(dut):
     """Light windows on four engines that scrub for 60 to 90 cycles after
     each result: every window runs on two or more engines, because a window
@@ -1778,6 +1816,10 @@ KNOWN_ISSUES = {
     "test_preempt_struck": "a withdrawal keeps the primary copy, so a window "
     "whose primary is on an engine with a partner strike can be left to run "
     "on that engine alone, unchecked",
+    "test_dispatch_margin": "a window whose engines come back with 13 to 19 "
+    "cycles to spare over need plus the 12 cycles of pick and issue latency "
+    "is released not decoded, because the pick checks the expiry again at "
+    "its result and a pick without engines may still be in flight",
 }
 
 
