@@ -415,6 +415,46 @@ async def test_release_table_full(dut, offset):
     await bench.check_counters()
 
 
+@cocotb.test()
+async def test_time_wrap(dut):
+    """Two experiments at different L whose deadlines, releases and spacing
+    checks lie on both sides of the point where the 22-bit times of the
+    scheduler, ingest and release timer wrap, with the sink stalled across
+    that point so that records wait in the release table. The free-running
+    cycle counter is set ahead while the block is idle after reset, which
+    stands for four million idle cycles; the bench keeps its own cycle
+    count for every check."""
+    bench = await new_bench(dut, "test_time_wrap", 20)
+    wrap = 1 << 22
+    await bench.wait_cycle(bench.cycle + 2)
+    await FallingEdge(dut.clk_i)
+    counter = dut.u_release.cycle_q
+    skip = (wrap - 6000) - int(counter.value)
+    counter.value = wrap - 6000
+    await bench.run_cycles(4)
+    bench.log.info("cycle counter set ahead by %d to %d", skip,
+                   int(counter.value))
+    d = 3
+    period = scaled_rates(d)[0]
+    first = scaled_cfg(d)
+    second = scaled_cfg(d, latency=3 * first.latency + 1)
+    items = [(first, generate(d, 4 * first.period + 2, 0.02, seed=bench.seed)),
+             (second, generate(d, 3 * second.period + 4, 0.02,
+                               seed=bench.seed + 1))]
+    # bench cycles of the counter's wrap
+    wrap = bench.cycle + (wrap - int(counter.value))
+    bench.sink.stalls.append((wrap - 700, wrap + 2500))
+    bench.log.info("start in cycle %d, 22-bit wrap in cycle %d", bench.cycle,
+                   wrap)
+    await run_experiments(bench, items)
+    tally = bench.sb.tally
+    bench.log.info("tally %s", tally)
+    if tally["experiments"] != 2 or tally["late"] == 0:
+        bench.fail(f"stimulus: {tally['experiments']} experiments, "
+                   f"{tally['late']} late records")
+    await bench.check_counters()
+
+
 RESTART_OFFSETS = [1, 2, 3, 5, 8]
 
 
@@ -1639,7 +1679,8 @@ TOP_TESTS = {
     + [f"test_release_table_full/offset={offset}"
        for offset in TABLE_OFFSETS]
     + [f"test_restart_table_full/offset={offset}"
-       for offset in RESTART_OFFSETS],
+       for offset in RESTART_OFFSETS]
+    + ["test_time_wrap"],
     "dmax5": ["test_scaled_d5_d7", "test_chain_across_ab",
               "test_closing_after_a", "test_overflow_then_light",
               "test_commit_once", "test_apb_reset", "test_retire_timing",
