@@ -1357,6 +1357,32 @@ async def test_dispatch_margin(dut):
 
 
 @cocotb.test()
+async def test_share_hopeless(dut):
+    """BUDGET 180, A_0 X with no defects and A_0 Z with more than BUDGET
+    allows. Z is released not decoded at once, so X is the lone ready
+    window and takes three of the four idle engines for a majority."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    bench = await start(dut, 30, engine_time=lambda w, e: 40)
+    bench.counts = lambda d, heavy=False: [0, 4]
+    exp = bench.experiment(3, budget=180)
+    period, _, _ = scaled(3)
+    at = bench.add_rounds(exp, exp.p, period)
+    bench.add_end(exp, "closing", at)
+    await run_until_idle(bench)
+    windows, _ = exp.build()
+    a0 = {w.basis: w for w in windows if w.kind == KIND_A}
+    if a0[1].need() <= exp.budget or a0[0].need() > exp.budget:
+        bench.error(f"stimulus: needs {a0[0].need()} and {a0[1].need()}")
+    copies = [popcount(c) for _, w, c in bench.dispatch_log if w is a0[0]]
+    dut._log.info(f"{a0[0].name()} copies {copies}, {a0[1].name()} launches "
+                  f"{a0[1].launches}")
+    if copies != [3]:
+        bench.error(f"{a0[0].name()} ran on {copies} copies, expected 3")
+    bench.check_all()
+
+
+@cocotb.test()
 async def test_share_scrubbing(dut):
     """Light windows on four engines that scrub for 60 to 90 cycles after
     each result: every window runs on two or more engines, because a window
@@ -1820,6 +1846,10 @@ KNOWN_ISSUES = {
     "cycles to spare over need plus the 12 cycles of pick and issue latency "
     "is released not decoded, because the pick checks the expiry again at "
     "its result and a pick without engines may still be in flight",
+    "test_share_hopeless": "a window released not decoded because BUDGET is "
+    "below its need still counts in the share of the idle engines in its "
+    "first ready cycle, so the lone ready window runs on two copies, not "
+    "three",
 }
 
 
