@@ -668,7 +668,9 @@ module sbq_scheduler
 
   assign avail      = eligible_q & ready_q & idle_q & ~running;
   assign soon       = eligible_q & ready_q & ~idle_q & ~running;
-  assign pick_cand  = ready_mask & ~expired_q;
+  // The expiry flags are a cycle behind a window that becomes ready, so a
+  // window already hopeless or late is kept out of the share by its own flags.
+  assign pick_cand  = ready_mask & ~expired_q & ~hopeless_q & ~late_q;
   assign pick_start = !pick_busy_q && |pick_cand && !qualify_busy;
 
   always_comb begin

@@ -1846,10 +1846,6 @@ KNOWN_ISSUES = {
     "cycles to spare over need plus the 12 cycles of pick and issue latency "
     "is released not decoded, because the pick checks the expiry again at "
     "its result and a pick without engines may still be in flight",
-    "test_share_hopeless": "a window released not decoded because BUDGET is "
-    "below its need still counts in the share of the idle engines in its "
-    "first ready cycle, so the lone ready window runs on two copies, not "
-    "three",
 }
 
 
