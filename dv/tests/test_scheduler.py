@@ -1360,10 +1360,10 @@ async def test_dispatch_margin(dut):
 async def test_share_hopeless(dut):
     """BUDGET 180, A_0 X with no defects and A_0 Z with more than BUDGET
     allows. Z is released not decoded at once, so X is the lone ready
-    window and takes three of the four idle engines for a majority."""
-    if int(dut.NumEngines.value) != 4:
-        return
+    window and takes three of four idle engines for a majority, or both of
+    two."""
     bench = await start(dut, 30, engine_time=lambda w, e: 40)
+    want = min(3, bench.engines)
     bench.counts = lambda d, heavy=False: [0, 4]
     exp = bench.experiment(3, budget=180)
     period, _, _ = scaled(3)
@@ -1377,8 +1377,8 @@ async def test_share_hopeless(dut):
     copies = [popcount(c) for _, w, c in bench.dispatch_log if w is a0[0]]
     dut._log.info(f"{a0[0].name()} copies {copies}, {a0[1].name()} launches "
                   f"{a0[1].launches}")
-    if copies != [3]:
-        bench.error(f"{a0[0].name()} ran on {copies} copies, expected 3")
+    if copies != [want]:
+        bench.error(f"{a0[0].name()} ran on {copies} copies, expected {want}")
     bench.check_all()
 
 
@@ -1831,7 +1831,7 @@ ALL_TESTS = None
 TWO_ENGINE_TESTS = [
     "test_d3_end_to_end", "test_closing_after_a_close", "test_abort",
     "test_preemption", "test_deadline_abort", "test_late_dispatch",
-    "test_pairing", "test_checker_requeue",
+    "test_pairing", "test_checker_requeue", "test_share_hopeless",
     "test_random"]
 
 
