@@ -1850,6 +1850,8 @@ KNOWN_ISSUES = {
 
 
 def build(name, engines, cycle_start, tests, known=False):
+    if known and not KNOWN_ISSUES:
+        pytest.skip("no known failures on this build")
     only = os.environ.get("SBQ_SCHEDULER_TESTS")
     if only:
         tests = only.split(",")
