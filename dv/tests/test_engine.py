@@ -634,6 +634,79 @@ async def test_growth_pass_handshake(dut):
     bench.finish()
 
 
+async def watch_stops(dut, tally):
+    """Where the growth unit finds the vertex that a stopped pass turns away."""
+    grow = dut.u_engine.u_grow
+    while True:
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        if not int(dut.rst_ni.value) or not int(grow.stop_first.value):
+            continue
+        if int(grow.read_busy.value):
+            tally["read"] += 1
+        elif int(grow.pend_any.value):
+            tally["answered"] += 1
+        else:
+            tally["head"] += 1
+
+
+class _NeedProbe(int):
+    """A work limit that never stops growth and keeps every reservation the
+    model compares with it."""
+
+    def __new__(cls):
+        probe = super().__new__(cls, 65535)
+        probe.needs = []
+        return probe
+
+    def __lt__(self, need):
+        self.needs.append(int(need))
+        return False
+
+
+def stop_limits(desc, defects):
+    """The largest work limit that stops growth before each frontier vertex
+    in turn, from the reservation of the engine reference."""
+    probe = _NeedProbe()
+    decode(desc.replace(limit=probe), defects, D_MAX)
+    return sorted({need - 1 for need in probe.needs})
+
+
+SWEEP_WINDOWS = int(os.environ.get("SBQ_SWEEP_WINDOWS", "0"))
+
+
+@cocotb.test(skip=SWEEP_WINDOWS == 0)
+async def test_stop_sweep(dut):
+    """Heavy windows run once per frontier vertex with the work limit that
+    makes the reservation stop growth just before it, and the stage that
+    held the stopped vertex is counted (read stage, answered lookup or head
+    of the list). Runs outside CI when SBQ_SWEEP_WINDOWS is set."""
+    bench, rng = await new_bench(dut, 13)
+    tally = dict(read=0, answered=0, head=0)
+    watcher = cocotb.start_soon(watch_stops(dut, tally))
+    done = 0
+    while done < SWEEP_WINDOWS:
+        d = int(rng.choice(distances()[-2:]))
+        kind = str(rng.choice(["A", "B", "F"]))
+        desc, defects = synthetic_window(rng, kind, d,
+                                         float(rng.choice([0.03, 0.05, 0.1])))
+        desc = desc.replace(w_space=int(rng.choice([1, 2])),
+                            w_time=int(rng.choice([1, 2, 15])))
+        low = least_limit(desc, defects)
+        limits = [x for x in stop_limits(desc, defects) if x >= low]
+        if not 10 <= len(limits) <= 400:
+            continue
+        for limit in limits:
+            await check_window(bench, rng, f"sweep {kind} d={d} "
+                               f"limit={limit}", desc.replace(limit=limit),
+                               defects, gap=0.0)
+        done += 1
+        bench.log.info("sweep window %d: %d limits, stops by source %s",
+                       done, len(limits), tally)
+    watcher.cancel()
+    bench.finish()
+
+
 # =============================================================================
 # Long random run
 # =============================================================================
@@ -854,6 +927,16 @@ def test_engine_case(name):
     run_build(d_max, WINDOWS, testcase="test_recorded_case", seed=1,
               dump_name=f"case_{Path(name).stem}.jsonl",
               extra=sbq_runner_env)
+
+
+# Stopped passes at every frontier vertex, outside CI (SBQ_SWEEP_WINDOWS)
+@pytest.mark.skipif(SWEEP_WINDOWS == 0,
+                    reason="long run outside CI, set SBQ_SWEEP_WINDOWS")
+@pytest.mark.parametrize("d_max", [3, 5, 11])
+def test_engine_stop_sweep(d_max):
+    run_build(d_max, WINDOWS, testcase="test_stop_sweep", seed=1,
+              dump_name="sweep_failures.jsonl",
+              extra={"SBQ_SWEEP_WINDOWS": str(SWEEP_WINDOWS)})
 
 
 # Long random run outside CI (make soak-engine), in runs of SOAK_CHUNK
