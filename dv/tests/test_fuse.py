@@ -585,6 +585,114 @@ async def test_finds_among_unions(dut):
         assert int(dut.fuse_check_o.value) == model.check, "fusion checksum"
 
 
+async def drive_mixed(bench, model, items, gap=0.0):
+    """Drive finds and fusion entries in the order given, then compare the
+    tree edges, every find answer, odd and the checksum."""
+    dut = bench.dut
+    rng = bench.rng
+    first_tree = len(bench.trees)
+    first_rsp = len(bench.responses)
+    expected_trees = []
+    expected_rsp = []
+    for item in items:
+        while gap and rng.random() < gap:
+            dut.fuse_valid_i.value = 0
+            dut.find_valid_i.value = 0
+            await FallingEdge(dut.clk_i)
+        if item[0] == "find":
+            vtx = item[1]
+            dut.fuse_valid_i.value = 0
+            dut.find_valid_i.value = 1
+            dut.find_vtx_i.value = bench.geo.pack(vtx)
+            port = "find_ready_o"
+            root = model.find(bench.geo.addr(vtx))
+            expected_rsp.append((vtx, root, model.parity.get(root, 0),
+                                 model.flag.get(root, 0)))
+        else:
+            _, x, code, far = item
+            dut.find_valid_i.value = 0
+            dut.fuse_valid_i.value = 1
+            dut.fuse_x_i.value = bench.geo.pack(x)
+            dut.fuse_dir_i.value = code
+            dut.fuse_far_i.value = bench.geo.pack(far) if far else 0
+            dut.fuse_far_boundary_i.value = 0 if far else 1
+            port = "fuse_ready_o"
+            if model.fuse(bench.geo.addr(x),
+                          bench.geo.addr(far) if far else None, far is None):
+                expected_trees.append((bench.geo.pack(x), code,
+                                       bench.geo.pack(far) if far else 0,
+                                       0 if far else 1))
+        while True:
+            await ReadOnly()
+            ready = int(getattr(dut, port).value)
+            await FallingEdge(dut.clk_i)
+            if ready:
+                break
+    dut.fuse_valid_i.value = 0
+    dut.find_valid_i.value = 0
+    await bench.wait_idle()
+    assert bench.trees[first_tree:] == expected_trees, "tree edges differ"
+    got = bench.responses[first_rsp:]
+    assert len(got) == len(expected_rsp), "find response count"
+    for n, ((vtx, root, parity, flag), seen) in enumerate(
+            zip(expected_rsp, got)):
+        assert seen == (root, parity, flag), (
+            f"find {n} of {vtx}: expected {(root, parity, flag)}, seen {seen}")
+    assert int(dut.odd_o.value) == model.odd, "odd count"
+    assert int(dut.fuse_check_o.value) == model.check, "fusion checksum"
+
+
+@cocotb.test()
+async def test_deep_trees(dut):
+    """Unions in a binomial order build trees as deep as union by size
+    allows, with no find to compress them, then the deepest vertices are
+    looked up and fused back to back while their roots lose further
+    unions."""
+    bench = FuseBench(dut, 18)
+    await bench.start()
+    await bench.scrub_all(20)
+    rng = bench.rng
+    d = min(bench.geo.d_max, 5)
+    for window in range(4):
+        layers = 6 if d == 5 else 9
+        vertices = bench.geo.vertices(d, window % 2, layers)
+        rng.shuffle(vertices)
+        defects = rng.sample(vertices, len(vertices) // 3)
+        model = await bench.new_window(21 + window, defects)
+        # binomial unions: pairs, then pairs of pair roots, and so on
+        groups = [[v] for v in vertices[:64]]
+        items = []
+        while len(groups) > 1:
+            merged = []
+            for a, b in zip(groups[0::2], groups[1::2]):
+                items.append(("fuse", a[0], rng.randint(1, 6), b[0]))
+                merged.append(a + b)
+            if len(groups) % 2:
+                merged.append(groups[-1])
+            groups = merged
+            await drive_mixed(bench, model, items)
+            items = []
+        # deepest first, each find next to a union of the big tree
+        deep = sorted(vertices[:64],
+                      key=lambda v: -len(chain(model, bench.geo.addr(v))))
+        rest = vertices[64:]
+        for n, v in enumerate(deep[:24]):
+            items.append(("find", v))
+            if rest and n % 3 == 0:
+                items.append(("fuse", rest.pop(), rng.randint(1, 6), v))
+            if n % 5 == 4:
+                items.append(("fuse", v, rng.randint(1, 6), None))
+        await drive_mixed(bench, model, items, gap=0.1 * window)
+        await bench.find_all(model, vertices)
+
+
+def chain(model, addr):
+    path = [addr]
+    while model.parent.get(path[-1], path[-1]) != path[-1]:
+        path.append(model.parent[path[-1]])
+    return path
+
+
 # =============================================================================
 # pytest entry points, one per build
 # =============================================================================
