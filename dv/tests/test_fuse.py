@@ -532,57 +532,13 @@ async def test_finds_among_unions(dut):
         if window and (10 + window) % 32 == 10:
             await bench.scrub_all(9)
         model = await bench.new_window((10 + window) % 32, defects)
-        first_tree = len(bench.trees)
-        first_rsp = len(bench.responses)
-        expected_trees = []
-        expected_rsp = []
-        gap = 0.1 * (window % 3)
+        items = []
         for x, code, far in random_entries(vertices, 150, rng):
-            while gap and rng.random() < gap:
-                dut.fuse_valid_i.value = 0
-                dut.find_valid_i.value = 0
-                await FallingEdge(dut.clk_i)
             if rng.random() < 0.5:
-                vtx = x if rng.random() < 0.5 else rng.choice(vertices)
-                dut.fuse_valid_i.value = 0
-                dut.find_valid_i.value = 1
-                dut.find_vtx_i.value = bench.geo.pack(vtx)
-                port = "find_ready_o"
-                root = model.find(bench.geo.addr(vtx))
-                expected_rsp.append((vtx, root, model.parity.get(root, 0),
-                                     model.flag.get(root, 0)))
+                items.append(("find", x if rng.random() < 0.5 else rng.choice(vertices)))
             else:
-                dut.find_valid_i.value = 0
-                dut.fuse_valid_i.value = 1
-                dut.fuse_x_i.value = bench.geo.pack(x)
-                dut.fuse_dir_i.value = code
-                dut.fuse_far_i.value = bench.geo.pack(far) if far else 0
-                dut.fuse_far_boundary_i.value = 0 if far else 1
-                port = "fuse_ready_o"
-                if model.fuse(bench.geo.addr(x),
-                              bench.geo.addr(far) if far else None, far is None):
-                    expected_trees.append((bench.geo.pack(x), code,
-                                           bench.geo.pack(far) if far else 0,
-                                           0 if far else 1))
-            while True:
-                await ReadOnly()
-                ready = int(getattr(dut, port).value)
-                await FallingEdge(dut.clk_i)
-                if ready:
-                    break
-        dut.fuse_valid_i.value = 0
-        dut.find_valid_i.value = 0
-        await bench.wait_idle()
-        assert bench.trees[first_tree:] == expected_trees, "tree edges differ"
-        got = bench.responses[first_rsp:]
-        assert len(got) == len(expected_rsp), "find response count"
-        for n, ((vtx, root, parity, flag), seen) in enumerate(
-                zip(expected_rsp, got)):
-            assert seen == (root, parity, flag), (
-                f"window {window}, find {n} of {vtx}: expected "
-                f"{(root, parity, flag)}, seen {seen}")
-        assert int(dut.odd_o.value) == model.odd, "odd count"
-        assert int(dut.fuse_check_o.value) == model.check, "fusion checksum"
+                items.append(("fuse", x, code, far))
+        await drive_mixed(bench, model, items, gap=0.1 * (window % 3))
 
 
 async def drive_mixed(bench, model, items, gap=0.0):
