@@ -913,7 +913,13 @@ def recorded_cases():
 
 
 # Cases found by the long run. Each stays here, marked while it fails.
-CASE_ISSUES = {}
+CASE_ISSUES = {
+    "engine_pass_walk_d17.json":
+        "growth pass 11 takes 4,109 cycles against its charge of 4,104: the "
+        "first lookup of the pass follows a link, and with fusion at two "
+        "cycles per entry the drain of a full job ring is not hidden, so "
+        "fill and tail exceed CostPass",
+}
 
 
 @pytest.mark.parametrize("name", [
