@@ -914,6 +914,11 @@ def recorded_cases():
 
 # Cases found by the long run. Each stays here, marked while it fails.
 CASE_ISSUES = {
+    "engine_pass_walk_d5.json":
+        "growth pass 4 takes 97 cycles against its charge of 96: its first "
+        "lookup follows a link (first visit in cycle 16) and the fusion of "
+        "its last visit drains 12 cycles after the walk, one cycle past "
+        "CostPass",
     "engine_pass_walk_d17.json":
         "growth pass 11 takes 4,109 cycles against its charge of 4,104: the "
         "first lookup of the pass follows a link, and with fusion at two "
