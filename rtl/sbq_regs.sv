@@ -19,6 +19,11 @@ module sbq_regs #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
+    // Fence of this domain and the open state of the core, both from the
+    // reset controllers
+    input logic fence_i,
+    input logic core_open_i,
+
     // The APB reset pin as the bus master sees it. It only qualifies the
     // protocol checks, because a master drops a transfer when the pin falls,
     // some cycles before the synchronized reset reaches this block.
@@ -148,9 +153,10 @@ module sbq_regs #(
   logic [WordW-1:0] write_bits;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Ready follows the internal reset, which the reset controller drives from
-  // a flop, so a transfer completes already in the first cycle after release.
-  assign pready_o = rst_ni;
+  // Ready is low through the fence and the internal reset, both driven from
+  // flops of the reset controller, so a transfer waits through the whole
+  // fence and completes in the first cycle after it.
+  assign pready_o = rst_ni & ~fence_i;
 
   assign access   = psel_i & penable_i & pready_o;
   assign write    = access & pwrite_i;
@@ -249,19 +255,25 @@ module sbq_regs #(
   // ===========================================================================
 
   // The read word and the error are loaded in the setup phase and in every
-  // access cycle held by the reset, and the ports are driven from them. These
-  // two flops have no reset and load in every cycle, so a transfer held
-  // through the reset picks up the reset values of its register in the last
-  // cycle of the reset.
+  // access cycle held by the fence or the reset, and the ports are driven
+  // from them. These two flops have no reset and load in every cycle, so a
+  // transfer held through the reset picks up the reset values of its
+  // register in the last cycle of the fence.
+  //
+  // A retirement can act only while the core is open, and the core pin can
+  // fall at any time. An ENG_RETIRE write whose last captured cycle finds the
+  // core closed therefore completes with an error and requests nothing.
   logic             capture;
+  logic             retire_refused;
   logic [WordW-1:0] read_q;
   logic             error_q;
 
-  assign capture = psel_i & ~(penable_i & pready_o);
+  assign capture        = psel_i & ~(penable_i & pready_o);
+  assign retire_refused = pwrite_i && (paddr_i == AddrEngRetire) && !core_open_i;
 
   always_ff @(posedge clk_i) begin
     read_q  <= (capture && !pwrite_i) ? read_word : '0;
-    error_q <= capture & ~mapped;
+    error_q <= capture & (~mapped | retire_refused);
   end
 
   assign prdata_o  = read_q;
@@ -345,7 +357,8 @@ module sbq_regs #(
 
   logic retire_write;
 
-  assign retire_write = write && (paddr_i == AddrEngRetire);
+  // the refusal and the request come from the same flop
+  assign retire_write = write && (paddr_i == AddrEngRetire) && !error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -464,14 +477,18 @@ module sbq_regs #(
       $stable(paddr_i) && $stable(pwrite_i) && $stable(pprot_i) &&
       (!pwrite_i || ($stable(pwdata_i) && $stable(pstrb_i))));
 
-  // Zero wait states out of reset
+  // Zero wait states outside the fence
   a_ready_in_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || fence_i || !checks_on)
       psel_i && penable_i |-> pready_o);
 
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) disable iff (!checks_on)
       !rst_ni |-> !pready_o);
+
+  a_no_ready_in_fence :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      fence_i |-> !pready_o);
 
   a_read_data_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -484,7 +501,7 @@ module sbq_regs #(
 
   a_error_captured :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      psel_i && penable_i |-> pslverr_o == $past(!mapped));
+      psel_i && penable_i && pready_o |-> pslverr_o == $past(!mapped || retire_refused));
 
   // A master drops a transfer when its reset pin falls, which can leave the
   // setup phase's word and error on the ports for one cycle.
@@ -505,6 +522,21 @@ module sbq_regs #(
   a_retire_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       |retire_o |-> $past(retire_write));
+
+  // A retirement write is refused exactly when the core was closed, and
+  // otherwise requested in the next cycle
+  a_retire_error_when_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      write && paddr_i == AddrEngRetire |-> pslverr_o == $past(!core_open_i));
+
+  a_retire_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      write && paddr_i == AddrEngRetire && pslverr_o |=> retire_o == '0);
+
+  a_retire_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      write && paddr_i == AddrEngRetire && !pslverr_o |=>
+      retire_o == $past(write_bits[NumEngines-1:0]));
   // verilog_format: on
 
 `endif

@@ -70,6 +70,12 @@ module sbq_top #(
       .fence_o(apb_fence)
   );
 
+  // The raw pin also closes the core, because at power-up the reset
+  // controller needs a few cycles before its fence is defined.
+  logic core_open;
+
+  assign core_open = !core_fence && rst_ni;
+
   // ===========================================================================
   // Registers and the crossing between the two reset domains
   // ===========================================================================
@@ -107,6 +113,8 @@ module sbq_top #(
       .clk_i           (clk_i),
       .rst_ni          (apb_rst_n),
       .pin_rst_ni      (presetn_i),
+      .fence_i         (apb_fence),
+      .core_open_i     (core_open),
       .paddr_i         (paddr_i),
       .psel_i          (psel_i),
       .penable_i       (penable_i),
@@ -130,21 +138,26 @@ module sbq_top #(
       .last_err_i      (last_err_core)
   );
 
-  // Configuration into the core is held while the register domain is fenced
-  // or in reset, so the core never samples a register that is being reset.
-  // The enables leave reset all set, so the scrub hold after a core reset
-  // waits for every engine until the register value is loaded.
+  // Configuration into the core is held while the register file is in its
+  // internal reset. No transfer completes in the fence around it, so the
+  // value taken in the first fence cycle is that of the last write, and the
+  // reset values are taken in the fence after it. The enables leave reset
+  // all set, so the scrub hold after a core reset waits for every engine
+  // until the register value is loaded.
   always_ff @(posedge clk_i or negedge core_rst_n) begin
     if (!core_rst_n) begin
       xcfg_core_q   <= '0;
       eng_en_core_q <= '1;
-    end else if (!apb_fence) begin
+    end else if (apb_rst_n) begin
       xcfg_core_q   <= xcfg_apb;
       eng_en_core_q <= eng_en_apb;
     end
   end
 
-  assign retire_core = apb_fence ? '0 : retire_apb;
+  // The register file requests a retirement only when the core was open in
+  // the cycle before the write completed, so the core reset can follow no
+  // earlier than the retirement event.
+  assign retire_core = retire_apb;
 
   // Levels from the core are held, and its events dropped, while the core is
   // fenced or in reset.
@@ -160,9 +173,30 @@ module sbq_top #(
     end
   end
 
-  assign irq_o              = apb_irq && presetn_i;
+  assign irq_o = apb_irq && presetn_i;
 
-  assign status_apb         = (core_fence || !rst_ni) ? '0 : status_core;
+  // The event of a requested retirement is kept when the core pin falls
+  // before the core reports it, because the core reset that follows would
+  // otherwise return the engine with no trace of the write.
+  localparam int unsigned RetireEventDelay = 2;
+
+  logic [RetireEventDelay-1:0] retire_due_q;
+  logic [         StatusW-1:0] status_kept;
+
+  always_ff @(posedge clk_i or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      retire_due_q <= '0;
+    end else begin
+      retire_due_q <= {retire_due_q[RetireEventDelay-2:0], |retire_core};
+    end
+  end
+
+  always_comb begin
+    status_kept                = '0;
+    status_kept[StatusRetired] = retire_due_q[RetireEventDelay-1] && status_core[StatusRetired];
+  end
+
+  assign status_apb         = ((core_fence || !rst_ni) ? '0 : status_core) | status_kept;
   assign count_apb          = (core_fence || !rst_ni) ? '0 : count_core;
   assign last_err_valid_apb = last_err_valid_core && !core_fence && rst_ni;
 
@@ -194,13 +228,9 @@ module sbq_top #(
   logic                         ingest_active;
   logic                         ingest_holding;
 
-  // The raw pin also closes the ports, because at power-up the reset
-  // controller needs a few cycles before its fence is defined. Ingest still
-  // sees the master's own tvalid, so a held beat never vanishes for it, and it
-  // holds tready low itself after a reset until the engines have scrubbed.
-  logic                         core_open;
-
-  assign core_open         = !core_fence && rst_ni;
+  // The ports are closed while the core is. Ingest still sees the master's
+  // own tvalid, so a held beat never vanishes for it, and it holds tready
+  // low itself after a reset until the engines have scrubbed.
   assign syn_tvalid        = s_axis_syn_tvalid;
   assign s_axis_syn_tready = syn_tready && core_open;
   assign engines_ready     = &(eng_ready | ~eng_en_core_q);
@@ -713,6 +743,21 @@ module sbq_top #(
   a_no_backstop :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) backstop == '0)
   else $error("engine cycle backstop fired");
+
+  // A retirement reaches a running core, and its event comes in the cycle
+  // that the crossing keeps
+  // verilog_format: off
+  a_retire_core_open :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+      |retire_core |-> !core_fence)
+  else $error("retirement requested while the core is fenced");
+
+  a_retire_event_kept :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+      $past(|retire_core, RetireEventDelay) && (eng_retired & ~$past(eng_retired)) != '0
+      |-> status_apb[StatusRetired])
+  else $error("retirement event lost at the core crossing");
+  // verilog_format: on
 
   a_stream_owner :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) $onehot0(

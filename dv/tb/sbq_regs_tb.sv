@@ -10,6 +10,8 @@ module sbq_regs_tb #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic fence_i,
+    input logic core_open_i,
 
     input  logic [11:0] paddr_i,
     input  logic        psel_i,
@@ -59,6 +61,8 @@ module sbq_regs_tb #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .pin_rst_ni      (rst_ni),
+      .fence_i         (fence_i),
+      .core_open_i     (core_open_i),
       .paddr_i         (paddr_i),
       .psel_i          (psel_i),
       .penable_i       (penable_i),

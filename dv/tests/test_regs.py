@@ -40,6 +40,10 @@ LAST_ERR_MASK = 0x1_FFFF
 LAST_ERR_VALID = 1 << 3
 CNT_FIRST = 0x040
 
+# Cycles of the register file's fence on each side of its internal reset,
+# from the interface specification, section Resets
+RESET_FENCE = 4
+
 OFFSETS = {
     "ID": 0x000,
     "BUILD": 0x004,
@@ -127,10 +131,13 @@ class RegModel:
             return self.build
         return self.rw_reset.get(name, 0)
 
-    def read(self, addr, live):
-        """Read data and error of an access to addr in the current cycle."""
+    def read(self, addr, live, write=False, core_open=1):
+        """Read data and error of an access to addr in the current cycle.
+        A write to ENG_RETIRE errs while the core is closed."""
         name = NAMES.get(addr)
         if name is None:
+            return 0, True
+        if name == "ENG_RETIRE" and write and not core_open:
             return 0, True
         if name == "ID":
             value = ID_VALUE
@@ -241,6 +248,9 @@ class Bench:
         self.gap = 0
         self.max_gap = 0
         self.rst = 0
+        self.fence = 1
+        self.core_open = 1
+        self.plan = deque()
         self.reset_fn = None
         self.hw_random = False
         self.hw_fn = None
@@ -258,6 +268,8 @@ class Bench:
         # reset goes low before the first clock edge, because every flop
         # and the reset pin itself start at a random value
         self.dut.rst_ni.value = 0
+        self.dut.fence_i.value = 1
+        self.dut.core_open_i.value = 1
         self.dut.clk_i.value = 0
         self._drive_apb(None)
         self._drive_hw(QUIET_HW)
@@ -266,8 +278,21 @@ class Bench:
         self.rst = 0
         await self.run(4)
         self.checking = True
-        self.rst = 1
-        await self.run(2)
+        self.plan.extend([(1, 1)] * RESET_FENCE + [(1, 0)])
+        await self.run(2 + RESET_FENCE)
+
+    def schedule_reset(self, length):
+        """The reset controller's sequence from the next cycle: the fence,
+        `length` cycles of internal reset, and the fence again."""
+        self.plan.extend([(1, 1)] * RESET_FENCE + [(0, 1)] * length
+                         + [(1, 1)] * RESET_FENCE + [(1, 0)])
+
+    async def reset(self, length):
+        """A whole reset sequence. Returns the first cycle after the
+        fence."""
+        self.schedule_reset(length)
+        await self.run(len(self.plan) - 1)
+        return self.cycle
 
     # ------------------------------------------------------------- requests
 
@@ -379,9 +404,15 @@ class Bench:
         phase = self._next_phase()
         self._drive_apb(phase)
         if self.reset_fn is not None:
-            self.rst = self.reset_fn(self)
+            self.reset_fn(self)
+        if self.plan:
+            self.rst, self.fence = self.plan.popleft()
         rst = self.rst
+        ready = int(rst and not self.fence)
+        core_open = self.core_open
         dut.rst_ni.value = rst
+        dut.fence_i.value = self.fence
+        dut.core_open_i.value = core_open
 
         hw = dict(self._random_hw() if self.hw_random else QUIET_HW)
         if self.hw_fn is not None:
@@ -399,18 +430,21 @@ class Bench:
 
         await ReadOnly()
         if self.checking:
-            self._check_outputs(phase, rst, hw)
+            self._check_outputs(phase, ready, hw)
         self.irq_history.append(int(dut.irq_o.value))
 
-        # a read returns the register as it was in the cycle before the
-        # access phase completes, the setup phase or a cycle held by reset
-        if phase == "setup" or (phase == "access" and not rst):
-            self.current.expect = self.model.read(self.current.addr, hw)
+        # a transfer returns the register and the error as they were in the
+        # cycle before the access phase completes, the setup phase or a cycle
+        # held by the fence or the reset
+        if phase == "setup" or (phase == "access" and not ready):
+            transfer = self.current
+            transfer.expect = self.model.read(transfer.addr, hw,
+                                              transfer.write, core_open)
 
         # rising edge
-        completing = phase == "access" and rst
+        completing = phase == "access" and ready
         write = None
-        if completing and self.current.write:
+        if completing and self.current.write and not self.current.expect[1]:
             write = (self.current.addr, self.current.data, self.current.strb)
         if rst:
             self.model.edge(write, hw)
@@ -425,13 +459,13 @@ class Bench:
             self.gap = self.rng.randint(0, self.max_gap) if self.max_gap else 0
         self.cycle += 1
 
-    def _check_outputs(self, phase, rst, hw):
+    def _check_outputs(self, phase, ready, hw):
         dut = self.dut
         model = self.model
         where = f"cycle {self.cycle}"
 
-        assert int(dut.pready_o.value) == rst, f"{where}: pready_o"
-        if phase == "access" and rst:
+        assert int(dut.pready_o.value) == ready, f"{where}: pready_o"
+        if phase == "access" and ready:
             transfer = self.current
             data, err = transfer.expect
             got_err = int(dut.pslverr_o.value)
@@ -728,7 +762,9 @@ async def test_read_sampling(dut):
 
 @cocotb.test()
 async def test_reset_mid_access(dut):
-    """Reset asserted alone in the middle of transfers."""
+    """Reset asserted alone in the middle of transfers. A transfer waits
+    through the fence and the reset and completes in the first cycle after
+    the fence, against the reset values."""
     bench = await new_bench(dut, seed=8)
     model = bench.model
     bench.hw_random = True
@@ -751,17 +787,16 @@ async def test_reset_mid_access(dut):
         else:
             await bench.run_until(lambda b: b.phase is None and b.gap == 0
                                   and b.queue and b.queue[0] is transfer)
-        bench.rst = 0
-        await bench.run(bench.rng.randint(8, 12))
+        release = await bench.reset(bench.rng.randint(8, 12))
         assert transfer.done_cycle is None, "transfer completed in reset"
-        bench.rst = 1
-        release = bench.cycle
 
         # a transfer held in its access phase completes in the first cycle
+        # after the fence
         await bench.drain()
         assert transfer.reset_seen
-        if stop_phase == "access":
-            assert transfer.done_cycle == release
+        assert transfer.done_cycle == release, (
+            f"{target}: done in {transfer.done_cycle}, fence dropped in "
+            f"{release}")
         if write:
             read = await bench.read(OFFSETS[target])
             mask = model.rw_mask[target]
@@ -770,26 +805,82 @@ async def test_reset_mid_access(dut):
         else:
             assert transfer.rdata == model.reset_value(target), target
 
-    # setup phase in the first cycle after the reset ends
+    # setup phase in the last cycle of the fence and in the first cycle
+    # after it
     for target in ("DIST", "STATUS", "CNT_WINDOWS", "ENG_EN"):
-        bench.rst = 0
-        await bench.run(10)
-        bench.rst = 1
-        release = bench.cycle
-        transfer = bench.submit(OFFSETS[target])
-        await bench.drain()
-        assert transfer.setup_cycle == release
-        assert transfer.done_cycle == release + 1
+        for lead in (1, 0):
+            bench.schedule_reset(10)
+            await bench.run(len(bench.plan) - 1 - lead)
+            release = bench.cycle + lead
+            transfer = bench.submit(OFFSETS[target])
+            await bench.drain()
+            assert transfer.setup_cycle == release - lead
+            assert transfer.done_cycle == release + 1 - lead, (
+                f"{target}: set up in {transfer.setup_cycle}, done in "
+                f"{transfer.done_cycle}, fence dropped in {release}")
 
-    # write in the first cycle after the reset ends
-    bench.rst = 0
-    await bench.run(10)
-    bench.rst = 1
+    # write in the first cycle after the fence
+    release = await bench.reset(10)
     transfer = bench.submit(OFFSETS["DIST"], True, 0x7)
     await bench.drain()
-    assert transfer.setup_cycle == transfer.done_cycle - 1
+    assert transfer.setup_cycle == release
+    assert transfer.done_cycle == release + 1
     read = await bench.read(OFFSETS["DIST"])
     assert read.rdata == 0x7
+
+
+@cocotb.test()
+async def test_retire_core_closed(dut):
+    """An ENG_RETIRE write errs and requests nothing when the core is closed
+    in the cycle before it completes, and otherwise requests its bits in the
+    next cycle. The bench checks retire_o and pslverr_o in every cycle."""
+    bench = await new_bench(dut, seed=12)
+    retire = OFFSETS["ENG_RETIRE"]
+    mask = (1 << bench.engines) - 1
+    for closed in ("setup", "access", "both", "none"):
+        write = bench.submit(retire, True, mask)
+
+        def core_fn(b, write=write, closed=closed):
+            if b.current is write and b.phase in ("setup", "access"):
+                b.core_open = int(closed not in (b.phase, "both"))
+            else:
+                b.core_open = 1
+
+        bench.reset_fn = core_fn
+        await bench.drain()
+        bench.reset_fn = None
+        bench.core_open = 1
+        assert write.err == (closed in ("setup", "both")), closed
+
+    # a write held through the register file's reset takes the core's state
+    # of the last fence cycle
+    for open_last in (0, 1):
+        await bench.run(2)
+        pulses = list(bench.retire_pulses)
+        write = bench.submit(retire, True, 1)
+        await bench.run_until(lambda b: b.current is write)
+        bench.schedule_reset(8)
+
+        def core_fn(b, open_last=open_last):
+            b.core_open = open_last if len(b.plan) <= 2 else 1 - open_last
+
+        bench.reset_fn = core_fn
+        await bench.drain()
+        bench.reset_fn = None
+        bench.core_open = 1
+        await bench.run(2)
+        assert write.reset_seen
+        assert write.err == (not open_last), open_last
+        assert bench.retire_pulses[0] - pulses[0] == open_last
+
+    # reads and other writes do not depend on the core
+    bench.core_open = 0
+    for name in ("ENG_RETIRE", "ENG_EN", "STATUS"):
+        read = await bench.read(OFFSETS[name])
+        assert not read.err, name
+    write = await bench.write(OFFSETS["ENG_EN"], mask)
+    assert not write.err
+    bench.core_open = 1
 
 
 # =============================================================================
@@ -940,16 +1031,11 @@ async def test_random_traffic(dut):
     bench.hw_random = True
     bench.max_gap = 3
 
-    state = {"countdown": 0}
-
     def reset_fn(b):
-        if state["countdown"] > 0:
-            state["countdown"] -= 1
-            return 0
-        if b.rng.random() < 0.002:
-            state["countdown"] = b.rng.randint(8, 14)
-            return 0
-        return 1
+        if not b.plan and b.rng.random() < 0.002:
+            b.schedule_reset(b.rng.randint(8, 14))
+        if b.rng.random() < 0.05:
+            b.core_open = 1 - b.core_open
 
     bench.reset_fn = reset_fn
     for _ in range(3000):
@@ -958,7 +1044,9 @@ async def test_random_traffic(dut):
             await bench.run(4)
     await bench.drain()
     bench.reset_fn = None
-    bench.rst = 1
+    bench.core_open = 1
+    while bench.plan:
+        await bench.run(1)
     await bench.run(4)
 
     resets = sum(1 for t in bench.completed if t.reset_seen)
