@@ -18,6 +18,7 @@ import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
     CLOCK_PS, COUNTERS, ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Bench,
     Packet, base_seed, generate, packets_of, scaled_cfg)
+from model.constants import RESET_FENCE  # noqa: E402
 from sbq_regmap import RegisterMap  # noqa: E402
 from sbq_top_build import run_top  # noqa: E402
 from model.experiment import scaled_rates  # noqa: E402
@@ -66,6 +67,22 @@ HELD_DELAY = 3
 # event reaching a counter) that the specification leaves to the design.
 MARGIN = 16
 
+# Reset controller timing of section Resets: with a pin first low in cycle
+# f and first high again in cycle r, the fence is up from f + FENCE_RISE
+# and drops in r + FENCE_RISE + RESET_FENCE.
+FENCE_RISE = 3
+
+
+def fenced(k, fall, rise):
+    """Cycle k is in the fence or the internal reset of a domain whose pin
+    was low from cycle fall to rise - 1."""
+    return fall + FENCE_RISE <= k < rise + FENCE_RISE + RESET_FENCE
+
+
+def core_closed(k, fall, rise):
+    """The core is closed in cycle k: its pin is low or its fence up."""
+    return fall <= k < rise + FENCE_RISE + RESET_FENCE
+
 
 def byte_mask(strb):
     return sum(0xFF << (8 * n) for n in range(4) if (strb >> n) & 1)
@@ -101,8 +118,12 @@ class PortWatch:
     * s_axis_syn_tready, m_axis_cmt_tvalid and flip_strobe_o are low in
       every cycle with rst_ni low, and irq_o in every cycle with presetn_i
       low;
+    * pready_o is low exactly while the register file is fenced or in
+      reset, from FENCE_RISE cycles after presetn_i falls until
+      FENCE_RISE + RESET_FENCE cycles after it rises;
     * pslverr_o is high only in the completing cycle of an access to an
-      unmapped address, and then high;
+      unmapped address, or of an ENG_RETIRE write set up while the core
+      was closed, and then high;
     * irq_o is low while IRQ_EN is 0, falls only in the cycle after a write
       to STATUS or IRQ_EN, and for every STATUS read equals the OR of the
       word read and IRQ_EN in the cycle the word was taken;
@@ -127,6 +148,13 @@ class PortWatch:
         self.live_reads = []
         self.live_wrong = []
         self.status_reads = 0
+        self.apb_fall = bench.last_fall["apb"]
+        self.apb_rise = bench.last_rise["apb"]
+        self.apb_level = 1
+        self.core_fall = bench.last_fall["core"]
+        self.core_rise = bench.last_rise["core"]
+        self.core_level = 1
+        self.closed_at = {}
         self.task = cocotb.start_soon(self._run())
 
     def cycle_now(self):
@@ -188,18 +216,42 @@ class PortWatch:
                 self.irq_en = 0
                 self.irq_en_from = k + RESET_GRACE
 
+            # reset pins as seen by the domains behind them
+            if presetn != self.apb_level:
+                self.apb_level = presetn
+                if presetn:
+                    self.apb_rise = k
+                else:
+                    self.apb_fall = k
+            if rst != self.core_level:
+                self.core_level = rst
+                if rst:
+                    self.core_rise = k
+                else:
+                    self.core_fall = k
+            apb_rise = self.apb_rise if presetn else k + 1
+            core_rise = self.core_rise if rst else k + 1
+            self.closed_at[k] = core_closed(k, self.core_fall, core_rise)
+            self.closed_at.pop(k - 4, None)
+
             # APB completion in this cycle
             psel = int(dut.psel_i.value)
             penable = int(dut.penable_i.value)
             pready = int(dut.pready_o.value)
             pslverr = int(dut.pslverr_o.value)
+            want_ready = not fenced(k, self.apb_fall, apb_rise)
+            if pready != want_ready:
+                bench.fail(f"pready_o {pready} in cycle {k}, APB reset pin "
+                           f"low from {self.apb_fall} to {apb_rise - 1}")
             done = psel and penable and pready
             addr = int(dut.paddr_i.value) if done else None
-            expect_err = int(bool(done) and unmapped(addr))
+            write = done and int(dut.pwrite_i.value)
+            refused = bool(write) and addr == REG["ENG_RETIRE"] and \
+                self.closed_at.get(k - 1, False)
+            expect_err = int(bool(done) and (unmapped(addr) or refused))
             if pslverr != expect_err:
                 where = f"address 0x{addr:03x}" if done else "no completion"
-                bench.fail(f"pslverr_o {pslverr} in a cycle with {where}")
-            write = done and int(dut.pwrite_i.value)
+                bench.fail(f"pslverr_o {pslverr} in a cycle {k} with {where}")
             checking = self.irq_en_from is not None and \
                 k >= self.irq_en_from
             self.irq_en_at.append(self.irq_en)
@@ -1056,22 +1108,23 @@ async def test_engine_requests(dut):
 @cocotb.test()
 async def test_retire_core_reset(dut):
     """ENG_RETIRE of one engine written in each cycle from three cycles
-    before a core reset pin falls to 14 cycles after it rises. A write that
-    completes while rst_ni is low or in the first two cycles with it high
-    again is lost. A later one retires the engine and sets
-    STATUS.retired."""
+    before a core reset pin falls to 14 cycles after it rises. A write set
+    up while the core is closed (its pin low or its fence up) completes with
+    pslverr and retires nothing. Any other write retires the engine and
+    sets STATUS.retired, and one done before the pin falls is returned to
+    service by the core reset."""
     bench = await new_bench(dut, "test_retire_core_reset", 12)
     d = 3
     xcfg = scaled_cfg(d)
     await bench.configure(xcfg)
     await clear_sticky(bench)
     last = 1 << (ENGINES - 1)
-    rise = RETIRE_RESET_LENGTH
     outcomes = []
     wrong = []
     for offset in RETIRE_RESET_OFFSETS:
         bench.apb.max_gap = 2
         fall = bench.cycle + 40
+        rise = fall + RETIRE_RESET_LENGTH
         bench.pulse_reset("core", fall, RETIRE_RESET_LENGTH)
         op = bench.apb_submit(REG["ENG_RETIRE"], True, last,
                               at=fall + offset - 1)
@@ -1079,72 +1132,93 @@ async def test_retire_core_reset(dut):
         if op.done_cycle != fall + offset:
             bench.fail(f"stimulus: retirement done in {op.done_cycle}, "
                        f"wanted {fall + offset}")
-        await bench.wait_cycle(fall + RETIRE_RESET_LENGTH + RESET_GRACE)
+        await bench.wait_cycle(rise + RESET_GRACE)
         await bench.wait_core_ready()
         got = await retire_outcome(bench)
-        outcomes.append((offset, *got))
-        want = (0, 0) if offset <= rise + 1 else (last, 1)
-        if got != want:
-            wrong.append(f"write done in cycle {offset - rise + 1} with "
-                         f"rst_ni high: ENG_RETIRED 0x{got[0]:x}, "
-                         f"STATUS.retired {got[1]}")
+        outcomes.append((offset, op.err, *got))
+        refused = core_closed(op.setup_cycle, fall, rise)
+        if refused:
+            want = (1, 0, 0)
+        elif op.setup_cycle < fall:
+            want = (0, 0, 1)
+        else:
+            want = (0, last, 1)
+        if (op.err, *got) != want:
+            wrong.append(f"write set up {op.setup_cycle - rise:+d} cycles "
+                         f"from the pin rising: pslverr {op.err}, "
+                         f"ENG_RETIRED 0x{got[0]:x}, STATUS.retired {got[1]}, "
+                         f"expected {want}")
         if got[0]:
             await return_engines(bench)
         else:
             await bench.write("STATUS", STATUS_ALL)
-    bench.log.info("retirement around a core reset (cycle of the write "
-                   "from the pin's fall, ENG_RETIRED, STATUS.retired): %s",
-                   outcomes)
+    bench.log.info("retirement around a core reset (cycle of completion "
+                   "from the pin's fall, pslverr, ENG_RETIRED, "
+                   "STATUS.retired): %s", outcomes)
 
     if wrong:
         bench.fail("ENG_RETIRE around a core reset with the pin low for "
-                   f"{RETIRE_RESET_LENGTH} cycles, expected lost up to the "
-                   "second cycle with rst_ni high again and then retired "
-                   "with STATUS.retired set: " + "; ".join(wrong))
+                   f"{RETIRE_RESET_LENGTH} cycles, expected pslverr for a "
+                   "write set up while the core is closed and otherwise the "
+                   "engine retired with STATUS.retired set: "
+                   + "; ".join(wrong))
     bench.watch.check_live()
 
 
 @cocotb.test()
 async def test_retire_apb_reset(dut):
     """ENG_RETIRE of one engine written in each cycle from three cycles
-    before an APB reset pin falls to 14 cycles after it rises, with the
-    outcome logged per cycle of completion. Retirement lives in the core,
-    so a write that completes, whether before the internal reset, in the
-    fence around it or after waiting through it, retires the engine and
-    sets STATUS.retired once the register file has left its reset."""
+    before an APB reset pin falls to 14 cycles after it rises. No transfer
+    completes while the register file is fenced or in reset: one caught
+    there waits and completes in the first cycle after the fence.
+    Retirement lives in the core, so every write retires the engine without
+    an error. STATUS.retired is set by every write that completes after the
+    register file's reset and cleared by that reset for the earlier ones."""
     bench = await new_bench(dut, "test_retire_apb_reset", 13)
     d = 3
     xcfg = scaled_cfg(d)
     await bench.configure(xcfg)
     await clear_sticky(bench)
     last = 1 << (ENGINES - 1)
-    rise = RETIRE_RESET_LENGTH
     outcomes = []
     wrong = []
     for offset in RETIRE_RESET_OFFSETS:
         bench.apb.max_gap = 2
         fall = bench.cycle + 40
+        rise = fall + RETIRE_RESET_LENGTH
         bench.pulse_reset("apb", fall, RETIRE_RESET_LENGTH)
         op = bench.apb_submit(REG["ENG_RETIRE"], True, last,
                               at=fall + offset - 1)
         await op.event.wait()
-        await bench.wait_cycle(fall + RETIRE_RESET_LENGTH + 2 * RESET_GRACE)
-        retired = await bench.read("ENG_RETIRED")
-        outcomes.append((offset, op.done_cycle - fall, retired))
-        if retired != last:
-            wrong.append(f"write set up {offset - 1 - rise:+d} and done "
-                         f"{op.done_cycle - fall - rise:+d} cycles from the "
-                         f"pin rising: ENG_RETIRED 0x{retired:x}")
-        if retired:
+        await bench.wait_cycle(rise + 2 * RESET_GRACE)
+        got = await retire_outcome(bench)
+        outcomes.append((offset, op.done_cycle - fall, op.err, *got))
+        access = op.setup_cycle + 1
+        if fenced(access, fall, rise):
+            done = rise + FENCE_RISE + RESET_FENCE
+        else:
+            done = access
+        after = done >= rise
+        want = (done, 0, last, int(after))
+        if (op.done_cycle, op.err, *got) != want:
+            wrong.append(f"write set up {op.setup_cycle - rise:+d} cycles "
+                         f"from the pin rising: done "
+                         f"{op.done_cycle - rise:+d}, pslverr {op.err}, "
+                         f"ENG_RETIRED 0x{got[0]:x}, STATUS.retired {got[1]}, "
+                         f"expected done {done - rise:+d}, no error, 0x{last:x} "
+                         f"and {int(after)}")
+        if got[0]:
             await return_engines(bench)
         await bench.configure(xcfg)
+        await bench.write("STATUS", STATUS_ALL)
     bench.log.info("retirement around an APB reset (cycle of the setup "
                    "phase from the fall plus one, cycle of completion, "
-                   "ENG_RETIRED): %s", outcomes)
+                   "pslverr, ENG_RETIRED, STATUS.retired): %s", outcomes)
     if wrong:
         bench.fail("ENG_RETIRE around an APB reset with the pin low for "
-                   f"{RETIRE_RESET_LENGTH} cycles, expected every completed "
-                   "write to retire the engine: " + "; ".join(wrong))
+                   f"{RETIRE_RESET_LENGTH} cycles, expected every write to "
+                   "complete outside the fence and retire the engine: "
+                   + "; ".join(wrong))
     bench.watch.check_live()
 
 
@@ -1506,11 +1580,9 @@ async def test_apb_reset_regs(dut):
 @cocotb.test()
 async def test_core_levels_apb_reset(dut):
     """ENG_RETIRED, ENG_READY and LIVE with an engine retired, every engine
-    scrubbed and the core ready: a read that waits through an APB reset
-    returns their reset value 0, and the read that follows it at once
-    returns the level of the core."""
+    scrubbed and the core ready: a read that waits through an APB reset and
+    the read that follows it at once both return the level of the core."""
     bench = await new_bench(dut, "test_core_levels_apb_reset", 11)
-    spec = RegisterMap(D_MAX, ENGINES)
     last = 1 << (ENGINES - 1)
     await bench.write("ENG_RETIRE", last)
     await bench.run_cycles(MARGIN)
@@ -1535,11 +1607,10 @@ async def test_core_levels_apb_reset(dut):
         if after.setup_cycle != caught.done_cycle + 1:
             bench.fail("stimulus: the read after the waiting one is not "
                        "back to back")
-        if caught.rdata != spec.reset(name) or after.rdata != level:
+        if caught.rdata != level or after.rdata != level:
             bench.fail(f"{name} reads 0x{caught.rdata:x} after waiting "
                        f"through an APB reset and then 0x{after.rdata:x}, "
-                       f"expected 0x{spec.reset(name):x} and then "
-                       f"0x{level:x}")
+                       f"expected 0x{level:x} both times")
         await bench.wait_cycle(fall + length + 2 * RESET_GRACE)
     bench.watch.check_live()
 
@@ -1616,22 +1687,7 @@ TOP_TESTS = {
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own, marked as an expected failure, so that the
 # other tests of the build must still pass.
-KNOWN_ISSUES = {
-    "test_retire_core_reset": (
-        "an ENG_RETIRE write that completes in the third or fourth cycle "
-        "with rst_ni high after a core reset retires the engine but leaves "
-        "STATUS.retired clear, because the core is still fenced and its "
-        "events are dropped while the retirement already acts"),
-    "test_retire_apb_reset": (
-        "an ENG_RETIRE write that completes while the register file is "
-        "fenced (in the third to seventh cycle with presetn_i low, and in "
-        "the fourth to sixth cycle with it high again, which includes the "
-        "write that waited through the internal reset) "
-        "completes without an error but retires nothing, because the "
-        "retirement pulse is dropped at the fence, while the specification "
-        "has transfers complete normally in the fence and every write of 1 "
-        "send a retirement request"),
-}
+KNOWN_ISSUES = {}
 
 
 def run_build(build, d_max, engines, known=False):
