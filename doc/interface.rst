@@ -88,7 +88,7 @@ The constants of the specification are listed below. Every one is a
      - longest time from an abort request to the aborted result
    * - ``ResetFence``
      - 4 cycles
-     - fence ahead of an internal reset
+     - fence on each side of an internal reset
    * - ``BudgetMin``
      - 128 cycles
      - least valid ``BUDGET``
@@ -190,11 +190,12 @@ port below.
    * - ``pready_o``
      - out
      - 1
-     - APB ready, high in every access phase
+     - APB ready, low while the register file is fenced or in reset
    * - ``pslverr_o``
      - out
      - 1
-     - APB error, set on an unmapped address, driven from a flop
+     - APB error, set on an unmapped address or a refused retirement,
+       driven from a flop
    * - ``irq_o``
      - out
      - 1
@@ -828,15 +829,17 @@ Registers
 
 The register file is reached over APB4 with a 12-bit byte address. Every
 register is 32 bits wide. Every transfer completes in its first access-phase
-cycle, so ``pready_o`` is high in every access phase outside reset. The address
+cycle, so ``pready_o`` is high in every access phase while the register file
+is neither fenced nor in reset (section *Resets*). The address
 is decoded in the setup phase, and the read word and the error are registered
 at its end, so ``prdata_o`` and ``pslverr_o`` never depend on an input in the
 same cycle. An address is mapped only when it is listed in the map below, so
 ``0x064`` to ``0x06C``, every address above ``0x070`` and every address whose
 bits 1:0 are not 0 are unmapped. An access to an unmapped address completes
-with ``pslverr_o`` and reads 0, and ``pslverr_o`` is low in every other cycle,
-except the cycle after a setup phase that the master abandons when
-``presetn_i`` falls. Writes to read-only registers are ignored without an
+with ``pslverr_o`` and reads 0. So does a write to ``ENG_RETIRE`` that is
+refused around a core reset (section *Resets*). ``pslverr_o`` is low in
+every other cycle, except the cycle after a setup phase that the master
+abandons when ``presetn_i`` falls. Writes to read-only registers are ignored without an
 error. ``pstrb_i`` selects the bytes written to RW, W1C and WO registers, and
 ``pprot_i`` is ignored. Bits outside the listed fields read 0 and ignore
 writes. A field holds any value written to it, because the configuration is
@@ -931,9 +934,8 @@ The fields of every register are listed below. Access is RO (read only),
 RW (read and write), W1C (a 1 written clears the bit) or WO (write only,
 reads 0). Bits that are not listed are reserved. ``D_MAX``, ``NUM_ENGINES``
 and ``R_MAX`` read as built. ``ENG_RETIRED``, ``ENG_READY`` and ``LIVE``
-show levels of the core. A transfer that waits through an APB reset, or
-whose setup phase is the first cycle after it, reads their reset value
-0, and later transfers read the level of the core.
+show levels of the core, and their reset value is the one a core reset
+gives.
 
 .. list-table:: Register fields
    :header-rows: 1
@@ -1227,7 +1229,7 @@ a flag that no counter counted for it.
 
 A write takes effect at the end of its access phase. A read returns the
 register as it was in the cycle before the access-phase cycle that completes
-it. Outside reset that cycle is the setup phase, so the earliest transfer after
+it. Outside the fence that cycle is the setup phase, so the earliest transfer after
 a write, which starts its setup phase in the next cycle, reads the written
 value. An event reported by the core sets its ``STATUS`` bit, adds one to its
 counter or loads ``LAST_ERR`` at the end of the cycle in which it is reported,
@@ -1244,8 +1246,8 @@ that completes in cycle ``w + 5``. Around a core reset these levels are held as
 described in section *Resets*.
 
 ``irq_o`` is driven from a flop and is high exactly when a ``STATUS`` bit and
-its ``IRQ_EN`` bit are both set. A write of 1 to ``ENG_RETIRE`` bit ``e`` sends
-the core one retirement request for engine ``e``. Bits of ``ENG_EN``,
+its ``IRQ_EN`` bit are both set. A write of 1 to ``ENG_RETIRE`` bit ``e`` that
+is not refused sends the core one retirement request for engine ``e``. Bits of ``ENG_EN``,
 ``ENG_RETIRE``, ``ENG_RETIRED`` and ``ENG_READY`` at and above ``NUM_ENGINES``
 read 0 and ignore writes. A load of ``LAST_ERR`` overwrites bits 16:0 and sets
 bit 3, which then stays set until the next load or APB reset. ``ENG_EN`` may be
@@ -1300,12 +1302,20 @@ the cycle after the first completes.
        that engine enabled
      - the retirement is taken, no engine is left in service and every
        window is released not decoded
-   * - ``ENG_RETIRE`` write completing while ``rst_ni`` is low or in the first
-       two cycles with it high again
-     - the request is lost and no engine is retired
+   * - ``ENG_RETIRE`` write, with the core closed in the cycle before the one
+       that completes it
+     - completes with ``pslverr_o``, no engine is retired
+   * - ``ENG_RETIRE`` write completing with the core open in the cycle before,
+       then the core reset pin falling
+     - the engine is retired and ``STATUS.retired`` set, then the core reset
+       returns the engine to service
    * - any other write, or a read, during a core reset or in the first cycle
        after it
      - completes at once and takes effect, the registers keep their values
+   * - any transfer whose access phase falls while the register file is
+       fenced or in reset
+     - waits and completes in the first cycle after the fence, against the
+       reset values
 
 Resets
 ======
@@ -1315,14 +1325,35 @@ release are both synchronized to ``clk_i``. When the controller sees its pin
 low it first raises a fence for ``ResetFence`` cycles and then asserts the
 internal reset of its domain from a flop. After the pin rises, the internal
 reset is released from a flop and the fence ``ResetFence`` cycles later. The
-pin must stay low for at least 8 cycles with the clock running. While a domain
-is fenced or in reset, signals from it into the other domain are held at their
-last value, or at their inactive value for events. The core pin also closes the
-streams directly (``s_axis_syn_tready``, ``m_axis_cmt_tvalid`` and
-``flip_strobe_o`` are low while ``rst_ni`` is low), and ``presetn_i`` holds
-``irq_o`` low, because at power-up a controller's own state is defined only
-once its pin has been low for ``2 + ResetFence`` cycles. The APB port is left to
-the register file, so a transfer is never cut in the middle.
+pin must stay low for at least 8 cycles with the clock running. With the pin
+first low in cycle ``f`` and first high again in cycle ``r``, the controller
+acts in the cycles below.
+
+.. list-table:: Reset controller timing
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``f + 3``
+     - fence raised
+   * - ``f + 3 + ResetFence``
+     - internal reset asserted
+   * - ``r + 3``
+     - internal reset released
+   * - ``r + 3 + ResetFence``
+     - fence dropped, first cycle out of reset
+
+The core is *closed* from cycle ``f`` of its pin to the cycle before its fence
+drops, and *open* in every other cycle. The core pin closes the streams
+directly (``s_axis_syn_tready``, ``m_axis_cmt_tvalid`` and ``flip_strobe_o``
+are low while the core is closed), and ``presetn_i`` holds ``irq_o`` low,
+because at power-up a controller's own state is defined only once its pin has
+been low for ``2 + ResetFence`` cycles. While the core is closed, its levels
+(``ENG_RETIRED``, ``ENG_READY`` and ``LIVE``) are held in the register file at
+their last value and its events are dropped, with one exception given below.
+Configuration and engine enables pass into the core in every cycle except
+those in which the register file is in its internal reset, where the core
+holds their last value. Retirement requests always pass.
 
 A core reset alone clears every window, record and engine, cuts a record in
 progress, holds ``s_axis_syn_tready`` and ``m_axis_cmt_tvalid`` low, and keeps
@@ -1330,15 +1361,33 @@ every register. After it, the first beat accepted is parsed as a header,
 ``s_axis_syn_tready`` stays low until every enabled engine has scrubbed its
 memories (at most ``(LAYERS_MAX + 1) * VPL + 64`` cycles), and the next record
 starts with ``tuser[0]``. A sink discards a record whose start beat is
-followed by another start beat before ``tlast``.
+followed by another start beat before ``tlast``. Every retirement is cleared
+and every engine returns to service.
 
-An APB reset alone returns every register to its reset value and completes no
-APB transfer while it lasts (``pready_o`` low). A transfer whose setup or access
-phase has started waits through the internal reset and completes in the first
-cycle after it is released, against the reset values, because its read word and
-error are taken again in every cycle of the wait. A transfer whose setup phase
-is the first cycle after the release also reads the reset values. Transfers
-complete normally during the fence cycles around the internal reset. The running experiment keeps
-its latched configuration, and retirement state, which lives in the core,
-is kept. A round 0 is not admitted while the register file is fenced or in
-reset.
+A write to ``ENG_RETIRE`` is refused when the core is closed in the cycle
+before the one that completes the write, which is its setup phase, or the
+last cycle in which the APB fence held it. The write then completes with
+``pslverr_o`` and no engine is retired, because the core reset would return
+the engine and its event could not be reported. Software writes it again once
+the core is open. A write that is not refused reaches a running core, so it
+retires the engine (unless the rule for the last enabled engine refuses it)
+and sets ``STATUS.retired``. That event is kept even when the core pin falls
+before the core reports it, in which case the core reset then returns the
+engine to service. Every other access completes at once during a core reset
+and takes effect.
+
+An APB reset alone returns every register to its reset value. The APB port is
+left to the register file, so a transfer is never cut in the middle.
+Transfers complete normally up to cycle ``f + 2``, and none completes while
+the register file is fenced or in reset, from cycle ``f + 3`` to
+``r + 2 + ResetFence`` (``pready_o`` low). A transfer whose access phase falls
+in that interval waits and completes in cycle ``r + 3 + ResetFence`` against
+the reset values, because its read word and error are taken again in every
+cycle of the wait. A write that completed before the fence takes effect and
+is then reset, with one exception: a retirement lives in the core and is
+kept, while the ``STATUS.retired`` bit that it set is cleared. The core
+levels are taken again during the fence after the internal reset, so no
+transfer reads their reset value. The running experiment keeps its latched
+configuration. The core holds the configuration and enables of before the
+reset up to cycle ``r + 3`` and has the reset values from cycle ``r + 4``. A
+round 0 is not admitted while the register file is fenced or in reset.

@@ -93,7 +93,8 @@
 #define SBQ_ENG_EN_RESET(engines)     SBQ_ENG_EN_MASK(engines)
 
 /* ===========================================================================
- * ENG_RETIRE : write only, reads 0, never the last engine in service
+ * ENG_RETIRE : write only, reads 0, never the last engine in service,
+ *              answers pslverr around a core reset
  * =========================================================================== */
 #define SBQ_ENG_RETIRE_OFFSET         0x024u
 #define SBQ_ENG_RETIRE_MASK(engines)  SBQ_ENG_EN_MASK(engines)
