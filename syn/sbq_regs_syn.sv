@@ -9,6 +9,8 @@
 module sbq_regs_syn (
     clk_i,
     rst_ni,
+    fence_i,
+    core_open_i,
     pin_rst_ni,
     paddr_i,
     psel_i,
@@ -46,6 +48,8 @@ module sbq_regs_syn (
 
   input logic clk_i;
   input logic rst_ni;
+  input logic fence_i;
+  input logic core_open_i;
   input logic pin_rst_ni;
   input logic [AddrW-1:0] paddr_i;
   input logic psel_i;
@@ -74,6 +78,8 @@ module sbq_regs_syn (
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .fence_i         (fence_i),
+      .core_open_i     (core_open_i),
       .pin_rst_ni      (pin_rst_ni),
       .paddr_i         (paddr_i),
       .psel_i          (psel_i),

@@ -1556,7 +1556,9 @@ async def test_apb_reset_regs(dut):
     await bench.wait_cycle(fall + length + 2 * RESET_GRACE)
 
     # round 0 and an access offered as the pin rises; the reset values
-    # (d = 3, L = 10560) are latched
+    # (d = 3, L = 10560) are latched, not those written before the reset
+    await bench.write("LATENCY", 1_234)
+    await bench.write("WEIGHT", 0x0701)
     fall = bench.cycle + 8
     bench.pulse_reset("apb", fall, length)
     rise = fall + length
