@@ -178,7 +178,9 @@ The findings are listed below in the order they were raised.
        outputs that change asynchronously.
      - medium
      - Reset assertion is synchronized as well. A fence holds the signals
-       into the surviving domain before the internal reset asserts.
+       into the surviving domain before the internal reset asserts. Since
+       R34 the configuration into the core is held only during the register
+       file's internal reset, and no APB transfer completes in its fence.
      - * ``test_wrappers.py::test_wrappers`` (reset controller sequence)
        * ``test_ingest.py::test_admission_holds`` (fence at round 0)
        * ``test_top.py::test_apb_reset``
@@ -392,3 +394,52 @@ The findings are listed below in the order they were raised.
      - low
      - The block configurations set their unit with ``override``.
      - none. The case was evaluated with make on the block configuration
+   * - R33
+     - An ``ENG_RETIRE`` write in the third or fourth cycle after
+       ``rst_ni`` rises retired the engine, but the core was still fenced and
+       its status event was dropped, so ``STATUS.retired`` stayed 0. A write
+       while ``rst_ni`` was low, or in the first two cycles after its rise,
+       completed without an error and retired nothing.
+     - medium
+     - A retirement write that finds the core closed (its pin low, or its
+       fence not yet dropped) completes with ``pslverr_o`` and retires
+       nothing. A retirement event of a write accepted just before the core
+       pin falls is kept for the two cycles of the checker's latency.
+     - ``test_top_regs.py::test_retire_core_reset`` at every offset around
+       the reset, ``test_regs.py::test_retire_core_closed``
+   * - R34
+     - ``ENG_RETIRE`` writes in the register file's fence cycles around an
+       APB reset, including a write that waited through the reset, completed
+       without an error and retired nothing, because requests into the core
+       were dropped during the fence while ``pready_o`` followed only the
+       internal reset.
+     - medium
+     - ``pready_o`` is low while the register file is fenced or in reset, so
+       a transfer waits through the whole fence, and retirement requests
+       always cross into the core.
+     - ``test_top_regs.py::test_retire_apb_reset``, with ``pready_o``
+       checked against the fence in every cycle of the port monitor
+   * - R35
+     - After an APB reset the configuration into the core was not reloaded
+       during the fence, so a round 0 accepted in the first cycle after the
+       fence latched the configuration written before the reset. The case
+       was found by reasoning about the fix of R34.
+     - medium
+     - The configuration into the core is held only during the internal
+       reset, so the core has the reset values four cycles after the pin
+       rises.
+     - ``test_top_regs.py::test_apb_reset_regs``, which writes ``LATENCY``
+       and ``WEIGHT`` before the reset. It was not shown failing on the old
+       RTL alone, because the old RTL fails its ready check first
+   * - R36
+     - Scheduler bench seed 30, four engines, d = 3, ``BUDGET`` 180, four Z
+       defects per round and none in X. A_0 Z needs more than ``BUDGET`` and
+       is released not decoded at once, so A_0 X is the only ready window
+       and should take three copies (two with two engines). It took two
+       (one with two engines), because the expiry flags lag a window that
+       has just become ready by a cycle and the hopeless window still took
+       a share of the idle engines.
+     - low
+     - A window already hopeless or late is no pick candidate.
+     - ``test_scheduler.py::test_share_hopeless`` on the four- and two-engine
+       builds, which failed on the old RTL
