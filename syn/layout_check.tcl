@@ -58,7 +58,7 @@ foreach net [$block getNets] {
 }
 
 # The router's report holds one "violation type" line per violation, and its
-# log ends with the total of the last iteration. The two must agree.
+# metrics file gives the total of the last iteration. The two must agree.
 set drc 0
 set handle [open $reports/5_route_drc.rpt r]
 foreach line [split [read $handle] "\n"] {
@@ -68,15 +68,15 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-need_file $::env(LOG_DIR)/5_2_route.log
+need_file $::env(LOG_DIR)/5_2_route.json
 set drc_log ""
-set handle [open $::env(LOG_DIR)/5_2_route.log r]
+set handle [open $::env(LOG_DIR)/5_2_route.json r]
 foreach line [split [read $handle] "\n"] {
-  regexp {Number of violations = ([0-9]+)} $line -> drc_log
+  regexp {"detailedroute__route__drc_errors": ([0-9]+)} $line -> drc_log
 }
 close $handle
 if {$drc_log == "" || $drc_log != $drc} {
-  puts "Error: router DRC report counts $drc, route log '$drc_log'"
+  puts "Error: router DRC report counts $drc, route metrics '$drc_log'"
   exit 1
 }
 
