@@ -470,7 +470,7 @@ dispatch. The costs are listed below.
      - 2
      - one defect-stream entry or one set artificial-mask bit
    * - ``CostPass``
-     - 24
+     - 43
      - turnaround of one growth pass and its fusion pass
    * - ``CostStop``
      - 8
@@ -490,6 +490,12 @@ dispatch. The costs are listed below.
    * - ``CostFinish``
      - 48
      - start of peeling and result delivery
+
+``CostPass`` is the walk fill plus the fusion drain of one pass (20 + 23). The
+two link-table read ports give four reads per two-cycle visit or fusion, so a
+first lookup of three links puts the first visit in pass cycle ``14 + 2 * 3``,
+and a full ring of eight fusion jobs whose finds follow one link each is idle
+23 cycles after its last entry.
 
 Worked example
 ==============
@@ -513,5 +519,5 @@ with the lower address. DL finds a flagged root and is skipped. DR unites the
 root ``(0, 2)`` (size 2) with ``(2, 2)``. ``odd`` is 0, so peeling follows.
 ``(0, 2)`` and ``(2, 2)`` are leaves without a defect. After them ``(1, 1)``
 is a leaf whose one edge is UL, which is corrected, so the data mask holds
-qubit ``(0, 0)``. The step count is 32 + 2 + (24 + 2) + 0 + (24 + 2) + 4 * 2
-+ 3 * 4 + 48 = 154.
+qubit ``(0, 0)``. The step count is 32 + 2 + (43 + 2) + 0 + (43 + 2) + 4 * 2
++ 3 * 4 + 48 = 192.

@@ -127,7 +127,7 @@ package sbq_pkg;
   localparam int unsigned CostStart = 32;
   localparam int unsigned CostLoad = 2;
   localparam int unsigned CostVisit = 2;
-  localparam int unsigned CostPass = 24;
+  localparam int unsigned CostPass = 43;
   localparam int unsigned CostStop = 8;
   localparam int unsigned CostFuse = 2;
   localparam int unsigned CostTree = 4;
