@@ -104,7 +104,7 @@ def crc32_through_zlib(data, init=0):
 def test_costs_match_specification():
     assert (k.COST_START, k.COST_LOAD, k.COST_PASS, k.COST_STOP,
             k.COST_VISIT, k.VISIT_FANOUT, k.COST_FUSE, k.COST_TREE,
-            k.COST_FINISH) == (32, 2, 24, 8, 2, 6, 2, 4, 48)
+            k.COST_FINISH) == (32, 2, 43, 8, 2, 6, 2, 4, 48)
     assert (k.TAIL, k.SPACING_LEAD, k.DISPATCH_SLACK, k.SCRUB_DIVISOR,
             k.ABORT_CYCLES, k.RESET_FENCE) == (240, 2, 64, 31, 16, 4)
 
@@ -191,7 +191,7 @@ def test_worked_example():
     result = decode(one_layer(), [(0, 6)], D_MAX)
     assert result.corrections == [Correction(0, 0, SLOT_DR, 1)]
     assert result.data_mask == 1 << 0
-    assert result.steps == 154
+    assert result.steps == 192
     assert result.overflow == 0
     # pass 1 grows UL, UR, DL and DR, pass 2 brings all four to weight
     words = [PASS, visit(0x33, 0x00, 6), PASS, visit(0x33, 0x33, 6)]
@@ -212,7 +212,7 @@ def test_second_visit_reads_first_increment():
     assert result.corrections == [Correction(0, 1, SLOT_DL, 1)]
     words = [PASS, visit(0x30, 0x00, 1), visit(0x33, 0x02, 6)]
     assert result.grow_sig == signature(words)
-    assert result.steps == 32 + 4 + 24 + 2 + 2 + 2 + 4 + 48
+    assert result.steps == 32 + 4 + 43 + 2 + 2 + 2 + 4 + 48
     assert result.data_mask == 1 << 1
     assert result.peel_sig == (1 << 16) | 4
 
@@ -230,7 +230,7 @@ def test_both_flagged_union_is_no_tree_edge():
     # UR of (3, 1) reaches (2, 2), which the visit of (1, 1) marked already
     words = [PASS, visit(0x33, 0x33, 6), visit(0x03, 0x03, 18)]
     assert result.grow_sig == signature(words)
-    assert result.steps == 140
+    assert result.steps == 159
     check_result(desc, [(0, 6), (0, 18)], result, D_MAX)
 
 
@@ -259,10 +259,10 @@ def test_even_cluster_stays_in_frontier():
 
 
 @pytest.mark.parametrize("limit,steps,overflow,words", [
-    (151, 90, 1, [stop(6)]),
-    (152, 116, 1, [PASS, visit(0x33, 0, 6), stop(6)]),
-    (177, 116, 1, [PASS, visit(0x33, 0, 6), stop(6)]),
-    (178, 154, 0, [PASS, visit(0x33, 0, 6), PASS, visit(0x33, 0x33, 6)])])
+    (170, 90, 1, [stop(6)]),
+    (171, 135, 1, [PASS, visit(0x33, 0, 6), stop(6)]),
+    (215, 135, 1, [PASS, visit(0x33, 0, 6), stop(6)]),
+    (216, 192, 0, [PASS, visit(0x33, 0, 6), PASS, visit(0x33, 0x33, 6)])])
 def test_overflow_point_worked_example(limit, steps, overflow, words):
     result = decode(one_layer(limit=limit), [(0, 6)], D_MAX)
     assert (result.steps, result.overflow) == (steps, overflow)
@@ -272,16 +272,16 @@ def test_overflow_point_worked_example(limit, steps, overflow, words):
 
 
 def test_overflow_mid_pass_peels_even_and_flagged():
-    desc = one_layer(weight=1, limit=179)
+    desc = one_layer(weight=1, limit=198)
     result = decode(desc, [(0, 6), (0, 18)], D_MAX)
     assert result.overflow == 1
-    assert result.steps == 138
+    assert result.steps == 157
     assert result.corrections == [Correction(0, 0, SLOT_DR, 1)]
     # the stop before (3, 1) ends the word list of the window
     words = [PASS, visit(0x33, 0x33, 6), stop(18)]
     assert result.grow_sig == signature(words)
     check_result(desc, [(0, 6), (0, 18)], result, D_MAX)
-    assert decode(desc.replace(limit=180), [(0, 6), (0, 18)],
+    assert decode(desc.replace(limit=199), [(0, 6), (0, 18)],
                   D_MAX).overflow == 0
 
 
