@@ -85,4 +85,52 @@ module sbq_engine_tb #(
     $error("sbq_engine_tb: port widths differ from the struct widths");
   end
 
+  // ===========================================================================
+  // Pass overhead monitor
+  // ===========================================================================
+
+  // Per growth pass that ran to its end: the cycles over its visits and
+  // fusions at two cycles each, the pass cycles of its first lookup answer
+  // and of its first visit, and the cycles from its last fusion-queue entry
+  // to the idle fusion unit. The bench reads the worst of each at the end.
+  localparam int StPass = 5;
+  localparam int StFuseWait = 6;
+
+  int pass_age = 0;
+  int first_answer = 0;
+  int first_visit = 0;
+  int last_entry = 0;
+  int worst_pass_overhead = 0;
+  int worst_first_answer = 0;
+  int worst_first_visit = 0;
+  int worst_fusion_tail = 0;
+  int pass_overhead;
+
+  assign pass_overhead = int'(u_engine.pass_cycles_q) + 1 -
+      sbq_pkg::CostVisit * int'(u_engine.pass_visits) -
+      sbq_pkg::CostFuse * int'(u_engine.pass_fusions);
+
+  always @(posedge clk_i) begin
+    if (u_engine.pass_start) begin
+      pass_age     = 1;
+      first_answer = 0;
+      first_visit  = 0;
+      last_entry   = 0;
+    end else if (u_engine.state_q inside {StPass, StFuseWait}) begin
+      pass_age = pass_age + 1;
+      if (u_engine.u_grow.find_rsp_valid_i && first_answer == 0) first_answer = pass_age;
+      if (u_engine.u_grow.eval_accept && first_visit == 0) first_visit = pass_age;
+      if (u_engine.fuse_valid && u_engine.fuse_ready) last_entry = pass_age;
+      if (u_engine.state_q == StFuseWait && u_engine.fuse_idle &&
+          u_engine.pass_visits != '0 && !u_engine.pass_overflow) begin
+        if (pass_overhead > worst_pass_overhead) worst_pass_overhead = pass_overhead;
+        if (first_answer > worst_first_answer) worst_first_answer = first_answer;
+        if (first_visit > worst_first_visit) worst_first_visit = first_visit;
+        if (last_entry != 0 && pass_age - last_entry > worst_fusion_tail) begin
+          worst_fusion_tail = pass_age - last_entry;
+        end
+      end
+    end
+  end
+
 endmodule

@@ -18,7 +18,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import sbq_runner  # noqa: E402
 from model.checker import InvariantError, check_corrections  # noqa: E402
 from model.constants import (  # noqa: E402
-    ABORT_CYCLES, BASIS_X, BASIS_Z, COST_FINISH, COST_LOAD, COST_START,
+    ABORT_CYCLES, BASIS_X, BASIS_Z, COST_FINISH, COST_LOAD, COST_PASS, COST_START,
     DISPATCH_SLACK, SCRUB_DIVISOR, Cfg)
 from model.geometry import Geometry  # noqa: E402
 from model.noise import NoiseGenerator, detection_layers  # noqa: E402
@@ -373,6 +373,14 @@ class EngineBench:
             handle.write(json.dumps(case) + "\n")
 
     def finish(self):
+        dut = self.dut
+        dut._log.info(
+            "worst pass overhead %d (CostPass %d), worst first answer in "
+            "pass cycle %d, worst first visit in pass cycle %d, worst fusion "
+            "tail after the last entry %d",
+            int(dut.worst_pass_overhead.value), COST_PASS,
+            int(dut.worst_first_answer.value),
+            int(dut.worst_first_visit.value), int(dut.worst_fusion_tail.value))
         if self.failures:
             raise AssertionError(f"{len(self.failures)} window(s) disagree "
                                  "with the model (seed "
@@ -404,7 +412,7 @@ async def test_worked_example(dut):
     desc = descriptor_b(3, BASIS_X, 1, limit=5000)
     model = await check_window(bench, rng, "worked example", desc, [(0, p)],
                                gap=0.0)
-    assert model.steps == 154 and model.data_mask == 1
+    assert model.steps == 192 and model.data_mask == 1
     bench.finish()
 
 
@@ -913,18 +921,7 @@ def recorded_cases():
 
 
 # Cases found by the long run. Each stays here, marked while it fails.
-CASE_ISSUES = {
-    "engine_pass_walk_d5.json":
-        "growth pass 4 takes 97 cycles against its charge of 96: its first "
-        "lookup follows a link (first visit in cycle 16) and the fusion of "
-        "its last visit drains 12 cycles after the walk, one cycle past "
-        "CostPass",
-    "engine_pass_walk_d17.json":
-        "growth pass 11 takes 4,109 cycles against its charge of 4,104: the "
-        "first lookup of the pass follows a link, and with fusion at two "
-        "cycles per entry the drain of a full job ring is not hidden, so "
-        "fill and tail exceed CostPass",
-}
+CASE_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", [
