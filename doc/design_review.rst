@@ -443,3 +443,21 @@ The findings are listed below in the order they were raised.
      - A window already hopeless or late is no pick candidate.
      - ``test_scheduler.py::test_share_hopeless`` on the four- and two-engine
        builds, which failed on the old RTL
+   * - R37
+     - A d = 5 B window (``W_SPACE`` 8, ``W_TIME`` 1) whose fourth growth pass
+       has 34 visits and 2 fusions took 97 cycles against its charge of 96,
+       and a d = 13 F window at ``D_MAX`` 17 took 4,109 cycles in a pass
+       charged 4,104. The first lookup of a pass can follow links, and the
+       fusion of a full job ring drains for up to 23 cycles after its last
+       entry, so a pass needed up to 29 cycles over its visits and fusions
+       against ``CostPass`` of 24, and the step count no longer bounded the
+       engine's cycles.
+     - timing
+     - ``CostPass`` is 43, the walk fill of a first lookup of three links
+       (20 cycles) plus the drain of a full ring of finds of one link each
+       (23 cycles). Deeper finds are not excluded by the RTL, which is listed
+       as a known issue.
+     - ``test_engine.py::test_engine_case`` with the cases
+       ``engine_pass_walk_d5.json`` and ``engine_pass_walk_d17.json``, and
+       assertion ``pass_within_cost`` of ``sbq_engine`` in every engine and
+       top-level test
