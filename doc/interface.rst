@@ -63,7 +63,8 @@ The table lists the parameters and the values derived from them.
      - entries of the release table
 
 The constants of the specification are listed below. Every one is a
-``localparam`` of ``sbq_pkg``.
+``localparam`` of ``sbq_pkg``, except ``PickLatency``, which is one of
+``sbq_scheduler``.
 
 .. list-table:: Specification constants
    :header-rows: 1
@@ -86,6 +87,9 @@ The constants of the specification are listed below. Every one is a
    * - ``AbortCycles``
      - 16 cycles
      - longest time from an abort request to the aborted result
+   * - ``PickLatency``
+     - 12 cycles
+     - least room to the latest dispatch cycle at which a pick starts on a window
    * - ``ResetFence``
      - 4 cycles
      - fence ahead of an internal reset
@@ -604,8 +608,13 @@ still scrub count toward the share. The window then waits until at least the
 smaller of its share and two engines are idle, and withdraws no copy while it
 waits. A ready window that finds no idle engine, and either no scrubbing
 engine or less than ``WaitMargin`` cycles to its latest dispatch, withdraws the
-newest extra copy of another window (never a last copy). ``WaitMargin`` is
-``12 + 2 * ceil((LAYERS_MAX + 1) * VPL / ScrubDivisor) + AbortCycles + 64``
+newest extra copy of another window (never a last copy). That copy belongs
+to the most recently dispatched window with two or more copies running.
+Within the window, a copy on an engine with a partner strike is withdrawn
+before a copy on an engine without one, and among equals the copy taken last
+at the pick goes first. A window is therefore never left with only struck
+copies while one of its clean copies is withdrawn. ``WaitMargin`` is
+``PickLatency + 2 * ceil((LAYERS_MAX + 1) * VPL / ScrubDivisor) + AbortCycles + 64``
 cycles (250 at ``D_MAX`` = 11). The A windows of epoch ``k`` start their engine
 choice at an offset that moves by one enabled engine per epoch (two with eight
 engines). With four to eight enabled engines every engine so meets at least two
@@ -635,9 +644,15 @@ rotation order.
 The scheduler takes the partner sets from the checker when it starts a pick.
 
 A window is released not decoded when, with its dependencies met, the time to
-its deadline is less than its dispatch need plus 12 cycles of pick and issue
-latency, or at once when ``BUDGET`` is below its need. Its section carries a
-limit of 0. The F windows of an aborted experiment carry the abort flag. A
+its deadline is less than its dispatch need plus ``PickLatency``, or at once
+when ``BUDGET`` is below its need. Its section carries a limit of 0. The time
+is counted from the cycle after the one in which the scheduler samples the
+idle and enable state of the engines. ``PickLatency`` covers the 6 cycles of
+the pick, the 2 of the issue and 4 for a round-buffer port still busy with
+the last dispatch. A pick that started with no idle engine is started again
+in the first cycle in which one is idle, so the earliest ready window is
+dispatched whenever an engine is idle with ``PickLatency`` or more cycles to
+its latest dispatch cycle. The F windows of an aborted experiment carry the abort flag. A
 window that returns to the queue (its last copy withdrawn, or sent back by the
 checker) keeps its deadline and is dispatched again by the same rules, so it
 is released not decoded only when no dispatch fits before that deadline.

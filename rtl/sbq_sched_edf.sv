@@ -13,8 +13,8 @@ module sbq_sched_edf #(
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         start_i,
+    input  logic                         cancel_i,
     input  logic [Entries-1:0]           valid_i,
-    input  logic [Entries-1:0]           last_i,
     input  logic [Entries-1:0][KeyW-1:0] key_i,
     output logic                         done_o,
     output logic                         found_o,
@@ -24,7 +24,6 @@ module sbq_sched_edf #(
 
   typedef struct packed {
     logic              valid;
-    logic              last;
     logic [KeyW-1:0]   key;
     logic [IndexW-1:0] index;
   } node_t;
@@ -42,21 +41,15 @@ module sbq_sched_edf #(
   endfunction
 
   // Keys are compared by the sign of their difference, so they may wrap as
-  // long as any two keys that are not last lie within half the key range of
-  // each other. The sum with the inverted right key is the difference less
-  // one, so its sign also covers equal keys, and the left node, with the
-  // lower index, wins a tie. Nodes flagged last rank after every other and
-  // among themselves by the lowest key bit alone. The index field itself is
-  // not read.
+  // long as any two valid keys lie within half the key range of each other.
+  // The sum with the inverted right key is the difference less one, so its
+  // sign also covers equal keys, and the left node, with the lower index,
+  // wins a tie. The index field itself is not read.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic left_wins(node_t left, node_t right);
     /* verilator lint_on UNUSEDSIGNAL */
     if (!left.valid || !right.valid) begin
       return left.valid;
-    end else if (left.last != right.last) begin
-      return right.last;
-    end else if (left.last) begin
-      return !left.key[0] || right.key[0];
     end else begin
       return sum_sign(left.key, right.key);
     end
@@ -70,7 +63,8 @@ module sbq_sched_edf #(
   // the cycle after the start, which stands for a snapshot of the inputs.
   // Each further level halves the node count. The root settles a cycle
   // before the done flag and holds until the next start has passed the
-  // second level.
+  // second level. A cancel drops the pick in flight, and a start in the same
+  // cycle takes its place.
   node_t [Entries-1:0] leaf;
   node_t [Entries-1:0] level_q       [1:Levels];
   logic  [   Levels:0] stage_valid_q;
@@ -79,14 +73,13 @@ module sbq_sched_edf #(
     if (!rst_ni) begin
       stage_valid_q <= '0;
     end else begin
-      stage_valid_q <= {stage_valid_q[Levels-1:0], start_i};
+      stage_valid_q <= cancel_i ? (Levels + 1)'(start_i) : {stage_valid_q[Levels-1:0], start_i};
     end
   end
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       leaf[e].valid = valid_i[e];
-      leaf[e].last  = last_i[e];
       leaf[e].key   = key_i[e];
       leaf[e].index = IndexW'(e);
     end
@@ -145,7 +138,8 @@ module sbq_sched_edf #(
 
   // one pick in the tree at a time
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking) start_i |-> stage_valid_q == '0);
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   start_i && !cancel_i |-> stage_valid_q == '0);
 `endif
 
 endmodule

@@ -26,6 +26,7 @@ module sbq_sched_engines
     // engine results, registered by the scheduler
     input  logic [NumEngines-1:0]      result_valid_i,
     input  logic [NumEngines-1:0]      retired_i,
+    input  logic [NumEngines-1:0]      struck_i,
     output logic [NumEngines-1:0]      running_o,
     output logic [NumEngines-1:0]      abort_o,
     // preemption request of the pick
@@ -73,8 +74,13 @@ module sbq_sched_engines
   // ===========================================================================
 
   // A victim is a live copy whose window has another live copy. Among them
-  // the newest dispatch loses, and within one dispatch the highest rank.
+  // the newest dispatch loses. Within one window a copy on an engine with a
+  // partner strike goes before a clean one, and then the highest rank, so
+  // that a window is never left with only a struck copy, whose result would
+  // go out unchecked. Live copies of one window always come from one
+  // dispatch.
   logic [NumEngines-1:0] shared;
+  logic [NumEngines-1:0] struck_sibling;
   logic [NumEngines-1:0] victim_cand;
   logic [NumEngines-1:0] newest;
   logic                  victim_valid_q;
@@ -82,11 +88,13 @@ module sbq_sched_engines
   logic                  freeing;
 
   always_comb begin
-    shared = '0;
+    shared         = '0;
+    struck_sibling = '0;
     for (int e = 0; e < NumEngines; e++) begin
       for (int j = 0; j < NumEngines; j++) begin
         if (j != e && live[j] && win_q[j] == win_q[e]) begin
           shared[e] = 1'b1;
+          if (struck_i[j]) struck_sibling[e] = 1'b1;
         end
       end
     end
@@ -94,8 +102,12 @@ module sbq_sched_engines
     for (int e = 0; e < NumEngines; e++) begin
       newest[e] = victim_cand[e];
       for (int j = 0; j < NumEngines; j++) begin
-        if (j != e && victim_cand[j] && !younger_q[e][j]) begin
-          newest[e] = 1'b0;
+        if (j != e && victim_cand[j]) begin
+          if (win_q[j] == win_q[e] && struck_i[j] != struck_i[e]) begin
+            if (!struck_i[e]) newest[e] = 1'b0;
+          end else if (!younger_q[e][j]) begin
+            newest[e] = 1'b0;
+          end
         end
       end
     end
@@ -123,9 +135,10 @@ module sbq_sched_engines
   // ===========================================================================
 
   // Retired engines go first, then one preemption while nothing else is
-  // being freed. The victim is checked again against this cycle's copies,
-  // because its partner may have delivered since it was chosen. A result in
-  // the cycle of the withdrawal is taken by the checker and counts.
+  // being freed. The victim is checked again against this cycle's copies and
+  // strikes, because its partner may have delivered, or a verdict may have
+  // struck a sibling, since it was chosen. A result in the cycle of the
+  // withdrawal is taken by the checker and counts.
   logic [NumEngines-1:0] retire_cand;
   logic [      EngW-1:0] retire_engine;
   logic                  drop_request;
@@ -148,7 +161,8 @@ module sbq_sched_engines
       drop_engine  = retire_engine;
     end else begin
       drop_request = preempt_i && victim_valid_q && !freeing && live[victim_q] &&
-                     shared[victim_q] && !abort_sent_q[victim_q];
+                     shared[victim_q] && !abort_sent_q[victim_q] &&
+                     (struck_i[victim_q] || !struck_sibling[victim_q]);
       drop_engine = victim_q;
     end
     drop_fire   = drop_request;
@@ -306,6 +320,13 @@ module sbq_sched_engines
   a_drop_live :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     drop_valid_o |-> live[drop_engine_o] && !result_valid_i[drop_engine_o]);
+
+  // a preemption never leaves a window with only struck copies while it
+  // withdraws a clean one
+  a_drop_struck_first :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    drop_valid_o && !retired_q[drop_engine_o] && !struck_i[drop_engine_o] |->
+      !struck_sibling[drop_engine_o]);
 
   a_drop_retired_served :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)

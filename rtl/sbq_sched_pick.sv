@@ -18,11 +18,11 @@ module sbq_sched_pick
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             start_i,
+    input  logic                             cancel_i,
     input  logic [   Entries-1:0]            cand_i,
     input  logic [   Entries-1:0][TimeW-1:0] deadline_i,
     input  logic [   Entries-1:0]            basis_z_i,
     input  logic [   Entries-1:0][ EngW-1:0] first_engine_i,
-    input  logic [     TimeW-1:0]            cycle_i,
     input  logic [NumEngines-1:0]            avail_i,
     input  logic [NumEngines-1:0]            soon_i,
     input  logic [   Entries-1:0]            patient_i,
@@ -50,37 +50,15 @@ module sbq_sched_pick
   // Keys
   // ===========================================================================
 
-  // Deadlines come as their low TimeW bits, which hold the sign of every
-  // difference within L. The tree orders candidates by the sign of the
-  // difference of their deadlines, so only the sign of each distance to the
-  // cycle is formed. A window sent back past its deadline can be a candidate
-  // for a cycle, and ranks last with the basis alone as its key. The
-  // distance is taken from last cycle's count, which keeps the order.
-  logic [  TimeW-1:0] cycle_q;
-  logic [Entries-1:0] past;
-
-  // Sign of a difference of times. The carry ripples bit by bit, which fits
-  // the cycle and takes a fraction of the cells of a lookahead subtractor.
-  function automatic logic difference_sign(logic [TimeW-1:0] left, logic [TimeW-1:0] right);
-    logic carry;
-    carry = 1'b1;
-    for (int i = 0; i < TimeW - 1; i++) begin
-      carry = (left[i] && !right[i]) || (carry && (left[i] || !right[i]));
-    end
-    return left[TimeW-1] ^ !right[TimeW-1] ^ carry;
-  endfunction
-
+  // Deadlines come as their low TimeW bits. Every candidate lies less than L
+  // ahead of the cycle, because a window that has run out of room is not a
+  // candidate, so the tree orders candidates by the sign of the difference
+  // of their deadlines.
   logic [Entries-1:0][KeyW-1:0] key;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cycle_q <= '0;
-    else cycle_q <= cycle_i;
-  end
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      past[e] = difference_sign(deadline_i[e], cycle_q);
-      key[e]  = {deadline_i[e], basis_z_i[e]};
+      key[e] = {deadline_i[e], basis_z_i[e]};
     end
   end
 
@@ -97,16 +75,16 @@ module sbq_sched_pick
       .Entries(Entries),
       .KeyW   (KeyW)
   ) u_edf (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(start_i),
-      .valid_i(cand_i),
-      .last_i (past),
-      .key_i  (key),
-      .done_o (tree_done),
-      .found_o(tree_found),
-      .index_o(tree_index),
-      .key_o  (tree_key)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (start_i),
+      .cancel_i(cancel_i),
+      .valid_i (cand_i),
+      .key_i   (key),
+      .done_o  (tree_done),
+      .found_o (tree_found),
+      .index_o (tree_index),
+      .key_o   (tree_key)
   );
 
   // ===========================================================================
@@ -270,7 +248,7 @@ module sbq_sched_pick
     if (!rst_ni) begin
       done_o <= 1'b0;
     end else begin
-      done_o <= tree_done;
+      done_o <= tree_done && !cancel_i;
     end
   end
 
@@ -295,21 +273,6 @@ module sbq_sched_pick
 
 `ifndef SYNTHESIS
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
-
-  // A candidate not past its deadline is less than L ahead, so the
-  // candidates ordered by deadline lie within half the key range.
-  for (genvar e = 0; e < Entries; e++) begin : gen_key_assert
-    logic [TimeW-1:0] distance;
-
-    assign distance = deadline_i[e] - cycle_q;
-
-    a_past_sign :
-    assert property (@(posedge clk_i) disable iff (!sbq_checking) past[e] == distance[TimeW-1]);
-
-    a_key_in_range :
-    assert property (@(posedge clk_i) disable iff (!sbq_checking)
-                     start_i && cand_i[e] && !past[e] |-> distance[TimeW-1:TimeW-2] == '0);
-  end
 
   a_copies_free :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)

@@ -100,16 +100,17 @@ module sbq_scheduler
   // the low bits give the full value and the sign of every difference.
   localparam int unsigned TimeW = LatencyW + 2;
 
-  // Expiry looks this many cycles ahead, which covers the pick and issue
-  // stages, so a window taken by the pick can still go out within its limit.
-  localparam int unsigned Lookahead = 12;
+  // A pick starts on a window only while this many cycles remain to its
+  // latest dispatch cycle. The pick takes 6 cycles and the issue 2 more, and
+  // the rest covers a round-buffer port still busy with the last dispatch.
+  localparam int unsigned PickLatency = 12;
 
   // A window waits for engines that still scrub only while its latest
   // dispatch cycle is this far ahead. The rest covers a withdrawal, its abort
   // and two scrubs, so the window still goes out in time after the wait.
   localparam int unsigned ScrubDepth = (Cfg.LAYERS_MAX + 1) * Vpl;
   localparam int unsigned ScrubCycles = (ScrubDepth + ScrubDivisor - 1) / ScrubDivisor;
-  localparam int unsigned WaitMargin = Lookahead + 2 * ScrubCycles + AbortCycles + 64;
+  localparam int unsigned WaitMargin = PickLatency + 2 * ScrubCycles + AbortCycles + 64;
 
   // ===========================================================================
   // Window table
@@ -553,10 +554,10 @@ module sbq_scheduler
   // Expiry and not-decoded release
   // ===========================================================================
 
-  // A window runs out of room once the look-ahead cycle passes its latest
+  // A window runs out of room once the look-ahead cycle reaches its latest
   // dispatch cycle, and of patience once the wait cycle does. Both happen
-  // once, as the cycle counter steps by one, so each is a flag set by an
-  // equal compare. The flags start with one subtraction at the done stage,
+  // once, as the cycle counter steps by one, so each is a flag set by
+  // an equal compare. The flags start with one subtraction at the done stage,
   // against the look-ahead and wait cycles of the next cycle.
   logic [  TimeW-1:0] cycle_ahead_q;
   logic [  TimeW-1:0] cycle_wait_q;
@@ -582,7 +583,7 @@ module sbq_scheduler
       late_q        <= '0;
       waited_q      <= '0;
     end else begin
-      cycle_ahead_q <= cycle_i[TimeW-1:0] + TimeW'(Lookahead);
+      cycle_ahead_q <= cycle_i[TimeW-1:0] + TimeW'(PickLatency + 1);
       cycle_wait_q  <= cycle_i[TimeW-1:0] + TimeW'(WaitMargin + 1);
       for (int w = 0; w < Entries; w++) begin
         expired_q[w] <= ready_mask[w] && (hopeless_q[w] || late_q[w]);
@@ -600,14 +601,16 @@ module sbq_scheduler
   // A window that can no longer be dispatched leaves as not decoded once its
   // record has been read, a cycle after this choice. It stays ready in that
   // cycle, so its state changes with the launch, and it is kept out of the
-  // next choice and the pick.
+  // next choice and the pick. A candidate of the pick in flight waits for
+  // its result, because the pick started while the window still had room.
   logic               undecoded_q;
   logic [   WinW-1:0] undecoded_win_q;
   logic [Entries-1:0] undecoded_hold;
   logic [Entries-1:0] undecoded_cand;
+  logic [Entries-1:0] in_pick;
 
   assign undecoded_hold   = undecoded_q ? Entries'(1) << undecoded_win_q : '0;
-  assign undecoded_cand   = expired_q & ready_mask & ~undecoded_hold;
+  assign undecoded_cand   = expired_q & ready_mask & ~undecoded_hold & ~in_pick;
   assign undecoded_win    = lowest(undecoded_cand);
   assign undecoded_launch = |undecoded_cand && !pick_port && !read_stage_q.valid;
 
@@ -630,7 +633,11 @@ module sbq_scheduler
   // ===========================================================================
 
   logic                             pick_busy_q;
+  logic                             pick_blind_q;
   logic                             pick_start;
+  logic                             pick_restart;
+  logic                             pick_go;
+  logic [   Entries-1:0]            pick_cand_q;
   logic [   Entries-1:0]            pick_cand;
   logic [   Entries-1:0][TimeW-1:0] pick_deadline;
   logic [   Entries-1:0]            pick_basis_z;
@@ -666,12 +673,28 @@ module sbq_scheduler
     end
   end
 
-  assign avail      = eligible_q & ready_q & idle_q & ~running;
-  assign soon       = eligible_q & ready_q & ~idle_q & ~running;
+  assign avail        = eligible_q & ready_q & idle_q & ~running;
+  assign soon         = eligible_q & ready_q & ~idle_q & ~running;
   // The expiry flags are a cycle behind a window that becomes ready, so a
   // window already hopeless or late is kept out of the share by its own flags.
-  assign pick_cand  = ready_mask & ~expired_q & ~hopeless_q & ~late_q;
-  assign pick_start = !pick_busy_q && |pick_cand && !qualify_busy;
+  assign pick_cand    = ready_mask & ~expired_q & ~hopeless_q & ~late_q;
+  assign pick_start   = !pick_busy_q && |pick_cand && !qualify_busy;
+
+  // A pick that started with no idle engine starts again as soon as one is
+  // idle. Its result could only withdraw a copy, and letting it run out
+  // would cost a window up to a whole pick of its room.
+  assign pick_restart = pick_busy_q && pick_blind_q && |avail && |pick_cand && !qualify_busy;
+  assign pick_go      = pick_start || pick_restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_blind_q <= 1'b0;
+      pick_cand_q  <= '0;
+    end else if (pick_go) begin
+      pick_blind_q <= avail == '0;
+      pick_cand_q  <= pick_cand;
+    end
+  end
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
@@ -686,12 +709,12 @@ module sbq_scheduler
   ) u_pick (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (pick_start),
+      .start_i       (pick_go),
+      .cancel_i      (pick_restart),
       .cand_i        (pick_cand),
       .deadline_i    (pick_deadline),
       .basis_z_i     (pick_basis_z),
       .first_engine_i(pick_first_engine),
-      .cycle_i       (cycle_i[TimeW-1:0]),
       .avail_i       (avail),
       .soon_i        (soon),
       .patient_i     (patient),
@@ -719,17 +742,22 @@ module sbq_scheduler
     end
   end
 
-  assign pick_valid = pick_done && pick_found &&
-                      |(pick_onehot & ready_mask & ~expired_q & ~hopeless_q & ~undecoded_hold);
+  // The window was a candidate when the pick started, and no not-decoded
+  // launch takes a candidate of the pick in flight, so only a window that
+  // left the ready state since is refused here.
+  assign pick_valid = pick_done && pick_found && |(pick_onehot & ready_mask & ~undecoded_hold);
   assign pick_issue = pick_valid && !pick_no_engine && !pick_hold;
-  assign preempt = pick_valid && pick_no_engine && !pick_hold;
+  // A withdrawal for a window that has since run out of room would free an
+  // engine too late to help it, so only a window still in time preempts.
+  assign preempt = pick_valid && pick_no_engine && !pick_hold && !pick_restart &&
+                   !(|(pick_onehot & late_q));
   assign pick_port = pick_done && pick_found;
   assign art_win_o = record_win;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_busy_q <= 1'b0;
-    end else if (pick_start) begin
+    end else if (pick_go) begin
       pick_busy_q <= 1'b1;
     end else if ((pick_done && !pick_issue) || issue_end) begin
       pick_busy_q <= 1'b0;
@@ -773,6 +801,7 @@ module sbq_scheduler
   logic         [   BudgetW-1:0]      limit_next;
   logic         [      CycleW:0]      margin_next;
 
+  assign in_pick = (pick_busy_q && issue_state_q == IssIdle) ? pick_cand_q : '0;
   assign avail_now = eligible_q & ready_q & idle_q & ~running;
   assign issue_basis = dispatch_q.basis;
   assign issue_ok     = issue_state_q == IssFire && !margin_q[CycleW] &&
@@ -943,6 +972,19 @@ module sbq_scheduler
 
   logic [Entries-1:0] requeue;
 
+  // engines with a partner strike
+  logic [NumEngines-1:0] struck_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      struck_q <= '0;
+    end else begin
+      for (int e = 0; e < NumEngines; e++) begin
+        struck_q[e] <= partners_i[e*NumEngines+:NumEngines] != '0;
+      end
+    end
+  end
+
   sbq_sched_engines #(
       .Cfg(Cfg)
   ) u_engines (
@@ -956,6 +998,7 @@ module sbq_scheduler
       .fire_deadline_i(issue_deadline_q[TimeW-1:0]),
       .result_valid_i (result_valid_q),
       .retired_i      (retired_i),
+      .struck_i       (struck_q),
       .running_o      (running),
       .abort_o        (abort_o),
       .preempt_i      (preempt),
@@ -1320,6 +1363,18 @@ module sbq_scheduler
       CycleW'(limit_q) >= need_full && issue_deadline_q == widen(
       entry_q[issue_win_q].deadline, cycle_i
   ) && issue_deadline_q == deadline_full_q[issue_win_q]);
+
+  // Every candidate lies ahead of the cycle by less than a quarter of the
+  // key range, which the deadline order in the tree needs.
+  for (genvar w = 0; w < Entries; w++) begin : gen_key_assert
+    logic [TimeW-1:0] distance;
+
+    assign distance = pick_deadline[w] - cycle_i[TimeW-1:0];
+
+    a_key_in_range :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                     pick_go && pick_cand[w] |-> distance < TimeW'(1 << (TimeW - 2)));
+  end
 
   // the deadline and basis that the tree carried are those of the entry
   a_pick_key :

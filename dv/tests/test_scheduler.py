@@ -34,6 +34,7 @@ def spec_constant(document, name):
 TAIL = spec_constant("interface.rst", "Tail")
 DISPATCH_SLACK = spec_constant("interface.rst", "DispatchSlack")
 ABORT_CYCLES = spec_constant("interface.rst", "AbortCycles")
+PICK_LATENCY = spec_constant("interface.rst", "PickLatency")
 COST_START = spec_constant("decoder.rst", "CostStart")
 COST_LOAD = spec_constant("decoder.rst", "CostLoad")
 COST_FINISH = spec_constant("decoder.rst", "CostFinish")
@@ -334,6 +335,8 @@ class Bench:
         self.rd_busy_until = [0, 0]
         self.eligible_now = 0
         self.eligible_seen = 0
+        self.partners_now = 0
+        self.partners_seen = 0
 
     def error(self, text):
         self.errors.append(f"cycle {self.now:#x}: {text}")
@@ -418,6 +421,8 @@ class Bench:
         # the scheduler sees enables and retirements a cycle late
         self.eligible_seen = self.eligible_now
         self.eligible_now = self.eng_en & ~self.retired
+        self.partners_seen = self.partners_now
+        self.partners_now = self.partner_strikes
 
         # checker finals, one per cycle
         final = None
@@ -837,8 +842,16 @@ class Bench:
                 rec["relaunch"] = True
                 self.pending_relaunch.add(win)
 
+    def struck_seen(self, e):
+        """Engine e has a partner strike as the scheduler sees it now."""
+        n = self.engines
+        return (self.partners_seen >> (e * n)) & ((1 << n) - 1) != 0
+
     def check_preemption(self, e, win, rec):
-        """A preempted copy is the newest extra copy of any window."""
+        """A preempted copy is the newest extra copy of any window. Within
+        the window a copy on an engine with a partner strike goes first,
+        then the one taken last, so the primary goes only when it alone is
+        struck."""
         live = {}
         for x, eng in enumerate(self.eng):
             r = self.checker.get(eng["win"]) if eng["state"] == "busy" else None
@@ -852,7 +865,12 @@ class Bench:
         newest = max(self.eng[live[w][0]]["dispatched"] for w in live if len(live[w]) > 1)
         if self.eng[e]["dispatched"] != newest:
             self.error(f"preempted engine {e} is not the newest extra copy")
-        if e == rec["primary"]:
+        others = [x for x in live[win] if x != e]
+        if not self.struck_seen(e) and any(self.struck_seen(x) for x in others):
+            self.error(f"preempted the clean copy on engine {e} of window {win}, "
+                       f"leaving struck copies on {others}")
+        if e == rec["primary"] and not (self.struck_seen(e) and
+                                        not any(self.struck_seen(x) for x in others)):
             self.error(f"preempted the primary copy of window {win}")
         self.preempted.append((self.now, rec["window"]))
 
@@ -1321,15 +1339,16 @@ async def test_pairing_standing_strike(dut):
 @cocotb.test()
 async def test_dispatch_margin(dut):
     """Engines come back when A_0 X has `margin` cycles left before its
-    latest dispatch cycle (deadline less need). A window is released not
-    decoded only when its time to deadline is below its need plus the 12
-    cycles of pick and issue latency, so with a margin of 13 or more it
-    must be dispatched."""
+    latest dispatch cycle (deadline less need). The scheduler sees the
+    enable a cycle later, and a window is released not decoded exactly when
+    its time to deadline is then below its need plus the pick and issue
+    latency, so A_0 X must be dispatched exactly for the margins above that
+    latency."""
     if int(dut.NumEngines.value) != 4:
         return
     outcome = {}
     bench = await start(dut, 29, engine_time=lambda w, e: 40)
-    for margin in range(10, 31):
+    for margin in range(PICK_LATENCY - 4, PICK_LATENCY + 19):
         await reset(bench)
         bench.engine_time = lambda w, e: 40
         exp = bench.experiment(3)
@@ -1352,8 +1371,9 @@ async def test_dispatch_margin(dut):
         outcome[margin] = bool(w.launches and w.launches[0][1])
     dut._log.info("A_0 X decoded by margin: " +
                   " ".join(f"{m}:{int(v)}" for m, v in outcome.items()))
-    late = [m for m, decoded in outcome.items() if m >= 13 and not decoded]
-    assert not late, f"released not decoded with margins {late}"
+    wrong = [m for m, decoded in outcome.items() if decoded != (m - 1 >= PICK_LATENCY)]
+    assert not wrong, (f"A_0 X dispatched other than exactly for margins of "
+                       f"{PICK_LATENCY + 1} or more, at margins {wrong}")
 
 
 @cocotb.test()
@@ -1838,15 +1858,7 @@ TWO_ENGINE_TESTS = [
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own, marked as an expected failure, so that the
 # other tests of the build must still pass.
-KNOWN_ISSUES = {
-    "test_preempt_struck": "a withdrawal keeps the primary copy, so a window "
-    "whose primary is on an engine with a partner strike can be left to run "
-    "on that engine alone, unchecked",
-    "test_dispatch_margin": "a window whose engines come back with 13 to 19 "
-    "cycles to spare over need plus the 12 cycles of pick and issue latency "
-    "is released not decoded, because the pick checks the expiry again at "
-    "its result and a pick without engines may still be in flight",
-}
+KNOWN_ISSUES = {}
 
 
 def build(name, engines, cycle_start, tests, known=False):
