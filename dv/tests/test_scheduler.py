@@ -1339,11 +1339,10 @@ async def test_pairing_standing_strike(dut):
 @cocotb.test()
 async def test_dispatch_margin(dut):
     """Engines come back when A_0 X has `margin` cycles left before its
-    latest dispatch cycle (deadline less need). The scheduler sees the
-    enable a cycle later, and a window is released not decoded exactly when
-    its time to deadline is then below its need plus the pick and issue
-    latency, so A_0 X must be dispatched exactly for the margins above that
-    latency."""
+    latest dispatch cycle (deadline less need), and the scheduler sees the
+    enable a cycle later. A_0 X must be dispatched when that later room is
+    at least PickLatency and released not decoded when it is less, at every
+    margin of the sweep."""
     if int(dut.NumEngines.value) != 4:
         return
     outcome = {}
