@@ -652,10 +652,11 @@ the pick, the 2 of the issue and 4 for a round-buffer port still busy with
 the last dispatch. A pick that started with no idle engine is started again
 in the first cycle in which one is idle, so the earliest ready window is
 dispatched whenever an engine is idle with ``PickLatency`` or more cycles to
-its latest dispatch cycle. The F windows of an aborted experiment carry the abort flag. A
-window that returns to the queue (its last copy withdrawn, or sent back by the
-checker) keeps its deadline and is dispatched again by the same rules, so it
-is released not decoded only when no dispatch fits before that deadline.
+its latest dispatch cycle. The F windows of an aborted experiment carry the
+abort flag. A window that returns to the queue (its last copy withdrawn, or
+sent back by the checker) keeps its deadline and is dispatched again by the
+same rules, so it is released not decoded only when no dispatch fits before
+that deadline.
 
 Duplicate checking
 ------------------
