@@ -13,7 +13,10 @@ fault probe of the top (``make soak-top``) gave R20 and R21, and the induction
 of the epoch proof gave R22. R23 to R27 came from a reading of the testbench
 and its measurements. R28 came from a review of the changes of this release
 by a reviewer who took no part in them, and R29 to R32 from a review of the
-hierarchical layout flow by another such reviewer. The last column names the test or run
+hierarchical layout flow by another such reviewer. R33 to R35 came from a
+reading of the registers and resets against the interface specification,
+and R36 to R39 from independent reviews of the scheduler, the release-entry
+credit, the checker and the engine's registered reads. The last column names the test or run
 that covers each finding, or states that none exists yet.
 
 Findings
@@ -461,3 +464,30 @@ The findings are listed below in the order they were raised.
        ``engine_pass_walk_d5.json`` and ``engine_pass_walk_d17.json``, and
        assertion ``pass_within_cost`` of ``sbq_engine`` in every engine and
        top-level test
+   * - R38
+     - Scheduler bench seed 28, four engines, engine 1 disabled and a
+       partner strike between engines 0 and 1. A_0 X runs on engines 0 and
+       2 with the struck engine 0 first, A_0 Z on engine 3, and the next
+       experiment finds no idle engine and withdraws a copy. Engine 2 was
+       withdrawn, so A_0 X ran on the struck engine alone and its result
+       would have left unchecked.
+     - high
+     - Within the window whose copy is withdrawn, a copy on an engine with a
+       partner strike goes before a clean one. The victim is checked again
+       against the strikes of the cycle of the withdrawal.
+     - * ``test_scheduler.py::test_preempt_struck``
+       * assertion ``a_drop_struck_first`` of ``sbq_sched_engines``
+   * - R39
+     - Scheduler bench seed 29, d = 3, ``L`` 1,440, ``BUDGET`` 440, with
+       engines disabled until A_0 X had a given room to its latest dispatch
+       cycle. With 13 to 19 cycles of room it was released not decoded,
+       against the 12 cycles of pick and issue latency that the interface
+       specification gave, because a pick started with no idle engine ran
+       on for up to 7 cycles and expiry was checked again at its result.
+     - low
+     - A pick that started with no idle engine starts again in the first
+       cycle in which one is idle, no expiry check is made at its result,
+       and a candidate of the pick in flight is not released not decoded.
+       The latency is the constant ``PickLatency`` of the specification.
+     - ``test_scheduler.py::test_dispatch_margin``, at every room from 8 to
+       30 cycles
