@@ -32,13 +32,15 @@ cycles (L) after the closing beat of the last round it depends on.
   checksum and the peel output, three voted, strikes and retirement of a
   faulty engine (two partners, two lone strikes, or a partner and an
   outvote), a pairing that moves an engine with a partner strike to a new
-  partner, and a window whose copy is lost to a retirement run again.
+  partner, a withdrawal that takes a struck engine's copy before a clean
+  one, and a window whose copy is lost to a retirement run again.
 - Release timer that presents every record and pulses the strobe exactly `L`
   cycles after its closing beat, with release spacing, back-pressure and a
   release-entry credit that ingest takes for every beat that fixes a release.
 - APB4 register file with sticky status, interrupt, counters and the last
-  error buffer, no wait states and read data and error driven from flops,
-  and a C header in `sw/sbq_regs.h`.
+  error buffer, no wait states outside its reset fence, read data and error
+  driven from flops, an error response to an engine retirement written while
+  the core is in reset, and a C header in `sw/sbq_regs.h`.
 - Separate core and register resets with synchronized assertion and release.
 - Arrays behind one-read one-write RAM wrappers that map to the ASAP7
   fakeregfile macros in the layout flow wherever that takes less area than
@@ -103,13 +105,13 @@ Outside CI:
 ## Measured results
 
 The figures below name the make target that took them and the RTL they were
-taken on. This release changed the ingest and release timer (the release-entry
-credit, spacing compares and record beat index sized from the build), the
-checker (a partner strike and an outvote retire, one copy pair at two
-engines), the scheduler (window records in a RAM, a pick tree on deadline
-differences, pairing away from a struck partner) and the engine (work
-accumulator, tree count, cluster size and neighbour positions sized from the
-build). A figure taken before those changes says so.
+taken on. This release changed the register file (no transfer completes in
+its reset fence, and a retirement written while the core is in reset is
+refused with an error), the scheduler (a window already hopeless or late
+takes no share of the idle engines, a withdrawal takes a struck engine's
+copy first, and a pick started with no idle engine starts again when one is
+idle) and the engine's pass cost (`CostPass` 43, from 24). These are design
+review findings R33 to R39. A figure taken before those changes says so.
 
 ### Release timing and model agreement
 
