@@ -503,14 +503,37 @@ earlier release, took 2,918 s.
 - An engine can still be dispatched up to three cycles after its retirement
   is written. That copy is withdrawn and the window runs again.
 - One pick is in flight at a time in the scheduler, about 9 cycles per
-  dispatch.
+  dispatch. A pick that started with no idle engine starts again when one is
+  idle, but not while a new window is being qualified, so a window that
+  becomes ready in that cycle may get less than `PickLatency` of room. This
+  was found by reasoning and is not tested.
+- The interface specification does not state the outcome when an engine's
+  abort meets its own result in the same cycle. The engine bench accepts
+  either.
+- Testbench limits found by a reading of the top-level tests against the
+  specification: the release time of a record is taken from the beats that
+  the bench saw accepted, so a hold of `s_axis_syn_tready` that no rule
+  allows is caught only by the hold monitor of `test_top_release.py`
+  (`test_holds_explained`). Outside `test_top_regs.py` the bench tolerates
+  `s_axis_syn_tready`, `m_axis_cmt_tvalid` and the strobe for up to 9 cycles
+  after `rst_ni` falls. The work limit of a section is checked against
+  `BUDGET` only in the tests that set the full-limit check, and its copy
+  flags are taken from the design. The duplicated share is counted from the
+  design's counter and flags, and the stuck-node tests read `LAST_ERR`
+  without checking it.
 - The stopped-pass cost (`CostStop`, 8 steps) rests on measurement and a bound
-  of eight lookups in flight, not on a proved worst case. The worst walk fill
-  and fusion tail at d = 11 add up to 23 of the 24 cycles of `CostPass`.
+  of eight lookups in flight, not on a proved worst case. `CostPass` (43)
+  covers a first lookup of up to three links and a fusion drain whose finds
+  follow one link each, as the decoder specification derives it, but the RTL
+  does not bound the depth of a find, so a deeper lookup or drain could still
+  exceed its charge and fire the assertion `pass_within_cost`. The worst pass
+  overhead seen is 29 cycles, on the `D_MAX` 17 case
+  `engine_pass_walk_d17.json` (`test_engine.py`).
 - A growth pass stopped while its vertex is an answered lookup, a case of the
-  growth signature's stop word, was not reached by the tests or a
-  1,500-window engine run. It was checked only with lookup stalls forced in a
-  local run, which matched the model.
+  growth signature's stop word, was reached once in a sweep of about 6,000
+  stop positions at `D_MAX` 3, 5 and 11 (`test_engine.py::test_stop_sweep`
+  with `SBQ_SWEEP_WINDOWS` set, outside CI). It matched the model and is kept
+  as the case `engine_stop_answered_d5.json`, which CI runs.
 - Mutant row M12 (`rtl/sbq_grow_eval.sv`, the write phase of the visited
   bits) is proved equivalent by k-induction at depth 8 on the `D_MAX` 3 build
   (`dv/formal/mutant_M12.sby`), under the engine's drive rules only and with an
