@@ -125,11 +125,12 @@ tests passes on this release's RTL or stands in the known issues.
 
 ### Decoding sanity
 
-Measured by `make sanity` on the RTL of two releases before this one (`D_MAX` 7
-build, scaled rates, 1 % data and measurement noise, 100 trials of four commit
-periods per distance, 400 periods). The bench seed is 1100 and the experiment
+Measured by `make sanity` on this release's RTL (`D_MAX` 7 build, scaled
+rates, 1 % data and measurement noise, 100 trials of four commit periods per
+distance, 400 periods), in 607 s. The bench seed is 1100 and the experiment
 of trial n at distance d has seed 1100 + 1000 d + n. Every record agreed with
-the model. It was not run again on this release's RTL.
+the model, and 8 sections at d = 5 and none at d = 7 overflowed. The RTL
+before this release's changes gave the same failures.
 
 | d | Periods | Logical failures | Rate per trial |
 |---|---|---|---|
@@ -217,11 +218,11 @@ again on this release.
 ### Engine-count sweep
 
 Measured by `make top-sweep` (`D_MAX` 5, d = 5, 0.5 % noise, 20 windows, one
-engine retired by software in mid-run) on the RTL of two releases before
-this one, with every test of the sweep passing. A window run on three copies
-counts in both columns. It was not run again in full on this release. The
-three-engine build's tests were run on this release's scheduler and checker,
-with the pairing test at three engines still an expected failure.
+engine retired by software in mid-run) on this release's RTL, in 180 s, with
+every test of the sweep passing except the pairing test at three engines,
+an expected failure. A window run on three copies counts in both columns.
+The voted-flag test of the eight-engine build, with no retirement, voted all
+20 windows.
 
 | Engines | Duplicated windows | Voted windows |
 |---|---|---|
@@ -233,10 +234,14 @@ with the pairing test at three engines still an expected failure.
 ### Long engine run
 
 Measured by `make soak-engine` (2,000 windows per `D_MAX`, seeds 101 to 108)
-on the engine RTL of two releases before this one: 2,000 random windows at
-each `D_MAX` of 3, 5, 11 and 17, 1,556 of the 8,000 overflow windows, every
-window checked per corrected edge against the model, with no failure. It was
-not run on this release's engine.
+on this release's engine RTL, in 1,020 s: 2,000 random windows at each
+`D_MAX` of 3, 5, 11 and 17, 1,620 of the 8,000 overflow windows, every window
+checked per corrected edge against the model, with no failure. On the engine
+before the pass-cost change the same run had 1,555 overflow windows and no
+failure. The independent review of the engine also ran 16,000 windows at
+`D_MAX` 3, 5 and 11 on other seeds before that change, with no failure, and
+at `D_MAX` 17 found the pass that `CostPass` did not cover (design review
+R37).
 
 ### Engine step rates
 
