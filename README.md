@@ -238,7 +238,7 @@ on this release's engine RTL, in 1,020 s: 2,000 random windows at each
 `D_MAX` of 3, 5, 11 and 17, 1,620 of the 8,000 overflow windows, every window
 checked per corrected edge against the model, with no failure. On the engine
 before the pass-cost change the same run had 1,555 overflow windows and no
-failure. The independent review of the engine also ran 16,000 windows at
+failure. The independent review of the engine also ran 15,500 windows at
 `D_MAX` 3, 5 and 11 on other seeds before that change, with no failure, and
 at `D_MAX` 17 found the pass that `CostPass` did not cover (design review
 R37).
