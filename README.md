@@ -358,19 +358,19 @@ was chosen.
 
 | Proof | Property | Scope | Engine | Bound | Result | Time |
 |---|---|---|---|---|---|---|
-| `release_timing` prove | every reserved record fires once, exactly in its release cycle, with the strobe | release timer | smtbmc bitwuzla | unbounded (k-induction, depth 2) | pass | 131 s |
-| `release_timing` one_due | at most one record falls due per cycle | release timer | smtbmc bitwuzla | unbounded (depth 1) | pass | 16 s |
-| `release_timing` bmc | the same as prove, without the induction invariants | release timer | smtbmc yices | 18 cycles | pass | 53 s |
+| `release_timing` prove | every reserved record fires once, exactly in its release cycle, with the strobe | release timer | smtbmc bitwuzla | unbounded (k-induction, depth 2) | pass | 189 s |
+| `release_timing` one_due | at most one record falls due per cycle | release timer | smtbmc bitwuzla | unbounded (depth 1) | pass | 17 s |
+| `release_timing` bmc | the same as prove, without the induction invariants | release timer | smtbmc yices | 18 cycles | pass | 107 s |
 | `unpack_latency` prove | the unpack unit is busy at most 18 cycles (18 is reached) | ingest unpack, `D_MAX` 3 | abc pdr | unbounded | pass | 1 s |
-| `epoch` lemma | the distance rules of the harness, their operand swap and ingest's own rule agree | harness functions on free 32-bit values | smtbmc bitwuzla | 3 cycles (combinational) | pass | 3 s |
-| `epoch` prove_count | every closing beat that ingest accepts gives exactly one reservation, of the right kind, into an entry offered as free and not in use, with the release-entry credit equal to the entries not in use less the beats not yet reserved | ingest, scheduler and release timer, `D_MAX` 3, two engines | smtbmc yices | unbounded (k-induction, depth 6) | pass | 7 s |
-| `epoch` prove_pipe | the spacing query pipeline: query times against the cycle counter, the `L` that ingest used, answers that cover the table and ingest's own releases, every closing beat checked and recorded at `T_close + L` | the same | smtbmc bitwuzla | unbounded (one step) | pass | 29 s |
-| `epoch` spacing_a to spacing_e | reservation at `T_close + L` into a free, unused entry with 2 or 4 sections at d = 3, 2 to 2^31 - 1 cycles ahead, `R_MAX` from every pending release, entries in use and ingest's own releases pairwise apart | the same | smtbmc bitwuzla | unbounded (one step of an induction on time over the five groups) | pass | 27, 127, 111, 171 and 109 s |
-| `sched_order` prove | no B launch before both handoff flags, no F launch before its lower flag | scheduler | smtbmc yices | unbounded (k-induction, depth 2) | pass | 11 s |
-| `fuse_parity` bmc | a root's parity and flag equal the XOR and OR of its cluster's defects and boundaries | fusion unit, four vertices | smtbmc bitwuzla | 15 cycles | pass | 42 s |
+| `epoch` lemma | the distance rules of the harness, their operand swap and ingest's own rule agree | harness functions on free 32-bit values | smtbmc bitwuzla | 3 cycles (combinational) | pass | 2 s |
+| `epoch` prove_count | every closing beat that ingest accepts gives exactly one reservation, of the right kind, into an entry offered as free and not in use, with the release-entry credit equal to the entries not in use less the beats not yet reserved | ingest, scheduler and release timer, `D_MAX` 3, two engines | smtbmc yices | unbounded (k-induction, depth 6) | pass | 6 s |
+| `epoch` prove_pipe | the spacing query pipeline: query times against the cycle counter, the `L` that ingest used, answers that cover the table and ingest's own releases, every closing beat checked and recorded at `T_close + L` | the same | smtbmc bitwuzla | unbounded (one step) | pass | 51 s |
+| `epoch` spacing_a to spacing_e | reservation at `T_close + L` into a free, unused entry with 2 or 4 sections at d = 3, 2 to 2^31 - 1 cycles ahead, `R_MAX` from every pending release, entries in use and ingest's own releases pairwise apart | the same | smtbmc bitwuzla | unbounded (one step of an induction on time over the five groups) | pass | 42, 126, 201, 109 and 128 s |
+| `sched_order` prove | no B launch before both handoff flags, no F launch before its lower flag | scheduler | smtbmc yices | unbounded (k-induction, depth 2) | pass | 13 s |
+| `fuse_parity` bmc | a root's parity and flag equal the XOR and OR of its cluster's defects and boundaries | fusion unit, four vertices | smtbmc bitwuzla | 15 cycles | pass | 51 s |
 | `fuse_parity` bmc_pair | the same | fusion unit, two vertices | smtbmc bitwuzla | 13 cycles | pass | 20 s |
 | `fuse_parity` deep | the same, through a path compression (cover at step 14) and a find on a merged pair of defects (cover at step 15) | fusion unit, four vertices | smtbmc bitwuzla | 16 cycles | pass (`make formal-deep`, on the fusion unit of the release before) | 12 min, covers 36 min |
-| `control` bmc | each epoch reserved once at `T_close + L`, B and F launches after their masks, each mask written once, each result taken once, one final result per launch by its deadline plus 16 cycles, 22-bit table times equal to the full ones | scheduler, checker, handoff and release timer with two abstract engines that may hang, d = 3, L = 496, BUDGET = 128 | smtbmc yices | 16 cycles | pass, but no window is dispatched (see below) | 46 s |
+| `control` bmc | each epoch reserved once at `T_close + L`, B and F launches after their masks, each mask written once, each result taken once, one final result per launch by its deadline plus 16 cycles, 22-bit table times equal to the full ones | scheduler, checker, handoff and release timer with two abstract engines that may hang, d = 3, L = 496, BUDGET = 128 | smtbmc yices | 16 cycles | pass, but no window is dispatched (see below) | 53 s |
 | `control` bmc_dispatch | the same | the same | smtbmc yices | 24 cycles | pass, no dispatch (`make formal-deep`, on the RTL before the scheduler's record RAM) | 744 s |
 | `control` path_cover, path_hang_cover | every assertion of `control` on one constant path of C = U = 1 with L = 624 and BUDGET = 192, with engines that finish at once or never, and covers of the first dispatches, final results and the releases of epochs 0 and 1 | the same | smtbmc yices | 660 cycles asked | not finished, no cover reached by step 59 (`make formal-deep`) | stopped at 2 min |
 
@@ -403,8 +403,8 @@ asserted in the `control` harness, but no proof reaches a dispatch.
 
 ### Coverage
 
-Measured by `make coverage` in the CI run below: 3,887 of 3,928 RTL lines
-(99.0 %) and 1,216 of 1,228 branches (99.0 %), with 64 lines and 4 branches
+Measured by `make coverage` in the CI run below: 3,900 of 3,938 RTL lines
+(99.0 %) and 1,225 of 1,240 branches (98.8 %), with 64 lines and 4 branches
 excluded as functions that run only at elaboration, and 64 of 64 cover points
 of `dv/tb/sbq_*_cover.sv` hit. The exclusions and their reasons are in
 `dv/coverage/exclusions.tsv`.
@@ -414,19 +414,23 @@ of `dv/tb/sbq_*_cover.sv` hit. The exclusions and their reasons are in
 Measured by `make mutants` in the CI run below: of the 30 rows, 26 are killed
 by their tests, two are proved equivalent (M27 with eqy, M12 with the
 SymbiYosys miter `dv/formal/mutant_M12.sby`), and two (M17, M30) are waived
-as equivalent with their reasons. Row M08 left the table on this release,
-because the scheduler's record RAM removed its line, and row M33 was drawn in
-its place (`make mutants-draw` with `MUTANT_UNITS` set to the scheduler
-unit, `MUTANT_COUNT=1` and `MUTANT_SEED=3`).
+as equivalent with their reasons. Row M08 left the table on the release
+before, because the scheduler's record RAM removed its line, and row M33 was
+drawn in its place (`make mutants-draw` with `MUTANT_UNITS` set to the
+scheduler unit, `MUTANT_COUNT=1` and `MUTANT_SEED=3`). Rows M02, M09 and M33
+moved with their lines on this release, and each still holds its old text.
 
 ### CI time
 
 Measured by `.ci/run` on a clean clone of this release's RTL and tests with
-an empty home folder, on the eight cores of this machine with no other job
-running: the whole run passed in 1,570 s (26 minutes), of which the coverage
-suite (116 tests passed, 10 skipped, 2 expected failures) took 10 minutes. The
-run pinned to two cores was not taken on this release. The last one, on an
-earlier release, took 2,918 s.
+an empty home folder, on the eight cores of this machine, beside a layout run
+that took eight threads of its own: the whole run passed in 2,732 s (46
+minutes), of which the coverage suite (126 tests passed, 16 skipped, 2
+expected failures) took 1,358 s. The release before took 1,570 s on the same
+machine with no other job running, so the time of this run does not show
+the cost of this release's new tests alone. The run pinned to two cores was
+not taken on this release. The last one, on an earlier release, took
+2,918 s.
 
 ## Known issues
 
