@@ -635,6 +635,7 @@ module sbq_scheduler
   logic                             pick_busy_q;
   logic                             pick_blind_q;
   logic                             pick_start;
+  logic                             pick_wake;
   logic                             pick_restart;
   logic                             pick_go;
   logic [   Entries-1:0]            pick_cand_q;
@@ -683,7 +684,8 @@ module sbq_scheduler
   // A pick that started with no idle engine starts again as soon as one is
   // idle. Its result could only withdraw a copy, and letting it run out
   // would cost a window up to a whole pick of its room.
-  assign pick_restart = pick_busy_q && pick_blind_q && |avail && |pick_cand && !qualify_busy;
+  assign pick_wake    = pick_busy_q && pick_blind_q && |avail && |pick_cand;
+  assign pick_restart = pick_wake && !qualify_busy;
   assign pick_go      = pick_start || pick_restart;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -749,7 +751,9 @@ module sbq_scheduler
   assign pick_issue = pick_valid && !pick_no_engine && !pick_hold;
   // A withdrawal for a window that has since run out of room would free an
   // engine too late to help it, so only a window still in time preempts.
-  assign preempt = pick_valid && pick_no_engine && !pick_hold && !pick_restart &&
+  // The wake term leaves out the qualify stage, which takes the handoff flags
+  // straight from the ports, so no port reaches the aborts in one cycle.
+  assign preempt = pick_valid && pick_no_engine && !pick_hold && !pick_wake &&
                    !(|(pick_onehot & late_q));
   assign pick_port = pick_done && pick_found;
   assign art_win_o = record_win;
