@@ -272,29 +272,29 @@ Slow-corner timing before placement at 2,083 ps, measured by `make synth-UNIT`
 high-fanout nets buffered in memory before timing, a third of the period on
 each side of every port). Cells include flops and macros. The slack is that
 of the worst path, with its kind where the worst register-to-register path
-differs. The checker, ingest, release and frame rows were taken on this
-release's RTL. Rows marked * were taken before the scheduler's window records
-were filled by one function, and the two-engine tops also before a lone copy
-was kept off a struck engine. The engine and scheduler rows were taken on
-their own changes of this release before the other units' changes were
-merged. The round buffer, handoff and register file rows are from an
-earlier release. Their RTL has not changed since, except for a new parameter
-of the RAM wrapper that they leave at its default, and they were not
-synthesized again.
+differs. The scheduler and register file rows were taken on this release's
+RTL. The other rows were taken on the release before (the checker, ingest,
+release and frame rows on its final RTL, the engine rows on its engine
+changes, and the rows marked * before its last scheduler changes) or on an
+earlier release (round buffer and handoff, whose RTL has not changed since
+but for a parameter of the RAM wrapper left at its default). The engine rows
+predate this release's `CostPass` of 43, a constant that changes no width,
+and the tops predate this release's register file and scheduler changes.
+They were not synthesized again.
 
 | Target | Make target | Cells | Macros | Setup slack (ps) |
 |---|---|---|---|---|
 | engine, `D_MAX` 11 | `make synth-engine` | 48,400 | 93 | +519.2 |
 | engine, `D_MAX` 5 | `make synth-engine-d5` | 33,808 | 19 | +412.5 (growth data stage to fusion `side_q`) |
-| scheduler | `make synth-scheduler` | 24,250 | 6 | +493.3, +772.9 register to register |
-| scheduler, `D_MAX` 5, two engines | `make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2` | 21,349 | 6 | +431.8, +797.3 register to register |
+| scheduler | `make synth-scheduler` | 23,697 | 6 | +415.4 input to register, +695.1 register to register |
+| scheduler, `D_MAX` 5, two engines | `make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2` | 21,157 | 6 | +445.2 register to output, +830.5 register to register |
 | checker | `make synth-checker` | 25,001 | 32 | +526.3 |
 | round buffer | `make synth-round_buffer` | 14,047 | 10 | +711.3 input to register |
 | ingest | `make synth-ingest` | 10,052 | 0 | +383.2 port to port, +1,052.7 register to register |
 | release | `make synth-release` | 9,832 | 2 | +501.7 input to register, +846.9 register to register |
 | frame | `make synth-frame` | 4,764 | 0 | +921.6 input to register |
 | handoff | `make synth-handoff` | 981 | 4 | +1,061.6 macro to output |
-| register file | `make synth-regs` | 2,457 | 0 | +557.1 port to port (reset pin to `pslverr_o`) |
+| register file | `make synth-regs` | 2,358 | 0 | +557.6 port to port (reset pin to `pslverr_o`) |
 | top, `D_MAX` 5, two engines * | `make synth-top` | 134,090 | 55 | +371.0 port to port, +517.4 register to register (growth data stage to fusion `side_q`) |
 | top, `D_MAX` 3, two engines * | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 120,148 | 41 | +371.1 port to port, +639.9 register to register |
 | top, `D_MAX` 11, four engines * | `make synth-full` | 292,733 | 426 | +363.8 port to port, +505.0 register to register (growth data stage to fusion `side_q`) |
@@ -442,8 +442,8 @@ not taken on this release. The last one, on an earlier release, took
   blocks, and its engine block to detailed routing, two releases before.
   The gate-level run therefore still uses a synthesized netlist, and a
   routed netlist with blocks and clock tree has not been simulated.
-- The scheduler is 21,349 cells at `D_MAX` 5 with two engines
-  (`make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2`, 36,621 on the release
+- The scheduler is 21,157 cells at `D_MAX` 5 with two engines
+  (`make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2`, 36,621 two releases
   before), against an aim of 15,000. Its window records are in a RAM, and the
   pick tree keeps no key snapshot. Most of what is left is per-entry state
   that the pick and the expiry compare in parallel (the entry table, the
