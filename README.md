@@ -139,9 +139,12 @@ before this release's changes gave the same failures.
 
 ### Duplicate checker
 
-Measured by `make test` (`dv/tests/test_top_stuck.py`) on this release's
-checker and pairing, default build, d = 11 and 0.1 % noise, with a fault held
-inside one engine.
+Measured by `SBQ_TESTCASE` unset and
+`python3 -m pytest -rA dv/tests/test_top_stuck.py -k test_top_stuck_default`
+(the default build's part of `make test`) on this release's RTL before its
+last scheduler change, which CI then ran, d = 11 and 0.1 % noise, with a
+fault held inside one engine. The outcomes equal those of the release
+before.
 
 | Test | Node held | Outcome |
 |---|---|---|
@@ -150,11 +153,11 @@ inside one engine.
 | `test_top_stuck.py::test_stuck_grow` | growth support read bit of engine 1 at 1 | retired 22 windows after the fault (known issue) |
 
 `test_top.py::test_stuck_engine` (data-mask bit of engine 2's result at 1)
-retired engine 2 six windows after the fault on the RTL of the release
-before, and passes on this release's RTL. No healthy engine was retired and
-every record left on time in each run. `test_top_stuck.py::test_duplicated_share`
-found 44 of 44 windows run on two or more copies, on this release's checker
-and pairing.
+retired engine 2 six windows after the fault two releases before, and passes
+on this release's RTL. No healthy engine was retired and every record left
+on time in each run. `test_top_stuck.py::test_duplicated_share` found 44 of
+44 windows run on two or more copies, and the three tests above ran 31 of 36,
+19 of 28 and 20 of 28 windows on two or more copies.
 
 The fault probe, measured by `make soak-top` (`test_top_stuck.py::test_fault_probe`)
 on the RTL of the release before, holds one node of engine 1 of four from epoch 2 of a
