@@ -112,6 +112,14 @@ takes no share of the idle engines, a withdrawal takes a struck engine's
 copy first, and a pick started with no idle engine starts again when one is
 idle) and the engine's pass cost (`CostPass` 43, from 24). These are design
 review findings R33 to R39. A figure taken before those changes says so.
+The last change of this release keeps the handoff flags, which reach the
+qualify stage straight from the ports, out of the term that stops the
+withdrawal of a restarted pick, because `make synth-scheduler` showed a
+port-to-port path from `lo_ok_i` to `abort_o` of -23.7 ps at `D_MAX` 5 with
+two engines and -56.2 ps at the default build. The figures said to be "before
+its last change", the CI run below among them, predate it. After it the
+scheduler bench, `make lint`, the `D_MAX` 3 and 5 top-level tests and the
+scheduler proofs were run again.
 
 ### Release timing and model agreement
 
@@ -139,12 +147,11 @@ before this release's changes gave the same failures.
 
 ### Duplicate checker
 
-Measured by `SBQ_TESTCASE` unset and
+Measured by
 `python3 -m pytest -rA dv/tests/test_top_stuck.py -k test_top_stuck_default`
 (the default build's part of `make test`) on this release's RTL before its
-last scheduler change, which CI then ran, d = 11 and 0.1 % noise, with a
-fault held inside one engine. The outcomes equal those of the release
-before.
+last change, d = 11 and 0.1 % noise, with a fault held inside one engine.
+The outcomes equal those of the release before.
 
 | Test | Node held | Outcome |
 |---|---|---|
