@@ -133,7 +133,7 @@ tests passes on this release's RTL or stands in the known issues.
 
 ### Decoding sanity
 
-Measured by `make sanity` on this release's RTL (`D_MAX` 7 build, scaled
+Measured by `make sanity` on this release's RTL before its last change (`D_MAX` 7 build, scaled
 rates, 1 % data and measurement noise, 100 trials of four commit periods per
 distance, 400 periods), in 607 s. The bench seed is 1100 and the experiment
 of trial n at distance d has seed 1100 + 1000 d + n. Every record agreed with
@@ -228,7 +228,8 @@ again on this release.
 ### Engine-count sweep
 
 Measured by `make top-sweep` (`D_MAX` 5, d = 5, 0.5 % noise, 20 windows, one
-engine retired by software in mid-run) on this release's RTL, in 180 s, with
+engine retired by software in mid-run) on this release's RTL before its last
+change, in 180 s, with
 every test of the sweep passing except the pairing test at three engines,
 an expected failure. A window run on three copies counts in both columns.
 The voted-flag test of the eight-engine build, with no retirement, voted all
@@ -432,8 +433,8 @@ moved with their lines on this release, and each still holds its old text.
 
 ### CI time
 
-Measured by `.ci/run` on a clean clone of this release's RTL and tests with
-an empty home folder, on the eight cores of this machine, beside a layout run
+Measured by `.ci/run` on a clean clone of this release before its last
+change, with an empty home folder, on the eight cores of this machine, beside a layout run
 that took eight threads of its own: the whole run passed in 2,732 s (46
 minutes), of which the coverage suite (126 tests passed, 16 skipped, 2
 expected failures) took 1,358 s. The release before took 1,570 s on the same
