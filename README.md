@@ -264,7 +264,8 @@ figure is the slope of pass cycles over visits, so it includes the fill of
 each pass, which weighs most at d = 5 (11 passes, 53 visits). The peeling
 unit first walks its tree-edge list to find the leaves (leaf search) and then
 peels. The test measures both phases and fails when the peel is slower than
-two cycles per peeled edge. `CostPass` is 24.
+two cycles per peeled edge. `CostPass` was 24 when the table was taken and is
+43 on this release, which changes the charge of a pass, not its cycles.
 
 | d | Cycles per frontier vertex | Per fusion | Per tree edge (leaf search and peel) | Leaf search per tree edge | Peel per peeled edge | Worst pass turnaround |
 |---|---|---|---|---|---|---|
@@ -329,24 +330,30 @@ The table below gives the cells per kept module of the two-engine tops
 ### Layout
 
 Layout at 2,083 ps at both corners. The `D_MAX` 5 two-engine top is laid out
-in the flow's hierarchical mode (`make pnr-tophier`), and the default engine
+in the flow's hierarchical mode (`make pnr-tophier`), with the engine and the
+scheduler hardened as blocks (`make pnr-blocks`), and the default engine
 whole (`make pnr-engine`). Neither target reached a clean routed result. The
-runs below are what was reached, each on the RTL it names.
+table gives the best run of each block and target so far, with the RTL it
+was taken on. The runs of this release used the RTL of the release before,
+without this release's register, scheduler and pass-cost changes, on a copy
+of the repository, with the engine block at 30 % utilization. Each run time is that of the flow steps,
+with other jobs on the machine.
 
-| Target | RTL | Cells | Setup WC (ps) | DRC, unrouted | Stage reached | Run time |
-|---|---|---|---|---|---|---|
-| engine, `D_MAX` 11 (`make pnr-engine`) | release before, with the growth read stage | 50,215 at synthesis, 93 macros | +25.1 after clock tree synthesis (placement estimates), -116.6 hold before the repair after global routing | not reached | global routing failed with congestion (GRT-0116): 319 overflowing edges after 30 extra iterations (114 on M4, 192 on M6, 29.8 % of the routing resources used), around the read data of the fusion unit's link-table macros | 33 min to clock tree synthesis, 98 min of global routing |
-| engine block, `D_MAX` 5 (flow of `syn/sbq_engine_syn`, routed to M6) | two releases before | 29,845 before placement, 33,002 after repair, 19 macros | +196.6 after global routing (estimated wires), no hold violation | 9,633 router violations after the first detailed routing pass | stopped in detailed routing | 65 min to global routing, 65 min in detailed routing |
-| top, `D_MAX` 5, two engine blocks (`SBQ_UNIT=tophier`, floorplan only) | two releases before | 83,718 instances with the blocks | not timed | not routed | floorplan, macro placement and power grid, with no error | 8 min |
+| Target | RTL | Cells | Macros | Setup WC, BC (ps) | Hold WC, BC (ps) | DRC, unrouted | Stage reached | Run time |
+|---|---|---|---|---|---|---|---|---|
+| scheduler block, `D_MAX` 5, two engines (`make pnr-blocks`, `syn/sbq_scheduler_syn`, routed to M6) | release before | 22,093 | 6 | +126.8, +631.4 | +59.2, +17.9 | 0, 0 | routed, `syn/layout_check.tcl` passes | 77 min to the end of routing, 4 min to the abstract |
+| engine block, `D_MAX` 5 (`make pnr-blocks`, `syn/sbq_engine_syn`, routed to M6) | release before | 37,092 (33,757 at synthesis) | 19 | +158.7, +1,000.0 | +60.8, +24.0 | 0, 0 | routed, `syn/layout_check.tcl` passes | 35 min to global routing, 50 min of detailed routing (from 11,846 violations after the first pass to 0 after the seventh), 6 min to the abstract |
+| top, `D_MAX` 5, two engine blocks and a scheduler block (`make pnr-tophier`) | release before | 134,091 at synthesis, of which 88,999 are in the three blocks | 55 | not reached | not reached | not reached | flat synthesis, and the block netlist with its port check; the layout waits on the engine block | 10 min of synthesis |
+| engine, `D_MAX` 11 (`make pnr-engine`) | two releases before, with the growth read stage | 50,215 at synthesis | 93 | +25.1 after clock tree synthesis (placement estimates) | -116.6 before the repair after global routing | not reached | global routing failed with congestion (GRT-0116): 319 overflowing edges after 30 extra iterations (114 on M4, 192 on M6), around the read data of the fusion unit's link-table macros | 33 min to clock tree synthesis, 98 min of global routing |
 
-The default engine's run of the release before reached global routing with no
-overflow on RTL without the growth read stage, and its repair after global
-routing was still running when that release was made. On this RTL the
-congestion sits where each fusion link table is folded over nine macros. The
-hierarchical top's floorplan showed a flat remainder of 83,718 instances with
-only the engines hardened, so `make pnr-tophier` hardens the scheduler as
-well. The scheduler and the other units are smaller on this release (see
-Synthesis), and the hierarchical top was not run again.
+Both blocks of the hierarchical top are routed clean at both corners. The
+engine block's detailed routing peaked at 16.4 GB, and its first two runs of
+this release were stopped by the machine's memory while another block and
+CI ran beside them, so the top's own layout started only at the end of the
+release's work. TOP_STATE The default engine was not run again on this
+release, and its best run stays the one of two releases before, which
+failed global routing where each fusion link table is folded over nine
+macros.
 
 ### Gate-level run
 
@@ -445,14 +452,16 @@ not taken on this release. The last one, on an earlier release, took
 
 ## Known issues
 
-- Layout: neither target is laid out clean. The default engine failed in
-  global routing with 319 overflowing edges around the fusion link-table
-  macros (`make pnr-engine`, the third run of that target, on the RTL of the
-  release before), after +25.1 ps of setup slack after clock tree synthesis.
-  The `D_MAX` 5 hierarchical top was run to its floorplan with the engines as
-  blocks, and its engine block to detailed routing, two releases before.
-  The gate-level run therefore still uses a synthesized netlist, and a
-  routed netlist with blocks and clock tree has not been simulated.
+- Layout: neither target is laid out clean, after two attempts at each. The
+  default engine failed in global routing with 319 overflowing edges around
+  the fusion link-table macros (`make pnr-engine`, its third run, on the RTL
+  of two releases before), after +25.1 ps of setup slack after clock tree
+  synthesis. Of the `D_MAX` 5 hierarchical top, both blocks are routed clean
+  at both corners on the RTL of the release before (`make pnr-blocks`: the engine block with +158.7 ps of setup and +24.0 ps of hold
+  slack, the scheduler block with +126.8 and +17.9 ps, no DRC violation), but
+  the top around them was not laid out (see Layout). `make gls`, which needs
+  that top, has not run, so no routed netlist with blocks and clock tree has
+  been simulated.
 - The scheduler is 21,157 cells at `D_MAX` 5 with two engines
   (`make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2`, 36,621 two releases
   before), against an aim of 15,000. Its window records are in a RAM, and the
@@ -501,10 +510,13 @@ not taken on this release. The last one, on an earlier release, took
   that the sink holds back for more than about three million cycles can make
   ingest hold a closing beat for up to `2 * R_MAX` cycles more than needed,
   as the interface specification states.
-- The long engine run, the decoding sanity run, the engine-count sweep and
-  115 of the 133 fault-probe runs were not taken on this release's RTL. The
-  gate-level run used a synthesized netlist. The two-core CI time was not
-  taken.
+- The fault probe (`make soak-top`) was not taken on this release's RTL: 115
+  of its 133 runs are from the release before and 18 from the release before
+  that one's changes. The gate-level run used a synthesized netlist of the
+  release before. The two-core CI time was not taken, and the CI run of this
+  release shared the machine with a layout run. The synthesis of the engine,
+  checker, ingest, release timer, frame and tops predates this release's
+  changes.
 - `rtl/sbq_scheduler.sv` holds about 900 lines of logic, past the split at
   about 600 lines that the coding rules set, because the formal harnesses reach into its state.
   `rtl/sbq_ingest.sv` and `rtl/sbq_release.sv` are at about 600 lines with
