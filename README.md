@@ -343,14 +343,15 @@ with other jobs on the machine.
 |---|---|---|---|---|---|---|---|---|
 | scheduler block, `D_MAX` 5, two engines (`make pnr-blocks`, `syn/sbq_scheduler_syn`, routed to M6) | release before | 22,093 | 6 | +126.8, +631.4 | +59.2, +17.9 | 0, 0 | routed, `syn/layout_check.tcl` passes | 77 min to the end of routing, 4 min to the abstract |
 | engine block, `D_MAX` 5 (`make pnr-blocks`, `syn/sbq_engine_syn`, routed to M6) | release before | 37,092 (33,757 at synthesis) | 19 | +158.7, +1,000.0 | +60.8, +24.0 | 0, 0 | routed, `syn/layout_check.tcl` passes | 35 min to global routing, 50 min of detailed routing (from 11,846 violations after the first pass to 0 after the 31st), 6 min to the abstract |
-| top, `D_MAX` 5, two engine blocks and a scheduler block (`make pnr-tophier`) | release before | 134,091 at synthesis, of which 88,999 are in the three blocks | 55 | not reached | not reached | not reached | flat synthesis, and the block netlist with its port check; the layout waits on the engine block | 10 min of synthesis |
+| top, `D_MAX` 5, two engine blocks and a scheduler block (`make pnr-tophier`) | release before | 134,091 at synthesis, of which 88,999 are in the three blocks, and 49,168 instances in the layout | 55 at synthesis, 14 in the layout (the three blocks and 11 RAMs) | not reached | not reached | not reached | floorplan and power grid with no error and no port warning at the blocks, global placement under way when this release was made | 10 min of synthesis, 5 min to the floorplan, 20 min of global placement by then |
 | engine, `D_MAX` 11 (`make pnr-engine`) | two releases before, with the growth read stage | 50,215 at synthesis | 93 | +25.1 after clock tree synthesis (placement estimates) | -116.6 before the repair after global routing | not reached | global routing failed with congestion (GRT-0116): 319 overflowing edges after 30 extra iterations (114 on M4, 192 on M6), around the read data of the fusion unit's link-table macros | 33 min to clock tree synthesis, 98 min of global routing |
 
 Both blocks of the hierarchical top are routed clean at both corners. The
 engine block's detailed routing peaked at 16.4 GB, and its first two runs of
 this release were stopped by the machine's memory while another block and
 CI ran beside them, so the top's own layout started only at the end of the
-release's work. TOP_STATE The default engine was not run again on this
+release's work. That run was still in global placement when this release
+was made, and it is lost with it. The default engine was not run again on this
 release, and its best run stays the one of two releases before, which
 failed global routing where each fusion link table is folded over nine
 macros.
