@@ -187,16 +187,15 @@ synth-%:
 # layout (OpenROAD flow scripts in FLOW_HOME) and gate-level run
 # -----------------------------------------------------------------------------
 
-# The D_MAX 5 two-engine top is laid out whole in the flow's hierarchical mode.
-# The engine is hardened once as a block (syn/sbq_engine_syn) and placed once
-# per engine, and the scheduler is hardened too (syn/sbq_scheduler_syn),
-# because the flat remainder would not route in 24 GB with it. Both go into
-# the netlist of the top's flat synthesis, in which syn/block_netlist.py puts
-# each block in place of its module. The default
-# engine is then laid out on its own. PNR_UNITS still lays out units one by one
-# (make pnr-units), and pnr-<unit> with SBQ_DMAX and SBQ_ENGINES lays out one
-# target at any build.
-PNR_UNITS    ?= ingest round_buffer scheduler checker handoff regs release frame engine
+# The units of the D_MAX 5 two-engine build are laid out one by one: the
+# engine and the scheduler as the blocks of the hierarchical top
+# (syn/sbq_engine_syn, syn/sbq_scheduler_syn), the others as units
+# (make pnr-units). That top is then laid out whole in the flow's
+# hierarchical mode, with each block in place of its module in the top's flat
+# netlist (syn/block_netlist.py), because the flat top would not route in
+# 24 GB. The default engine is laid out on its own last. make pnr-<unit> with
+# SBQ_DMAX and SBQ_ENGINES lays out one target at any build.
+PNR_UNITS    ?= ingest round_buffer checker handoff regs release frame
 PNR_CORES    ?= 4
 PNR_CHECK     = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt
 HIER_DMAX    ?= 5
@@ -211,9 +210,12 @@ HIER_FLOW     = $(MAKE) -C $(FLOW_HOME) SBQ_DMAX=$(HIER_DMAX) SBQ_ENGINES=$(HIER
 
 pnr:
 	@status=0; \
+	$(MAKE) pnr-blocks || status=1; \
+	$(MAKE) pnr-units || status=1; \
 	$(MAKE) pnr-tophier || status=1; \
 	$(MAKE) pnr-engine SBQ_DMAX=11 SBQ_ENGINES=4 || status=1; \
 	for check in $(foreach block,$(HIER_BLOCKS),$(BUILD)/syn/reports/asap7/sbq_$(HIER_TOP)_$(block)/base/layout_check.txt) \
+	    $(foreach unit,$(PNR_UNITS),$(call PNR_CHECK,$(unit),5,2)) \
 	    $(call PNR_CHECK,tophier,$(HIER_DMAX),$(HIER_ENGINES)) $(call PNR_CHECK,engine,11,4); do \
 	  cat $$check && awk 'NR == 1 && / pass$$/ {ok = 1} END {exit !ok}' $$check || status=1; \
 	done; \
@@ -241,6 +243,7 @@ pnr-blocks:
 	done
 
 pnr-tophier: pnr-blocks
+	rm -f $(call PNR_CHECK,tophier,$(HIER_DMAX),$(HIER_ENGINES))
 	$(SYN_FLOW) SBQ_UNIT=top SBQ_DMAX=$(HIER_DMAX) SBQ_ENGINES=$(HIER_ENGINES) synth
 	@mkdir -p $(BUILD)/syn/blocks
 	python3 syn/block_netlist.py --top sbq_top \
@@ -252,8 +255,14 @@ pnr-tophier: pnr-blocks
 	$(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBQ_UNIT=tophier run \
 	  RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl
 
+# the summary of an earlier run is removed first, so that only this run's
+# check can pass make pnr
+PNR_DMAX    = $(or $(SBQ_DMAX),$(if $(filter top tophier,$*),5,11))
+PNR_ENGINES = $(or $(SBQ_ENGINES),$(if $(filter top tophier,$*),2,4))
+
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -f $(call PNR_CHECK,$*,$(PNR_DMAX),$(PNR_ENGINES))
 	$(SYN_FLOW) SBQ_UNIT=$* NUM_CORES=$(PNR_CORES) finish
 	$(SYN_FLOW) SBQ_UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl
 
