@@ -449,6 +449,9 @@ the engine rewrites every entry before ``ready_o`` rises, which takes at most
 An abort request stops the window at once. The engine delivers a result with
 the aborted bit within ``AbortCycles`` cycles, drops the rest of its defect
 stream without blocking the other copies, scrubs its slice and is idle again.
+An abort request in the cycle before the result pulse replaces that result
+with the aborted one. A request in the cycle of the result pulse or later, or
+while the engine is idle or scrubbing, is ignored.
 
 Step costs
 ==========

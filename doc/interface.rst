@@ -573,6 +573,9 @@ reserved. It changes as listed below.
      - plus 1
      - from the second cycle after that beat
 
+When a decrement and an increment fall in one cycle, both apply and the count
+is unchanged.
+
 Ingest holds a beat that fixes a ``T_close`` while the count is zero, which
 includes a header that reveals an abort. Other headers wait on the count only
 for the one cycle of section *Admission*. The count therefore never falls
@@ -709,6 +712,52 @@ duplicated when at least two usable copies were compared, so a window of two
 copies that lost one to a deadline abort is flagged neither duplicated nor
 mismatch. A window run on three usable copies is flagged both duplicated and
 voted.
+
+Requests that meet in the core
+------------------------------
+
+An engine forms its result in the cycle before its result pulse. The outcome
+of requests that meet on one engine, window or release entry is fixed below.
+Cycle ``w`` is the cycle in which the named APB write completes.
+
+.. list-table:: Core requests that meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - an abort (deadline or withdrawal) in the cycle in which the engine
+       forms its result
+     - the abort wins, the result pulse carries the aborted bit and the
+       masks of the copy are not used
+   * - an abort in the cycle of the result pulse or later
+     - the engine ignores it, and the result is taken like one with no abort
+   * - a deadline abort and the cycle backstop of one copy in one cycle
+     - the abort wins, and ``STATUS.backstop`` is not set
+   * - the cycle backstop in the cycle in which the copy forms its result
+     - the result is delivered with its masks, and ``STATUS.backstop`` is set
+   * - ``ENG_RETIRE`` of an engine, and a dispatch that takes that engine in
+       cycle ``w + 1`` to ``w + 3``
+     - the copy is withdrawn from cycle ``w + 4``, is never compared, and a
+       window left with no copy is queued again with its deadline
+   * - ``ENG_EN`` bit of an engine cleared, and a dispatch that takes that
+       engine in cycle ``w + 1`` or ``w + 2``
+     - the copy runs to its end and is compared like any other
+   * - ``ENG_RETIRE`` of one engine and a checker retirement of another in one
+       verdict
+     - the software retirement is applied first, the checker retires its
+       engine only when three enabled engines remain after it, and one
+       ``STATUS.retired`` event is reported
+   * - two windows picked for one engine
+     - cannot occur, because one window is issued per pick and its dispatch
+       either fires with every engine chosen for it still idle, enabled and
+       not retired or is dropped, and the window is then picked again
+   * - a reservation and the release of one release entry
+     - cannot occur, because an entry is offered for reservation from the
+       second cycle after the last beat of its record transfers
+
+A beat that fixes a ``T_close`` while a pending release lies in its interval
+is held by the rule of section *Spacing*, and a write of the configuration in
+the cycles around a round 0 follows section *Registers*.
 
 Scaled test rates
 -----------------
@@ -1250,7 +1299,9 @@ a write, which starts its setup phase in the next cycle, reads the written
 value. An event reported by the core sets its ``STATUS`` bit, adds one to its
 counter or loads ``LAST_ERR`` at the end of the cycle in which it is reported,
 so an event reported in the setup or access phase of a read is not in the word
-read, and the next read returns it. Reads have no side effect.
+read, and the next read returns it. The core reports at most one event per
+counter and one load of ``LAST_ERR`` in a cycle. Reads have no side effect,
+whatever ``pwdata_i`` holds.
 
 ``ENG_RETIRED``, ``ENG_READY`` and ``LIVE`` pass one flop on their way from
 the core to the register file, so a read that completes in cycle ``a`` returns
@@ -1273,8 +1324,10 @@ Counters are 32 bits and wrap. Configuration registers (``DIST`` to
 ``BASIS``) are latched by ingest at each round 0 and never change a running
 experiment. They pass one flop on their way to the core, so the round 0
 accepted in cycle ``t`` latches the values written by transfers that completed
-in cycle ``t - 2`` or earlier. ``ENG_EN`` and ``ENG_RETIRE`` act on the next
-dispatch. A retirement aborts a running copy of that engine. A retirement is
+in cycle ``t - 2`` or earlier. An ``ENG_EN`` write that completes in cycle
+``w`` acts on every dispatch from cycle ``w + 3`` on, and an ``ENG_RETIRE``
+write on every dispatch from cycle ``w + 4`` on (section *Requests that meet
+in the core*). A retirement aborts a running copy of that engine. A retirement is
 refused for the last enabled engine that is not retired. A disabled engine can
 be retired, and it stays out of service when it is enabled again, until a core
 reset.
@@ -1295,6 +1348,17 @@ the cycle after the first completes.
      - the bit stays set
    * - ``CNT_CLEAR`` of a counter and an event it counts
      - the counter becomes 1
+   * - a counter at 0xFFFF_FFFF and an event it counts
+     - the counter becomes 0, and no status bit is set
+   * - ``IRQ_EN`` write, or W1C write of ``STATUS``, and a hardware set of a
+       ``STATUS`` bit in the same cycle
+     - from the next cycle ``irq_o`` follows ``STATUS`` and ``IRQ_EN`` as that
+       cycle leaves them, with the set applied after the clear
+   * - a load of ``LAST_ERR`` and any write in the same cycle
+     - the load takes effect, because no write changes ``LAST_ERR``
+   * - a core event and an APB reset whose pin rises in cycle ``r``
+     - an event reported up to cycle ``r + 2`` is cleared by the reset, and
+       one reported from cycle ``r + 3`` on is kept
    * - configuration write completing in the cycle of, or the cycle before, the round 0 that latches it
      - the value before the write is latched
    * - software retirement and checker retirement of one engine
