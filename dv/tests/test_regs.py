@@ -883,6 +883,138 @@ async def test_retire_core_closed(dut):
     bench.core_open = 1
 
 
+@cocotb.test()
+async def test_irq_meets_event(dut):
+    """A write to IRQ_EN or a W1C write of STATUS in the cycle of a hardware
+    set: from the next cycle irq_o follows STATUS and IRQ_EN as that cycle
+    leaves them, with the set applied after the clear."""
+    bench = await new_bench(dut, seed=13)
+    status = OFFSETS["STATUS"]
+    irq_en = OFFSETS["IRQ_EN"]
+
+    def set_in_access(transfer, bits):
+        def hw_fn(b):
+            if b.current is transfer and b.phase == "access":
+                return {"status_set": bits}
+            return {}
+        return hw_fn
+
+    async def write_meeting(addr, data, bits):
+        transfer = bench.submit(addr, True, data)
+        bench.hw_fn = set_in_access(transfer, bits)
+        await bench.drain()
+        bench.hw_fn = None
+        await bench.run(1)
+        return (bench.irq_history[transfer.done_cycle],
+                bench.irq_history[transfer.done_cycle + 1])
+
+    for bit in range(NUM_STATUS):
+        other = (bit + 1) % NUM_STATUS
+        where = f"STATUS bit {bit}"
+
+        # enable written in the cycle of the set
+        got = await write_meeting(irq_en, 1 << bit, 1 << bit)
+        assert got == (0, 1), f"{where}: irq_o {got} around IRQ_EN set"
+
+        # the set bit cleared and set again in one cycle stays
+        got = await write_meeting(status, 1 << bit, 1 << bit)
+        assert got == (1, 1), f"{where}: irq_o {got} around W1C and set"
+
+        # enable cleared in the cycle of a new set
+        got = await write_meeting(irq_en, 0, 1 << bit)
+        assert got == (1, 0), f"{where}: irq_o {got} around IRQ_EN clear"
+
+        # the enabled bit cleared while another, disabled, bit is set
+        await bench.write(irq_en, 1 << bit)
+        got = await write_meeting(status, 1 << bit, 1 << other)
+        assert got == (1, 0), f"{where}: irq_o {got} around W1C and a set " \
+            f"of bit {other}"
+        read = await bench.read(status)
+        assert read.rdata == 1 << other, f"{where}: STATUS 0x{read.rdata:03x}"
+
+        # the enabled bit cleared while another enabled bit is set
+        await bench.write(irq_en, (1 << bit) | (1 << other))
+        await bench.write(status, STATUS_MASK)
+        bench.pulse(status_set=1 << bit)
+        await bench.run(1)
+        got = await write_meeting(status, 1 << bit, 1 << other)
+        assert got == (1, 1), f"{where}: irq_o {got} around W1C and a set " \
+            f"of enabled bit {other}"
+        await bench.write(status, STATUS_MASK)
+        await bench.write(irq_en, 0)
+
+
+@cocotb.test()
+async def test_counter_wrap_status(dut):
+    """A counter at 0xFFFF_FFFF and an event: the counter becomes 0, no
+    STATUS bit is set and irq_o stays low with every IRQ_EN bit set."""
+    bench = await new_bench(dut, seed=14)
+    await bench.write(OFFSETS["IRQ_EN"], STATUS_MASK)
+
+    def load(b):
+        packed = 0
+        for n in range(NUM_COUNTERS):
+            packed |= WORD_MASK << (32 * n)
+        b.dut.u_regs.count_q.value = packed
+        b.model.counters = [WORD_MASK] * NUM_COUNTERS
+
+    bench.at_edge = load
+    await bench.run(2)
+    for n, name in enumerate(COUNTERS):
+        bench.pulse(count=1 << n)
+        await bench.run(1)
+        read = await bench.read(OFFSETS[name])
+        assert read.rdata == 0, f"{name} 0x{read.rdata:08x} after the wrap"
+        status = await bench.read(OFFSETS["STATUS"])
+        assert status.rdata == 0, f"STATUS 0x{status.rdata:03x} after " \
+            f"{name} wrapped"
+        assert not any(bench.irq_history[-4:]), f"irq_o after {name} wrapped"
+    await bench.write(OFFSETS["IRQ_EN"], 0)
+
+
+@cocotb.test()
+async def test_last_err_meets_access(dut):
+    """A load of LAST_ERR in the setup or access phase of a read is not in
+    the word read and is in the next read. A load in the completion cycle
+    of any write takes effect, whatever the write."""
+    bench = await new_bench(dut, seed=15)
+    last_err = OFFSETS["LAST_ERR"]
+
+    def load_in(transfer, phase, value):
+        def hw_fn(b):
+            if b.current is transfer and b.phase == phase:
+                return {"last_err_valid": 1, "last_err": value}
+            return {}
+        return hw_fn
+
+    previous = 0
+    for n, phase in enumerate(("setup", "access")):
+        value = 0x1_2345 ^ (0x5_0A0F * (n + 1)) & LAST_ERR_MASK
+        read = bench.submit(last_err)
+        bench.hw_fn = load_in(read, phase, value)
+        await bench.drain()
+        bench.hw_fn = None
+        assert read.rdata == previous, (
+            f"LAST_ERR 0x{read.rdata:05x} with a load in the {phase} phase")
+        again = await bench.read(last_err)
+        previous = (value & LAST_ERR_MASK) | LAST_ERR_VALID
+        assert again.rdata == previous, (
+            f"LAST_ERR 0x{again.rdata:05x} after a load in the {phase} phase")
+
+    for n, (name, offset) in enumerate(OFFSETS.items()):
+        value = (0x0_1357 * (n + 3)) & LAST_ERR_MASK & ~LAST_ERR_VALID
+        write = bench.submit(offset, True, WORD_MASK)
+        bench.hw_fn = load_in(write, "access", value)
+        await bench.drain()
+        bench.hw_fn = None
+        read = await bench.read(last_err)
+        assert read.rdata == value | LAST_ERR_VALID, (
+            f"LAST_ERR 0x{read.rdata:05x} after a load in the cycle of a "
+            f"write of {name}, expected 0x{value | LAST_ERR_VALID:05x}")
+        await bench.write(OFFSETS["STATUS"], STATUS_MASK)
+        await bench.write(OFFSETS["ENG_EN"], (1 << bench.engines) - 1)
+
+
 # =============================================================================
 # Fields of the specification's register table
 # =============================================================================
@@ -999,6 +1131,70 @@ async def test_spec_fields(dut):
             expect(f"{where} read", read.rdata, 0)
         else:
             wrong.append(f"{where}: no check for this access type")
+    assert not wrong, "\n".join(wrong)
+
+
+@cocotb.test()
+async def test_spec_reads_and_reset(dut):
+    """Every register of the specification's map with every field away from
+    its reset value: reads, with pwdata_i all ones, have no side effect, and
+    a register file reset returns every register to the reset value of the
+    table."""
+    bench = await new_bench(dut, seed=16)
+    spec = RegisterMap(bench.d_max, bench.engines)
+    wrong = []
+
+    # every field away from its reset value
+    for reg, offset in spec.offsets.items():
+        if spec.access(reg) == "RW":
+            await bench.write(offset, ~spec.reset(reg) & spec.mask(reg))
+    levels = {"eng_retired": (1 << bench.engines) - 1,
+              "eng_ready": (1 << bench.engines) - 1, "live": 0x7}
+    bench.hw_fn = lambda b: dict(levels)
+    bench.pulse(status_set=STATUS_MASK, last_err_valid=1,
+                last_err=LAST_ERR_MASK & ~LAST_ERR_VALID)
+    await bench.run(1)
+
+    def load(b):
+        packed = 0
+        for n in range(NUM_COUNTERS):
+            packed |= (0x89AB_CDE0 + n) << (32 * n)
+        b.dut.u_regs.count_q.value = packed
+        b.model.counters = [0x89AB_CDE0 + n for n in range(NUM_COUNTERS)]
+
+    bench.at_edge = load
+    await bench.run(2)
+
+    # two passes of reads with pwdata_i all ones
+    passes = []
+    pulses = list(bench.retire_pulses)
+    for _ in range(2):
+        words = {}
+        for reg, offset in spec.offsets.items():
+            read = bench.submit(offset, False, WORD_MASK, 0)
+            await bench.drain()
+            if read.err:
+                wrong.append(f"read of {reg} answered pslverr")
+            words[reg] = read.rdata
+        passes.append(words)
+    for reg in spec.offsets:
+        if passes[0][reg] != passes[1][reg]:
+            wrong.append(f"{reg} read 0x{passes[0][reg]:08x}, then "
+                         f"0x{passes[1][reg]:08x} with no event between")
+        if spec.reset(reg) == passes[0][reg] and reg not in ("ID", "BUILD") \
+                and spec.access(reg) not in ("WO",):
+            wrong.append(f"stimulus: {reg} still at its reset value")
+    if bench.retire_pulses != pulses:
+        wrong.append("retire_o pulsed on a read of ENG_RETIRE")
+
+    # register file reset, with the core levels at their own reset values
+    bench.hw_fn = None
+    await bench.reset(10)
+    for reg, offset in spec.offsets.items():
+        read = await bench.read(offset)
+        if read.rdata != spec.reset(reg):
+            wrong.append(f"{reg} read 0x{read.rdata:08x} after a reset, "
+                         f"specification 0x{spec.reset(reg):08x}")
     assert not wrong, "\n".join(wrong)
 
 
@@ -1217,6 +1413,13 @@ def test_regs_header_fields(tmp_path, d_max, engines):
         checks += field_macros(spec, field, macros, engines)
     for bit, name in spec.status_bits().items():
         checks.append((f"SBQ_STATUS_{name.upper()}", 1 << bit))
+    # the error buffer bits named in the description of LAST_ERR.buf
+    buf = next(f for f in spec.of("LAST_ERR") if f.name == "buf")
+    stages = re.findall(r"bit (\d+) (\w+)", buf.description)
+    assert len(stages) == buf.width, buf.description
+    for bit, stage in stages:
+        checks.append((f"SBQ_LAST_ERR_BUF_{stage.upper()}",
+                       1 << (buf.lsb + int(bit))))
     for n, reg in enumerate(r for r in spec.offsets if r.startswith("CNT_")
                             and r != "CNT_CLEAR"):
         checks.append((f"SBQ_{reg}", n))
