@@ -31,7 +31,8 @@
                                        (d_max))
 
 /* ===========================================================================
- * DIST : read-write, latched at the next round 0 like WINDOW to BASIS
+ * DIST : read-write, latched at the next round 0 like WINDOW to BASIS,
+ *        from writes done two or more cycles before that round 0
  * =========================================================================== */
 #define SBQ_DIST_OFFSET               0x008u
 #define SBQ_DIST_D_SHIFT              0u
@@ -86,7 +87,7 @@
 #define SBQ_BASIS_RESET               0x00000000u
 
 /* ===========================================================================
- * ENG_EN : read-write, acts on the next dispatch
+ * ENG_EN : read-write, acts on dispatches from three cycles after the write
  * =========================================================================== */
 #define SBQ_ENG_EN_OFFSET             0x020u
 #define SBQ_ENG_EN_MASK(engines)      ((1u << (engines)) - 1u)
@@ -94,7 +95,7 @@
 
 /* ===========================================================================
  * ENG_RETIRE : write only, reads 0, never the last engine in service,
- *              answers pslverr around a core reset
+ *              answers pslverr around a core reset, aborts a running copy
  * =========================================================================== */
 #define SBQ_ENG_RETIRE_OFFSET         0x024u
 #define SBQ_ENG_RETIRE_MASK(engines)  SBQ_ENG_EN_MASK(engines)
@@ -108,14 +109,15 @@
 #define SBQ_ENG_RETIRED_RESET         0x00000000u
 
 /* ===========================================================================
- * ENG_READY : read only
+ * ENG_READY : read only, bit e 0 after a core reset until engine e has
+ *             scrubbed
  * =========================================================================== */
 #define SBQ_ENG_READY_OFFSET          0x02Cu
 #define SBQ_ENG_READY_MASK(engines)   SBQ_ENG_EN_MASK(engines)
 #define SBQ_ENG_READY_RESET           0x00000000u
 
 /* ===========================================================================
- * STATUS : write 1 to clear, sticky
+ * STATUS : write 1 to clear, sticky, a set in the cycle of a clear wins
  * =========================================================================== */
 #define SBQ_STATUS_OFFSET             0x030u
 #define SBQ_STATUS_ABORT              (1u << 0)
@@ -138,7 +140,8 @@
 #define SBQ_IRQ_EN_RESET              0x00000000u
 
 /* ===========================================================================
- * LIVE : read only
+ * LIVE : read only, CORE_READY 0 after a core reset until every enabled
+ *        engine has scrubbed
  * =========================================================================== */
 #define SBQ_LIVE_OFFSET               0x038u
 #define SBQ_LIVE_ACTIVE               (1u << 0)
@@ -148,14 +151,15 @@
 #define SBQ_LIVE_RESET                0x00000000u
 
 /* ===========================================================================
- * CNT_CLEAR : write only, reads 0, bit n clears counter n
+ * CNT_CLEAR : write only, reads 0, bit n clears counter n, an event in
+ *             the cycle of the clear leaves the counter at 1
  * =========================================================================== */
 #define SBQ_CNT_CLEAR_OFFSET          0x03Cu
 #define SBQ_CNT_CLEAR_MASK            0x000001FFu
 #define SBQ_CNT_CLEAR_RESET           0x00000000u
 
 /* ===========================================================================
- * CNT_WINDOWS to CNT_DROP : read only, 32 bits, wrap
+ * CNT_WINDOWS to CNT_DROP : read only, 32 bits, wrap to 0 with no status bit
  * =========================================================================== */
 #define SBQ_CNT_WINDOWS               0u
 #define SBQ_CNT_DUPLICATED            1u
@@ -181,7 +185,8 @@
 #define SBQ_CNT_RESET                 0x00000000u
 
 /* ===========================================================================
- * LAST_ERR : read only, loaded at every mismatch
+ * LAST_ERR : read only, loaded at every mismatch, VALID set by every load
+ *            and kept until an APB reset
  * =========================================================================== */
 #define SBQ_LAST_ERR_OFFSET           0x070u
 #define SBQ_LAST_ERR_BUF_SHIFT        0u
