@@ -1617,6 +1617,77 @@ async def test_core_levels_apb_reset(dut):
     bench.watch.check_live()
 
 
+@cocotb.test()
+async def test_core_levels_core_reset(dut):
+    """ENG_RETIRED, ENG_READY and LIVE read back to back across a core reset
+    alone, with an engine retired, every engine scrubbed and the core ready
+    before it. A read whose level falls in a cycle in which the core is
+    closed returns the level held from before the reset, and the reads
+    whose level falls in the first cycles after the fence drops return the
+    reset values of the field table: no engine retired, none scrubbed, no
+    experiment active, the core not ready and no beat held. ENG_READY then
+    shows every engine once the scrub is done."""
+    bench = await new_bench(dut, "test_core_levels_core_reset", 14)
+    spec = RegisterMap(D_MAX, ENGINES)
+    last = 1 << (ENGINES - 1)
+    length = 12
+    # Reads whose level falls within this many cycles of the fence dropping
+    # are checked against the reset values. An engine rewrites each of its
+    # (LAYERS_MAX + 1) * VPL entries after the reset, which takes longer.
+    window = 8
+    held = {"ENG_RETIRED": last, "ENG_READY": ENGINE_MASK,
+            "LIVE": LIVE_READY}
+    outcomes = []
+    for name, level, lead in [(n, v, lead) for n, v in held.items()
+                              for lead in (4, 3)]:
+        await bench.write("ENG_RETIRE", last)
+        await bench.run_cycles(MARGIN)
+        got = await bench.read(name)
+        if got != level:
+            bench.fail(f"stimulus: {name} 0x{got:x} before the core reset")
+        fall = bench.cycle + 8
+        rise = fall + length
+        drop = rise + FENCE_RISE + RESET_FENCE
+        bench.pulse_reset("core", fall, length)
+        await bench.wait_cycle(drop - 8)
+        bench.apb.max_gap = 0
+        ops = [bench.apb_submit(REG[name], at=drop - lead)]
+        ops += [bench.apb_submit(REG[name]) for _ in range(window // 2 + 3)]
+        await ops[-1].event.wait()
+        bench.apb.max_gap = 2
+        for op in ops:
+            seen = op.done_cycle - LEVEL_DELAY
+            if op.err:
+                bench.fail(f"read of {name} answered pslverr")
+            if seen < drop:
+                want = level
+            elif seen <= drop + window:
+                want = spec.reset(name)
+            else:
+                continue
+            outcomes.append((name, seen - drop, op.rdata))
+            if op.rdata != want:
+                bench.fail(f"{name} 0x{op.rdata:x} read in cycle "
+                           f"{op.done_cycle}, level of cycle {seen}, the "
+                           f"core fence dropped in {drop}: expected "
+                           f"0x{want:x}")
+        seen = [op.done_cycle - LEVEL_DELAY - drop for op in ops]
+        if not (-2 <= max(x for x in seen if x < 0)
+                and min(x for x in seen if x >= 0) <= 1):
+            bench.fail(f"stimulus: levels of cycles {seen} from the fence "
+                       "drop")
+        await bench.wait_core_ready()
+        got = await bench.read(name)
+        after = {"ENG_RETIRED": 0, "ENG_READY": ENGINE_MASK,
+                 "LIVE": LIVE_READY}[name]
+        if got != after:
+            bench.fail(f"{name} 0x{got:x} once the engines have scrubbed "
+                       f"after a core reset, expected 0x{after:x}")
+    bench.log.info("(register, level cycle from the fence drop, read): %s",
+                   outcomes)
+    bench.watch.check_live()
+
+
 # =============================================================================
 # Configuration write against the round 0 that latches it
 # =============================================================================
@@ -1682,7 +1753,8 @@ TOP_TESTS = {
                       "test_engine_requests",
                       "test_core_levels_apb_reset",
                       "test_retire_core_reset",
-                      "test_retire_apb_reset"],
+                      "test_retire_apb_reset",
+                      "test_core_levels_core_reset"],
 }
 
 
