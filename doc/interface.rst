@@ -731,7 +731,9 @@ Cycle ``w`` is the cycle in which the named APB write completes.
        masks of the copy are not used
    * - an abort in the cycle of the result pulse or later
      - the engine ignores it, and the result is taken like one with no abort
-   * - a deadline abort and the cycle backstop of one copy in one cycle
+   * - a deadline abort and the cycle backstop of one copy in one cycle (a
+       copy whose work limit was cut by the deadline reaches its backstop in
+       the cycle of its deadline)
      - the abort wins, and ``STATUS.backstop`` is not set
    * - the cycle backstop in the cycle in which the copy forms its result
      - the result is delivered with its masks, and ``STATUS.backstop`` is set
