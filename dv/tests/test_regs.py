@@ -1015,6 +1015,47 @@ async def test_last_err_meets_access(dut):
         await bench.write(OFFSETS["ENG_EN"], (1 << bench.engines) - 1)
 
 
+@cocotb.test()
+async def test_events_around_reset(dut):
+    """Core events reported in the fence before the register file's
+    internal reset are cleared by it, events in the internal reset are lost,
+    and events from the first cycle after it, the fence included, are kept:
+    each of STATUS, its counter and LAST_ERR."""
+    bench = await new_bench(dut, seed=17)
+    phases = {"before": 0, "reset": 1, "after": 2}
+    seen = {"reset": False}
+
+    def hw_fn(b):
+        if not b.rst:
+            seen["reset"] = True
+            phase = "reset"
+        elif b.fence:
+            phase = "after" if seen["reset"] else "before"
+        else:
+            return {}
+        n = phases[phase]
+        return {"status_set": 1 << n, "count": 1 << n,
+                "last_err_valid": int(phase != "after"),
+                "last_err": 0x1_0000 | n}
+
+    bench.hw_fn = hw_fn
+    await bench.reset(10)
+    bench.hw_fn = None
+    status = await bench.read(OFFSETS["STATUS"])
+    assert status.rdata == 1 << phases["after"], (
+        f"STATUS 0x{status.rdata:03x}, only the bit of the fence after the "
+        "reset expected")
+    counts = [(await bench.read(OFFSETS[COUNTERS[n]])).rdata
+              for n in range(3)]
+    assert counts == [0, 0, RESET_FENCE], (
+        f"counters {counts} for events in the fence before the reset, in "
+        f"the reset and in the {RESET_FENCE} fence cycles after it")
+    last_err = await bench.read(OFFSETS["LAST_ERR"])
+    assert last_err.rdata == 0, (
+        f"LAST_ERR 0x{last_err.rdata:05x} after loads before and in the "
+        "reset only")
+
+
 # =============================================================================
 # Fields of the specification's register table
 # =============================================================================
