@@ -741,6 +741,10 @@ Cycle ``w`` is the cycle in which the named APB write completes.
        cycle ``w + 1`` to ``w + 3``
      - the copy is withdrawn from cycle ``w + 4``, is never compared, and a
        window left with no copy is queued again with its deadline
+   * - ``ENG_RETIRE`` of an engine, and a deadline abort of its copy in the
+       cycle in which the retirement reaches the checker
+     - the copy ends once with no strike, and a window left with no copy is
+       queued again as in the row above
    * - ``ENG_EN`` bit of an engine cleared, and a dispatch that takes that
        engine in cycle ``w + 1`` or ``w + 2``
      - the copy runs to its end and is compared like any other
