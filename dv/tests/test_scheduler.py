@@ -1830,6 +1830,98 @@ async def test_random_strikes(dut):
     bench.check_all()
 
 
+@cocotb.test()
+async def test_restart_during_qualify(dut):
+    """A_0 X of a first experiment waits with every engine disabled, so
+    its picks start with no idle engine. The engines come back when its
+    room to the latest dispatch cycle, as the scheduler sees it, is
+    PickLatency or three cycles more, while A_0 of a second experiment
+    closes a few cycles before or after that cycle and is qualified. The
+    pick must start again as soon as an engine is idle, so A_0 X is
+    dispatched at every offset of the close."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    outcome = {}
+    bench = await start(dut, 31, engine_time=lambda w, e: 40)
+    for margin in (PICK_LATENCY + 1, PICK_LATENCY + 4):
+        for offset in range(-12, 5):
+            await reset(bench)
+            bench.engine_time = lambda w, e: 40
+            bench.counts = lambda d, heavy=False: [0, 0]
+            period, _, _ = scaled(3)
+            first = bench.experiment(3)
+            second = bench.experiment(3)
+            at = bench.add_rounds(first, first.p, period)
+            bench.add_end(first, "abort", at)
+            state = {}
+
+            def hook(bench, first=first, second=second, state=state,
+                     margin=margin, offset=offset):
+                if "on" not in state and len(first.rounds) == first.p:
+                    windows, _ = first.build()
+                    a0x = [w for w in windows if w.kind == KIND_A and w.basis == 0][0]
+                    on = (a0x.deadline - a0x.need() - margin) & MASK32
+                    state["on"] = on
+                    state["window"] = a0x
+                    close = bench.tick + signed32(on - bench.now) + offset
+                    end = bench.add_rounds(second, second.p, 4,
+                                           start=close - 4 * (second.p - 1))
+                    bench.add_end(second, "closing", end)
+                on = "on" in state and signed32(bench.now - state["on"]) >= 0
+                bench.eng_en = (1 << bench.engines) - 1 if on or bench.tick < 50 else 0
+
+            await run_until_idle(bench, hook=hook)
+            w = state["window"]
+            outcome[(margin, offset)] = bool(w.launches and w.launches[0][1])
+            if bench.errors:
+                break
+    dut._log.info("A_0 X decoded by (margin, offset of the second close): " +
+                  " ".join(f"{m},{o}:{int(v)}" for (m, o), v in outcome.items()))
+    missed = [key for key, decoded in outcome.items() if not decoded]
+    if missed:
+        bench.error(f"A_0 X released not decoded with an engine idle and "
+                    f"{PICK_LATENCY} or more cycles of room, at (margin, offset) "
+                    f"{missed}")
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_preempt_all_struck(dut):
+    """Every enabled engine carries a partner strike against engine 1,
+    which stays disabled. A_0 X of a first experiment runs on two engines,
+    A_0 Z on the third, all three for a long time, and A_0 of a second
+    experiment finds no idle engine and withdraws an extra copy. With both
+    copies of A_0 X struck, the copy taken last at the pick goes, and the
+    primary is kept."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    bench = await start(dut, 32)
+    strikes = 0
+    for e in (0, 2, 3):
+        strikes |= (1 << 1) << (4 * e) | (1 << e) << 4
+    bench.partner_strikes = strikes
+    bench.eng_en = 0b1101
+    period, _, _ = scaled(3)
+    first = bench.experiment(3, latency=20000, budget=5000)
+    second = bench.experiment(3)
+    bench.engine_time = lambda w, e: 2500 if w.exp is first and w.kind == KIND_A else 40
+    at = bench.add_rounds(first, first.p, period)
+    bench.add_end(first, "abort", at)
+    at = bench.add_rounds(second, second.p, period, start=at + period)
+    bench.add_end(second, "closing", at)
+    await run_until_idle(bench)
+    windows, _ = first.build()
+    a0 = [w for w in windows if w.kind == KIND_A]
+    for w in a0:
+        copies = [c for _, x, c in bench.dispatch_log if x is w]
+        dropped = [e for _, e, win in bench.drops if win == w.win]
+        dut._log.info(f"{w.name()} dispatched on {[bin(c) for c in copies]}, "
+                      f"withdrawn {dropped}")
+    if not bench.preempted:
+        bench.error("stimulus: no copy was withdrawn")
+    bench.check_all()
+
+
 # =============================================================================
 # Builds
 # =============================================================================
@@ -1857,7 +1949,11 @@ TWO_ENGINE_TESTS = [
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own, marked as an expected failure, so that the
 # other tests of the build must still pass.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_restart_during_qualify": "a pick that started with no idle engine "
+    "does not start again while a new window is qualified, so a window with "
+    "up to 18 cycles of room is released not decoded",
+}
 
 
 def build(name, engines, cycle_start, tests, known=False):
