@@ -880,7 +880,9 @@ class Bench:
                 win = eng["win"]
                 rec = self.checker.get(win)
                 eng.update(state="scrub", scrub=self.tick + self.scrub_time())
-                if rec is None or e in rec["dropped"]:
+                # a withdrawn copy can still deliver after its window was
+                # launched again, and belongs to no record then
+                if rec is None or e in rec["dropped"] or e not in rec["copies"]:
                     continue
                 if (self.retired >> e) & 1:
                     # the checker drops the results of a retired engine
@@ -1882,6 +1884,55 @@ async def test_restart_during_qualify(dut):
         bench.error(f"A_0 X released not decoded with an engine idle and "
                     f"{PICK_LATENCY} or more cycles of room, at (margin, offset) "
                     f"{missed}")
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_restart_retire(dut):
+    """A_0 X of an experiment waits with every engine disabled, so its
+    picks start with no idle engine. Engines 0 and 1 come back 30 cycles
+    before its latest dispatch cycle and engine 0 is retired `delay`
+    cycles later, at every delay up to a whole pick and issue. The
+    restarted pick may take engine 0 before the retirement is seen, but no
+    copy may start on it after. A_0 X gets exactly one final result, and
+    its first launch has a copy, on engine 1 when engine 0 was retired in
+    time. A copy on engine 0 is withdrawn, and A_0 X then runs again only
+    if an engine is idle in time."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    outcome = {}
+    bench = await start(dut, 33, engine_time=lambda w, e: 40)
+    for delay in range(0, 12):
+        await reset(bench)
+        bench.engine_time = lambda w, e: 40
+        bench.counts = lambda d, heavy=False: [0, 0]
+        exp = bench.experiment(3)
+        period, _, _ = scaled(3)
+        at = bench.add_rounds(exp, exp.p, period)
+        bench.add_end(exp, "closing", at + 2000)
+        state = {}
+
+        def hook(bench, exp=exp, state=state, delay=delay):
+            if "on" not in state and len(exp.rounds) == exp.p:
+                windows, _ = exp.build()
+                a0x = [w for w in windows if w.kind == KIND_A and w.basis == 0][0]
+                state["on"] = (a0x.deadline - a0x.need() - 30) & MASK32
+                state["window"] = a0x
+            on = "on" in state and signed32(bench.now - state["on"]) >= 0
+            if on and signed32(bench.now - state["on"]) >= delay:
+                bench.retired = 0b0001
+            bench.eng_en = 0b0011 if on else (0b1111 if bench.tick < 50 else 0)
+
+        await run_until_idle(bench, hook=hook)
+        w = state["window"]
+        outcome[delay] = [bin(c) for _, c in w.launches]
+        if not w.launches or not w.launches[0][1]:
+            bench.error(f"{w.name()} not dispatched with engine 1 idle, "
+                        f"engine 0 retired {delay} cycles after the enable")
+        if bench.errors:
+            break
+    dut._log.info("A_0 X launches by delay of the retirement: " +
+                  " ".join(f"{d}:{v}" for d, v in outcome.items()))
     bench.check_all()
 
 
