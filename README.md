@@ -538,9 +538,12 @@ not taken on this release. The last one, on an earlier release, took
   is written. That copy is withdrawn and the window runs again.
 - One pick is in flight at a time in the scheduler, about 9 cycles per
   dispatch. A pick that started with no idle engine starts again when one is
-  idle, but not while a new window is being qualified, so a window that
-  becomes ready in that cycle may get less than `PickLatency` of room. This
-  was found by reasoning and is not tested.
+  idle, but not while a new window is being qualified. A window that waits
+  for an engine then needs up to 19 cycles of room, not `PickLatency`, and
+  with less it is released not decoded
+  (`test_scheduler.py::test_restart_during_qualify`, expected failure, which
+  found it with 12 to 18 cycles of room when another window closed one to
+  seven cycles before an engine came back).
 - The interface specification does not state the outcome when an engine's
   abort meets its own result in the same cycle. The engine bench accepts
   either.
