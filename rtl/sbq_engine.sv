@@ -583,7 +583,9 @@ module sbq_engine #(
 
   assign result_pulse    = state_q == StFinish && !corr_busy && !result_sent_q ||
       abort_fire || backstop_fire;
-  assign result_aborted = abort_fire;
+  // A backstop result is unpeeled, so it carries the aborted bit and the
+  // checker treats the copy as lost.
+  assign result_aborted = abort_fire || backstop_fire;
   assign result_backstop = backstop_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
