@@ -665,30 +665,33 @@ that deadline.
 Duplicate checking
 ------------------
 
-The checker waits until every copy of a window has delivered its result or
-has been withdrawn. A copy is usable when it finished without an abort and its
-engine is not retired. Two usable copies are compared on the growth
-signature (error bit 0), the fusion checksum (bit 1) and the peel output, which is
-the peel signature and the delivered data and crossing masks (bit 2). Three
-usable copies are voted stage by stage, and an engine in the minority of any
-stage is outvoted. When a stage has three different values nobody is outvoted.
+The checker waits until every copy of a window has delivered its result or has
+been withdrawn. A copy is usable when it finished without an abort and its
+engine is not retired. A copy stopped by the cycle backstop carries the
+aborted bit, so it is lost like a copy aborted at its deadline. Two usable
+copies are compared on the growth signature (error bit 0), the fusion checksum
+(bit 1) and the peel output, which is the peel signature and the delivered
+data and crossing masks (bit 2). Three usable copies are voted stage by stage,
+and an engine in the minority of any stage is outvoted. When a stage has three
+different values nobody is outvoted.
 
 Each engine keeps the set of partners it has mismatched in windows of two
 usable copies, a count of lone strikes (outvoted, or its copy aborted at a
-deadline), which saturates at 2, and whether it has been outvoted. Its
-strikes are the partners plus the lone count. The copy used is the one
-with the fewest strikes before the window, then the primary, then the lower
-engine, and never the copy of an engine retired by this window or earlier.
-With no usable copy the window is not decoded, unless a copy finished without
-an abort and was left out only because its engine was retired by this window
-or earlier. That window gets no final result and is not counted. The checker
-sends it back to the scheduler, which queues it again like a window left with
-no copy, so a retirement costs a window its result only when its deadline
-leaves no room to run it again. An ``ENG_RETIRE`` write that completes in
-cycle ``a`` applies to every verdict from cycle ``a + 2`` on, and the verdict
-on a window comes four or more cycles after the result of its last copy. The
-sole copy of a window whose result came in cycle ``a - 3`` or earlier is
-therefore used when nothing delays its verdict, and a later one is run again.
+deadline or stopped by the backstop), which saturates at 2, and whether it has
+been outvoted. Its strikes are the partners plus the lone count. The copy used
+is the one with the fewest strikes before the window, then the primary, then
+the lower engine, and never the copy of an engine retired by this window or
+earlier. With no usable copy the window is not decoded, unless a copy finished
+without an abort and was left out only because its engine was retired by this
+window or earlier. That window gets no final result and is not counted. The
+checker sends it back to the scheduler, which queues it again like a window
+left with no copy, so a retirement costs a window its result only when its
+deadline leaves no room to run it again. An ``ENG_RETIRE`` write that
+completes in cycle ``a`` applies to every verdict from cycle ``a + 2`` on, and
+the verdict on a window comes four or more cycles after the result of its last
+copy. The sole copy of a window whose result came in cycle ``a - 3`` or
+earlier is therefore used when nothing delays its verdict, and a later one is
+run again.
 
 An engine is retired when it has two partners, two lone strikes, or one
 partner and an outvote, and at least three enabled engines that are not
@@ -736,7 +739,8 @@ Cycle ``w`` is the cycle in which the named APB write completes.
        the cycle of its deadline)
      - the abort wins, and ``STATUS.backstop`` is not set
    * - the cycle backstop in the cycle in which the copy forms its result
-     - the result is delivered with its masks, and ``STATUS.backstop`` is set
+     - the backstop wins, the result pulse carries the aborted bit, the
+       masks of the copy are not used, and ``STATUS.backstop`` is set
    * - ``ENG_RETIRE`` of an engine, and a dispatch that takes that engine in
        cycle ``w + 1`` to ``w + 3``
      - the copy is withdrawn from cycle ``w + 4``, is never compared, and a
@@ -1285,7 +1289,7 @@ a flag that no counter counted for it.
      - 7 ``late``
      - ``CNT_LATE``
    * - an engine copy runs its whole work limit in cycles without finishing
-       (the cycle backstop, which the step costs make unreachable)
+       (the cycle backstop), and its copy is lost
      - 8 ``backstop``
      - none
    * - a window gets its final result, a not-decoded one included
