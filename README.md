@@ -559,10 +559,21 @@ not taken on this release. The last one, on an earlier release, took
   of eight lookups in flight, not on a proved worst case. `CostPass` (43)
   covers a first lookup of up to three links and a fusion drain whose finds
   follow one link each, as the decoder specification derives it, but the RTL
-  does not bound the depth of a find, so a deeper lookup or drain could still
-  exceed its charge and fire the assertion `pass_within_cost`. The worst pass
-  overhead seen is 29 cycles, on the `D_MAX` 17 case
-  `engine_pass_walk_d17.json` (`test_engine.py`).
+  does not bound the depth of a find. A fusion whose two ends lie in clusters
+  of several vertices, one of them a link deeper after an earlier union of the
+  same pass, reads five links or more and takes more than `CostFuse` on the
+  two read ports, so the overrun grows with the fusions of the pass and no
+  value of `CostPass` covers it. Dense windows overrun by 35 cycles at
+  `D_MAX` 5, 47 at 11 and 344 at 17 (`test_engine.py` cases
+  `engine_pass_deep_d5.json`, `engine_pass_deep_d11.json` and
+  `engine_pass_deep_d17.json`, expected failures on `pass_within_cost`).
+  With the simulator's error limit raised, the `D_MAX` 11 case at its own
+  limit and the `D_MAX` 5 and 17 cases at work limits that stop growth
+  within or after the overrunning pass (at 17 a stopped pass ran 146 cycles
+  over its charge) still matched the model without the cycle backstop,
+  because earlier passes and the reservation left spare steps. Nothing bounds
+  that margin, and a backstop result carries no aborted bit, so the checker
+  would take it as a decoded copy.
 - A growth pass stopped while its vertex is an answered lookup, a case of the
   growth signature's stop word, was reached once in a sweep of about 6,000
   stop positions at `D_MAX` 3, 5 and 11 (`test_engine.py::test_stop_sweep`
