@@ -16,8 +16,10 @@ by a reviewer who took no part in them, and R29 to R32 from a review of the
 hierarchical layout flow by another such reviewer. R33 to R35 came from a
 reading of the registers and resets against the interface specification,
 and R36 to R39 from independent reviews of the scheduler, the release-entry
-credit, the checker and the engine's registered reads. The last column names the test or run
-that covers each finding, or states that none exists yet.
+credit, the checker and the engine's registered reads. R40 came from a search
+for windows that overrun the step charge of a growth pass, and R41 from a
+review of the fixes of R33 to R39. The last column names the test or run that
+covers each finding, or states that none exists yet.
 
 Findings
 ========
@@ -491,3 +493,38 @@ The findings are listed below in the order they were raised.
        The latency is the constant ``PickLatency`` of the specification.
      - ``test_scheduler.py::test_dispatch_margin``, at every room from 8 to
        30 cycles
+   * - R40
+     - Engine bench, a d = 17 B window of 17 layers with 1,206 defects
+       (``W_SPACE`` 14, ``W_TIME`` 1). Its seventh growth pass took 4,739
+       cycles against its charge of 4,395, because 784 of its 969 fusions
+       joined clusters of several vertices and read five links or more on
+       the two read ports. Dense windows at ``D_MAX`` 5 and 11 overran by 35
+       and 47 cycles. These windows still matched the model, because earlier
+       passes and the reservation left spare steps, but nothing bounds that
+       margin. A copy that ran out of it would meet the cycle backstop, whose
+       result carried no aborted bit, so the checker would have compared and
+       released an unpeeled copy.
+     - high
+     - A backstop result carries the aborted bit, so the copy is lost like
+       one aborted at its deadline and its engine takes a lone strike. The
+       charge of a fusion by the links it reads is not changed, and the
+       overrun stays a known issue.
+     - ``test_engine.py::test_engine_case`` with ``engine_pass_deep_d5.json``,
+       ``engine_pass_deep_d11.json`` and ``engine_pass_deep_d17.json``
+       (expected failures on ``pass_within_cost``). No test reaches a
+       backstop with a healthy engine
+   * - R41
+     - Scheduler bench seed 31, four engines, d = 3, ``L`` 1,440, ``BUDGET``
+       440. A_0 X waits with every engine disabled, and the engines come
+       back when its room is 12 to 24 cycles, while the A_0 of a second
+       experiment closes from 12 cycles before that to 4 cycles after. With
+       12 cycles of room and the second close 1 to 7 cycles before the
+       engines return, A_0 X was released not decoded, because the restart
+       of a pick with no idle engine waits while another window is
+       qualified. From 19 cycles of room on it was always dispatched.
+     - low
+     - none. The window still leaves at ``T_close + L``, flagged not
+       decoded. Dropping the qualify term from the restart or raising
+       ``PickLatency`` to 19 would meet the specification.
+     - ``test_scheduler.py::test_restart_during_qualify``, an expected
+       failure
