@@ -108,6 +108,7 @@ class Payload:
     cross_lo: int = 0
     cross_hi: int = 0
     aborted: int = 0
+    backstop: int = 0
 
     def stages(self):
         return (self.grow_sig, self.fuse_check,
@@ -153,6 +154,11 @@ def faulty(payload, fault, bit=0, layout=None):
 
 def aborted_payload(rng, layout):
     return replace(random_payload(rng, layout), aborted=1)
+
+
+def backstop_payload(rng, layout):
+    """A copy stopped by the cycle backstop, with masks of its own."""
+    return replace(random_payload(rng, layout), aborted=1, backstop=1)
 
 
 # =============================================================================
@@ -486,7 +492,8 @@ class Bench:
                 w, payload = inputs["results"][e]
                 valid |= 1 << e
                 fields = {"win": w, "overflow": payload.overflow,
-                          "backstop": 0, "aborted": payload.aborted,
+                          "backstop": payload.backstop,
+                          "aborted": payload.aborted,
                           "steps": self.rng.getrandbits(STEP_W),
                           "grow_sig": payload.grow_sig,
                           "fuse_check": payload.fuse_check,
@@ -902,6 +909,71 @@ async def test_aborted_copies(dut):
         assert bench.model.retired == 1 << 1
     else:
         assert bench.model.retired == 0
+    assert int(dut.retired_o.value) == bench.model.retired
+
+
+@cocotb.test()
+async def test_backstop_copies(dut):
+    """A copy with the backstop and aborted bits is lost: never compared,
+    its masks never used, one lone strike for its engine. Alone it leaves
+    the window not decoded, and with a usable partner the partner's copy
+    goes out without the duplicated flag. A second backstop retires the
+    engine."""
+    bench = await new_bench(dut, seed=12)
+    layout = bench.layout
+
+    # sole copy, released not decoded with empty masks
+    lost = backstop_payload(bench.rng, layout)
+    out = await run_window(bench, 0, [1], [lost])
+    assert flags_of(out) == {"not_decoded"}
+    assert not out["requeue_valid"]
+    assert (out["final"]["data_mask"], out["final"]["cross_lo"],
+            out["final"]["cross_hi"]) == (0, 0, 0)
+    assert out["stat_not_decoded"] and not out["stat_duplicated"]
+    assert not out["last_err_valid"]
+    await bench.flush()
+    assert bench.model.lone[1] == 1
+    assert bench.model.partners == [0] * bench.engines
+    assert bench.model.retired == 0
+
+    # the primary copy is lost and its clean partner is used
+    last = bench.engines - 1
+    before = list(bench.model.lone)
+    good = random_payload(bench.rng, layout)
+    lost = backstop_payload(bench.rng, layout)
+    out = await run_window(bench, 1, [0, last], [lost, good], primary=0)
+    assert "duplicated" not in flags_of(out)
+    assert "mismatch" not in flags_of(out) and not out["last_err_valid"]
+    assert "not_decoded" not in flags_of(out)
+    assert (out["final"]["data_mask"], out["final"]["cross_lo"],
+            out["final"]["cross_hi"]) == good.masks()
+    await bench.flush()
+    assert bench.model.lone[0] == before[0] + 1
+    assert bench.model.lone[last] == before[last]
+    assert bench.model.partners == [0] * bench.engines
+
+    if bench.engines >= 4:
+        # two clean copies of three are compared, not voted
+        good = random_payload(bench.rng, layout)
+        lost = backstop_payload(bench.rng, layout)
+        out = await run_window(bench, 2, [0, 2, 3], [good, good, lost],
+                               primary=3)
+        assert flags_of(out) == {"duplicated"}
+        assert out["final"]["data_mask"] == good.data_mask
+        await bench.flush()
+        assert bench.model.lone[3] == 1
+
+    # a second lone strike retires engine 1 where three engines remain
+    partner = 0 if bench.engines == 2 else last
+    good = random_payload(bench.rng, layout)
+    lost = backstop_payload(bench.rng, layout)
+    engines = sorted((1, partner))
+    payloads = [lost if e == 1 else good for e in engines]
+    out = await run_window(bench, 3, engines, payloads, primary=1)
+    assert out["final"]["data_mask"] == good.data_mask
+    await bench.flush()
+    expected = 1 << 1 if bench.engines >= 3 else 0
+    assert bench.model.retired & (1 << 1) == expected
     assert int(dut.retired_o.value) == bench.model.retired
 
 
