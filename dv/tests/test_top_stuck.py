@@ -19,7 +19,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
-    CLOCK_PS, COUNTERS, STATUS_BIT, generate)
+    CLOCK_PS, COUNTERS, STATUS_BIT, generate, scaled_cfg)
 from model.constants import Cfg  # noqa: E402
 from model.experiment import XCfg  # noqa: E402
 from model.experiment import epoch_windows  # noqa: E402
@@ -748,6 +748,178 @@ async def test_voted_flags(dut):
 
 
 # =============================================================================
+# Cycle backstop
+# =============================================================================
+
+# A link read bit that keeps a find from ending, so the copy meets its
+# backstop (engine bench case backstop_link0_d5)
+BACKSTOP_NODE = ("u_fuse.g_port[0].u_link", 0, 1)
+BACKSTOP_ENGINE = 1
+BACKSTOP_TRIES = 1
+# bench seed 1008 and 2 % noise, where the first held window, A_0X, meets
+# the backstop (other seeds for a trial run through the environment)
+BACKSTOP_SALT = int(os.environ.get("SBQ_BACKSTOP_SALT", "8"))
+BACKSTOP_RATE = float(os.environ.get("SBQ_BACKSTOP_RATE", "0.02"))
+
+
+class BackstopHold:
+    """Holds the node in one engine from each of its dispatches to the
+    result, until a result carries the backstop bit. The bit is free at
+    every other time, so the engine's other windows are healthy."""
+
+    def __init__(self, bench, dut, engine, node):
+        path, bit, value = node
+        self.bench = bench
+        self.port = dut.g_engine[engine].u_engine
+        self.stuck = StuckRamBit(ram_handle(dut, engine, path), bit, value)
+        self.layout = Types(Cfg(D_MAX, ENGINES))["result_t"]
+        self.held = []
+        self.fired = None
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    def cycle(self):
+        return (int(get_sim_time(unit="ps")) - self.bench.t_start) // CLOCK_PS
+
+    async def _run(self):
+        port = self.port
+        while not int(port.idle_o.value):
+            await ValueChange(port.idle_o)
+        while self.fired is None and len(self.held) < BACKSTOP_TRIES:
+            while int(port.idle_o.value):
+                await ValueChange(port.idle_o)
+            await self.stuck.apply()
+            start = self.cycle()
+            while not int(port.result_valid_o.value):
+                await ValueChange(port.result_valid_o)
+            fields = self.layout.unpack(port.result_o.value.to_unsigned())
+            await self.stuck.remove()
+            self.bench.log.info(
+                "engine %d held from cycle %d to its result in cycle %d: "
+                "win %d backstop %d aborted %d", BACKSTOP_ENGINE, start,
+                self.cycle(), fields["win"], fields["backstop"],
+                fields["aborted"])
+            self.held.append((start, self.cycle(), fields))
+            if fields["backstop"]:
+                self.fired = (self.cycle(), fields)
+            while not int(port.idle_o.value):
+                await ValueChange(port.idle_o)
+
+
+class FinalLog:
+    """Every final result of the checker, with its cycle."""
+
+    def __init__(self, bench, dut):
+        self.bench = bench
+        self.dut = dut
+        self.layout = Types(Cfg(D_MAX, ENGINES))["final_t"]
+        self.finals = []
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(dut.final_valid.value):
+                cycle = (int(get_sim_time(unit="ps")) - self.bench.t_start
+                         ) // CLOCK_PS
+                self.finals.append((cycle, self.layout.unpack(
+                    dut.final_result.value.to_unsigned())))
+
+    def stop(self):
+        self.task.cancel()
+
+
+@cocotb.test()
+async def test_backstop_copy(dut):
+    """d = 5 at the scaled rate and 2 % noise. A link read bit of engine 1
+    is held at 1 from its dispatches after epoch 1 until one of its copies
+    meets the cycle backstop. STATUS.backstop is set, the final result of
+    that window takes the masks of a clean copy or is not decoded with
+    empty masks, every record matches the model and leaves exactly L after
+    its close."""
+    bench = await new_bench(dut, "test_backstop_copy", BACKSTOP_SALT)
+    bench.sb.allow_lost = True
+    bench.sb.allow_not_decoded = False
+    d = 5
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
+    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
+    log = ResultLog(bench, dut)
+    finals = FinalLog(bench, dut)
+    node = BACKSTOP_NODE
+    override = os.environ.get("SBQ_BACKSTOP_NODE")
+    if override:
+        # another node for a trial run: path:bit:value
+        path, bit, value = override.split(":")
+        node = (path, int(bit), int(value))
+    hold = BackstopHold(bench, dut, BACKSTOP_ENGINE, node)
+    exp = generate(d, 6 * xcfg.period, BACKSTOP_RATE, seed=bench.seed)
+    bench.send_experiment(exp, xcfg)
+    while sum(e.kind == "epoch" for e in bench.events) < 1:
+        await bench.run_cycles(16)
+    hold.start()
+    await bench.drain()
+    log.stop()
+    finals.stop()
+
+    if hold.fired is None:
+        bench.fail(f"stimulus: none of the {len(hold.held)} held windows of "
+                   f"engine {BACKSTOP_ENGINE} met the backstop")
+    cycle, lost = hold.fired
+    if not lost["aborted"]:
+        bench.fail("backstop result without the aborted bit")
+    for start, _, fields in hold.held[:-1]:
+        bench.log.info("held window from cycle %d finished without the "
+                       "backstop", start)
+    others = [(c, e) for c, e, f in log.results
+              if f["backstop"] and (e != BACKSTOP_ENGINE or c != cycle)]
+    if others:
+        bench.fail(f"backstop results other than the held one: {others}")
+
+    # the final result of the lost copy's window
+    after = [f for c, f in finals.finals
+             if c >= cycle and f["info"]["win"] == lost["win"]
+             and f["info"]["copies"] >> BACKSTOP_ENGINE & 1]
+    if not after:
+        bench.fail(f"no final result of window entry {lost['win']} after "
+                   f"the backstop in cycle {cycle}")
+    final = after[0]
+    masks = ("data_mask", "cross_lo", "cross_hi")
+    partners = [f for c, e, f in log.results
+                if e != BACKSTOP_ENGINE and f["win"] == lost["win"]
+                and not f["aborted"] and abs(c - cycle) < xcfg.budget + 64
+                and final["info"]["copies"] >> e & 1]
+    bench.log.info("lost copy masks %s, final masks %s, final flags %s, "
+                   "%d clean partners", [hex(lost[m]) for m in masks],
+                   [hex(final[m]) for m in masks], final["flags"],
+                   len(partners))
+    if partners:
+        if all(final[m] == lost[m] for m in masks):
+            bench.fail("stimulus: the clean copy has the lost copy's masks")
+        if any(final[m] != partners[0][m] for m in masks):
+            bench.fail("final masks differ from the clean partner's")
+        if final["flags"]["not_decoded"] or final["flags"]["duplicated"] \
+                and len(partners) < 2:
+            bench.fail(f"flags {final['flags']} with one clean copy")
+    elif not final["flags"]["not_decoded"] or any(final[m] for m in masks):
+        bench.fail(f"lone lost copy: flags {final['flags']}, masks "
+                   f"{[hex(final[m]) for m in masks]}")
+
+    status = await bench.read("STATUS")
+    backstop = 1 << STATUS_BIT["backstop"]
+    if not status & backstop:
+        bench.fail(f"STATUS 0x{status:x} without the backstop bit")
+
+    # the counter check fails on a set backstop bit, so it is cleared first
+    await bench.write("STATUS", backstop)
+    await bench.check_counters()
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
@@ -1202,3 +1374,37 @@ def test_top_stuck_e3():
 @pytest.mark.xdist_group(sbq_runner.top_build(11, 8))
 def test_top_stuck_e8():
     run_build("topv2_e8")
+
+
+def backstop_problems(text, engine):
+    """Assertion failures other than those of the held engine and the top's
+    check that no backstop fires, which the held bit provokes."""
+    own = f"g_engine[{engine}]"
+    return [scope for scope in ASSERT_FAILED.findall(text)
+            if own not in scope and not scope.rstrip(":").endswith(
+                "a_no_backstop")]
+
+
+@pytest.mark.xdist_group(sbq_runner.top_build(5, 4))
+def test_top_backstop_dmax5():
+    """test_backstop_copy on the D_MAX 5 build, with the error limit raised
+    so that the held engine's assertions do not stop the run."""
+    from cocotb_tools.runner import get_results
+    build = sbq_runner.top_build(5, 4)
+    params = {"DMax": 5, "NumEngines": 4}
+    build_only("sbq_top", [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f"),
+               build, params)
+    folder = sbq_runner.BUILD / build / "backstop"
+    # the runner names the results file after the pytest function
+    results = folder / "test_top_backstop_dmax5.result.xml"
+    text = simulate("sbq_top", build, "test_backstop_copy", folder,
+                    {"SBQ_DMAX": "5", "SBQ_ENGINES": "4",
+                     "SBQ_SEED": "1", "SBQ_BUILD": "backstop"},
+                    params, plusargs=[ERROR_LIMIT])
+    assert results.exists(), "the simulation wrote no results"
+    ran, failed = get_results(results)
+    assert ran == 1 and not failed, \
+        f"test_backstop_copy failed, see {folder / 'sim.log'}"
+    others = backstop_problems(text, BACKSTOP_ENGINE)
+    assert not others, f"assertions outside engine {BACKSTOP_ENGINE}: " \
+        + ", ".join(sorted(set(others))[:5])
