@@ -755,7 +755,6 @@ async def test_voted_flags(dut):
 # backstop (engine bench case backstop_link0_d5)
 BACKSTOP_NODE = ("u_fuse.g_port[0].u_link", 0, 1)
 BACKSTOP_ENGINE = 1
-BACKSTOP_TRIES = 1
 # bench seed 1008 and 2 % noise, where the first held window, A_0X, meets
 # the backstop (other seeds for a trial run through the environment)
 BACKSTOP_SALT = int(os.environ.get("SBQ_BACKSTOP_SALT", "8"))
@@ -763,9 +762,9 @@ BACKSTOP_RATE = float(os.environ.get("SBQ_BACKSTOP_RATE", "0.02"))
 
 
 class BackstopHold:
-    """Holds the node in one engine from each of its dispatches to the
-    result, until a result carries the backstop bit. The bit is free at
-    every other time, so the engine's other windows are healthy."""
+    """Holds the node in one engine from its next dispatch to the result of
+    that window. The bit is free at every other time, so the engine's other
+    windows are healthy."""
 
     def __init__(self, bench, dut, engine, node):
         path, bit, value = node
@@ -773,7 +772,7 @@ class BackstopHold:
         self.port = dut.g_engine[engine].u_engine
         self.stuck = StuckRamBit(ram_handle(dut, engine, path), bit, value)
         self.layout = Types(Cfg(D_MAX, ENGINES))["result_t"]
-        self.held = []
+        self.held = None
         self.fired = None
         self.task = None
 
@@ -787,25 +786,21 @@ class BackstopHold:
         port = self.port
         while not int(port.idle_o.value):
             await ValueChange(port.idle_o)
-        while self.fired is None and len(self.held) < BACKSTOP_TRIES:
-            while int(port.idle_o.value):
-                await ValueChange(port.idle_o)
-            await self.stuck.apply()
-            start = self.cycle()
-            while not int(port.result_valid_o.value):
-                await ValueChange(port.result_valid_o)
-            fields = self.layout.unpack(port.result_o.value.to_unsigned())
-            await self.stuck.remove()
-            self.bench.log.info(
-                "engine %d held from cycle %d to its result in cycle %d: "
-                "win %d backstop %d aborted %d", BACKSTOP_ENGINE, start,
-                self.cycle(), fields["win"], fields["backstop"],
-                fields["aborted"])
-            self.held.append((start, self.cycle(), fields))
-            if fields["backstop"]:
-                self.fired = (self.cycle(), fields)
-            while not int(port.idle_o.value):
-                await ValueChange(port.idle_o)
+        while int(port.idle_o.value):
+            await ValueChange(port.idle_o)
+        await self.stuck.apply()
+        start = self.cycle()
+        while not int(port.result_valid_o.value):
+            await ValueChange(port.result_valid_o)
+        fields = self.layout.unpack(port.result_o.value.to_unsigned())
+        await self.stuck.remove()
+        self.bench.log.info(
+            "engine %d held from cycle %d to its result in cycle %d: win %d "
+            "backstop %d aborted %d", BACKSTOP_ENGINE, start, self.cycle(),
+            fields["win"], fields["backstop"], fields["aborted"])
+        self.held = (start, self.cycle(), fields)
+        if fields["backstop"]:
+            self.fired = (self.cycle(), fields)
 
 
 class FinalLog:
@@ -832,22 +827,22 @@ class FinalLog:
         self.task.cancel()
 
 
-@cocotb.test()
-async def test_backstop_copy(dut):
+async def backstop_run(dut, name, salt, sole):
     """d = 5 at the scaled rate and 2 % noise. A link read bit of engine 1
-    is held at 1 from its dispatches after epoch 1 until one of its copies
-    meets the cycle backstop. STATUS.backstop is set, the final result of
-    that window takes the masks of a clean copy or is not decoded with
-    empty masks, every record matches the model and leaves exactly L after
-    its close."""
-    bench = await new_bench(dut, "test_backstop_copy", BACKSTOP_SALT)
+    is held at 1 over the first window that the engine takes after the
+    first epoch closes, which meets the cycle backstop. With sole set, only
+    engine 1 is enabled until that window is dispatched, so it runs on one
+    copy."""
+    bench = await new_bench(dut, name, salt)
     bench.sb.allow_lost = True
-    bench.sb.allow_not_decoded = False
+    bench.sb.allow_not_decoded = sole
     d = 5
     xcfg = scaled_cfg(d)
     await bench.configure(xcfg)
     await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
     await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
+    if sole:
+        await bench.write("ENG_EN", 1 << BACKSTOP_ENGINE)
     log = ResultLog(bench, dut)
     finals = FinalLog(bench, dut)
     node = BACKSTOP_NODE
@@ -862,19 +857,21 @@ async def test_backstop_copy(dut):
     while sum(e.kind == "epoch" for e in bench.events) < 1:
         await bench.run_cycles(16)
     hold.start()
+    if sole:
+        port = dut.g_engine[BACKSTOP_ENGINE].u_engine
+        while not hold.held and int(port.idle_o.value):
+            await bench.run_cycles(1)
+        await bench.write("ENG_EN", (1 << ENGINES) - 1)
     await bench.drain()
     log.stop()
     finals.stop()
 
     if hold.fired is None:
-        bench.fail(f"stimulus: none of the {len(hold.held)} held windows of "
-                   f"engine {BACKSTOP_ENGINE} met the backstop")
+        bench.fail(f"stimulus: the held window of engine {BACKSTOP_ENGINE} "
+                   f"did not meet the backstop ({hold.held})")
     cycle, lost = hold.fired
     if not lost["aborted"]:
         bench.fail("backstop result without the aborted bit")
-    for start, _, fields in hold.held[:-1]:
-        bench.log.info("held window from cycle %d finished without the "
-                       "backstop", start)
     others = [(c, e) for c, e, f in log.results
               if f["backstop"] and (e != BACKSTOP_ENGINE or c != cycle)]
     if others:
@@ -917,6 +914,37 @@ async def test_backstop_copy(dut):
     # the counter check fails on a set backstop bit, so it is cleared first
     await bench.write("STATUS", backstop)
     await bench.check_counters()
+    return bench, partners
+
+
+@cocotb.test()
+async def test_backstop_copy(dut):
+    """The copy of engine 1 that meets the backstop has a clean partner:
+    STATUS.backstop is set, the window takes the partner's masks without
+    the duplicated flag, and every record matches the model and leaves
+    exactly L after its close."""
+    bench, partners = await backstop_run(dut, "test_backstop_copy",
+                                         BACKSTOP_SALT, sole=False)
+    if not partners:
+        bench.fail("stimulus: the held window ran on one copy")
+
+
+@cocotb.test()
+async def test_backstop_sole_copy(dut):
+    """The copy of engine 1 that meets the backstop is the only one of its
+    window: the window is released not decoded with empty masks, the B
+    windows that take its crossing masks follow the model with empty ones,
+    and no other window is released not decoded by itself."""
+    bench, partners = await backstop_run(dut, "test_backstop_sole_copy",
+                                         BACKSTOP_SALT, sole=True)
+    if partners:
+        bench.fail("stimulus: the held window ran on more than one copy")
+    lost = [case.name for _, _, pred in bench.sb.checked
+            for case in pred.windows if case.not_decoded]
+    bench.log.info("sections not decoded by themselves: %s", lost)
+    if len(lost) != 1:
+        bench.fail(f"{len(lost)} sections not decoded by themselves, "
+                   f"expected the held window alone: {lost}")
 
 
 # =============================================================================
@@ -1062,7 +1090,9 @@ def simulate(toplevel, build, testcase, folder, env, parameters, seed=1,
     try:
         runner.test(
             test_module="test_top_stuck", hdl_toplevel=toplevel,
-            hdl_toplevel_lang="verilog", testcase=[testcase], seed=seed,
+            hdl_toplevel_lang="verilog",
+            testcase=[testcase] if isinstance(testcase, str) else testcase,
+            seed=seed,
             build_dir=sbq_runner.BUILD / build, test_dir=folder,
             parameters=parameters,
             extra_env={"SBQ_ROOT": str(sbq_runner.ROOT)} | env,
@@ -1385,9 +1415,12 @@ def backstop_problems(text, engine):
                 "a_no_backstop")]
 
 
+BACKSTOP_TESTS = ["test_backstop_copy", "test_backstop_sole_copy"]
+
+
 @pytest.mark.xdist_group(sbq_runner.top_build(5, 4))
 def test_top_backstop_dmax5():
-    """test_backstop_copy on the D_MAX 5 build, with the error limit raised
+    """The backstop tests on the D_MAX 5 build, with the error limit raised
     so that the held engine's assertions do not stop the run."""
     from cocotb_tools.runner import get_results
     build = sbq_runner.top_build(5, 4)
@@ -1397,14 +1430,14 @@ def test_top_backstop_dmax5():
     folder = sbq_runner.BUILD / build / "backstop"
     # the runner names the results file after the pytest function
     results = folder / "test_top_backstop_dmax5.result.xml"
-    text = simulate("sbq_top", build, "test_backstop_copy", folder,
+    text = simulate("sbq_top", build, BACKSTOP_TESTS, folder,
                     {"SBQ_DMAX": "5", "SBQ_ENGINES": "4",
                      "SBQ_SEED": "1", "SBQ_BUILD": "backstop"},
                     params, plusargs=[ERROR_LIMIT])
     assert results.exists(), "the simulation wrote no results"
     ran, failed = get_results(results)
-    assert ran == 1 and not failed, \
-        f"test_backstop_copy failed, see {folder / 'sim.log'}"
+    assert ran == len(BACKSTOP_TESTS) and not failed, \
+        f"{failed} of {ran} backstop tests failed, see {folder / 'sim.log'}"
     others = backstop_problems(text, BACKSTOP_ENGINE)
     assert not others, f"assertions outside engine {BACKSTOP_ENGINE}: " \
         + ", ".join(sorted(set(others))[:5])
