@@ -509,10 +509,14 @@ The findings are listed below in the order they were raised.
        one aborted at its deadline and its engine takes a lone strike. The
        charge of a fusion by the links it reads is not changed, and the
        overrun stays a known issue.
-     - ``test_engine.py::test_engine_case`` with ``engine_pass_deep_d5.json``,
-       ``engine_pass_deep_d11.json`` and ``engine_pass_deep_d17.json``
-       (expected failures on ``pass_within_cost``). No test reaches a
-       backstop with a healthy engine
+     - * ``test_engine.py::test_engine_case`` with
+         ``engine_pass_deep_d5.json``, ``engine_pass_deep_d11.json`` and
+         ``engine_pass_deep_d17.json`` (expected failures on
+         ``pass_within_cost``)
+       * ``test_engine_backstop.py``, ``test_checker.py::test_backstop_copies``
+         and ``test_top_stuck.py::test_top_backstop_dmax5``, which meet the
+         backstop with a link-table bit held at 1. No test reaches it with a
+         healthy engine
    * - R41
      - Scheduler bench seed 31, four engines, d = 3, ``L`` 1,440, ``BUDGET``
        440. A_0 X waits with every engine disabled, and the engines come
