@@ -13,10 +13,11 @@ JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
 # Shipped builds, each with a top-level test in CI: D_MAX 3 to 17 and the
-# engine counts 2 to 8 at small D_MAX. The engine counts at D_MAX 11 are
-# linted only, because their top-level runs take too long for CI.
+# engine counts 2 to 8 at small D_MAX. The builds below them are linted in CI
+# but run too long for its top-level tests. make top-sweep runs 5:6, and
+# make soak-top runs 11:3 and 11:8.
 BUILDS      := 3:2 5:4 7:4 11:4 17:4 5:3 5:5 3:6 5:7 5:8
-LINT_ONLY   := 11:2 11:3 11:5 11:6 11:7 11:8
+LINT_ONLY   := 5:6 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
 .PHONY: all ci lint test coverage elab formal formal-deep mutants mutants-draw synth synth-engine-d5 pnr gls gls-synth sanity top-sweep clean
