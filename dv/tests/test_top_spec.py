@@ -1,0 +1,805 @@
+# =============================================================================
+# test_top_spec.py : top-level cases taken from the interface specification
+# =============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.utils import get_sim_time
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+import sbq_runner  # noqa: E402
+from sbq_env import (  # noqa: E402
+    CLOCK_PS, COUNTERS, REG, STATUS_BIT, Bench, Packet, base_seed, generate,
+    packets_of, run_experiments, scaled_cfg)
+from sbq_top_build import run_top  # noqa: E402
+from model.constants import BASIS_X, BASIS_Z, KIND_A, RESET_FENCE, TAIL  # noqa: E402,E501
+from model.experiment import scaled_rates  # noqa: E402
+from model.record import (  # noqa: E402
+    FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
+from model.structs import Types  # noqa: E402
+from test_top import EngineFaults, time_chain  # noqa: E402
+from test_top_release import HoldWatch  # noqa: E402
+
+D_MAX = int(os.environ.get("SBQ_DMAX", "3"))
+ENGINES = int(os.environ.get("SBQ_ENGINES", "2"))
+
+LATENCY_MAX = (1 << 20) - 1
+BUDGET_MAX = (1 << 16) - 1
+BUDGET_MIN = 128
+WEIGHT_MAX = 15
+
+# Reset controller timing: with the core pin first low in cycle f and first
+# high again in cycle r, the fence drops in r + FENCE_RISE + RESET_FENCE
+FENCE_RISE = 3
+
+# LAST_ERR fields
+LAST_ERR_VALID = 1 << 3
+LAST_ERR_THREE = 1 << 16
+
+
+# =============================================================================
+# Monitors
+# =============================================================================
+
+class ClosedWatch:
+    """s_axis_syn_tready, m_axis_cmt_tvalid and flip_strobe_o in every
+    cycle in which the core is closed, from the cycle its pin falls to the
+    cycle before its fence drops. The specification states no tolerance."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.dut = bench.dut
+        self.fall = bench.last_fall["core"]
+        self.rise = bench.last_rise["core"]
+        self.level = 1
+        self.closed_cycles = 0
+        self.problems = []
+        self.task = cocotb.start_soon(self._run())
+
+    def _cycle(self):
+        now = int(get_sim_time(unit="ps"))
+        return (now - self.bench.t_start) // CLOCK_PS
+
+    def closed(self, k):
+        if self.fall is None:
+            return False
+        if self.level == 0:
+            return k >= self.fall
+        return self.fall <= k < self.rise + FENCE_RISE + RESET_FENCE
+
+    async def _run(self):
+        dut = self.dut
+        falling = FallingEdge(dut.clk_i)
+        read_only = ReadOnly()
+        while True:
+            await falling
+            k = self._cycle()
+            await read_only
+            level = int(dut.rst_ni.value)
+            if level != self.level:
+                self.level = level
+                if level:
+                    self.rise = k
+                else:
+                    self.fall = k
+            if not self.closed(k):
+                continue
+            self.closed_cycles += 1
+            outputs = (int(dut.s_axis_syn_tready.value),
+                       int(dut.m_axis_cmt_tvalid.value),
+                       int(dut.flip_strobe_o.value))
+            if any(outputs):
+                self.problems.append((k, k - self.fall, outputs))
+
+    def check(self):
+        if self.problems:
+            self.bench.fail(
+                f"{len(self.problems)} closed core cycles with (tready, "
+                f"tvalid, strobe) not all low, as (cycle, cycles after the "
+                f"pin fell, outputs): {self.problems[:6]}")
+
+
+class CounterReader:
+    """Reads counters back to back while traffic runs and keeps every
+    value with the cycle in which its word was taken."""
+
+    def __init__(self, bench, names):
+        self.bench = bench
+        self.names = names
+        self.log = []
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        bench = self.bench
+        while self.running:
+            for name in self.names:
+                op = await bench.access(REG[name])
+                if op.err:
+                    bench.fail(f"read of {name} answered pslverr")
+                self.log.append((op.done_cycle - 1, name, op.rdata))
+            await bench.run_cycles(bench.rng.randrange(0, 24))
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+
+async def new_bench(dut, name, salt, holds=True):
+    seed = base_seed(1) * 1000 + salt
+    bench = await Bench.create(dut, seed, name)
+    bench.closed = ClosedWatch(bench)
+    bench.holds = HoldWatch(bench) if holds else None
+    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
+                   ENGINES)
+    return bench
+
+
+def clear_tally(bench):
+    for key in bench.sb.tally:
+        if key != "experiments":
+            bench.sb.tally[key] = 0
+
+
+async def clear_sticky(bench):
+    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
+    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
+    clear_tally(bench)
+
+
+async def exact_counters(bench, exact_drop=None):
+    """The counters against the records since the last clear, with the
+    window and copy counters exact: a not-decoded window has a final
+    result, and the duplicated and voted flags are never carried from a
+    neighbour, so each counts exactly the sections that show it."""
+    got = await bench.check_counters(exact_drop=exact_drop, windows=False)
+    tally = bench.sb.tally
+    expect = {"CNT_WINDOWS": tally["sections"],
+              "CNT_DUPLICATED": tally["duplicated"],
+              "CNT_VOTED": tally["voted"]}
+    wrong = {n: (got[n], v) for n, v in expect.items() if got[n] != v}
+    if wrong:
+        bench.fail("counters (read, counted from the records): " + ", ".join(
+            f"{n} {g} {v}" for n, (g, v) in wrong.items())
+            + f"; tallies {tally}")
+    return got
+
+
+def finish(bench):
+    bench.closed.check()
+    if bench.holds is not None:
+        bench.holds.check()
+
+
+def sections_of_checked(bench):
+    return [(ec, sec) for ec, rec, _ in bench.sb.checked
+            for sec in rec.sections]
+
+
+# =============================================================================
+# Core closed around a release
+# =============================================================================
+
+# Core pin fall relative to the release cycle of the first record, and the
+# pin length
+CLOSE_OFFSETS = [(-9, 8), (-1, 8), (0, 8), (1, 12), (2, 8), (5, 8),
+                 (9, 10), (10, 8), (13, 16)]
+
+
+@cocotb.test()
+async def test_reset_closed_outputs(dut):
+    """A core reset pin falling at offsets from -9 to 13 cycles around the
+    release cycle of the first record of a d = 3 experiment, while rounds
+    are being sent and the sink stalls that record. The syndrome ready, the
+    commit valid and the strobe must be low in every cycle from the pin
+    falling until the fence drops, a strobe due before the pin fell must
+    come, and a record released before it may only be cut. After each
+    reset a new experiment runs exactly."""
+    bench = await new_bench(dut, "test_reset_closed_outputs", 1)
+    bench.sb.full_limit = True
+    d = 3
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    for n, (offset, length) in enumerate(CLOSE_OFFSETS):
+        exp = generate(d, 3 * xcfg.period, 0.02, seed=bench.seed + n)
+        packets = packets_of(exp, scaled_rates(d)[0], closing=False,
+                             label=f"cut{n}")
+        for packet in packets:
+            packet.tag.clean = False
+        bench.send(packets)
+        while not bench.sb.queue:
+            await bench.run_cycles(8)
+        release = bench.sb.queue[0].release
+        fall = release + offset
+        bench.sink.stalls.append((release + 2, release + 6))
+        bench.pulse_reset("core", fall, length)
+        await bench.wait_cycle(fall)
+        bench.syn.queue.clear()
+        bench.log.info("offset %d: release %d, pin low %d to %d", offset,
+                       release, fall, fall + length - 1)
+        await bench.wait_cycle(fall + length + FENCE_RISE + RESET_FENCE + 4)
+        while bench.syn.busy():
+            await bench.run_cycles(8)
+        await bench.wait_core_ready()
+    await clear_sticky(bench)
+    exp = generate(d, 2 * xcfg.period + 1, 0.02, seed=bench.seed + 99)
+    bench.send_experiment(exp, xcfg)
+    await bench.drain()
+    if bench.closed.closed_cycles < sum(length for _, length in
+                                        CLOSE_OFFSETS):
+        bench.fail(f"stimulus: only {bench.closed.closed_cycles} closed "
+                   "cycles watched")
+    await exact_counters(bench)
+    finish(bench)
+
+
+# =============================================================================
+# Sink stalls at the release cycle
+# =============================================================================
+
+# Stalls of m_axis_cmt_tready relative to the release cycle R of one record
+# each: (first, last, late). A record is late when its first beat does not
+# transfer in R. The last pattern holds the record past the next release.
+STALL_PATTERNS = [
+    (0, 0, True),          # the release cycle alone
+    (-3, -1, False),       # ends just before the release
+    (1, 1, False),         # the second beat
+    (-1, 0, True),         # across the release
+    ("last", "last", False),   # the last beat
+    (0, "next", True),     # past the next release
+    (None, None, True),    # the record queued behind
+    (None, None, False),
+]
+
+
+@cocotb.test()
+async def test_sink_stall_release(dut):
+    """One record per epoch of a d = 3 experiment, each with the sink's
+    tready low for a pattern of cycles at its release cycle: that cycle
+    alone, the cycles before it, the second beat, the last beat, across it,
+    and once long enough to hold the record past the next release, so the
+    next record queues behind it. The strobe stays on its cycle, each
+    record is presented exactly when the stalls allow, and CNT_LATE and
+    STATUS.late count exactly the records whose first beat did not
+    transfer in the release cycle."""
+    bench = await new_bench(dut, "test_sink_stall_release", 2)
+    bench.sb.full_limit = True
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    epochs = len(STALL_PATTERNS)
+    exp = generate(d, epochs * xcfg.period + 1, 0.01, seed=bench.seed)
+    bench.send_experiment(exp, xcfg)
+    expected_late = 0
+    for k, (first, last, late) in enumerate(STALL_PATTERNS):
+        expected_late += int(late)
+        while sum(e.kind == "epoch" for e in bench.events) <= k:
+            await bench.run_cycles(16)
+        close = [e.close for e in bench.events if e.kind == "epoch"][k]
+        if first is None:
+            continue
+        release = close.release
+        length = 2 + 2 * (1 + 1 + 2) + (2 * (1 + 1) if k else 0)
+        if first == "last":
+            first = last = length - 1
+        if last == "next":
+            last = xcfg.period * period + 3
+        bench.log.info("epoch %d: release %d, tready low from %d to %d",
+                       k, release, release + first, release + last)
+        bench.sink.stalls.append((release + first, release + last))
+        bench.kick.set()
+    await bench.drain()
+    tally = bench.sb.tally
+    bench.log.info("late records %d, expected %d", tally["late"],
+                   expected_late)
+    got = await exact_counters(bench, exact_drop=0)
+    if got["CNT_LATE"] != expected_late:
+        bench.fail(f"CNT_LATE {got['CNT_LATE']}, expected {expected_late} "
+                   "from the stall patterns")
+    finish(bench)
+
+
+# =============================================================================
+# Restart on the cycle an epoch closes
+# =============================================================================
+
+# (d of the running experiment, d, L and BUDGET of the new one, cycle
+# after the closing tlast in which the header is first offered). Each new
+# L leaves 560 cycles above twice its BUDGET, as the scaled rates do, so
+# that its A windows get their full BUDGET.
+RESTART_PLAN = [(3, 3, 1440, 440, 1), (3, 3, 1100, 270, 2),
+                (5, 3, 1440, 440, 1), (3, 5, 3601, 920, 1),
+                (5, 5, 2400, 920, 4)]
+
+
+@cocotb.test()
+async def test_restart_at_epoch_close(dut):
+    """The round-0 header of a new experiment offered 1 to 4 cycles after
+    the tlast beat that closes epoch 1 of the running one, at the distance
+    and L of the plan. The header reveals an abort, so it fixes a T_close and
+    is held until its release interval clears that of the epoch. The epoch
+    record leaves at its close plus the old L, the abort record at the
+    header's acceptance plus the old L, and the new experiment runs at its
+    own distance and L."""
+    bench = await new_bench(dut, "test_restart_at_epoch_close", 3)
+    bench.sb.full_limit = True
+    r_max = bench.cfg.R_MAX
+    plan = [p for p in RESTART_PLAN if max(p[0], p[1]) <= D_MAX]
+    results = []
+    for n, (d_old, d_new, latency, budget, offset) in enumerate(plan):
+        old = scaled_cfg(d_old)
+        new = scaled_cfg(d_new, latency=latency, budget=budget)
+        await bench.configure(old)
+        running = generate(d_old, 2 * old.period + 3, 0.01,
+                           seed=bench.seed + 2 * n)
+        first = packets_of(running, scaled_rates(d_old)[0], closing=False,
+                           label=f"old{n}")
+        for packet in first:
+            packet.tag.clean = False
+        close = 2 * old.period - 1
+        first = first[:close + 1]
+        bench.send(first)
+        while len(first[0].accepted) < len(first[0].beats):
+            await bench.run_cycles(8)
+        await bench.configure(new)
+        fresh = generate(d_new, 2 * new.period + 1, 0.01,
+                         seed=bench.seed + 2 * n + 1)
+        second = packets_of(fresh, scaled_rates(d_new)[0], label=f"new{n}")
+        closer = first[close]
+        base = closer.at + len(closer.beats) - 1 + offset
+        bench.send(second, start=base)
+        await bench.drain()
+        t_close = closer.accepted[-1]
+        header = second[0].accepted[0]
+        offered = max(second[0].at, t_close + 1)
+        results.append((n, t_close, offered, header))
+        bench.log.info("plan %d: epoch closed in %d, round 0 offered in %d, "
+                       "accepted in %d (R_MAX %d)", n, t_close, offered,
+                       header, r_max)
+        runs = bench.stream.runs[-2:]
+        if [(r.xcfg.d, r.state, r.abort_reason) for r in runs] != \
+                [(d_old, "aborted", "restart"), (d_new, "closed", "")]:
+            bench.fail(f"plan {n}: experiments "
+                       f"{[(r.xcfg.d, r.state, r.abort_reason) for r in runs]}")
+        if header - t_close < r_max:
+            bench.fail(f"plan {n}: restart header accepted {header - t_close} "
+                       f"cycles after the epoch close, within R_MAX {r_max}")
+        if header > t_close + r_max + 1 and header > offered:
+            bench.fail(f"plan {n}: restart header offered in {offered} held "
+                       f"until {header}, {header - t_close} cycles after the "
+                       f"epoch close, where spacing holds it to "
+                       f"{t_close + r_max} and the registered header adds "
+                       "one cycle")
+    await exact_counters(bench, exact_drop=0)
+    finish(bench)
+
+
+# =============================================================================
+# Extremes of the configuration, back to back
+# =============================================================================
+
+def extreme_plan():
+    """Back-to-back experiments that pair the smallest and largest legal
+    value of each configuration field."""
+    top = D_MAX
+    big = top if top <= 7 else 7
+    shapes = [
+        # d, c, u, w_space, w_time, budget, latency, init, readout, rounds
+        (3, 1, top, WEIGHT_MAX, 1, BUDGET_MIN, 2 * BUDGET_MIN + TAIL,
+         BASIS_X, BASIS_Z, 2 * (1 + top) + 1),
+        (big, top, 1, 1, WEIGHT_MAX, BUDGET_MAX, LATENCY_MAX, BASIS_Z,
+         BASIS_Z, 2 * (top + 1) + 2),
+        (3, top, top, WEIGHT_MAX, WEIGHT_MAX, None, None, BASIS_Z,
+         BASIS_X, 2 * (2 * top) + 1),
+        (big, 1, 1, 1, 1, None, None, BASIS_X, BASIS_X, 7),
+    ]
+    out = []
+    for d, c, u, ws, wt, budget, latency, init, readout, rounds in shapes:
+        _, scaled_latency, scaled_budget = scaled_rates(d)
+        if budget is None:
+            budget = scaled_budget
+            latency = scaled_latency
+        out.append((scaled_cfg(d, c=c, u=u, w_space=ws, w_time=wt,
+                               budget=budget, latency=latency,
+                               init_basis=init, readout_basis=readout),
+                    rounds))
+    return out
+
+
+@cocotb.test()
+async def test_config_extremes(dut):
+    """Four experiments back to back, each round 0 offered one round period
+    after the closing packet before it: d = 3 with C = 1, U = D_MAX, the
+    largest space weight, the smallest time weight, the smallest BUDGET
+    and the smallest L it allows, where every window is below its dispatch
+    need and is released not decoded with a limit of 0; the largest d of
+    the build with C = D_MAX, U = 1, the weights swapped and the largest
+    BUDGET and L together; d = 3 with C = U = D_MAX and both weights at
+    15; and the largest d with C = U = 1 and both weights at 1. Every
+    record agrees with the model and leaves exactly L after its close, and
+    every decoded window runs with its full BUDGET."""
+    bench = await new_bench(dut, "test_config_extremes", 4)
+    bench.sb.allow_not_decoded = True
+    await clear_sticky(bench)
+    items = []
+    for n, (xcfg, rounds) in enumerate(extreme_plan()):
+        if not xcfg.valid(D_MAX):
+            bench.fail(f"stimulus: configuration {xcfg} not valid")
+        exp = generate(xcfg.d, rounds, 0.01, seed=bench.seed + n,
+                       init_basis=xcfg.init_basis,
+                       readout_basis=xcfg.readout_basis)
+        items.append((xcfg, exp))
+    await run_experiments(bench, items, drain=False)
+    await bench.drain(limit=LATENCY_MAX + 40_000)
+    runs = bench.stream.runs
+    if [run.xcfg for run in runs] != [xcfg for xcfg, _ in items]:
+        bench.fail(f"experiments latched {[run.xcfg for run in runs]}")
+    problems = []
+    for ec, rec, _ in bench.sb.checked:
+        budget = ec.run.xcfg.budget
+        for sec in rec.sections:
+            below = ec.run.number == 0
+            if below and (sec.limit != 0 or
+                          not sec.flags & FLAG_NOT_DECODED):
+                problems.append(f"{ec.name}: limit {sec.limit}, flags "
+                                f"{sec.flags:06b}, expected not decoded "
+                                "with limit 0 at BUDGET 128")
+            if not below and sec.limit != budget:
+                problems.append(f"{ec.name}: limit {sec.limit}, expected "
+                                f"BUDGET {budget}")
+    if problems:
+        bench.fail("; ".join(problems[:6]))
+    await exact_counters(bench, exact_drop=0)
+    finish(bench)
+
+
+# =============================================================================
+# Abort in every window state
+# =============================================================================
+
+# Abort kinds, each revealed by a beat offered a number of cycles after the
+# tlast that closes epoch 1
+ABORT_KINDS = ["gap", "duplicate", "restart", "early", "missing"]
+ABORT_OFFSETS = [1, 12, 30, 60, 100, 150, 200, 260, 330, 420]
+
+
+def abort_packets(exp, xcfg, kind, offset, period):
+    """Packets up to the close of epoch 1, then the packet that aborts."""
+    packets = packets_of(exp, period, closing=False)
+    for packet in packets:
+        packet.tag.clean = False
+    close = 2 * xcfg.period - 1
+    keep = packets[:close + 1]
+    victim = packets[close + 1]
+    base = keep[-1].at + len(keep[-1].beats) - 1 + offset
+    index = victim.beats[0] & 0x7FFF
+    if kind == "gap":
+        victim.beats[0] = (victim.beats[0] & ~0x7FFF) | (index + 1)
+    elif kind == "duplicate":
+        victim.beats[0] = (victim.beats[0] & ~0x7FFF) | (index - 1)
+    elif kind == "restart":
+        victim.beats[0] &= ~0x7FFF
+    elif kind == "early":
+        victim = Packet(victim.beats[:1], tag=victim.tag)
+    elif kind == "missing":
+        victim.beats.append(0x5555)
+    victim.at = base
+    victim.label = f"{kind} after {offset}"
+    return keep + [victim]
+
+
+@cocotb.test()
+async def test_abort_every_state(dut):
+    """d = 3 experiments at 3 % noise aborted by a round gap, a duplicate
+    index, a round 0, an early tlast or a missing tlast, revealed by a
+    beat offered from 1 to 420 cycles after the tlast that closes epoch 1,
+    so that the abort meets A_1 waiting, loading or running, B_0 waiting
+    for it or running, and both finished. The engine handshakes are
+    watched to name the state met. Every epoch and F record agrees with
+    the model and leaves exactly L after its beat."""
+    bench = await new_bench(dut, "test_abort_every_state", 5)
+    bench.sb.allow_not_decoded = True
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    faults = EngineFaults(bench, dut)
+    faults.start()
+    states = []
+    for n, offset in enumerate(ABORT_OFFSETS):
+        for m, kind in enumerate(ABORT_KINDS):
+            exp = generate(d, 2 * xcfg.period + 2, 0.03,
+                           seed=bench.seed + 10 * n + m)
+            packets = abort_packets(exp, xcfg, kind, offset, period)
+            bench.send(packets)
+            victim = packets[-1]
+            while not victim.accepted:
+                await bench.run_cycles(4)
+            revealed = victim.accepted[0] if kind in ("gap", "duplicate",
+                                                      "restart", "early") \
+                else None
+            await bench.drain()
+            if revealed is None:
+                revealed = victim.accepted[len(victim.beats) - 2]
+            t_close = packets[-2].accepted[-1]
+            busy = []
+            for e in range(ENGINES):
+                starts = [c for c in faults.launches[e] if c > t_close]
+                ends = [c for c in faults.results[e] if c > t_close]
+                for start in starts:
+                    end = min([c for c in ends if c >= start],
+                              default=None)
+                    if start <= revealed and (end is None or
+                                              end >= revealed):
+                        key = faults.fields.get(start)
+                        busy.append("ABF"[key["kind"]] + "XZ"[key["basis"]]
+                                    if key else "?")
+            states.append((kind, offset, revealed - t_close,
+                           sorted(busy)))
+            if kind == "restart":
+                # the round 0 started an experiment of its own, closed here
+                end = Packet([1 | (1 << 15) | (0x1234 << 16), 0],
+                             tag=victim.tag, label="closing after restart")
+                bench.send([end])
+                await bench.drain()
+    bench.log.info("abort states (kind, offset, cycles after the close, "
+                   "windows running): %s", states)
+    faults.stop()
+    aborts = [ec for ec, _, _ in bench.sb.checked if ec.abort]
+    if len(aborts) != len(ABORT_OFFSETS) * len(ABORT_KINDS):
+        bench.fail(f"{len(aborts)} abort records for "
+                   f"{len(ABORT_OFFSETS) * len(ABORT_KINDS)} aborts")
+    if not any(state[3] for state in states):
+        bench.fail("stimulus: no abort met a running window")
+    await exact_counters(bench)
+    finish(bench)
+
+
+# =============================================================================
+# Duplicated share from the spec and the counters read in traffic
+# =============================================================================
+
+@cocotb.test()
+async def test_duplicated_share(dut):
+    """d = 3 and 5 at 0.5 % noise, with the counters read back to back
+    while the records leave. With four engines no more than two windows
+    are ready at once, so every window must run on two or more copies,
+    and with any number of engines each copy counter equals the sections
+    that show its flag. A counter read never falls, counts at least the
+    windows of the records released before its word was taken and at most
+    those of the epochs closed before it."""
+    bench = await new_bench(dut, "test_duplicated_share", 6)
+    bench.sb.full_limit = True
+    await clear_sticky(bench)
+    reader = CounterReader(bench, ["CNT_WINDOWS", "CNT_DUPLICATED",
+                                   "CNT_VOTED"])
+    items = []
+    for n, d in enumerate(d for d in (3, 5) if d <= D_MAX):
+        xcfg = scaled_cfg(d)
+        items.append((xcfg, generate(d, 4 * xcfg.period + 1, 0.005,
+                                     seed=bench.seed + n)))
+    await run_experiments(bench, items)
+    await reader.stop()
+    got = await exact_counters(bench, exact_drop=0)
+    sections = sections_of_checked(bench)
+    single = [f"{ec.name} {'ABF'[sec.kind]}{'XZ'[sec.basis]}"
+              for ec, sec in sections
+              if not sec.flags & (FLAG_DUPLICATED | FLAG_VOTED)]
+    bench.log.info("windows %d, duplicated %d, voted %d, single %s",
+                   got["CNT_WINDOWS"], got["CNT_DUPLICATED"],
+                   got["CNT_VOTED"], single)
+    if ENGINES >= 4 and single:
+        bench.fail(f"{len(single)} of {len(sections)} windows ran on one "
+                   f"copy with {ENGINES} engines: {single[:8]}")
+
+    # reads against the records
+    closes = [(ec.t_close, ec.release, rec.sections)
+              for ec, rec, _ in bench.sb.checked]
+    last = {}
+    wrong = []
+    for taken, name, value in reader.log:
+        if value < last.get(name, 0):
+            wrong.append(f"{name} fell to {value} in cycle {taken}")
+        last[name] = value
+        released = [s for _, release, secs in closes if release < taken
+                    for s in secs]
+        closed = [s for t_close, _, secs in closes if t_close < taken
+                  for s in secs]
+        if name == "CNT_WINDOWS":
+            low = len(released)
+        elif name == "CNT_DUPLICATED":
+            low = sum(1 for s in released if s.flags & FLAG_DUPLICATED)
+        else:
+            low = sum(1 for s in released if s.flags & FLAG_VOTED)
+        if not low <= value <= len(closed):
+            wrong.append(f"{name} {value} in cycle {taken}, expected "
+                         f"{low} to {len(closed)}")
+    bench.log.info("%d counter reads in traffic", len(reader.log))
+    if wrong:
+        bench.fail("; ".join(wrong[:6]))
+    finish(bench)
+
+
+# =============================================================================
+# LAST_ERR contents for each stage
+# =============================================================================
+
+# Stages whose check value is changed in one copy, as error buffer bits
+STAGE_ORDER = [0b001, 0b010, 0b100, 0b011, 0b110, 0b111]
+
+
+@cocotb.test()
+async def test_last_err_stages(dut):
+    """On every window that runs on two or more copies, the growth
+    signature, the fusion checksum or the peel signature of the copy of
+    the highest engine is inverted in one bit, one stage set after the
+    other, while LAST_ERR is read back to back. The masks stay as decoded,
+    so every record still agrees with the model. Each such window loads
+    LAST_ERR once, with exactly the changed stages, the valid bit, the
+    engines of its copies, and copy 2 and the three flag as the number of
+    copies says. CNT_MISMATCH counts exactly those windows."""
+    bench = await new_bench(dut, "test_last_err_stages", 7)
+    bench.sb.allow_mismatch = True
+    d = 3
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    types = Types(bench.cfg)
+    offsets = types["result_t"].offsets()
+    stage_bits = [1 << offsets[name][0]
+                  for name in ("grow_sig", "fuse_check", "peel_sig")]
+    faults = EngineFaults(bench, dut)
+    changed = []
+
+    def flip(engine, launch):
+        members = faults.members(launch) if launch in faults.groups else []
+        if len(members) < 2 or engine != max(members) or \
+                len(changed) >= len(STAGE_ORDER) or ENGINES > 2 and changed:
+            return 0
+        stages = STAGE_ORDER[len(changed)]
+        changed.append((launch, stages, members))
+        return sum(bit for n, bit in enumerate(stage_bits)
+                   if (stages >> n) & 1)
+
+    faults.flip_rule = flip
+    faults.start()
+    reader = CounterReader(bench, ["LAST_ERR"])
+
+    # Z chains with empty X windows, so that windows of Z run on both
+    exp = generate(d, 8 * xcfg.period + 1, 0.0, seed=bench.seed)
+    for epoch in range(8):
+        first = epoch * xcfg.period + 1
+        time_chain(exp, BASIS_Z, first, first + 1)
+    bench.send_experiment(exp, xcfg)
+    await bench.drain()
+    await reader.stop()
+    faults.stop()
+
+    loads = []
+    for _, _, value in reader.log:
+        if not loads or loads[-1] != value:
+            loads.append(value)
+    loads = [value for value in loads if value]
+    expected = []
+    for _, stages, members in changed:
+        copies = members + [0] * (3 - len(members))
+        expected.append(stages | LAST_ERR_VALID | (copies[0] << 4)
+                        | (copies[1] << 8) | (copies[2] << 12)
+                        | (LAST_ERR_THREE if len(members) == 3 else 0))
+    bench.log.info("changed windows %s; LAST_ERR loads %s, expected %s",
+                   [(launch, f"{stages:03b}", members)
+                    for launch, stages, members in changed],
+                   [f"0x{v:05x}" for v in loads],
+                   [f"0x{v:05x}" for v in expected])
+    if not changed:
+        bench.fail("stimulus: no window ran on two copies")
+
+    def engines_of(value):
+        return sorted({(value >> 4) & 0xF, (value >> 8) & 0xF} |
+                      ({(value >> 12) & 0xF} if value & LAST_ERR_THREE
+                       else set()))
+
+    problems = []
+    if len(loads) != len(expected):
+        problems.append(f"{len(loads)} distinct LAST_ERR values read for "
+                        f"{len(expected)} disagreeing windows")
+    for n, (seen, want) in enumerate(zip(loads, expected)):
+        if seen & 0x7 != want & 0x7 or not seen & LAST_ERR_VALID:
+            problems.append(f"load {n}: LAST_ERR 0x{seen:05x}, expected "
+                            f"error buffer {want & 7:03b} and valid")
+        if engines_of(seen) != engines_of(want):
+            problems.append(f"load {n}: engines {engines_of(seen)}, the "
+                            f"copies ran on {engines_of(want)}")
+        if not seen & LAST_ERR_THREE and (seen >> 12) & 0xF:
+            problems.append(f"load {n}: copy 2 is {(seen >> 12) & 0xF} with "
+                            "two copies compared")
+        if seen >> 17:
+            problems.append(f"load {n}: reserved bits set in 0x{seen:x}")
+        if seen != want:
+            bench.log.info("load %d: 0x%05x against 0x%05x in copy order "
+                           "of the engine numbers", n, seen, want)
+    count = await bench.read("CNT_MISMATCH")
+    status = await bench.read("STATUS")
+    if count != len(changed):
+        problems.append(f"CNT_MISMATCH {count} for {len(changed)} windows "
+                        "whose copies disagreed")
+    if not (status >> STATUS_BIT["mismatch"]) & 1:
+        problems.append("STATUS.mismatch clear")
+    own = [sec for _, sec in sections_of_checked(bench)
+           if sec.flags & FLAG_MISMATCH
+           and sec.flags & (FLAG_DUPLICATED | FLAG_VOTED)]
+    if len(own) < len(changed):
+        problems.append(f"{len(own)} compared sections flagged mismatch for "
+                        f"{len(changed)} disagreeing windows")
+    if problems:
+        bench.fail("; ".join(problems[:8]))
+    finish(bench)
+
+
+# =============================================================================
+# Builds
+# =============================================================================
+
+TOP_TESTS = {
+    "dmax3_e2": ["test_reset_closed_outputs", "test_sink_stall_release",
+                 "test_restart_at_epoch_close", "test_config_extremes",
+                 "test_abort_every_state", "test_duplicated_share",
+                 "test_last_err_stages"],
+    "dmax5": ["test_reset_closed_outputs", "test_sink_stall_release",
+              "test_restart_at_epoch_close", "test_config_extremes",
+              "test_abort_every_state", "test_duplicated_share",
+              "test_last_err_stages"],
+}
+
+TOP_BUILDS = {
+    "dmax3_e2": (3, 2),
+    "dmax5":    (5, 4),
+}
+
+# Tests that fail on the current RTL, with their known issues. They run in a
+# pytest function of their own per build, marked as an expected failure, so
+# that the other tests of the build must still pass.
+KNOWN_ISSUES = {}
+
+
+def run_build(build, known=False):
+    d_max, engines = TOP_BUILDS[build]
+    tests = [t for t in TOP_TESTS[build] if (t in KNOWN_ISSUES) == known]
+    if not tests:
+        pytest.skip(f"no {'known' if known else 'other'} failures on this "
+                    "build")
+    run_top("test_top_spec", build, d_max, engines, tests)
+
+
+def group(build):
+    return pytest.mark.xdist_group(sbq_runner.top_build(*TOP_BUILDS[build]))
+
+
+@group("dmax3_e2")
+def test_top_spec_dmax3_e2():
+    run_build("dmax3_e2")
+
+
+@group("dmax5")
+def test_top_spec_dmax5():
+    run_build("dmax5")
+
+
+@pytest.mark.parametrize("build", [
+    pytest.param(build, marks=[group(build), pytest.mark.xfail(
+        strict=False, reason="; ".join(
+            f"{t}: {KNOWN_ISSUES[t]}" for t in tests if t in KNOWN_ISSUES))])
+    for build, tests in TOP_TESTS.items()
+    if any(t in KNOWN_ISSUES for t in tests)])
+def test_top_spec_known(build):
+    run_build(build, known=True)
