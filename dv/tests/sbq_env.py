@@ -37,6 +37,9 @@ ROUND_MASK = (1 << ROUND_W) - 1
 # synchronizer, fence and the flop that drives the internal reset.
 RESET_GRACE = 3 + RESET_FENCE + 2
 
+# Cycles from a reset pin rising until the fence of its domain drops
+FENCE_DROP = 3 + RESET_FENCE
+
 # =============================================================================
 # Register map
 # =============================================================================
@@ -1081,6 +1084,18 @@ class Bench:
         return k >= fall and (rise is None or rise < fall
                               or k <= rise + tail)
 
+    def core_closed(self, k):
+        """The core is closed from its pin falling until the cycle before
+        its fence drops. The reset at power-up is left out, because a
+        controller's state is defined only once its pin has been low for a
+        while."""
+        fall, rise = self.last_fall["core"], self.last_rise["core"]
+        if fall is None or fall < 0:
+            return False
+        if self.pin_level["core"] == 0:
+            return k >= fall
+        return rise is not None and fall <= k < rise + FENCE_DROP
+
     def apb_fenced(self, k):
         """The register file is in reset or in its fence after the pin
         rose, allowing for the synchronizer when the pin falls."""
@@ -1182,6 +1197,10 @@ class Bench:
         tvalid = int(dut.m_axis_cmt_tvalid.value)
         strobe = int(dut.flip_strobe_o.value)
         flip = int(dut.flip_o.value) if strobe else 0
+        if self.core_closed(k) and (tready or tvalid or strobe):
+            self.fail(f"(tready, tvalid, strobe) = ({tready}, {tvalid}, "
+                      f"{strobe}) in cycle {k} with the core closed, its "
+                      f"pin low from cycle {self.last_fall['core']}")
         core_deep = core_low and k > self.last_fall["core"] + RESET_GRACE
         if core_deep and (tvalid or strobe):
             self.fail("commit stream or strobe active during a core reset")

@@ -468,7 +468,8 @@ async def test_config_extremes(dut):
 
 # Abort kinds, each revealed by a beat offered a number of cycles after the
 # tlast that closes epoch 1
-ABORT_KINDS = ["gap", "duplicate", "restart", "early", "missing"]
+ABORT_KINDS = ["gap", "duplicate", "restart", "early", "missing",
+               "restart_end", "restart_short"]
 ABORT_OFFSETS = [1, 12, 30, 60, 100, 150, 200, 260, 330, 420]
 
 
@@ -488,6 +489,10 @@ def abort_packets(exp, xcfg, kind, offset, period):
         victim.beats[0] = (victim.beats[0] & ~0x7FFF) | (index - 1)
     elif kind == "restart":
         victim.beats[0] &= ~0x7FFF
+    elif kind == "restart_end":
+        victim.beats[0] = (victim.beats[0] & ~0x7FFF) | (1 << 15)
+    elif kind == "restart_short":
+        victim = Packet([victim.beats[0] & ~0x7FFF], tag=victim.tag)
     elif kind == "early":
         victim = Packet(victim.beats[:1], tag=victim.tag)
     elif kind == "missing":
@@ -500,12 +505,14 @@ def abort_packets(exp, xcfg, kind, offset, period):
 @cocotb.test()
 async def test_abort_every_state(dut):
     """d = 3 experiments at 3 % noise aborted by a round gap, a duplicate
-    index, a round 0, an early tlast or a missing tlast, revealed by a
-    beat offered from 1 to 420 cycles after the tlast that closes epoch 1,
+    index, a round 0, an early tlast, a missing tlast, a round 0 with the
+    end flag or a round 0 cut to its header, revealed by a beat offered
+    from 1 to 420 cycles after the tlast that closes epoch 1,
     so that the abort meets A_1 waiting, loading or running, B_0 waiting
     for it or running, and both finished. The engine handshakes are
     watched to name the state met. Every epoch and F record agrees with
-    the model and leaves exactly L after its beat."""
+    the model and leaves exactly L after its beat. The two round-0 cases
+    also count a dropped packet and start no experiment."""
     bench = await new_bench(dut, "test_abort_every_state", 5)
     bench.sb.allow_not_decoded = True
     d = 3
@@ -525,9 +532,7 @@ async def test_abort_every_state(dut):
             victim = packets[-1]
             while not victim.accepted:
                 await bench.run_cycles(4)
-            revealed = victim.accepted[0] if kind in ("gap", "duplicate",
-                                                      "restart", "early") \
-                else None
+            revealed = None if kind == "missing" else victim.accepted[0]
             await bench.drain()
             if revealed is None:
                 revealed = victim.accepted[len(victim.beats) - 2]
@@ -561,7 +566,11 @@ async def test_abort_every_state(dut):
                    f"{len(ABORT_OFFSETS) * len(ABORT_KINDS)} aborts")
     if not any(state[3] for state in states):
         bench.fail("stimulus: no abort met a running window")
-    await exact_counters(bench)
+    drops = sum(1 for e in bench.events if e.kind in ("drop", "length"))
+    if drops != 2 * len(ABORT_OFFSETS):
+        bench.fail(f"{drops} dropped packets seen by the stream model, "
+                   f"expected {2 * len(ABORT_OFFSETS)}")
+    await exact_counters(bench, exact_drop=drops)
     finish(bench)
 
 
@@ -747,6 +756,100 @@ async def test_last_err_stages(dut):
 
 
 # =============================================================================
+# Counter clear and status clear meeting an event
+# =============================================================================
+
+DROP_BIT = 1 << STATUS_BIT["drop"]
+DROP_COUNTER = 1 << COUNTERS.index("CNT_DROP")
+
+
+async def stray_at(bench, cycle, index=5):
+    """A packet dropped at its header, offered in `cycle`. Returns the
+    cycle in which its header was accepted."""
+    packet = Packet([index | (0x1234 << 16), 0x0F0F_0000_0000_0005],
+                    at=cycle, label="stray")
+    bench.syn.queue.append(packet)
+    bench.kick.set()
+    while len(packet.accepted) < len(packet.beats):
+        await bench.run_cycles(2)
+    return packet.accepted[0]
+
+
+async def drop_report_cycle(bench):
+    """Cycle of the drop event relative to the header, from CNT_DROP read
+    back to back in two phases, so that some read completes in every
+    cycle around it. A read that completes in cycle a holds the events
+    reported up to cycle a - 2."""
+    seen = {}
+    for phase in (0, 1):
+        before = await bench.read("CNT_DROP")
+        header = bench.cycle + 40
+        ops = [bench.apb_submit(REG["CNT_DROP"], at=header - 8 + phase + 2 * n)
+               for n in range(20)]
+        accepted = await stray_at(bench, header)
+        await ops[-1].event.wait()
+        if accepted != header:
+            bench.fail(f"stimulus: stray header offered in {header}, "
+                       f"accepted in {accepted}")
+        for op in ops:
+            seen[op.done_cycle - header] = op.rdata - before
+    counted = sorted(r for r, v in seen.items() if v)
+    if not counted or any(v != 1 for v in seen.values() if v) or any(
+            seen[r] == 0 for r in seen if r > counted[0]):
+        bench.fail(f"CNT_DROP around one dropped header, by completion "
+                   f"cycle after the header: {sorted(seen.items())}")
+    return counted[0] - 2
+
+
+@cocotb.test()
+async def test_clear_meets_event(dut):
+    """A packet dropped at its header while no experiment runs, with a
+    CNT_CLEAR of CNT_DROP and, in a second sweep, a W1C of STATUS.drop
+    completing one cycle before, in and one cycle after the cycle in
+    which the drop is reported. That cycle is found first from CNT_DROP
+    read back to back around the header. A clear and an event in one
+    cycle leave the counter at 1 and the status bit set, and a read
+    started in the cycle after the clear shows the events of the clear's
+    access phase."""
+    bench = await new_bench(dut, "test_clear_meets_event", 8)
+    bench.apb.max_gap = 0
+    event = await drop_report_cycle(bench)
+    bench.log.info("drop reported %d cycles after its header", event)
+    problems = []
+    for name, data, mask in (("CNT_CLEAR", DROP_COUNTER, None),
+                             ("STATUS", DROP_BIT, DROP_BIT)):
+        target = "CNT_DROP" if mask is None else "STATUS"
+        for delta in (-1, 0, 1):
+            await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
+            await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
+            header = bench.cycle + 40
+            done = header + event + delta
+            clear = bench.apb_submit(REG[name], True, data, at=done - 1)
+            now = bench.apb_submit(REG[target], at=done + 1)
+            accepted = await stray_at(bench, header)
+            await now.event.wait()
+            later = await bench.read(target)
+            if accepted != header or clear.done_cycle != done or \
+                    now.setup_cycle != done + 1:
+                bench.fail(f"stimulus: header {accepted} for {header}, "
+                           f"clear done {clear.done_cycle} for {done}, read "
+                           f"set up {now.setup_cycle}")
+            got = (now.rdata, later) if mask is None else \
+                (int(bool(now.rdata & mask)), int(bool(later & mask)))
+            want = {-1: (0, 1), 0: (1, 1), 1: (0, 0)}[delta]
+            bench.log.info("%s completing %+d cycles from the event: read "
+                           "at once %d, later %d", name, delta, *got)
+            if got != want:
+                problems.append(f"{name} completing {delta:+d} cycles from "
+                                f"the drop event: {target} read at once "
+                                f"{got[0]} and later {got[1]}, expected "
+                                f"{want[0]} and {want[1]}")
+    if problems:
+        bench.fail("; ".join(problems))
+    finish(bench)
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
@@ -754,7 +857,7 @@ TOP_TESTS = {
     "dmax3_e2": ["test_reset_closed_outputs", "test_sink_stall_release",
                  "test_restart_at_epoch_close", "test_config_extremes",
                  "test_abort_every_state", "test_duplicated_share",
-                 "test_last_err_stages"],
+                 "test_last_err_stages", "test_clear_meets_event"],
     "dmax5": ["test_reset_closed_outputs", "test_sink_stall_release",
               "test_restart_at_epoch_close", "test_config_extremes",
               "test_abort_every_state", "test_duplicated_share",
