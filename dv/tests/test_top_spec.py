@@ -22,7 +22,8 @@ from sbq_top_build import run_top  # noqa: E402
 from model.constants import BASIS_X, BASIS_Z, KIND_A, RESET_FENCE, TAIL  # noqa: E402,E501
 from model.experiment import scaled_rates  # noqa: E402
 from model.record import (  # noqa: E402
-    FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
+    FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED, Record,
+    Section, record_beats)
 from model.structs import Types  # noqa: E402
 from test_top import EngineFaults, time_chain  # noqa: E402
 from test_top_release import HoldWatch  # noqa: E402
@@ -850,6 +851,122 @@ async def test_clear_meets_event(dut):
 
 
 # =============================================================================
+# Round index wrap
+# =============================================================================
+
+ROUND_MASK = (1 << 15) - 1
+WRAP_ROUNDS = ROUND_MASK + 1 + 20
+
+
+def wrap_index(layer):
+    """Round index of a layer: index 0 starts the experiment, so the index
+    after 32,767 is 1."""
+    return layer if layer <= ROUND_MASK else (layer - 1) % ROUND_MASK + 1
+
+
+def wrap_stamp(layer):
+    return (layer * 1_000_003 + 7) & ((1 << 48) - 1)
+
+
+def wrap_record(ec, xcfg, layers):
+    """Record of an epoch of the wrap test, where every window is released
+    not decoded with a limit of 0 and no correction."""
+    period = xcfg.period
+    d = xcfg.d
+    windows = []
+    if ec.final:
+        k = layers // period - 1
+        first = k * period + xcfg.c if k >= 0 else 0
+        kind = 2
+        for basis in (BASIS_X, BASIS_Z):
+            last = layers if basis == xcfg.readout_basis else layers - 1
+            windows.append((kind, basis, first, last))
+        closer = layers
+    else:
+        k = ec.epoch
+        if k:
+            for basis in (BASIS_X, BASIS_Z):
+                windows.append((1, basis, (k - 1) * period + xcfg.c,
+                                k * period - 1))
+        for basis in (BASIS_X, BASIS_Z):
+            windows.append((KIND_A, basis, k * period,
+                            k * period + xcfg.c - 1))
+        closer = (k + 1) * period - 1
+    sections = [Section(kind, basis, wrap_index(first), wrap_index(last),
+                        FLAG_NOT_DECODED, 0)
+                for kind, basis, first, last in windows]
+    rec = Record(round=wrap_index(closer), final=int(ec.final), d=d,
+                 abort=0, epoch=ec.epoch, stamp=wrap_stamp(closer),
+                 sections=sections)
+    return record_beats(rec)
+
+
+@cocotb.test()
+async def test_round_index_wrap(dut):
+    """One d = 3 experiment of 32,788 rounds sent as fast as ingest takes
+    them, so that the round index passes 32,767 and goes on at 1, then a
+    closing packet. BUDGET is the smallest legal value, so every window is
+    released not decoded with a limit of 0 at once, and every record is
+    built here from the window scheme: its round, epoch and timestamp,
+    and the first and last round of each section across the wrap. Every
+    record leaves exactly L after its close."""
+    bench = await new_bench(dut, "test_round_index_wrap", 9, holds=False)
+    d = 3
+    xcfg = scaled_cfg(d, budget=BUDGET_MIN, latency=2 * BUDGET_MIN + TAIL)
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    counts = dict(records=0, sections=0, wrapped=0)
+    problems = []
+
+    def check(item, obs):
+        ec = item.ec
+        layers = ec.rounds
+        want = wrap_record(ec, xcfg, layers)
+        counts["records"] += 1
+        counts["sections"] += ec.sections
+        bench.sb.tally["sections"] += ec.sections
+        bench.sb.tally["not_decoded"] += ec.sections
+        bench.sb.tally["records"] += 1
+        if ec.final:
+            bench.sb.tally["experiments"] += 1
+        counts["wrapped"] += int(ec.round_index < (ec.epoch + 1) * 6 - 1)
+        if obs.beats != want or item.flip not in (None, 0):
+            n = next((n for n, (a, b) in enumerate(zip(obs.beats, want))
+                      if a != b), min(len(obs.beats), len(want)))
+            problems.append(
+                f"{ec.name} (round {ec.round_index}): beat {n} of "
+                f"{len(obs.beats)} is "
+                f"{obs.beats[n] if n < len(obs.beats) else None:#x}, "
+                f"expected {want[n] if n < len(want) else None:#x} of "
+                f"{len(want)}, flip {item.flip}")
+            if len(problems) > 20:
+                bench.fail("; ".join(problems[:6]))
+
+    bench.sb.check_record = check
+    packets = [Packet([wrap_index(n) | (wrap_stamp(n) << 16), 0],
+                      label=f"round {n}") for n in range(WRAP_ROUNDS)]
+    packets.append(Packet([wrap_index(WRAP_ROUNDS) | (1 << 15)
+                           | (wrap_stamp(WRAP_ROUNDS) << 16), 0],
+                          label="closing"))
+    bench.send(packets)
+    await bench.drain(limit=4_000_000)
+    runs = bench.stream.runs
+    bench.log.info("records %d, sections %d, records named after the wrap "
+                   "%d", counts["records"], counts["sections"],
+                   counts["wrapped"])
+    if len(runs) != 1 or runs[0].state != "closed" or \
+            len(runs[0].packets) != WRAP_ROUNDS + 1:
+        bench.fail(f"stream: {[(r.state, len(r.packets)) for r in runs]}")
+    if problems:
+        bench.fail("; ".join(problems[:6]))
+    if not counts["wrapped"]:
+        bench.fail("stimulus: no record after the round index wrapped")
+    got = await exact_counters(bench, exact_drop=0)
+    bench.log.info("counters %s", got)
+    finish(bench)
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
@@ -857,7 +974,8 @@ TOP_TESTS = {
     "dmax3_e2": ["test_reset_closed_outputs", "test_sink_stall_release",
                  "test_restart_at_epoch_close", "test_config_extremes",
                  "test_abort_every_state", "test_duplicated_share",
-                 "test_last_err_stages", "test_clear_meets_event"],
+                 "test_last_err_stages", "test_clear_meets_event",
+                 "test_round_index_wrap"],
     "dmax5": ["test_reset_closed_outputs", "test_sink_stall_release",
               "test_restart_at_epoch_close", "test_config_extremes",
               "test_abort_every_state", "test_duplicated_share",
