@@ -851,6 +851,156 @@ async def test_clear_meets_event(dut):
 
 
 # =============================================================================
+# Software retirement swept over the window states
+# =============================================================================
+
+RETIRE_OFFSETS = [0, 8, 16, 24, 40, 60, 90, 120, 160, 200, 250, 300, 360]
+
+
+@cocotb.test()
+async def test_retire_sweep(dut):
+    """d = 3 experiments at 2 % noise, each after a core reset that returns
+    every engine, with one engine retired by ENG_RETIRE from 0 to 360
+    cycles after the tlast that closes epoch 1, so that the retirement
+    meets the copies of A_1 and B_0 of that engine loading, running,
+    delivered and waiting for a partner, or idle. A copy aborted or left
+    out by the retirement is run again where its deadline allows, or its
+    window is released not decoded. Every record leaves exactly L after
+    its close and agrees with the model, ENG_RETIRED shows that engine
+    alone, and the window and copy counters equal the sections that show
+    them."""
+    bench = await new_bench(dut, "test_retire_sweep", 10)
+    bench.sb.allow_not_decoded = True
+    bench.sb.allow_lost = True
+    d = 3
+    xcfg = scaled_cfg(d)
+    faults = EngineFaults(bench, dut)
+    faults.start()
+    states = []
+    for n, offset in enumerate(RETIRE_OFFSETS):
+        victim = n % ENGINES
+        fall = bench.cycle + 4
+        bench.pulse_reset("core", fall, 8)
+        await bench.wait_cycle(fall + 8 + FENCE_RISE + RESET_FENCE + 4)
+        await bench.wait_core_ready()
+        await bench.configure(xcfg)
+        await clear_sticky(bench)
+        exp = generate(d, 3 * xcfg.period + 2, 0.02, seed=bench.seed + n)
+        packets = bench.send_experiment(exp, xcfg)
+        closer = packets[2 * xcfg.period - 1]
+        while len(closer.accepted) < len(closer.beats):
+            await bench.run_cycles(2)
+        t_close = closer.accepted[-1]
+        await bench.wait_cycle(t_close + offset)
+        op = await bench.write("ENG_RETIRE", 1 << victim)
+        written = op.done_cycle
+        running = [c for c in faults.launches[victim] if c > t_close
+                   and not any(c <= r < written
+                               for r in faults.results[victim])]
+        delivered = [c for c in faults.launches[victim] if c > t_close
+                     and any(c <= r < written
+                             for r in faults.results[victim])]
+        states.append((offset, victim, written - t_close, len(running),
+                       len(delivered)))
+        await bench.drain()
+        retired = await bench.read("ENG_RETIRED")
+        status = await bench.read("STATUS")
+        if retired != 1 << victim or \
+                not (status >> STATUS_BIT["retired"]) & 1:
+            bench.fail(f"offset {offset}: ENG_RETIRED 0x{retired:x}, STATUS "
+                       f"0x{status:03x} after retiring engine {victim}")
+        await exact_counters(bench, exact_drop=0)
+    faults.stop()
+    bench.log.info("retirements (offset, engine, cycles after the close, "
+                   "copies running, copies delivered since the close): %s",
+                   states)
+    finish(bench)
+
+
+# =============================================================================
+# Work limit against the deadline
+# =============================================================================
+
+@cocotb.test()
+async def test_limit_rule(dut):
+    """d = 3 at 3 % noise with L at its smallest legal value for BUDGET
+    (2 * BUDGET + Tail), so that A windows always and B and F windows
+    often start with less than BUDGET before their deadline. The engine
+    dispatch handshakes are watched. Every launch with a limit below BUDGET
+    must leave the same number of cycles between its dispatch plus its
+    limit and its window's deadline (release minus Tail, minus BUDGET for
+    an A window), every launch must leave at least that many when it runs
+    with BUDGET, and every section carries the limit of the last launch of
+    its window, or 0 when it was released not decoded."""
+    bench = await new_bench(dut, "test_limit_rule", 11)
+    bench.sb.allow_not_decoded = True
+    d = 3
+    base = scaled_cfg(d)
+    xcfg = scaled_cfg(d, latency=2 * base.budget + TAIL)
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    faults = EngineFaults(bench, dut)
+    faults.start()
+    exp = generate(d, 6 * xcfg.period + 3, 0.03, seed=bench.seed)
+    bench.send_experiment(exp, xcfg)
+    await bench.drain()
+    faults.stop()
+
+    budget = xcfg.budget
+    launches = sorted(faults.groups)
+    used = set()
+    margins = []
+    problems = []
+    for ec, rec, _ in bench.sb.checked:
+        for sec in rec.sections:
+            deadline = ec.release - TAIL - (budget if sec.kind == KIND_A
+                                            else 0)
+            mine = [c for c in launches if c not in used
+                    and ec.t_close < c <= deadline
+                    and faults.fields.get(c, {}).get("kind") == sec.kind
+                    and faults.fields[c]["basis"] == sec.basis]
+            name = f"{ec.name} {'ABF'[sec.kind]}{'XZ'[sec.basis]}"
+            if sec.flags & FLAG_NOT_DECODED and not mine:
+                if sec.limit != 0:
+                    problems.append(f"{name}: not decoded with limit "
+                                    f"{sec.limit}")
+                continue
+            if not mine:
+                problems.append(f"{name}: no launch seen before its "
+                                f"deadline {deadline}")
+                continue
+            used.update(mine)
+            for c in mine:
+                limit = faults.fields[c]["limit"]
+                margins.append((deadline - c - limit, limit, name, c))
+            last = faults.fields[mine[-1]]["limit"]
+            if not sec.flags & FLAG_NOT_DECODED and sec.limit != last:
+                problems.append(f"{name}: section limit {sec.limit}, last "
+                                f"launch in {mine[-1]} ran with {last}")
+    short = sorted({m for m, limit, _, _ in margins if limit < budget})
+    bench.log.info("launches %d, below BUDGET %d, margins below BUDGET %s",
+                   len(margins), sum(1 for m in margins if m[1] < budget),
+                   short)
+    if not short:
+        bench.fail("stimulus: no launch ran with less than BUDGET")
+    if len(short) > 1:
+        problems.append("launches below BUDGET leave different cycles from "
+                        "dispatch plus limit to the deadline: " + ", ".join(
+                            f"{m} ({name}, dispatch {c}, limit {limit})"
+                            for m, limit, name, c in margins
+                            if limit < budget)[:600])
+    full = [(m, name) for m, limit, name, _ in margins
+            if limit == budget and m < short[0]]
+    if full:
+        problems.append(f"launches with BUDGET closer to the deadline than "
+                        f"the others: {full[:4]}")
+    if problems:
+        bench.fail("; ".join(problems[:6]))
+    await exact_counters(bench, exact_drop=0)
+    finish(bench)
+
+
+# =============================================================================
 # Round index wrap
 # =============================================================================
 
@@ -975,11 +1125,13 @@ TOP_TESTS = {
                  "test_restart_at_epoch_close", "test_config_extremes",
                  "test_abort_every_state", "test_duplicated_share",
                  "test_last_err_stages", "test_clear_meets_event",
-                 "test_round_index_wrap"],
+                 "test_round_index_wrap", "test_retire_sweep",
+                 "test_limit_rule"],
     "dmax5": ["test_reset_closed_outputs", "test_sink_stall_release",
               "test_restart_at_epoch_close", "test_config_extremes",
               "test_abort_every_state", "test_duplicated_share",
-              "test_last_err_stages"],
+              "test_last_err_stages", "test_clear_meets_event",
+              "test_retire_sweep", "test_limit_rule"],
 }
 
 TOP_BUILDS = {
