@@ -1117,6 +1117,115 @@ async def test_round_index_wrap(dut):
 
 
 # =============================================================================
+# Random mix
+# =============================================================================
+
+MIX_EXPERIMENTS = 40
+
+
+def mix_config(rng):
+    """A legal configuration drawn over the whole register ranges that the
+    scaled round period can carry."""
+    d = rng.choice([d for d in (3, 5, 7) if d <= D_MAX])
+    _, _, scaled_budget = scaled_rates(d)
+    budget = rng.choice([scaled_budget, scaled_budget, 300, BUDGET_MIN,
+                         2 * scaled_budget])
+    latency = 2 * budget + TAIL + rng.choice([0, 320, 560, 1500])
+    return scaled_cfg(d, c=rng.randint(1, D_MAX), u=rng.randint(1, D_MAX),
+                      w_space=rng.randint(1, WEIGHT_MAX),
+                      w_time=rng.randint(1, WEIGHT_MAX), budget=budget,
+                      latency=latency, init_basis=rng.randint(0, 1),
+                      readout_basis=rng.randint(0, 1))
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Forty experiments drawn at random: distance, C, U, weights, bases,
+    BUDGET from the smallest legal value to twice the scaled one, L from
+    its smallest legal value up, length, noise up to 5 %, idle cycles
+    inside packets, a random sink, an abort of any kind at a random round
+    and cycle in a third of them and a core reset at a random cycle in
+    one in eight. Every record agrees with the model and leaves exactly L
+    after its close, the closed core drives no stream output, holds are
+    explained, and the counters equal the records after every
+    experiment that no reset cut."""
+    bench = await new_bench(dut, "test_random_mix", 12)
+    bench.sb.allow_not_decoded = True
+    rng = bench.rng
+    summary = []
+    for n in range(MIX_EXPERIMENTS):
+        xcfg = mix_config(rng)
+        period = scaled_rates(xcfg.d)[0]
+        rounds = rng.randint(1, 3 * xcfg.period + 3)
+        p = rng.choice([0.0, 0.005, 0.02, 0.05])
+        exp = generate(xcfg.d, rounds, p, seed=bench.seed + n,
+                       init_basis=xcfg.init_basis,
+                       readout_basis=xcfg.readout_basis)
+        gap = rng.choice([0.0, 0.0, 0.3])
+        packets = packets_of(exp, period, gap=gap, label=f"mix{n}")
+        kind = rng.choice(ABORT_KINDS) if rng.random() < 0.33 and \
+            rounds > 1 else None
+        if kind is not None:
+            for packet in packets:
+                packet.tag.clean = False
+            at = rng.randint(1, rounds - 1)
+            victim = packets[at]
+            index = victim.beats[0] & 0x7FFF
+            header = victim.beats[0] & ~0xFFFF
+            if kind == "gap":
+                victim.beats[0] = header | (index + 1)
+            elif kind == "duplicate":
+                victim.beats[0] = header | (index - 1)
+            elif kind == "restart":
+                victim.beats[0] = header
+            elif kind == "restart_end":
+                victim.beats[0] = header | (1 << 15)
+            elif kind in ("early", "restart_short"):
+                word = header | (0 if kind == "restart_short" else index)
+                victim = Packet([word], at=victim.at, tag=victim.tag)
+            elif kind == "missing":
+                victim.beats.append(0x5555)
+            victim.at += rng.randint(-period // 2, period // 2) if at > 1 \
+                else 0
+            victim.label = f"mix{n} {kind}"
+            packets = packets[:at] + [victim]
+            if kind == "restart":
+                packets.append(Packet([1 | (1 << 15) | (0x77 << 16), 0]
+                                      + [0] * (len(victim.beats) - 2),
+                                      at=victim.at + period, tag=victim.tag,
+                                      label=f"mix{n} closing after restart"))
+        bench.sink.ready_prob = rng.choice([1.0, 1.0, 0.6])
+        await bench.configure(xcfg)
+        await clear_sticky(bench)
+        bench.send(packets)
+        reset = rng.random() < 0.125
+        if reset:
+            span = packets[-1].at - bench.cycle + xcfg.latency
+            fall = bench.cycle + rng.randint(1, max(2, span))
+            length = rng.randint(8, 20)
+            bench.pulse_reset("core", fall, length)
+            await bench.wait_cycle(fall)
+            bench.syn.queue.clear()
+            await bench.wait_cycle(fall + length + FENCE_RISE + RESET_FENCE
+                                   + 4)
+            while bench.syn.busy():
+                await bench.run_cycles(8)
+            await bench.wait_core_ready()
+            bench.sink.ready_prob = 1.0
+            await bench.drain()
+            await clear_sticky(bench)
+        else:
+            await bench.drain()
+            bench.sink.ready_prob = 1.0
+            await exact_counters(bench)
+        summary.append((n, xcfg.d, xcfg.c, xcfg.u, xcfg.budget,
+                        xcfg.latency, rounds, p, kind, reset))
+    bench.log.info("experiments (n, d, C, U, BUDGET, L, rounds, p, abort, "
+                   "reset): %s", summary)
+    finish(bench)
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
@@ -1126,12 +1235,12 @@ TOP_TESTS = {
                  "test_abort_every_state", "test_duplicated_share",
                  "test_last_err_stages", "test_clear_meets_event",
                  "test_round_index_wrap", "test_retire_sweep",
-                 "test_limit_rule"],
+                 "test_limit_rule", "test_random_mix"],
     "dmax5": ["test_reset_closed_outputs", "test_sink_stall_release",
               "test_restart_at_epoch_close", "test_config_extremes",
               "test_abort_every_state", "test_duplicated_share",
               "test_last_err_stages", "test_clear_meets_event",
-              "test_retire_sweep", "test_limit_rule"],
+              "test_retire_sweep", "test_limit_rule", "test_random_mix"],
 }
 
 TOP_BUILDS = {
