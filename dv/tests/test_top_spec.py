@@ -310,6 +310,102 @@ async def test_sink_stall_release(dut):
 
 
 # =============================================================================
+# Stall across releases of two experiments out of close order
+# =============================================================================
+
+@cocotb.test()
+async def test_stall_two_experiments(dut):
+    """Two d = 3 experiments back to back, the first with three times the
+    scaled L, so that the records of the second fall due between those of
+    the first. The sink is stalled from just before the first release
+    until every record of both is due, so they queue and must leave in
+    release order, not in close order, each beat in the cycle after the
+    one before, with every strobe on its cycle and every record counted
+    late."""
+    bench = await new_bench(dut, "test_stall_two_experiments", 13)
+    bench.sb.full_limit = True
+    await clear_sticky(bench)
+    d = 3
+    first = scaled_cfg(d, latency=3 * scaled_rates(d)[1] + 1)
+    second = scaled_cfg(d)
+    items = [(first, generate(d, 2 * first.period + 1, 0.01,
+                              seed=bench.seed)),
+             (second, generate(d, 2 * second.period + 1, 0.01,
+                               seed=bench.seed + 1))]
+    sent = await run_experiments(bench, items, drain=False)
+    closer = sent[0][first.period - 1]
+    while len(closer.accepted) < len(closer.beats):
+        await bench.run_cycles(8)
+    release = closer.accepted[-1] + first.latency
+    stall = (release - 3, release + first.latency)
+    bench.sink.stalls.append(stall)
+    bench.kick.set()
+    await bench.drain()
+    order = [(ec.run.number, ec.epoch, ec.release)
+             for ec, _, _ in bench.sb.checked]
+    bench.log.info("sink stalled from %d to %d, records (experiment, "
+                   "epoch, release) in sent order: %s", *stall, order)
+    inside = [o for o in order if stall[0] <= o[2] <= stall[1]]
+    if len({o[0] for o in inside}) < 2 or \
+            [o[0] for o in inside] == sorted(o[0] for o in inside):
+        bench.fail(f"stimulus: the stalled records {inside} do not "
+                   "interleave two experiments")
+    got = await exact_counters(bench, exact_drop=0)
+    if got["CNT_LATE"] < len(inside):
+        bench.fail(f"CNT_LATE {got['CNT_LATE']} for {len(inside)} records "
+                   "held by the stall")
+    finish(bench)
+
+
+# =============================================================================
+# Release entry count returned by the sink
+# =============================================================================
+
+@cocotb.test()
+async def test_entry_return_cycle(dut):
+    """d = 3 with the sink stalled until every release entry holds a
+    waiting record, and the closing packet offered after that, so its
+    tlast beat, which fixes a T_close, waits for a release entry. When the
+    sink resumes, the count rises from the second cycle after the last
+    beat of the first record leaves, so the held beat must be accepted in
+    exactly that cycle, and the record it fixes leaves L later."""
+    from test_top_release import fill_table
+    bench = await new_bench(dut, "test_entry_return_cycle", 14)
+    bench.sb.full_limit = True
+    d = 3
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    entries = bench.cfg.REL_ENTRIES
+    exp = generate(d, entries * xcfg.period, 0.01, seed=bench.seed)
+    closing, filled, stall_from = await fill_table(bench, xcfg, exp)
+    closing.at = filled + 6
+    bench.send([closing], start=0)
+    resume = closing.at + 80
+    bench.sink.stalls[-1] = (stall_from, resume - 1)
+    bench.kick.set()
+    ends = []
+    complete = bench.sb.complete
+
+    def keep(item, obs):
+        ends.append(obs.end)
+        complete(item, obs)
+
+    bench.sb.complete = keep
+    await bench.drain()
+    tlast = closing.accepted[-1]
+    bench.log.info("table filled in %d, closing offered in %d, sink resumed "
+                   "in %d, first record ended in %d, closing tlast accepted "
+                   "in %d", filled, closing.at, resume, ends[0], tlast)
+    if tlast != ends[0] + 2:
+        bench.fail(f"closing tlast accepted in cycle {tlast}, the first "
+                   f"waiting record sent its last beat in cycle {ends[0]}, "
+                   f"so a release entry is free from cycle {ends[0] + 2}")
+    await exact_counters(bench, exact_drop=0)
+    finish(bench)
+
+
+# =============================================================================
 # Restart on the cycle an epoch closes
 # =============================================================================
 
@@ -1235,12 +1331,14 @@ TOP_TESTS = {
                  "test_abort_every_state", "test_duplicated_share",
                  "test_last_err_stages", "test_clear_meets_event",
                  "test_round_index_wrap", "test_retire_sweep",
-                 "test_limit_rule", "test_random_mix"],
+                 "test_limit_rule", "test_random_mix",
+                 "test_stall_two_experiments", "test_entry_return_cycle"],
     "dmax5": ["test_reset_closed_outputs", "test_sink_stall_release",
               "test_restart_at_epoch_close", "test_config_extremes",
               "test_abort_every_state", "test_duplicated_share",
               "test_last_err_stages", "test_clear_meets_event",
-              "test_retire_sweep", "test_limit_rule", "test_random_mix"],
+              "test_retire_sweep", "test_limit_rule", "test_random_mix",
+              "test_stall_two_experiments", "test_entry_return_cycle"],
 }
 
 TOP_BUILDS = {
