@@ -560,6 +560,43 @@ async def test_config_extremes(dut):
 
 
 # =============================================================================
+# Largest F window
+# =============================================================================
+
+@cocotb.test()
+async def test_largest_f(dut):
+    """d = C = U = D_MAX with the closing packet in place of the round that
+    would close A_2, so that F after A_1 spans C + 2U layers with the
+    readout layer, which is LAYERS_MAX, in each pairing of initialized and
+    readout basis, at 3 % noise with a measurement error in the last round
+    of each basis. Every record agrees with the model and leaves exactly L
+    after its close."""
+    bench = await new_bench(dut, "test_largest_f", 15)
+    bench.sb.allow_not_decoded = True
+    d = D_MAX
+    items = []
+    for n, (init, readout) in enumerate(((BASIS_X, BASIS_X),
+                                         (BASIS_X, BASIS_Z),
+                                         (BASIS_Z, BASIS_Z))):
+        xcfg = scaled_cfg(d, init_basis=init, readout_basis=readout)
+        rounds = 2 * xcfg.period + xcfg.c + xcfg.u - 1
+        exp = generate(d, rounds, 0.03, seed=bench.seed + n,
+                       init_basis=init, readout_basis=readout)
+        for basis in (BASIS_X, BASIS_Z):
+            time_chain(exp, basis, rounds - 1, rounds - 1)
+        items.append((xcfg, exp))
+    await run_experiments(bench, items)
+    spans = [(ec.name, sec.last - sec.first + 1) for ec, sec in
+             sections_of_checked(bench) if sec.kind == 2]
+    bench.log.info("F sections (record, committed rounds): %s", spans)
+    longest = 3 * D_MAX
+    if max(span for _, span in spans) != longest:
+        bench.fail(f"stimulus: no F section commits {longest} rounds")
+    await exact_counters(bench, exact_drop=0)
+    finish(bench)
+
+
+# =============================================================================
 # Abort in every window state
 # =============================================================================
 
@@ -1332,13 +1369,15 @@ TOP_TESTS = {
                  "test_last_err_stages", "test_clear_meets_event",
                  "test_round_index_wrap", "test_retire_sweep",
                  "test_limit_rule", "test_random_mix",
-                 "test_stall_two_experiments", "test_entry_return_cycle"],
+                 "test_stall_two_experiments", "test_entry_return_cycle",
+                 "test_largest_f"],
     "dmax5": ["test_reset_closed_outputs", "test_sink_stall_release",
               "test_restart_at_epoch_close", "test_config_extremes",
               "test_abort_every_state", "test_duplicated_share",
               "test_last_err_stages", "test_clear_meets_event",
               "test_retire_sweep", "test_limit_rule", "test_random_mix",
-              "test_stall_two_experiments", "test_entry_return_cycle"],
+              "test_stall_two_experiments", "test_entry_return_cycle",
+              "test_largest_f"],
 }
 
 TOP_BUILDS = {
