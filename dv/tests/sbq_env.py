@@ -757,9 +757,11 @@ class Scoreboard:
                 self.queue.remove(item)
             else:
                 item.optional = True
-        self.unstrobed = [e for e in self.unstrobed if e.release <= horizon]
+        # A strobe due before the pin fell is still owed, and none can come
+        # while the core is closed.
+        self.unstrobed = [e for e in self.unstrobed if e.release < k]
         for item in self.unstrobed:
-            item.optional = True
+            item.optional = False
 
     def core_rise(self, k):
         self.queue = []

@@ -19,7 +19,8 @@ from sbq_env import (  # noqa: E402
     CLOCK_PS, COUNTERS, REG, STATUS_BIT, Bench, Packet, base_seed, generate,
     packets_of, run_experiments, scaled_cfg)
 from sbq_top_build import run_top  # noqa: E402
-from model.constants import BASIS_X, BASIS_Z, KIND_A, RESET_FENCE, TAIL  # noqa: E402,E501
+from model.constants import (  # noqa: E402
+    BASIS_X, BASIS_Z, KIND_A, RESET_FENCE, TAIL)
 from model.experiment import scaled_rates  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED, Record,
@@ -61,6 +62,7 @@ class ClosedWatch:
         self.rise = bench.last_rise["core"]
         self.level = 1
         self.closed_cycles = 0
+        self.strobes = []
         self.problems = []
         self.task = cocotb.start_soon(self._run())
 
@@ -90,6 +92,8 @@ class ClosedWatch:
                     self.rise = k
                 else:
                     self.fall = k
+            if int(dut.flip_strobe_o.value):
+                self.strobes.append(k)
             if not self.closed(k):
                 continue
             self.closed_cycles += 1
@@ -229,6 +233,10 @@ async def test_reset_closed_outputs(dut):
         while bench.syn.busy():
             await bench.run_cycles(8)
         await bench.wait_core_ready()
+        if (release in bench.closed.strobes) != (offset > 0):
+            bench.fail(f"offset {offset}: strobe cycles "
+                       f"{bench.closed.strobes[-3:]}, release {release}, "
+                       f"pin low from {fall}")
     await clear_sticky(bench)
     exp = generate(d, 2 * xcfg.period + 1, 0.02, seed=bench.seed + 99)
     bench.send_experiment(exp, xcfg)
@@ -463,10 +471,9 @@ async def test_restart_at_epoch_close(dut):
                        "accepted in %d (R_MAX %d)", n, t_close, offered,
                        header, r_max)
         runs = bench.stream.runs[-2:]
-        if [(r.xcfg.d, r.state, r.abort_reason) for r in runs] != \
-                [(d_old, "aborted", "restart"), (d_new, "closed", "")]:
-            bench.fail(f"plan {n}: experiments "
-                       f"{[(r.xcfg.d, r.state, r.abort_reason) for r in runs]}")
+        shape = [(r.xcfg.d, r.state, r.abort_reason) for r in runs]
+        if shape != [(d_old, "aborted", "restart"), (d_new, "closed", "")]:
+            bench.fail(f"plan {n}: experiments {shape}")
         if header - t_close < r_max:
             bench.fail(f"plan {n}: restart header accepted {header - t_close} "
                        f"cycles after the epoch close, within R_MAX {r_max}")
