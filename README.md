@@ -547,14 +547,22 @@ not taken on this release. The last one, on an earlier release, took
 - Testbench limits found by a reading of the top-level tests against the
   specification: the release time of a record is taken from the beats that
   the bench saw accepted, so a hold of `s_axis_syn_tready` that no rule
-  allows is caught only by the hold monitor of `test_top_release.py`
-  (`test_holds_explained`). Outside `test_top_regs.py` the bench tolerates
-  `s_axis_syn_tready`, `m_axis_cmt_tvalid` and the strobe for up to 9 cycles
-  after `rst_ni` falls. The work limit of a section is checked against
-  `BUDGET` only in the tests that set the full-limit check, and its copy
-  flags are taken from the design. The duplicated share is counted from the
-  design's counter and flags, and the stuck-node tests read `LAST_ERR`
-  without checking it.
+  allows is caught only by the hold monitor of `test_top_release.py`, which
+  the tests of `test_top_spec.py` also run. That monitor counts header holds
+  without judging them, because the specification gives no bound for the
+  unpacking of a round, which holds the next header. The work limit of a
+  section is checked against `BUDGET` only in the tests that set the
+  full-limit check, and against its deadline only in
+  `test_top_spec.py::test_limit_rule`. The shared counter check bounds the
+  copy counters by the sections' flags, and only the tests of
+  `test_top_spec.py` require them equal. The stuck-node tests read
+  `LAST_ERR` without checking it, and its contents are checked per stage in
+  `test_top_spec.py::test_last_err_stages` on faults at the engine result
+  ports.
+- The interface specification does not say which copy `LAST_ERR` names as
+  the first compared copy. In every load seen by
+  `test_top_spec.py::test_last_err_stages` it is the lower engine of the
+  pair, and the test checks the set of engines only.
 - The stopped-pass cost (`CostStop`, 8 steps) rests on measurement and a bound
   of eight lookups in flight, not on a proved worst case. `CostPass` (43)
   covers a first lookup of up to three links and a fusion drain whose finds
