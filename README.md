@@ -33,7 +33,8 @@ cycles (L) after the closing beat of the last round it depends on.
   faulty engine (two partners, two lone strikes, or a partner and an
   outvote), a pairing that moves an engine with a partner strike to a new
   partner, a withdrawal that takes a struck engine's copy before a clean
-  one, and a window whose copy is lost to a retirement run again.
+  one, a window whose copy is lost to a retirement run again, and a copy
+  stopped by the engine's cycle backstop taken as lost, never compared.
 - Release timer that presents every record and pulses the strobe exactly `L`
   cycles after its closing beat, with release spacing, back-pressure and a
   release-entry credit that ingest takes for every beat that fixes a release.
@@ -48,11 +49,13 @@ cycles (L) after the closing beat of the last round it depends on.
 
 ## Documents
 
-- `doc/interface.rst`: ports, packet and record formats, windows, release
-  timing, registers and resets.
-- `doc/decoder.rst`: the decoding graph and the reference union-find that the
-  engines implement bit for bit.
-- `doc/design_review.rst`: review findings and the tests that cover them.
+- Sandbag-QEC interface specification (`doc/interface.rst`): ports, packet
+  and record formats, windows, release timing, requests that meet, registers
+  and resets.
+- Sandbag-QEC decoding engine reference (`doc/decoder.rst`): the decoding
+  graph and the reference union-find that the engines implement bit for bit.
+- Sandbag-QEC design review (`doc/design_review.rst`): review findings and
+  the tests that cover them.
 
 ## Build and test
 
@@ -544,9 +547,6 @@ not taken on this release. The last one, on an earlier release, took
   (`test_scheduler.py::test_restart_during_qualify`, expected failure, which
   found it with 12 to 18 cycles of room when another window closed one to
   seven cycles before an engine came back).
-- The interface specification does not state the outcome when an engine's
-  abort meets its own result in the same cycle. The engine bench accepts
-  either.
 - Testbench limits found by a reading of the top-level tests against the
   specification: the release time of a record is taken from the beats that
   the bench saw accepted, so a hold of `s_axis_syn_tready` that no rule
@@ -583,8 +583,22 @@ not taken on this release. The last one, on an earlier release, took
   within or after the overrunning pass (at 17 a stopped pass ran 146 cycles
   over its charge) still matched the model without the cycle backstop,
   because earlier passes and the reservation left spare steps. Nothing bounds
-  that margin, and a backstop result carries no aborted bit, so the checker
-  would take it as a decoded copy.
+  that margin. A copy that runs out of it meets the cycle backstop, whose
+  result now carries the aborted bit (design review R40), so the window is
+  taken from another copy or released not decoded at `T_close + L`, and
+  `STATUS.backstop` is set. Its engine takes a lone strike, so a healthy
+  engine can be retired after two such windows. No run has shown a backstop
+  on a healthy engine.
+- The result of a copy stopped by the cycle backstop comes one cycle after its
+  work limit, not within it as the decoder specification states
+  (`test_engine_backstop.py::test_backstop_within_limit`, expected failure).
+  A copy whose limit was cut by its deadline loses to the deadline abort in
+  that cycle, so the late cycle reaches no record.
+- A copy whose work limit was cut by its deadline meets the backstop in the
+  cycle of its deadline abort, and the abort wins, as the interface
+  specification states. A fault that hangs such a copy is then counted as a
+  deadline abort, not reported in `STATUS.backstop`. This was found by
+  reading the RTL and is not tested.
 - A growth pass stopped while its vertex is an answered lookup, a case of the
   growth signature's stop word, was reached once in a sweep of about 6,000
   stop positions at `D_MAX` 3, 5 and 11 (`test_engine.py::test_stop_sweep`
@@ -608,8 +622,9 @@ not taken on this release. The last one, on an earlier release, took
 - Many read-data bits of the engine's link and peel-state RAMs, held at a
   fixed value, stop the simulation on an engine assertion, so retirement for
   those nodes is tested only in the fault probe.
-- The engine-count builds 5 to 8 run at `D_MAX` 5. At `D_MAX` 11 the engine
-  counts other than four are linted only.
+- The engine-count builds 5 to 8 run at `D_MAX` 5. At `D_MAX` 11 only the
+  three- and eight-engine builds run, in the stuck growth node tests of
+  `make soak-top`, and the other engine counts are linted only.
 - The decoding sanity figures rest on 100 trials per distance. A model-only
   estimate over 1,000 trials gives 65 failures at d = 5 against 23 at d = 7, so
   another seed could, with a chance of a few per cent, not show d = 7 lower.
