@@ -136,9 +136,9 @@ tests passes on this release's RTL or stands in the known issues.
 
 ### Decoding sanity
 
-Measured by `make sanity` on this release's RTL before its last change (`D_MAX` 7 build, scaled
+Measured by `make sanity` on this release's RTL (`D_MAX` 7 build, scaled
 rates, 1 % data and measurement noise, 100 trials of four commit periods per
-distance, 400 periods), in 607 s. The bench seed is 1100 and the experiment
+distance, 400 periods), in 765 s. The bench seed is 1100 and the experiment
 of trial n at distance d has seed 1100 + 1000 d + n. Every record agreed with
 the model, and 8 sections at d = 5 and none at d = 7 overflowed. The RTL
 before this release's changes gave the same failures.
@@ -231,10 +231,10 @@ again on this release.
 ### Engine-count sweep
 
 Measured by `make top-sweep` (`D_MAX` 5, d = 5, 0.5 % noise, 20 windows, one
-engine retired by software in mid-run) on this release's RTL before its last
-change, in 180 s, with
-every test of the sweep passing except the pairing test at three engines,
-an expected failure. A window run on three copies counts in both columns.
+engine retired by software in mid-run) on this release's RTL, in 1,218 s on
+two workers beside layout and CI runs, with every test of the sweep passing
+except the pairing test at three engines, an expected failure (7 passed, 2
+expected failures). A window run on three copies counts in both columns.
 The voted-flag test of the eight-engine build, with no retirement, voted all
 20 windows.
 
@@ -248,31 +248,32 @@ The voted-flag test of the eight-engine build, with no retirement, voted all
 ### Long engine run
 
 Measured by `make soak-engine` (2,000 windows per `D_MAX`, seeds 101 to 108)
-on this release's engine RTL, in 1,020 s: 2,000 random windows at each
-`D_MAX` of 3, 5, 11 and 17, 1,620 of the 8,000 overflow windows, every window
-checked per corrected edge against the model, with no failure. On the engine
-before the pass-cost change the same run had 1,555 overflow windows and no
-failure. The independent review of the engine also ran 15,500 windows at
-`D_MAX` 3, 5 and 11 on other seeds before that change, with no failure, and
-at `D_MAX` 17 found the pass that `CostPass` did not cover (design review
-R37).
+on this release's RTL, in 1,066 s: 2,000 random windows at each `D_MAX` of 3,
+5, 11 and 17, 1,620 of the 8,000 overflow windows, every window checked per
+corrected edge against the model, with no failure. The independent review of
+the engine on the release before also ran 15,500 windows at `D_MAX` 3, 5 and
+11 on other seeds with no failure, and at `D_MAX` 17 found the pass that
+`CostPass` did not cover (design review R37). The search for deeper finds
+(R40) ran about 210 windows on the engine bench at `D_MAX` 5, 11 and 17,
+chosen by a model search over about 6,000 windows, and kept the three that
+overrun their charge as cases.
 
 ### Engine step rates
 
 Measured by `make test` (`dv/tests/test_engine_smoke.py::test_step_costs`,
-`D_MAX` = 17 build) on this release's engine before its sizing changes, which
-the test passed again without a change of its checks. The targets are one frontier
-vertex, one fusion and one peeled edge per two cycles or better. The frontier
-figure is the slope of pass cycles over visits, so it includes the fill of
-each pass, which weighs most at d = 5 (11 passes, 53 visits). The peeling
-unit first walks its tree-edge list to find the leaves (leaf search) and then
+`D_MAX` = 17 build), taken on this release's RTL with
+`python3 -m pytest -rA -s "dv/tests/test_engine_smoke.py::test_engine_smoke[17-test_step_costs]"`,
+which prints the figures of that test. The targets are one frontier vertex,
+one fusion and one peeled edge per two cycles or better. The frontier figure
+is the slope of pass cycles over visits, so it includes the fill of each
+pass, which weighs most at d = 5 (10 passes, 52 visits). The peeling unit
+first walks its tree-edge list to find the leaves (leaf search) and then
 peels. The test measures both phases and fails when the peel is slower than
-two cycles per peeled edge. `CostPass` was 24 when the table was taken and is
-43 on this release, which changes the charge of a pass, not its cycles.
+two cycles per peeled edge.
 
 | d | Cycles per frontier vertex | Per fusion | Per tree edge (leaf search and peel) | Leaf search per tree edge | Peel per peeled edge | Worst pass turnaround |
 |---|---|---|---|---|---|---|
-| 5 | 2.13 | 0.42 | 2.82 | 1.34 | 1.43 | 19 |
+| 5 | 2.13 | 0.36 | 2.84 | 1.33 | 1.45 | 19 |
 | 7 | 2.02 | 0.91 | 2.39 | 1.08 | 1.27 | 20 |
 | 11 | 2.00 | 1.16 | 2.24 | 1.05 | 1.19 | 21 |
 | 17 | 2.00 | 1.12 | 2.21 | 1.08 | 1.13 | 19 |
@@ -282,25 +283,19 @@ sequence do not.
 
 ### Synthesis
 
-Slow-corner timing before placement at 2,083 ps, measured by `make synth-UNIT`
-(units at `D_MAX` 11 with four engines unless stated, zero wire load,
-high-fanout nets buffered in memory before timing, a third of the period on
-each side of every port). Cells include flops and macros. The slack is that
-of the worst path, with its kind where the worst register-to-register path
-differs. The scheduler and register file rows were taken on this release's
-RTL. The other rows were taken on the release before (the checker, ingest,
-release and frame rows on its final RTL, the engine rows on its engine
-changes, and the rows marked * before its last scheduler changes) or on an
-earlier release (round buffer and handoff, whose RTL has not changed since
-but for a parameter of the RAM wrapper left at its default). The engine rows
-predate this release's `CostPass` of 43, a constant that changes no width,
-and the tops predate this release's register file and scheduler changes.
-They were not synthesized again.
+Slow-corner timing before placement at 2,083 ps, measured by `make synth` on
+this release's RTL (units at `D_MAX` 11 with four engines unless stated, zero
+wire load, high-fanout nets buffered in memory before timing, a third of the
+period on each side of every port). Each row names the make target of its
+part of `make synth`. Cells include flops and macros. The slack is that of
+the worst path, with its kind where the worst register-to-register path
+differs. No path fails at any target. The scheduler row at `D_MAX` 5 with two
+engines is outside `make synth` and was taken on the same scheduler RTL.
 
 | Target | Make target | Cells | Macros | Setup slack (ps) |
 |---|---|---|---|---|
-| engine, `D_MAX` 11 | `make synth-engine` | 48,400 | 93 | +519.2 |
-| engine, `D_MAX` 5 | `make synth-engine-d5` | 33,808 | 19 | +412.5 (growth data stage to fusion `side_q`) |
+| engine, `D_MAX` 11 | `make synth-engine` | 48,383 | 93 | +516.6 (engine tag to a fusion link-table macro) |
+| engine, `D_MAX` 5 | `make synth-engine-d5` | 33,734 | 19 | +412.5 (growth data stage to fusion `side_q`) |
 | scheduler | `make synth-scheduler` | 23,697 | 6 | +415.4 input to register, +695.1 register to register |
 | scheduler, `D_MAX` 5, two engines | `make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2` | 21,157 | 6 | +445.2 register to output, +830.5 register to register |
 | checker | `make synth-checker` | 25,001 | 32 | +526.3 |
@@ -310,9 +305,9 @@ They were not synthesized again.
 | frame | `make synth-frame` | 4,764 | 0 | +921.6 input to register |
 | handoff | `make synth-handoff` | 981 | 4 | +1,061.6 macro to output |
 | register file | `make synth-regs` | 2,358 | 0 | +557.6 port to port (reset pin to `pslverr_o`) |
-| top, `D_MAX` 5, two engines * | `make synth-top` | 134,090 | 55 | +371.0 port to port, +517.4 register to register (growth data stage to fusion `side_q`) |
-| top, `D_MAX` 3, two engines * | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 120,148 | 41 | +371.1 port to port, +639.9 register to register |
-| top, `D_MAX` 11, four engines * | `make synth-full` | 292,733 | 426 | +363.8 port to port, +505.0 register to register (growth data stage to fusion `side_q`) |
+| top, `D_MAX` 5, two engines | `make synth-top` | 134,597 | 55 | +362.6 port to port, +534.9 register to register (growth data stage to fusion `side_q`) |
+| top, `D_MAX` 3, two engines | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | D3CELLS | D3MACROS | D3SLACK |
+| top, `D_MAX` 11, four engines | `make synth-full` | 294,120 | 426 | +364.5 port to port, +498.8 register to register (engine tag to a fusion link-table macro) |
 
 The table below gives the cells per kept module of the two-engine tops
 (`make synth-top`), on the same RTL.
