@@ -356,15 +356,15 @@ macros.
 
 ### Gate-level run
 
-Measured by `make gls-synth` (then named `make gls`) on the synthesized
-`D_MAX` 3 two-engine top of the release before, ahead of its last scheduler
-changes (120,148 cells, `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2`), in Icarus
-from unknown state with only the pins driven. Every control output (`s_axis_syn_tready`,
-`m_axis_cmt_tvalid`, `flip_strobe_o`, `pready_o`, `pslverr_o`, `irq_o`) was
-known 18 cycles after the reset pins rose, and a d = 3 experiment released 3
-records, each exactly `L` after its close and equal to the model. The run took
-8 minutes. It was not run on this release's RTL, and `make gls`, which runs
-the laid-out hierarchical top, has not run, because that top is not laid out.
+Measured by `make gls-synth` on the synthesized `D_MAX` 3 two-engine top of
+this release's RTL, which the target synthesized again before its run, in
+Icarus from unknown state with only the pins driven. Every control output
+(`s_axis_syn_tready`, `m_axis_cmt_tvalid`, `flip_strobe_o`, `pready_o`,
+`pslverr_o`, `irq_o`) was known 18 cycles after the reset pins rose, and a
+d = 3 experiment released 3 records, each exactly `L` after its close and
+equal to the model. The run took 936 s, of which 515 s were simulation.
+`make gls`, which runs the laid-out hierarchical top, has not run, because
+that top is not laid out (see Layout).
 
 ### Formal proofs
 
