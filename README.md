@@ -150,11 +150,10 @@ before this release's changes gave the same failures.
 
 ### Duplicate checker
 
-Measured by
-`python3 -m pytest -rA dv/tests/test_top_stuck.py -k test_top_stuck_default`
-(the default build's part of `make test`) on this release's RTL before its
-last change, d = 11 and 0.1 % noise, with a fault held inside one engine.
-The outcomes equal those of the release before.
+Measured by `make soak-top` on this release's RTL, whose
+`test_top_stuck.py::test_top_stuck_default` is also the default build's part
+of `make test`, at d = 11 and 0.1 % noise, with a fault held inside one
+engine. The outcomes equal those of the release before.
 
 | Test | Node held | Outcome |
 |---|---|---|
@@ -162,32 +161,37 @@ The outcomes equal those of the release before.
 | `test_top_stuck.py::test_stuck_peel` | peeling state read bit of engine 2 at 1 | retired 9 windows after the fault |
 | `test_top_stuck.py::test_stuck_grow` | growth support read bit of engine 1 at 1 | retired 22 windows after the fault (known issue) |
 
-`test_top.py::test_stuck_engine` (data-mask bit of engine 2's result at 1)
-retired engine 2 six windows after the fault two releases before, and passes
-on this release's RTL. No healthy engine was retired and every record left
-on time in each run. `test_top_stuck.py::test_duplicated_share` found 44 of
-44 windows run on two or more copies, and the three tests above ran 31 of 36,
-19 of 28 and 20 of 28 windows on two or more copies.
+No healthy engine was retired and every record left on time in each run.
+`test_top_stuck.py::test_duplicated_share` found 44 of 44 windows run on two
+or more copies, and the three tests above ran 31 of 36, 19 of 28 and 20 of 28
+windows on two or more copies. The same node held in engine 5 of eight was
+retired 21 windows after the fault, and in engine 1 of three it was not
+retired within 34 windows (known issue). `test_top.py::test_stuck_engine`
+(data-mask bit of engine 2's result at 1) passes in the CI run, and retired
+engine 2 six windows after the fault when last measured, two releases before.
+`test_top_stuck.py::test_top_backstop_dmax5` meets the cycle backstop with a
+link-table bit of engine 1 held at 1 and checks that the copy is lost.
 
-The fault probe, measured by `make soak-top` (`test_top_stuck.py::test_fault_probe`)
-on the RTL of the release before, holds one node of engine 1 of four from epoch 2 of a
-d = 11 experiment at 0.1 % noise and runs 34 windows after the fault, on seeds
-1001, 2001 and 3001. The table gives the windows to retirement per seed, or nc
-where no compared value changed in the run, or never where a compared value
-changed but the engine was not retired within the 34 windows. Runs marked * are
-those where an assertion of the faulted engine fired and the run continued
-with Verilator's error limit raised (every assertion stays on, and one outside
-engine 1 fails the run), because Verilator 5.052 ignores the scope of
-`$assertoff`.
+The fault probe (`make soak-top`, `test_top_stuck.py::test_fault_probe`)
+holds one node of engine 1 of four from epoch 2 of a d = 11 experiment at
+0.1 % noise and runs 34 windows after the fault, on seeds 1001, 2001 and
+3001 for the nodes of the growth, fusion and peeling units, and on seed 1001
+for every link-table and peel-state bit that stops the engine bench. The
+table gives the windows to retirement per seed, or nc where no compared value
+changed in the run, or never where a compared value changed but the engine
+was not retired within the 34 windows. Runs marked * are those where an
+assertion of the faulted engine fired and the run continued with Verilator's
+error limit raised (every assertion stays on, and one outside engine 1 fails
+the run), because Verilator 5.052 ignores the scope of `$assertoff`.
 
 | Node of engine 1 | Held | 1001 | 2001 | 3001 |
 |---|---|---|---|---|
 | space support bank 0, bit 2 | 1 | 22 | 6 | 18 |
 | space support bank 0, bit 0 | 0 | 22 | 6 | 18 |
 | space support bank 1, bit 1 | 1 | 22 | 6 | 18 |
-| time support bank 2, bit 0 | 0 | 22 | 6 | 18 |
+| time support bank 2, bit 0 | 0 | 19 | 6 | 18 |
 | time support bank 3, bit 1 | 1 | 23 | 7 | 14 |
-| visited bank 0, bit 0 | 0 | 22* | 11* | never* |
+| visited bank 0, bit 0 | 0 | 22* | 8* | never* |
 | visited bank 2, bit 0 | 0 | 22* | 13* | never* |
 | visited bank 1, bit 0 | 1 | nc | nc | nc |
 | frontier list 0, bit 0 | 1 | nc | nc | nc |
@@ -195,38 +199,29 @@ engine 1 fails the run), because Verilator 5.052 ignores the scope of
 | frontier list 0, bit 17 | 0 | 7* | 7 | 7* |
 | fusion root table, bit 3 | 1 | 5 | 6 | 6 |
 | peeling state, bit 4 | 1 | 27 | 6 | 26 |
-| link table, 23 bit and value pairs | 0, 1 | nc on all* | never on 11, 11 on 1, nc on 11* | not run |
-| peeling state, 20 bit and value pairs | 0, 1 | 5 to 22, nc, or never on 6* | 6 to 11, nc, or never on 5* | not run |
+| link table, 23 bit and value pairs | 0, 1 | nc on all* | not run | not run |
+| peeling state, 19 bit and value pairs | 0, 1 | 5 to 22 on 8, nc on 7, never on 4* | not run | not run |
 
-In all 133 runs no healthy engine was retired, no record was lost, every
-record left at exactly `L`, and the pool never hung. The cycle backstop fired
-once, on the faulted engine (link table bit 0 at 1, seed 2001), which was
-retired 11 windows later. The runs below were taken again on this release's checker and pairing
-(`SBQ_PROBE_EXTRA` names single nodes). For every run over 20 windows or
-never retired, the probe writes to `build/stuck_probe.md` the windows in which
-engine 1's compared value differed, the partner or vote of each, and the
-strikes after each verdict. The windows column gives each differing window
-with its partner (E0 to E3), or the two engines that outvoted engine 1.
+The probe took 89 runs, 8 of them stopped by an assertion of the faulted
+engine and run again with the error limit raised. In every run no healthy
+engine was retired, no record was lost, every record left at exactly `L`,
+and the pool never hung. The probe fails its own check, because runs are
+retired after more than 20 windows or never (known issue). For every such
+run it writes to `build/stuck_probe.md` the windows in which engine 1's
+compared value differed, with the partner (E0 to E3) and stages of each:
 
-| Node of engine 1 | Held | Seed | Release before | This release | Differing windows on this release |
-|---|---|---|---|---|---|
-| space support bank 0 bit 2, bank 0 bit 0, bank 1 bit 1 | 1, 0, 1 | 1001 | 22 | 22 | 10 with E2, 22 with E0 |
-| time support bank 2, bit 0 | 0 | 1001 | 22 | 19 | 10 with E2, 19 with E3 |
-| time support bank 3, bit 1 | 1 | 1001 | 23 | 23 | 2 windows |
-| peeling state, bit 4 | 1 | 1001, 3001 | 27, 26 | 27, 26 | 2 windows each |
-| visited bank 0 and bank 2, bit 0 | 0 | 3001 | never | never | 18 with E2 |
-| peeling state, bit 8 | 0 | 2001 | never | 26 | 1 and 4 with E2, 26 with E3 |
-| link table bits 0, 3, 7, 9 | 0, 1, 1, 1 | 2001 | never | never | 6 with E0 |
-| link table bit 14 | 0 | 2001 | 3 | 3 | 2 windows |
+| Node of engine 1 | Held | Seed | Windows to retirement | Differing windows |
+|---|---|---|---|---|
+| space support bank 0 bit 2, bank 0 bit 0, bank 1 bit 1 | 1, 0, 1 | 1001 | 22 | 10 with E2, 22 with E0 |
+| time support bank 3, bit 1 | 1 | 1001 | 23 | 10 with E2, 23 with E0 |
+| visited bank 0 and bank 2, bit 0 | 0 | 1001, 3001 | 22, never | 10 with E2 and 22 with E0, or 18 with E2 |
+| peeling state, bit 4 | 1 | 1001, 3001 | 27, 26 | 5 with E0 and 27 with E2, or 14 with E0 and 26 with E2 |
+| peeling state, bit 4 and bit 8 | 0 and 1 | 1001 | 22 | 10 with E2 and 22 with E0, or 5 with E0 and 22 with E3 |
+| peeling state, bits 1, 2, 6 and 8 | 0 | 1001 | never | one window, 27 or 10 with E2 |
 
-Peeling state bit 8 at 0 on seed 2001 had mismatched engine 2 and been
-outvoted by engines 0 and 3 without a retirement on the release before, which
-was a checker fault (design review R20). Its run and the time support run now
-retire sooner because of the pairing change of R21. The runs that stay over 20
-windows change two windows of the faulted engine at most, and the never
-retired link and visited runs change one window in 34, so no rule that needs
-two windows retires them. The other 115 runs of the table were not taken
-again on this release.
+Every run over 20 windows changes two windows of the faulted engine at most,
+and the never retired runs change one, so no rule that needs two windows
+retires them.
 
 ### Engine-count sweep
 
