@@ -40,21 +40,48 @@
 #
 # The path tasks follow one experiment of C = U = 1, rounds 0 to 3 at the
 # first cycle the admission rules allow, a round buffer that is always ready
-# and equal empty results, with L = 624 and BUDGET = 192 so that an empty A
-# window can be dispatched. In path_cover the engines finish in the cycle
-# after their dispatch, and in path_hang_cover they never finish, so every
-# copy is aborted at its deadline. Every input that matters is a constant
-# and registers without reset start at zero, so the run has one trace, and
-# smtbmc checks every assertion on that trace up to the last cover it
-# reaches. The covers are the first A and B dispatches and final results,
-# the release of epoch 0 (A_0) and the release of epoch 1 (B_0 and A_1)
-# after B_0's final result, and in path_hang_cover an abort. A cover that is
-# not reached fails the task. Driving the path with constants instead of
-# assumptions took 11,007 free initial values and 866 free undefined bits
-# out of every frame (abc bmc3 reached step 22 in 3 s instead of 4 minutes).
-# With these values no cover was reached by step 57 of path_cover (about 2
-# minutes), so no dispatch was seen. That has not been analysed, and both
-# path tasks are unfinished. They run outside make formal.
+# and equal empty results, with BUDGET = 184 and L = 608, the least legal L
+# for it. In path_cover the engines finish in the cycle after their
+# dispatch, and in path_hang_cover they never finish, so every copy is
+# aborted at its deadline. Every input that matters is a constant, the units
+# are reset from the first cycle and registers without reset start at zero,
+# so the run has one trace and no free value in any frame.
+#
+# On that trace every assertion above is assumed, and path_reached fails in
+# the release of epoch 1 (B_0 and A_1) only after an A dispatch, an A final
+# result, a B dispatch, a B final result, the release of epoch 0 and, in
+# path_hang_cover, an abort. The tasks expect that failure. Because the trace
+# is unique, abc bmc3 finds it only when every assertion holds in every step
+# up to it, so a failing assertion or a missing event fails the task. sby
+# then replays the trace in the Yosys simulator, which checks the assumed
+# assertions again. f_after_lower is never enabled, because the path has no
+# F window. The path is not run in cover mode, because sby drops the
+# assertions there unless cover_assert is set. With the constants of
+# L = 624 and BUDGET = 192, smtbmc with yices took about 5 s a step by step
+# 78, its replay of a 640-step trace needed more than 4 GB, and btormc in
+# cover mode reached the A and B events within 2 minutes but not the
+# release of epoch 0 at step 628 within 20 minutes.
+#
+# A_0 closes with the round 1 beat of cycle 2 and A_1 with the round 3 beat
+# of cycle 16, which the 14-cycle spacing from cycle 2 holds back. The first
+# pick starts in cycle 12, once both A_0 entries have qualified, and A_0 X is
+# dispatched in cycle 20 (step 21), 22 cycles before its latest dispatch
+# cycle of 186 - 144. BUDGET 184 is the least that dispatches all four A
+# windows in path_cover, because the pick of A_1 Z starts exactly
+# PickLatency before its latest dispatch cycle. Events by step (cycle + 1):
+#
+#   event                      path_cover           path_hang_cover
+#   A dispatch                 21 (A_0 X)           21 (A_0 X)
+#   A final result             30 (A_0 X)           59 (A_1 X not decoded)
+#   B dispatch                 68 (B_0 X, 2 copies) 211 (B_0 X)
+#   B final result             77 (B_0 X)           393 (B_0 X, copy aborted)
+#   abort                      none                 187 (A_0 X and Z)
+#   epoch 0 released           611                  611
+#   epoch 1 released           625                  625
+#   path_reached fails         626                  626
+#
+# The depth of 630 holds that failure with three steps to spare. Each task
+# took about 100 s, of which abc took 7 s and the simulator replay 30 s.
 
 [tasks]
 bmc: free
@@ -69,19 +96,19 @@ bmc: depth 16
 bmc_dispatch: depth 24
 cover: mode cover
 cover: depth 40
-path_cover: mode cover
-path_hang_cover: mode cover
-path: depth 660
+path: mode bmc
+path: depth 630
+path: expect fail
+path: vcd_sim on
 bmc: timeout 600
 bmc_dispatch: timeout 1800
 cover: timeout 600
-path: timeout 14400
+path: timeout 1200
 
 [engines]
 free: smtbmc yices
 cover: smtbmc yices
-path_cover: smtbmc yices
-path_hang_cover: smtbmc yices
+path: abc bmc3
 
 [script]
 free: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
@@ -100,8 +127,8 @@ path: techmap
 path: opt -fast
 path: setundef -zero -init
 path: opt_clean
-cover: chformal -remove sbq_control_formal/path_*
-path: chformal -remove sbq_control_formal/reach_*
+# on the path every check but path_reached is assumed, see above
+path: chformal -assert2assume sbq_control_formal/* sbq_control_formal/path_reached %d
 
 [files]
 rtl/sbq_pkg.sv

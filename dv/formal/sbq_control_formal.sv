@@ -51,9 +51,12 @@ module sbq_control_formal (
 `ifdef SBQ_CONTROL_DEEP
   // A window is dispatched only when its limit covers the fixed need of 144
   // cycles plus pick latency, so the smallest legal BUDGET (128) releases
-  // every window not decoded. The path runs take a BUDGET above that need.
-  localparam logic [LatencyW-1:0] Latency = LatencyW'(624);
-  localparam logic [BudgetW-1:0] Budget = BudgetW'(192);
+  // every window not decoded. BUDGET 184 is the least at which all four A
+  // windows of the path are dispatched, because the pick of A_1 Z starts
+  // exactly PickLatency cycles before its latest dispatch cycle. L is the
+  // least legal value for it, 2 * BUDGET + Tail.
+  localparam logic [LatencyW-1:0] Latency = LatencyW'(608);
+  localparam logic [BudgetW-1:0] Budget = BudgetW'(184);
 `else
   localparam logic [LatencyW-1:0] Latency = LatencyW'(496);
   localparam logic [BudgetW-1:0] Budget = BudgetW'(128);
@@ -127,6 +130,18 @@ module sbq_control_formal (
   logic                        clear_valid;
   logic       [      WinW-1:0] clear_win;
   logic                        sched_not_decoded;
+  logic                        first_q = 1'b1;
+  logic                        rst_n;
+
+  // The fixed path resets from the first cycle rather than from the port, so
+  // that no frame of that run has a free input.
+`ifdef SBQ_CONTROL_DEEP
+  assign rst_n = !first_q;
+`else
+  assign rst_n = rst_ni;
+`endif
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
 
   // ===========================================================================
   // Round events of d = 3 rounds sent back to back
@@ -134,22 +149,22 @@ module sbq_control_formal (
 
   // A round packet at d = 3 is two beats, so events are at least two cycles
   // apart. Configuration is free per experiment within the valid range.
-  logic                        active_q;
-  logic       [    RoundW-1:0] round_q;
-  logic       [Cfg.SLOT_W-1:0] slot_q;
-  logic       [Cfg.SLOT_W-1:0] good_slot_q;
-  logic       [    RoundW-1:0] good_round_q;
-  logic       [           1:0] gap_q;
-  logic       [           2:0] phase_q;
-  logic       [           2:0] phase_last_q;
-  logic       [    CycleW-1:0] last_close_q;
-  logic                        closed_once_q;
-  logic                        evt_round;
-  logic                        evt_closing;
-  logic                        evt_abort;
-  logic                        evt_fixes_close;
-  logic       [Cfg.SLOT_W-1:0] slot_next;
-  logic       [    CycleW-1:0] evt_cycle;
+  logic                  active_q;
+  logic [    RoundW-1:0] round_q;
+  logic [Cfg.SLOT_W-1:0] slot_q;
+  logic [Cfg.SLOT_W-1:0] good_slot_q;
+  logic [    RoundW-1:0] good_round_q;
+  logic [           1:0] gap_q;
+  logic [           2:0] phase_q;
+  logic [           2:0] phase_last_q;
+  logic [    CycleW-1:0] last_close_q;
+  logic                  closed_once_q;
+  logic                  evt_round;
+  logic                  evt_closing;
+  logic                  evt_abort;
+  logic                  evt_fixes_close;
+  logic [Cfg.SLOT_W-1:0] slot_next;
+  logic [    CycleW-1:0] evt_cycle;
 
   assign evt_round = evt_go && evt_end == 2'd0;
   assign evt_closing = evt_go && evt_end == 2'd1;
@@ -185,8 +200,8 @@ module sbq_control_formal (
 
   assign evt_valid = evt_go;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       active_q      <= 1'b0;
       round_q       <= '0;
       slot_q        <= '0;
@@ -239,7 +254,7 @@ module sbq_control_formal (
       .rb_range_t (rb_range_t)
   ) u_scheduler (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_n),
       .evt_valid_i     (evt_valid),
       .evt_i           (evt),
       .win_free_o      (win_free),
@@ -305,7 +320,7 @@ module sbq_control_formal (
         .MayHang   (1'b1)
     ) u_engine (
         .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
+        .rst_ni          (rst_n),
         .ready_o         (eng_ready[e]),
         .idle_o          (eng_idle[e]),
         .dispatch_valid_i(dispatch_valid[e]),
@@ -339,7 +354,7 @@ module sbq_control_formal (
       .final_t   (final_t)
   ) u_checker (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_n),
       .result_valid_i    (result_valid_list),
       .result_i          (result),
       .launch_valid_i    (launch_valid),
@@ -372,7 +387,7 @@ module sbq_control_formal (
       .final_t(final_t)
   ) u_handoff (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .final_valid_i(final_valid),
       .final_i      (final_result),
       .clear_valid_i(clear_valid),
@@ -403,7 +418,7 @@ module sbq_control_formal (
       .epoch_t(epoch_t)
   ) u_release (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .cycle_o        (cycle),
       .query_valid_i  (1'b0),
       .query_time_i   ('0),
@@ -454,8 +469,8 @@ module sbq_control_formal (
   assign hi_target = final_result.info.lo_target;
   assign final_other = final_valid && final_result.info.kind != WinA;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       lo_written_q <= '0;
       hi_written_q <= '0;
       held_q       <= '0;
@@ -480,8 +495,8 @@ module sbq_control_formal (
   logic [NumEngines-1:0] copy_live_q;
   logic [      WinW-1:0] copy_win_q  [NumEngines];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       copy_live_q <= '0;
       for (int e = 0; e < NumEngines; e++) copy_win_q[e] <= '0;
     end else begin
@@ -505,13 +520,11 @@ module sbq_control_formal (
   // must take: dispatched, not withdrawn and not yet reported
   logic [    CycleW-1:0] launch_deadline_q[Entries];
   logic [NumEngines-1:0] counted_q;
-  logic                  b_final_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       for (int w = 0; w < Entries; w++) launch_deadline_q[w] <= '0;
       counted_q <= '0;
-      b_final_q <= 1'b0;
     end else begin
       if (launch_valid) launch_deadline_q[launch.win] <= launch.deadline;
       for (int e = 0; e < NumEngines; e++) begin
@@ -519,7 +532,6 @@ module sbq_control_formal (
         if (drop_valid && drop_engine == Cfg.ENG_W'(e)) counted_q[e] <= 1'b0;
         if (dispatch_valid[e]) counted_q[e] <= 1'b1;
       end
-      if (final_valid && final_result.info.kind == WinB) b_final_q <= 1'b1;
     end
   end
 
@@ -588,8 +600,8 @@ module sbq_control_formal (
   logic [CloseDepth-1:0]             close_end_q;
   logic [           2:0]             close_count_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       close_due_q   <= '0;
       close_end_q   <= '0;
       close_count_q <= '0;
@@ -612,13 +624,11 @@ module sbq_control_formal (
   // Environment
   // ===========================================================================
 
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) first_q <= 1'b0;
-
   always @* begin
+`ifndef SBQ_CONTROL_DEEP
     if (first_q) assume (!rst_ni);
     if (!first_q) assume (rst_ni);
+`endif
     if (evt_go) begin
       // ingest admission: table entries, a release entry, the packet length
       assume (win_free && rel_free && gap_q >= 2'd1);
@@ -641,8 +651,8 @@ module sbq_control_formal (
   // assumed, so the run has one trace and no free value in any frame.
   logic [2:0] events_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) events_q <= '0;
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) events_q <= '0;
     else if (evt_go && events_q != 3'd7) events_q <= events_q + 3'd1;
   end
 
@@ -674,6 +684,45 @@ module sbq_control_formal (
   assign cross_lo     = '0;
   assign cross_hi     = '0;
   assign copy_differs = 1'b0;
+
+  // events of the path seen so far
+  typedef enum int unsigned {
+    SeenADispatch,
+    SeenAFinal,
+    SeenBDispatch,
+    SeenBFinal,
+    SeenRelease0,
+    SeenAbort,
+    SeenCount
+  } seen_e;
+
+  logic [SeenCount-1:0] seen;
+  logic [SeenCount-1:0] seen_q;
+  logic [SeenCount-1:0] seen_needed;
+  logic                 release_0;
+  logic                 release_1;
+
+  assign release_0 = strobe && u_release.epoch_q[u_release.fire_rel].epoch == '0;
+  assign release_1 = strobe && u_release.epoch_q[u_release.fire_rel].epoch == EpochW'(1);
+
+  always_comb begin
+    seen                = '0;
+    seen[SeenADispatch] = dispatch_valid != '0 && dispatch.kind == WinA;
+    seen[SeenAFinal]    = final_valid && final_result.info.kind == WinA;
+    seen[SeenBDispatch] = dispatch_valid != '0 && dispatch.kind == WinB;
+    seen[SeenBFinal]    = final_valid && final_result.info.kind == WinB;
+    seen[SeenRelease0]  = release_0;
+    seen[SeenAbort]     = abort != '0;
+    seen_needed         = '1;
+`ifndef SBQ_CONTROL_HANG
+    seen_needed[SeenAbort] = 1'b0;
+`endif
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) seen_q <= '0;
+    else seen_q <= seen_q | seen;
+  end
 `else
   assign evt_go            = evt_go_i;
   assign evt_end           = evt_end_i;
@@ -703,7 +752,7 @@ module sbq_control_formal (
   // ===========================================================================
 
   always @(posedge clk_i) begin
-    if (rst_ni && !first_q) begin
+    if (rst_n && !first_q) begin
       // B waits for both crossing masks, F after an A window for the lower one
       if (launch_valid && launch.kind == WinB) begin
         b_after_both : assert (lo_written_q[launch.win] && hi_written_q[launch.win]);
@@ -751,6 +800,7 @@ module sbq_control_formal (
         epoch_final : assert (epoch.final_epoch == close_end_q[0]);
       end
 
+`ifndef SBQ_CONTROL_DEEP
       // reachability of the checked cases
       reach_epoch_1 : cover (epoch_valid && epoch.epoch == EpochW'(1));
       reach_final_epoch : cover (epoch_valid && epoch.final_epoch && epoch.epoch != '0);
@@ -760,26 +810,11 @@ module sbq_control_formal (
       reach_f_dispatch :
       cover (dispatch_valid != '0 && dispatch.kind == WinF && lo_written_q[dispatch.win]);
       reach_duplicated : cover (dispatch_valid == 2'b11);
-`ifdef SBQ_CONTROL_REACH_A
-      reach_a_final_trace : assert (!(final_valid && final_result.info.kind == WinA));
 `endif
 `ifdef SBQ_CONTROL_DEEP
-      // events of the fixed path, each of which its cover task must reach
-      path_a_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinA);
-      path_a_final : cover (final_valid && final_result.info.kind == WinA);
-      path_b_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinB);
-      path_b_final : cover (final_valid && final_result.info.kind == WinB);
-      path_release_0 : cover (strobe && u_release.epoch_q[u_release.fire_rel].epoch == '0);
-      path_release_1 :
-      cover (strobe && u_release.epoch_q[u_release.fire_rel].epoch == EpochW'(1) && b_final_q);
-`ifdef SBQ_CONTROL_HANG
-      path_abort : cover (abort != '0);
-`endif
-`endif
-`ifdef SBQ_CONTROL_REACH
-      // The deep run finds its trace with a bounded check of the negation.
-      reach_release_b_trace :
-      assert (!(strobe && u_release.epoch_q[u_release.fire_rel].epoch == EpochW'(1) && b_final_q));
+      // The path tasks expect this check to fail. It fails only in the
+      // release of epoch 1 after every event of the path.
+      path_reached : assert (!(release_1 && (seen_q & seen_needed) == seen_needed));
 `endif
     end
   end
