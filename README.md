@@ -384,14 +384,23 @@ was chosen.
 | `fuse_parity` deep | the same, through a path compression (cover at step 14) and a find on a merged pair of defects (cover at step 15) | fusion unit, four vertices | smtbmc bitwuzla | 16 cycles | pass (`make formal-deep`, on the fusion unit of the release before) | 12 min, covers 36 min |
 | `control` bmc | each epoch reserved once at `T_close + L`, B and F launches after their masks, each mask written once, each result taken once, one final result per launch by its deadline plus 16 cycles, 22-bit table times equal to the full ones | scheduler, checker, handoff and release timer with two abstract engines that may hang, d = 3, L = 496, BUDGET = 128 | smtbmc yices | 16 cycles | pass, but no window is dispatched (see below) | 53 s |
 | `control` bmc_dispatch | the same | the same | smtbmc yices | 24 cycles | pass, no dispatch (`make formal-deep`, on the RTL before the scheduler's record RAM) | 744 s |
-| `control` path_cover, path_hang_cover | every assertion of `control` on one constant path of C = U = 1 with L = 624 and BUDGET = 192, with engines that finish at once or never, and covers of the first dispatches, final results and the releases of epochs 0 and 1 | the same | smtbmc yices | 660 cycles asked | not finished, no cover reached by step 59 (`make formal-deep`) | stopped at 2 min |
+| `control` path_cover, path_hang_cover | every assertion of `control` on the one trace of a constant experiment of C = U = 1 with L = 608 and BUDGET = 184, with engines that finish in the cycle after dispatch or never, until `path_reached` fails at the release of epoch 1 after an A dispatch (step 21), its final result, a B dispatch (step 68, or 211 after the aborts of the hanging copies), its final result and the release of epoch 0 (step 611) | the same | abc bmc3 | 630 cycles | pass, with the expected failure at step 626 (the tasks of `make formal-deep`, run one by one on this release's RTL) | 97 s and 103 s |
 
 A window is dispatched only when its work limit covers the fixed dispatch
 need of 144 cycles, so at the smallest legal BUDGET (128) every window of the
-`control` harness is released not decoded, as the interface specification
-allows. The README of the release before stated that dispatch came later
-than step 16, which was wrong: the `control` bmc tasks reach no dispatch, and
-their properties on copies, results, masks and aborts hold only vacuously.
+`control` bmc tasks is released not decoded, as the interface specification
+allows, and their properties on copies, results, masks and aborts hold only
+vacuously. The path tasks follow one experiment with a BUDGET that
+dispatches every A window. On the path the other assertions of the harness
+are assumptions, and because the trace is unique the expected failure of
+`path_reached` is found only if every one of them holds at every step up to
+it. A copy of the harness with `epoch_at_latency` broken made the task fail.
+On those traces the B-after-both, mask-once, result-once, final-once,
+epoch-once, epoch-at-latency and final-in-time assertions are each enabled
+between 2 and 356 times, and the F-window assertion never, because the path
+has no F window. The earlier path tasks reached no cover, because three of
+their covers had been merged into covers that the script then removed, and
+smtbmc with a free reset input took about 5 s a step.
 
 The table below gives each assumption of the release-timing chain and what
 discharges it.
@@ -487,11 +496,12 @@ not taken on this release. The last one, on an earlier release, took
   The runs of the probe that were not taken again on this release are listed
   there with the figures of the release before.
 - Formal: the `control` harness reaches no dispatch at the smallest legal
-  BUDGET, and its runs on one constant path with a larger BUDGET reached no
-  cover within the time given, so result taken once, final result once, mask
-  written once and the final result by the deadline plus 16 cycles are
-  asserted but not exercised, and no proof follows a window from dispatch to
-  release. That every launched window reaches a final result is not proved.
+  BUDGET with free inputs, so its bmc tasks prove the properties on copies,
+  results and masks only vacuously. A window is followed from dispatch to
+  release only on the two traces of the path tasks of `make formal-deep`,
+  which have no F window, closing packet, abort of the experiment, mismatch,
+  overflow, retirement or withdrawal. That every launched window reaches a
+  final result is not proved.
   The frame is in no proof. The `epoch` proofs assume one legal L and BUDGET
   per experiment, and the order proof assumes handoff flags that fall only at
   a clear. The single-call `epoch` prove_spacing stays undecided, and the
