@@ -95,8 +95,8 @@ Outside CI:
 | Target | What it runs |
 |---|---|
 | `make synth` | synthesis of the units, the `D_MAX` 5 engine, the `D_MAX` 5 two-engine top and the default top with the OpenROAD flow scripts, with cells per kept module and slow-corner timing before placement (worst path, worst register-to-register path and worst port-to-port path) |
-| `make pnr` | layout of the `D_MAX` 5 two-engine top in the flow's hierarchical mode (`make pnr-tophier`), then of the default engine whole (`make pnr-engine`), from `syn/config.mk` and `syn/constraint.sdc`, each followed by `syn/layout_check.tcl`, which fails on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner, and `make pnr` fails where any block, the top or the default engine has no passing check |
-| `make pnr-tophier` | `make pnr-blocks` (the engine and the scheduler of that build hardened as blocks, `syn/sbq_engine_syn` and `syn/sbq_scheduler_syn`, each checked and abstracted), the flat synthesis of the top, `syn/block_netlist.py` putting each block in place of its module, then the layout of the top with the blocks as macros; `make pnr-<unit>` with `SBQ_DMAX` and `SBQ_ENGINES` lays out one unit, and `make pnr-units` the units of the `D_MAX` 5 two-engine build one by one |
+| `make pnr` | the layout of every unit of the `D_MAX` 5 two-engine build one by one (`make pnr-blocks` for the engine and the scheduler, `make pnr-units` for the others), then of that top in the flow's hierarchical mode (`make pnr-tophier`), then of the default engine whole (`make pnr-engine`), from `syn/config.mk` and `syn/constraint.sdc`, each followed by `syn/layout_check.tcl`, which fails on an unrouted net, a router DRC violation or negative setup or hold slack at the WC or BC corner. Every layout target removes its earlier summary first, and `make pnr` fails where any unit, block, the top or the default engine has no passing check |
+| `make pnr-tophier` | `make pnr-blocks` (the engine and the scheduler of that build hardened as blocks, `syn/sbq_engine_syn` and `syn/sbq_scheduler_syn`, each checked and abstracted), the flat synthesis of the top, `syn/block_netlist.py` putting each block in place of its module, then the layout of the top with the blocks as macros; `make pnr-<unit>` with `SBQ_DMAX` and `SBQ_ENGINES` lays out one unit |
 | `make gls` | the laid-out `D_MAX` 5 two-engine top (routed netlists of the top and of its blocks, with the clock tree) in Icarus from unknown state, then a d = 3 and a d = 5 experiment, and fails where that layout has not been run |
 | `make gls-synth` | the same run on the synthesized `D_MAX` 3 two-engine top, with a d = 3 experiment, after the flow synthesizes it again where its sources changed |
 | `make sanity` | logical failure rates at 1 % noise, d = 5 and 7 |
@@ -108,25 +108,20 @@ Outside CI:
 ## Measured results
 
 The figures below name the make target that took them and the RTL they were
-taken on. This release changed the register file (no transfer completes in
-its reset fence, and a retirement written while the core is in reset is
-refused with an error), the scheduler (a window already hopeless or late
-takes no share of the idle engines, a withdrawal takes a struck engine's
-copy first, and a pick started with no idle engine starts again when one is
-idle) and the engine's pass cost (`CostPass` 43, from 24). These are design
-review findings R33 to R39. A figure taken before those changes says so.
-The last change of this release keeps the handoff flags, which reach the
-qualify stage straight from the ports, out of the term that stops the
-withdrawal of a restarted pick, because `make synth-scheduler` showed a
-port-to-port path from `lo_ok_i` to `abort_o` of -23.7 ps at `D_MAX` 5 with
-two engines and -56.2 ps at the default build. The figures said to be "before
-its last change", the CI run below among them, predate it. After it the
-scheduler bench, `make lint`, the `D_MAX` 3 and 5 top-level tests and the
-scheduler proofs were run again.
+taken on. This release's RTL is that of the release before with one change:
+a copy stopped by the engine's cycle backstop carries the aborted bit, so the
+checker treats it as lost (design review R40). Every figure below was taken
+on that RTL unless it says otherwise. The changes since the release before
+are otherwise in the specification (the outcome of requests that meet in the
+core and on the registers), the tests (`test_top_spec.py`,
+`test_top_edges.py`, `test_engine_meet.py`, `test_engine_backstop.py`, new
+cases of the register, scheduler, checker, engine and top-level benches),
+the `control` path proofs and the layout targets.
 
 ### Release timing and model agreement
 
-Every record and strobe of every top-level test (`dv/tests/test_top*.py`) is
+Measured by `make test` and `make coverage` (every top-level test,
+`dv/tests/test_top*.py`, in the CI run below). Every record and strobe is
 checked against `T_close + L` with zero cycles of deviation. A record is due
 in its release cycle, or in the cycle after the last beat of the record ahead
 of it when the sink's stalls held that record past this release, and a record
@@ -322,32 +317,30 @@ The table below gives the cells per kept module of the two-engine tops
 
 ### Layout
 
-Layout at 2,083 ps at both corners. The `D_MAX` 5 two-engine top is laid out
-in the flow's hierarchical mode (`make pnr-tophier`), with the engine and the
-scheduler hardened as blocks (`make pnr-blocks`), and the default engine
-whole (`make pnr-engine`). Neither target reached a clean routed result. The
-table gives the best run of each block and target so far, with the RTL it
-was taken on. The runs of this release used the RTL of the release before,
-without this release's register, scheduler and pass-cost changes, on a copy
-of the repository, with the engine block at 30 % utilization. Each run time is that of the flow steps,
-with other jobs on the machine.
+Layout at 2,083 ps at both corners, measured by the parts of `make pnr` on a
+copy of this release's repository. The requirements allow a design past
+40,000 cells to be laid out unit by unit, so every unit of the `D_MAX` 5
+two-engine build is laid out on its own: the engine and the scheduler as the
+hardened blocks of the hierarchical top (`make pnr-blocks`), and the other
+units by `make pnr-units`. Each run ends with `syn/layout_check.tcl`, whose
+summary is the row below. Every unit so far is routed with no DRC violation,
+no unrouted net and positive setup and hold slack at the WC and BC corners.
+The run times are those of the flow steps, with synthesis, simulation and CI
+runs beside them on the eight cores.
 
-| Target | RTL | Cells | Macros | Setup WC, BC (ps) | Hold WC, BC (ps) | DRC, unrouted | Stage reached | Run time |
-|---|---|---|---|---|---|---|---|---|
-| scheduler block, `D_MAX` 5, two engines (`make pnr-blocks`, `syn/sbq_scheduler_syn`, routed to M6) | release before | 22,093 | 6 | +126.8, +631.4 | +59.2, +17.9 | 0, 0 | routed, `syn/layout_check.tcl` passes | 77 min to the end of routing, 4 min to the abstract |
-| engine block, `D_MAX` 5 (`make pnr-blocks`, `syn/sbq_engine_syn`, routed to M6) | release before | 37,092 (33,757 at synthesis) | 19 | +158.7, +1,000.0 | +60.8, +24.0 | 0, 0 | routed, `syn/layout_check.tcl` passes | 35 min to global routing, 50 min of detailed routing (from 11,846 violations after the first pass to 0 after the 31st), 6 min to the abstract |
-| top, `D_MAX` 5, two engine blocks and a scheduler block (`make pnr-tophier`) | release before | 134,091 at synthesis, of which 88,999 are in the three blocks, and 49,168 instances in the layout | 55 at synthesis, 14 in the layout (the three blocks and 11 RAMs) | not reached | not reached | not reached | floorplan and power grid with no error and no port warning at the blocks, global placement under way when this release was made | 10 min of synthesis, 5 min to the floorplan, 20 min of global placement by then |
-| engine, `D_MAX` 11 (`make pnr-engine`) | two releases before, with the growth read stage | 50,215 at synthesis | 93 | +25.1 after clock tree synthesis (placement estimates) | -116.6 before the repair after global routing | not reached | global routing failed with congestion (GRT-0116): 319 overflowing edges after 30 extra iterations (114 on M4, 192 on M6), around the read data of the fusion unit's link-table macros | 33 min to clock tree synthesis, 98 min of global routing |
+| Unit, `D_MAX` 5, two engines | Make target | Cells | Setup WC, BC (ps) | Hold WC, BC (ps) | DRC, unrouted | Run time | Peak of detailed routing |
+|---|---|---|---|---|---|---|---|
+ENGINE_ROW
+| scheduler block (`syn/sbq_scheduler_syn`, 6 macros, routed to M6) | `make pnr-blocks` | 21,824 | +72.8, +635.1 | +64.5, +17.8 | 0, 0 | 113 min (73 min of detailed routing) | 9.1 GB |
+CHECKER_ROW
+| release timer | `make pnr-release SBQ_DMAX=5 SBQ_ENGINES=2` | 11,579 | +397.9, +1,046.4 | +83.1, +24.6 | 0, 0 | 28 min | 4.7 GB |
+| ingest | `make pnr-ingest SBQ_DMAX=5 SBQ_ENGINES=2` | 8,865 | +374.4, +548.2 | +63.6, +26.1 | 0, 0 | 40 min | 3.8 GB |
+RB_ROW
+| handoff | `make pnr-handoff SBQ_DMAX=5 SBQ_ENGINES=2` | 3,633 | +891.0, +1,151.8 | +82.4, +37.3 | 0, 0 | 19 min | 2.9 GB |
+| register file | `make pnr-regs SBQ_DMAX=5 SBQ_ENGINES=2` | 2,873 | +482.5, +577.8 | +86.6, +38.2 | 0, 0 | 16 min | 2.2 GB |
+| frame | `make pnr-frame SBQ_DMAX=5 SBQ_ENGINES=2` | 2,715 | +954.8, +1,182.3 | +81.2, +36.7 | 0, 0 | 13 min | 2.2 GB |
 
-Both blocks of the hierarchical top are routed clean at both corners. The
-engine block's detailed routing peaked at 16.4 GB, and its first two runs of
-this release were stopped by the machine's memory while another block and
-CI ran beside them, so the top's own layout started only at the end of the
-release's work. That run was still in global placement when this release
-was made, and it is lost with it. The default engine was not run again on this
-release, and its best run stays the one of two releases before, which
-failed global routing where each fusion link table is folded over nine
-macros.
+TOP_TEXT
 
 ### Gate-level run
 
