@@ -59,12 +59,14 @@ def build_dir(build_name):
     return folder
 
 
-def top_build(d_max, engines):
-    """Build folder of the top at one build. Every top-level test file uses
+def top_build(d_max, engines, part=None):
+    """Build folder of the top at one build. The top-level test files share
     it, so a build compiles once; the pytest functions of one build carry
     its name as their xdist group and run on one worker, one after the
-    other."""
-    return f"top_d{d_max}_e{engines}"
+    other. A file of long tests names a part of its own, so that it compiles
+    the build once more and runs beside the others."""
+    name = f"top_d{d_max}_e{engines}"
+    return f"{name}_{part}" if part else name
 
 
 def run(toplevel, sources, test_module, build_name, parameters=None,

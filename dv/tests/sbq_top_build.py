@@ -27,9 +27,9 @@ def selected(tests):
     return tests
 
 
-def run_top(test_module, build, d_max, engines, tests):
+def run_top(test_module, build, d_max, engines, tests, part=None):
     """Runs the cocotb tests of test_module named in tests on the top build
-    of D_MAX d_max with engines engines."""
+    of D_MAX d_max with engines engines, in the build folder of part."""
     tests = selected(tests)
 
     # pytest test that runs the build, for the rerun line of a failure
@@ -40,7 +40,7 @@ def run_top(test_module, build, d_max, engines, tests):
     sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
     results = sbq_runner.run(
         "sbq_top", sources, test_module,
-        sbq_runner.top_build(d_max, engines),
+        sbq_runner.top_build(d_max, engines, part),
         parameters={"DMax": d_max, "NumEngines": engines},
         testcase=tests, seed=base_seed(1),
         extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),

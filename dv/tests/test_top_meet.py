@@ -604,6 +604,6 @@ TOP_TESTS = ["test_closing_length_error", "test_abort_after_close",
              "test_retire_meets_deadline"]
 
 
-@pytest.mark.xdist_group(sbq_runner.top_build(3, 2))
+@pytest.mark.xdist_group(sbq_runner.top_build(3, 2, "meet"))
 def test_top_meet_dmax3_e2():
-    run_top("test_top_meet", "meet_dmax3_e2", 3, 2, TOP_TESTS)
+    run_top("test_top_meet", "meet_dmax3_e2", 3, 2, TOP_TESTS, part="meet")

@@ -1404,11 +1404,12 @@ def run_build(build, known=False):
     if not tests:
         pytest.skip(f"no {'known' if known else 'other'} failures on this "
                     "build")
-    run_top("test_top_spec", build, d_max, engines, tests)
+    run_top("test_top_spec", build, d_max, engines, tests, part="spec")
 
 
 def group(build):
-    return pytest.mark.xdist_group(sbq_runner.top_build(*TOP_BUILDS[build]))
+    return pytest.mark.xdist_group(
+        sbq_runner.top_build(*TOP_BUILDS[build], "spec"))
 
 
 @group("dmax3_e2")
