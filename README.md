@@ -296,7 +296,7 @@ engines is outside `make synth` and was taken on the same scheduler RTL.
 | handoff | `make synth-handoff` | 981 | 4 | +1,061.6 macro to output |
 | register file | `make synth-regs` | 2,358 | 0 | +557.6 port to port (reset pin to `pslverr_o`) |
 | top, `D_MAX` 5, two engines | `make synth-top` | 134,597 | 55 | +362.6 port to port, +534.9 register to register (growth data stage to fusion `side_q`) |
-| top, `D_MAX` 3, two engines | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | D3CELLS | D3MACROS | D3SLACK |
+| top, `D_MAX` 3, two engines | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 119,485 | 41 | +363.5 port to port, +646.6 register to register |
 | top, `D_MAX` 11, four engines | `make synth-full` | 294,120 | 426 | +364.5 port to port, +498.8 register to register (engine tag to a fusion link-table macro) |
 
 The table below gives the cells per kept module of the two-engine tops
@@ -304,16 +304,16 @@ The table below gives the cells per kept module of the two-engine tops
 
 | Module | `D_MAX` 3 | `D_MAX` 5 |
 |---|---|---|
-| engine (each) | 28,137 | 34,010 |
-| scheduler | 21,042 | 21,612 |
-| checker | 10,530 | 10,092 |
-| release timer | 9,746 | 9,656 |
-| ingest | 7,533 | 8,070 |
-| round buffer | 6,484 | 5,869 |
-| handoff | 1,869 | 3,598 |
-| register file | 2,340 | 2,290 |
-| frame | 1,909 | 2,251 |
-| top | 120,148 | 134,090 |
+| engine (each) | 28,061 | 33,913 |
+| scheduler | 20,447 | 21,182 |
+| checker | 10,441 | 10,219 |
+| release timer | 9,773 | 9,947 |
+| ingest | 7,622 | 7,861 |
+| round buffer | 6,513 | 5,816 |
+| handoff | 1,871 | 3,595 |
+| register file | 2,433 | 2,358 |
+| frame | 1,852 | 2,251 |
+| top | 119,485 | 134,597 |
 
 ### Layout
 
@@ -459,7 +459,7 @@ not taken on this release. The last one, on an earlier release, took
   that top, has not run, so no routed netlist with blocks and clock tree has
   been simulated.
 - The scheduler is 21,157 cells at `D_MAX` 5 with two engines
-  (`make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2`, 36,621 two releases
+  (`make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2`, 36,621 three releases
   before), against an aim of 15,000. Its window records are in a RAM, and the
   pick tree keeps no key snapshot. Most of what is left is per-entry state
   that the pick and the expiry compare in parallel (the entry table, the
@@ -467,14 +467,14 @@ not taken on this release. The last one, on an earlier release, took
   entries, whose number follows `L` and the window scheme, not `D_MAX`. This
   was the second attempt, and the aim stands missed.
 - Area that does not scale with distance: the `D_MAX` 3 two-engine top is
-  120,148 cells, 90 % of the `D_MAX` 5 one (134,090, `make synth-top`). The
-  release timer, ingest, checker, frame, top glue and engines were cut to
-  their build's sizes on this release, but the engine (28,137 at `D_MAX` 3
-  against 34,010) and the scheduler (21,042 against 21,612) keep most of
-  their cells in pipelines whose size follows the rates, not the distance.
+  119,485 cells, 89 % of the `D_MAX` 5 one (134,597, `make synth-top`). The
+  release timer, ingest, checker, frame, top glue and engines are cut to
+  their build's sizes, but the engine (28,061 at `D_MAX` 3 against 33,913)
+  and the scheduler (20,447 against 21,182) keep most of their cells in
+  pipelines whose size follows the rates, not the distance.
 - The peel meets its rate of two cycles per peeled edge, but the peeling
   unit's leaf search and its peel run one after the other, so the rate per
-  tree edge is 2.21 to 2.82 cycles (`test_step_costs`).
+  tree edge is 2.21 to 2.84 cycles (`test_step_costs`).
 - A B window picked when only the two engines of a mismatched pair are idle
   runs on that pair again (design review R21), because the window does not
   wait for a third engine. A repeated partner adds no strike.
