@@ -20,7 +20,7 @@ BUILDS      := 3:2 5:4 7:4 11:4 17:4 5:3 5:5 3:6 5:7 5:8
 LINT_ONLY   := 5:6 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test coverage elab formal formal-deep mutants mutants-draw synth synth-engine-d5 pnr gls gls-synth sanity top-sweep clean
+.PHONY: all ci lint test coverage elab formal formal-deep mutants mutants-draw synth synth-engine-d5 pnr gls gls-synth sanity top-sweep top-long clean
 
 all: ci
 
@@ -302,6 +302,13 @@ sanity:
 
 top-sweep:
 	SBQ_LONG=1 python3 -m pytest -n $(JOBS) -rA --dist loadgroup dv/tests/test_top_sweep.py
+
+# -----------------------------------------------------------------------------
+# long top-level cases of the specification tests, outside CI
+# -----------------------------------------------------------------------------
+
+top-long:
+	SBQ_LONG=1 python3 -m pytest -n $(JOBS) -rA --dist loadgroup dv/tests/test_top_spec.py
 
 # -----------------------------------------------------------------------------
 # long runs: engine windows per D_MAX of 3, 5, 11 and 17, stuck-bit probe,

@@ -1398,9 +1398,16 @@ TOP_BUILDS = {
 KNOWN_ISSUES = {}
 
 
+# The largest L and the round-index wrap each run for over a million
+# cycles, so they run outside CI (make top-long).
+LONG_TESTS = {"test_config_extremes", "test_round_index_wrap"}
+
+
 def run_build(build, known=False):
     d_max, engines = TOP_BUILDS[build]
     tests = [t for t in TOP_TESTS[build] if (t in KNOWN_ISSUES) == known]
+    if not os.environ.get("SBQ_LONG"):
+        tests = [t for t in tests if t not in LONG_TESTS]
     if not tests:
         pytest.skip(f"no {'known' if known else 'other'} failures on this "
                     "build")

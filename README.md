@@ -101,6 +101,7 @@ Outside CI:
 | `make gls-synth` | the same run on the synthesized `D_MAX` 3 two-engine top, with a d = 3 experiment, after the flow synthesizes it again where its sources changed |
 | `make sanity` | logical failure rates at 1 % noise, d = 5 and 7 |
 | `make top-sweep` | the engine-count builds of `dv/tests/test_top_sweep.py` with every test |
+| `make top-long` | `dv/tests/test_top_spec.py` with its two long cases (the largest `L` and the wrap of the round index), which CI leaves out |
 | `make soak-engine` | the engine bench over `SOAK_WINDOWS` random windows per `D_MAX` of 3, 5, 11 and 17, with stream bubbles, dispatch delays, aborts, core resets and noise up to overflow |
 | `make soak-top` | the fault probe of `dv/tests/test_top_stuck.py`: growth, fusion and peeling nodes held in one engine on three seeds, the stuck growth node at three and eight engines, and the stuck-bit probe of the engine RAMs |
 | `make formal-deep` | the proofs too long for CI: the spacing proof in one solver call, the epoch bmc and covers, the composed control bmc to 24 cycles and its runs on one constant path, and the deep fusion tasks |
