@@ -358,25 +358,26 @@ that top is not laid out (see Layout).
 ### Formal proofs
 
 The tasks of `make formal` were measured by that target in the CI run below,
-two tasks at a time. The `make formal-deep` rows say which RTL they were run on. Each proof
+two tasks at a time, and `make formal` passed again on the final
+`control` harness in 625 s. The `make formal-deep` rows say which RTL they were run on. Each proof
 file in `dv/formal` states what it contains, what it assumes and why its depth
 was chosen.
 
 | Proof | Property | Scope | Engine | Bound | Result | Time |
 |---|---|---|---|---|---|---|
-| `release_timing` prove | every reserved record fires once, exactly in its release cycle, with the strobe | release timer | smtbmc bitwuzla | unbounded (k-induction, depth 2) | pass | 189 s |
-| `release_timing` one_due | at most one record falls due per cycle | release timer | smtbmc bitwuzla | unbounded (depth 1) | pass | 17 s |
-| `release_timing` bmc | the same as prove, without the induction invariants | release timer | smtbmc yices | 18 cycles | pass | 107 s |
+| `release_timing` prove | every reserved record fires once, exactly in its release cycle, with the strobe | release timer | smtbmc bitwuzla | unbounded (k-induction, depth 2) | pass | 171 s |
+| `release_timing` one_due | at most one record falls due per cycle | release timer | smtbmc bitwuzla | unbounded (depth 1) | pass | 20 s |
+| `release_timing` bmc | the same as prove, without the induction invariants | release timer | smtbmc yices | 18 cycles | pass | 77 s |
 | `unpack_latency` prove | the unpack unit is busy at most 18 cycles (18 is reached) | ingest unpack, `D_MAX` 3 | abc pdr | unbounded | pass | 1 s |
-| `epoch` lemma | the distance rules of the harness, their operand swap and ingest's own rule agree | harness functions on free 32-bit values | smtbmc bitwuzla | 3 cycles (combinational) | pass | 2 s |
-| `epoch` prove_count | every closing beat that ingest accepts gives exactly one reservation, of the right kind, into an entry offered as free and not in use, with the release-entry credit equal to the entries not in use less the beats not yet reserved | ingest, scheduler and release timer, `D_MAX` 3, two engines | smtbmc yices | unbounded (k-induction, depth 6) | pass | 6 s |
-| `epoch` prove_pipe | the spacing query pipeline: query times against the cycle counter, the `L` that ingest used, answers that cover the table and ingest's own releases, every closing beat checked and recorded at `T_close + L` | the same | smtbmc bitwuzla | unbounded (one step) | pass | 51 s |
-| `epoch` spacing_a to spacing_e | reservation at `T_close + L` into a free, unused entry with 2 or 4 sections at d = 3, 2 to 2^31 - 1 cycles ahead, `R_MAX` from every pending release, entries in use and ingest's own releases pairwise apart | the same | smtbmc bitwuzla | unbounded (one step of an induction on time over the five groups) | pass | 42, 126, 201, 109 and 128 s |
-| `sched_order` prove | no B launch before both handoff flags, no F launch before its lower flag | scheduler | smtbmc yices | unbounded (k-induction, depth 2) | pass | 13 s |
+| `epoch` lemma | the distance rules of the harness, their operand swap and ingest's own rule agree | harness functions on free 32-bit values | smtbmc bitwuzla | 3 cycles (combinational) | pass | 4 s |
+| `epoch` prove_count | every closing beat that ingest accepts gives exactly one reservation, of the right kind, into an entry offered as free and not in use, with the release-entry credit equal to the entries not in use less the beats not yet reserved | ingest, scheduler and release timer, `D_MAX` 3, two engines | smtbmc yices | unbounded (k-induction, depth 6) | pass | 7 s |
+| `epoch` prove_pipe | the spacing query pipeline: query times against the cycle counter, the `L` that ingest used, answers that cover the table and ingest's own releases, every closing beat checked and recorded at `T_close + L` | the same | smtbmc bitwuzla | unbounded (one step) | pass | 50 s |
+| `epoch` spacing_a to spacing_e | reservation at `T_close + L` into a free, unused entry with 2 or 4 sections at d = 3, 2 to 2^31 - 1 cycles ahead, `R_MAX` from every pending release, entries in use and ingest's own releases pairwise apart | the same | smtbmc bitwuzla | unbounded (one step of an induction on time over the five groups) | pass | 37, 95, 167, 123 and 137 s |
+| `sched_order` prove | no B launch before both handoff flags, no F launch before its lower flag | scheduler | smtbmc yices | unbounded (k-induction, depth 2) | pass | 11 s |
 | `fuse_parity` bmc | a root's parity and flag equal the XOR and OR of its cluster's defects and boundaries | fusion unit, four vertices | smtbmc bitwuzla | 15 cycles | pass | 51 s |
-| `fuse_parity` bmc_pair | the same | fusion unit, two vertices | smtbmc bitwuzla | 13 cycles | pass | 20 s |
+| `fuse_parity` bmc_pair | the same | fusion unit, two vertices | smtbmc bitwuzla | 13 cycles | pass | 21 s |
 | `fuse_parity` deep | the same, through a path compression (cover at step 14) and a find on a merged pair of defects (cover at step 15) | fusion unit, four vertices | smtbmc bitwuzla | 16 cycles | pass (`make formal-deep`, on the fusion unit of the release before) | 12 min, covers 36 min |
-| `control` bmc | each epoch reserved once at `T_close + L`, B and F launches after their masks, each mask written once, each result taken once, one final result per launch by its deadline plus 16 cycles, 22-bit table times equal to the full ones | scheduler, checker, handoff and release timer with two abstract engines that may hang, d = 3, L = 496, BUDGET = 128 | smtbmc yices | 16 cycles | pass, but no window is dispatched (see below) | 53 s |
+| `control` bmc | each epoch reserved once at `T_close + L`, B and F launches after their masks, each mask written once, each result taken once, one final result per launch by its deadline plus 16 cycles, 22-bit table times equal to the full ones | scheduler, checker, handoff and release timer with two abstract engines that may hang, d = 3, L = 496, BUDGET = 128 | smtbmc yices | 16 cycles | pass, but no window is dispatched (see below) | 49 s |
 | `control` bmc_dispatch | the same | the same | smtbmc yices | 24 cycles | pass, no dispatch (`make formal-deep`, on the RTL before the scheduler's record RAM) | 744 s |
 | `control` path_cover, path_hang_cover | every assertion of `control` on the one trace of a constant experiment of C = U = 1 with L = 608 and BUDGET = 184, with engines that finish in the cycle after dispatch or never, until `path_reached` fails at the release of epoch 1 after an A dispatch (step 21), its final result, a B dispatch (step 68, or 211 after the aborts of the hanging copies), its final result and the release of epoch 0 (step 611) | the same | abc bmc3 | 630 cycles | pass, with the expected failure at step 626 (the tasks of `make formal-deep`, run one by one on this release's RTL) | 97 s and 103 s |
 
@@ -418,8 +419,8 @@ asserted in the `control` harness, but no proof reaches a dispatch.
 
 ### Coverage
 
-Measured by `make coverage` in the CI run below: 3,900 of 3,938 RTL lines
-(99.0 %) and 1,225 of 1,240 branches (98.8 %), with 64 lines and 4 branches
+Measured by `make coverage` in the CI run below: 3,901 of 3,938 RTL lines
+(99.1 %) and 1,226 of 1,240 branches (98.9 %), with 64 lines and 4 branches
 excluded as functions that run only at elaboration, and 64 of 64 cover points
 of `dv/tb/sbq_*_cover.sv` hit. The exclusions and their reasons are in
 `dv/coverage/exclusions.tsv`.
@@ -429,22 +430,23 @@ of `dv/tb/sbq_*_cover.sv` hit. The exclusions and their reasons are in
 Measured by `make mutants` in the CI run below: of the 30 rows, 26 are killed
 by their tests, two are proved equivalent (M27 with eqy, M12 with the
 SymbiYosys miter `dv/formal/mutant_M12.sby`), and two (M17, M30) are waived
-as equivalent with their reasons. Row M08 left the table on the release
-before, because the scheduler's record RAM removed its line, and row M33 was
-drawn in its place (`make mutants-draw` with `MUTANT_UNITS` set to the
-scheduler unit, `MUTANT_COUNT=1` and `MUTANT_SEED=3`). Rows M02, M09 and M33
-moved with their lines on this release, and each still holds its old text.
+as equivalent with their reasons. Row M33 was drawn on the release before in
+place of M08 (`make mutants-draw` with `MUTANT_UNITS` set to the scheduler
+unit, `MUTANT_COUNT=1` and `MUTANT_SEED=3`).
 
 ### CI time
 
-Measured by `.ci/run` on a clean clone of this release before its last
-change, with an empty home folder, on the eight cores of this machine, beside a layout run
-that took eight threads of its own: the whole run passed in 2,732 s (46
-minutes), of which the coverage suite (126 tests passed, 16 skipped, 2
-expected failures) took 1,358 s. The release before took 1,570 s on the same
-machine with no other job running, so the time of this run does not show
-the cost of this release's new tests alone. The run pinned to two cores was
-not taken on this release. The last one, on an earlier release, took
+Measured by `.ci/run` on a clean clone of this release with an empty home
+folder, on the eight cores of this machine, beside the layout of the blocks
+and the synthesis, sanity, sweep and probe runs of this release: the whole run
+passed in 4,303 s (72 minutes), of which the coverage suite (134 tests
+passed, 17 skipped, 6 expected failures) took 2,326 s. Its longest chain was
+the `D_MAX` 3 top-level build, on which every top-level file then ran on one
+worker, so the specification, edge and meeting tests now build folders of
+their own and run beside it, and the two longest specification cases run in
+`make top-long` instead. The run after those changes is the one that lands
+this release, and its time was not taken here. The run pinned to two cores
+was not taken on this release. The last one, on an earlier release, took
 2,918 s.
 
 ## Known issues
