@@ -451,16 +451,21 @@ was not taken on this release. The last one, on an earlier release, took
 
 ## Known issues
 
-- Layout: neither target is laid out clean, after two attempts at each. The
-  default engine failed in global routing with 319 overflowing edges around
-  the fusion link-table macros (`make pnr-engine`, its third run, on the RTL
-  of two releases before), after +25.1 ps of setup slack after clock tree
-  synthesis. Of the `D_MAX` 5 hierarchical top, both blocks are routed clean
-  at both corners on the RTL of the release before (`make pnr-blocks`: the engine block with +158.7 ps of setup and +24.0 ps of hold
-  slack, the scheduler block with +126.8 and +17.9 ps, no DRC violation), but
-  the top around them was not laid out (see Layout). `make gls`, which needs
-  that top, has not run, so no routed netlist with blocks and clock tree has
-  been simulated.
+- Layout: the hierarchical `D_MAX` 5 top was not laid out, after two
+  attempts. The detailed routing of its two blocks cannot run side by side in
+  the machine's 24 GB (the engine block peaks at 16.4 GB, the scheduler block
+  at 9.1 GB), so on this release the blocks took until late in the release's
+  work one after the other, and the top's own flow had no time left. Its best
+  run stays that of the release before, which reached global placement of
+  its 49,168 instances with no port warning at the blocks. `make gls`, which
+  needs that top, has not run, and the gate-level run is of the synthesized
+  `D_MAX` 3 top (`make gls-synth`). The default engine (`make pnr-engine`,
+  `D_MAX` 11) was started on this release and stopped in its floorplan to
+  leave the cores to the blocks. Its best run, three releases before, failed
+  global routing with 319 overflowing edges (GRT-0116) around the fusion
+  link-table macros, after +25.1 ps of setup slack after clock tree
+  synthesis. Every unit of the `D_MAX` 5 two-engine build is laid out on its
+  own (see Layout), as the requirements allow past 40,000 cells.
 - The scheduler is 21,157 cells at `D_MAX` 5 with two engines
   (`make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2`, 36,621 three releases
   before), against an aim of 15,000. Its window records are in a RAM, and the
@@ -510,13 +515,14 @@ was not taken on this release. The last one, on an earlier release, took
   that the sink holds back for more than about three million cycles can make
   ingest hold a closing beat for up to `2 * R_MAX` cycles more than needed,
   as the interface specification states.
-- The fault probe (`make soak-top`) was not taken on this release's RTL: 115
-  of its 133 runs are from the release before and 18 from the release before
-  that one's changes. The gate-level run used a synthesized netlist of the
-  release before. The two-core CI time was not taken, and the CI run of this
-  release shared the machine with a layout run. The synthesis of the engine,
-  checker, ingest, release timer, frame and tops predates this release's
-  changes.
+- Not run on this release: `make gls` (no laid-out top), the two-core CI
+  time, the default engine's layout, and of `make formal-deep` all but its
+  two `control` path tasks, whose other rows name the RTL they were run on.
+  `make top-long` was not run as a target, and its two cases passed in the
+  CI run above, before they left CI.
+- CI takes far longer than the ten minutes that the requirements aim at:
+  4,303 s on this machine beside the release's other runs, and 1,778 s for
+  the landing of the release before. Its top-level tests are the bulk of it.
 - `rtl/sbq_scheduler.sv` holds about 900 lines of logic, past the split at
   about 600 lines that the coding rules set, because the formal harnesses reach into its state.
   `rtl/sbq_ingest.sv` and `rtl/sbq_release.sv` are at about 600 lines with
