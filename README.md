@@ -336,7 +336,7 @@ ENGINE_ROW
 CHECKER_ROW
 | release timer | `make pnr-release SBQ_DMAX=5 SBQ_ENGINES=2` | 11,579 | +397.9, +1,046.4 | +83.1, +24.6 | 0, 0 | 28 min | 4.7 GB |
 | ingest | `make pnr-ingest SBQ_DMAX=5 SBQ_ENGINES=2` | 8,865 | +374.4, +548.2 | +63.6, +26.1 | 0, 0 | 40 min | 3.8 GB |
-RB_ROW
+| round buffer | `make pnr-round_buffer SBQ_DMAX=5 SBQ_ENGINES=2` | 6,499 | +798.7, +1,108.6 | +87.9, +21.9 | 0, 0 | 20 min | 3.4 GB |
 | handoff | `make pnr-handoff SBQ_DMAX=5 SBQ_ENGINES=2` | 3,633 | +891.0, +1,151.8 | +82.4, +37.3 | 0, 0 | 19 min | 2.9 GB |
 | register file | `make pnr-regs SBQ_DMAX=5 SBQ_ENGINES=2` | 2,873 | +482.5, +577.8 | +86.6, +38.2 | 0, 0 | 16 min | 2.2 GB |
 | frame | `make pnr-frame SBQ_DMAX=5 SBQ_ENGINES=2` | 2,715 | +954.8, +1,182.3 | +81.2, +36.7 | 0, 0 | 13 min | 2.2 GB |
@@ -620,7 +620,8 @@ was not taken on this release. The last one, on an earlier release, took
 - The frontier lists and the feed queue of the growth unit each hold the same
   two-entry landing logic behind their registered reads
   (`rtl/sbq_grow_front.sv` and `rtl/sbq_grow_feed.sv`), written twice rather
-  than as one module.
+  than as one module. Four top-level test files each define their own helper
+  that clears the sticky status, the counters and the bench's tallies.
 - Many read-data bits of the engine's link and peel-state RAMs, held at a
   fixed value, stop the simulation on an engine assertion, so retirement for
   those nodes is tested only in the fault probe.
@@ -636,9 +637,9 @@ was not taken on this release. The last one, on an earlier release, took
   field). Simulation assertions and the `control` bmc (16 cycles) compare
   them with full-width copies, and no unbounded proof covers it.
 - The minimum input delay of the SDC (300 ps) is a requirement on the
-  integrator, stated in the interface specification. The round buffer's hold
-  slack at the fast corner was +12.6 ps in its last layout, below the flow's
-  20 ps repair margin.
+  integrator, stated in the interface specification. The scheduler block's
+  hold slack at the fast corner is +17.8 ps, below the flow's 20 ps repair
+  margin (`make pnr-blocks`).
 - A read and a write of the same word of a 1R1W macro in one cycle is not
   defined by the platform views. The RAM wrappers and the macro models assume
   the old word is read.
