@@ -19,6 +19,19 @@ cycles (L) after the closing beat of the last round it depends on.
  APB ─> regs (configuration, status, counters, irq) <─> core        flip_strobe_o, flip_o
 ```
 
+## Release 1.0
+
+This is release 1.0. Every feature of the requirements is in the RTL and
+tested at the top level, and no data corruption or hang is known. The
+figures under Measured results were taken on the release's RTL with the make
+targets they name, and the known issues give every missed target with its
+best figure and every check that was not run. Two layout targets were missed
+after two attempts each: the hierarchical `D_MAX` 5 top, so that `make gls`
+has no laid-out netlist to run (the synthesized top passes `make gls-synth`),
+and the default engine at `D_MAX` 11. Every unit of the `D_MAX` 5
+two-engine build is laid out on its own, routed with no DRC violation and
+with positive slack at both corners. The CI time on two cores was not taken.
+
 ## Features
 
 - Rotated surface code, run-time distance 3 to `D_MAX` (build parameter 3, 5,
