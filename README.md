@@ -88,7 +88,7 @@ suite runs once.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every shipped build and on the engine counts 2 to 8 at `D_MAX` 11, and Verible's formatter in its verify mode on every SystemVerilog file, failing on a Verilator warning, a slang error or a file that the formatter would change |
+| `make lint` | Verilator `-Wall` and slang on every shipped build, on the engine counts 2 to 8 at `D_MAX` 11 and on the six-engine `D_MAX` 5 build of `make top-sweep`, and Verible's formatter in its verify mode on every SystemVerilog file, failing on a Verilator warning, a slang error or a file that the formatter would change |
 | `make elab` | Yosys elaboration of the whole design at `D_MAX` 3 with two engines and at the default build, failing on a latch, loop, undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs of `dv/formal` in `FORMAL_TASKS`, failing on any task that does not end as its file expects (a pass, or a reached cover marked as an expected failure) |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
