@@ -506,17 +506,15 @@ was not taken on this release. The last one, on an earlier release, took
   faulted engine shares with another, and retirement needs two different
   engines. In the fault probe the runs over 20 windows change the faulted
   engine's compared values in two windows at most, and the never retired
-  link table and visited runs in one window in 34 (see Duplicate checker).
-  The runs of the probe that were not taken again on this release are listed
-  there with the figures of the release before.
+  visited and peeling-state runs in one (see Duplicate checker), so
+  `make soak-top` fails its probe's own check.
 - Formal: the `control` harness reaches no dispatch at the smallest legal
   BUDGET with free inputs, so its bmc tasks prove the properties on copies,
   results and masks only vacuously. A window is followed from dispatch to
   release only on the two traces of the path tasks of `make formal-deep`,
   which have no F window, closing packet, abort of the experiment, mismatch,
   overflow, retirement or withdrawal. That every launched window reaches a
-  final result is not proved.
-  The frame is in no proof. The `epoch` proofs assume one legal L and BUDGET
+  final result is not proved. The frame is in no proof. The `epoch` proofs assume one legal L and BUDGET
   per experiment, and the order proof assumes handoff flags that fall only at
   a clear. The single-call `epoch` prove_spacing stays undecided, and the
   split tasks prove the same facts.
