@@ -551,7 +551,8 @@ was not taken on this release. The last one, on an earlier release, took
   (`test_top_sweep.py::test_pairing_epochs` at three engines, expected
   failure). The reason is in the design review table.
 - An engine can still be dispatched up to three cycles after its retirement
-  is written. That copy is withdrawn and the window runs again.
+  is written, as the interface specification states. That copy is withdrawn
+  and the window runs again (`test_top_meet.py::test_retire_meets_dispatch`).
 - One pick is in flight at a time in the scheduler, about 9 cycles per
   dispatch. A pick that started with no idle engine starts again when one is
   idle, but not while a new window is being qualified. A window that waits
