@@ -344,7 +344,7 @@ runs beside them on the eight cores.
 
 | Unit, `D_MAX` 5, two engines | Make target | Cells | Setup WC, BC (ps) | Hold WC, BC (ps) | DRC, unrouted | Run time | Peak of detailed routing |
 |---|---|---|---|---|---|---|---|
-ENGINE_ROW
+| engine block (`syn/sbq_engine_syn`, 19 macros, routed to M6) | `make pnr-blocks` | 36,916 (33,734 at synthesis) | +221.7, +1,018.6 | +63.7, +26.7 | 0, 0 | 49 min to global routing, 46 min of detailed routing (from 11,038 violations after the first pass to 0 after the eighth), 5 min to the abstract | 16.6 GB |
 | scheduler block (`syn/sbq_scheduler_syn`, 6 macros, routed to M6) | `make pnr-blocks` | 21,824 | +72.8, +635.1 | +64.5, +17.8 | 0, 0 | 113 min (73 min of detailed routing) | 9.1 GB |
 CHECKER_ROW
 | release timer | `make pnr-release SBQ_DMAX=5 SBQ_ENGINES=2` | 11,579 | +397.9, +1,046.4 | +83.1, +24.6 | 0, 0 | 28 min | 4.7 GB |
@@ -354,7 +354,22 @@ CHECKER_ROW
 | register file | `make pnr-regs SBQ_DMAX=5 SBQ_ENGINES=2` | 2,873 | +482.5, +577.8 | +86.6, +38.2 | 0, 0 | 16 min | 2.2 GB |
 | frame | `make pnr-frame SBQ_DMAX=5 SBQ_ENGINES=2` | 2,715 | +954.8, +1,182.3 | +81.2, +36.7 | 0, 0 | 13 min | 2.2 GB |
 
-TOP_TEXT
+The hierarchical top around the blocks (`make pnr-tophier`) was not laid
+out on this release. The detailed routing of the two blocks cannot run side
+by side in the machine's 24 GB, so they ran one after the other, and the
+top's own flow did not fit in what was left of the release's work. Its best
+run stays that of the release before: 134,091 cells at synthesis, of which
+88,999 are in the three blocks, and 49,168 instances with 14 macros in the
+layout, through the floorplan and power grid with no port warning at the
+blocks and into global placement. The default engine at `D_MAX` 11
+(`make pnr-engine`) was started on this release and stopped in its floorplan
+to leave the cores to the blocks. Its best run, three releases before, had
++25.1 ps of setup slack after clock tree synthesis and failed global routing
+with 319 overflowing edges (GRT-0116), 114 on M4 and 192 on M6, around the
+read data of the fusion unit's link-table macros, where each link table is
+folded over nine macros. The first detailed routing of the checker unit was
+stopped by the memory group that kept it beside the engine block, and it was
+run again from its global routing.
 
 ### Gate-level run
 
