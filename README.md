@@ -337,7 +337,7 @@ copy of this release's repository. The requirements allow a design past
 two-engine build is laid out on its own: the engine and the scheduler as the
 hardened blocks of the hierarchical top (`make pnr-blocks`), and the other
 units by `make pnr-units`. Each run ends with `syn/layout_check.tcl`, whose
-summary is the row below. Every unit so far is routed with no DRC violation,
+summary is the row below. Every unit is routed with no DRC violation,
 no unrouted net and positive setup and hold slack at the WC and BC corners.
 The run times are those of the flow steps, with synthesis, simulation and CI
 runs beside them on the eight cores.
@@ -346,7 +346,7 @@ runs beside them on the eight cores.
 |---|---|---|---|---|---|---|---|
 | engine block (`syn/sbq_engine_syn`, 19 macros, routed to M6) | `make pnr-blocks` | 36,916 (33,734 at synthesis) | +221.7, +1,018.6 | +63.7, +26.7 | 0, 0 | 49 min to global routing, 46 min of detailed routing (from 11,038 violations after the first pass to 0 after the eighth), 5 min to the abstract | 16.6 GB |
 | scheduler block (`syn/sbq_scheduler_syn`, 6 macros, routed to M6) | `make pnr-blocks` | 21,824 | +72.8, +635.1 | +64.5, +17.8 | 0, 0 | 113 min (73 min of detailed routing) | 9.1 GB |
-CHECKER_ROW
+| checker | `make pnr-checker SBQ_DMAX=5 SBQ_ENGINES=2` | 11,020 | +766.5, +1,127.2 | +83.8, +33.8 | 0, 0 | 20 min, after a first run stopped in detailed routing (see below) | 5.3 GB |
 | release timer | `make pnr-release SBQ_DMAX=5 SBQ_ENGINES=2` | 11,579 | +397.9, +1,046.4 | +83.1, +24.6 | 0, 0 | 28 min | 4.7 GB |
 | ingest | `make pnr-ingest SBQ_DMAX=5 SBQ_ENGINES=2` | 8,865 | +374.4, +548.2 | +63.6, +26.1 | 0, 0 | 40 min | 3.8 GB |
 | round buffer | `make pnr-round_buffer SBQ_DMAX=5 SBQ_ENGINES=2` | 6,499 | +798.7, +1,108.6 | +87.9, +21.9 | 0, 0 | 20 min | 3.4 GB |
