@@ -30,7 +30,10 @@ after two attempts each: the hierarchical `D_MAX` 5 top, so that `make gls`
 has no laid-out netlist to run (the synthesized top passes `make gls-synth`),
 and the default engine at `D_MAX` 11. Every unit of the `D_MAX` 5
 two-engine build is laid out on its own, routed with no DRC violation and
-with positive slack at both corners. The CI time on two cores was not taken.
+with positive slack at both corners. On the release's RTL, `.ci/run`,
+`make synth`, the unit and block parts of `make pnr`, `make gls-synth`,
+`make sanity`, `make top-sweep`, `make soak-engine` and `make soak-top` were
+run. The CI time on two cores was not taken.
 
 ## Features
 
