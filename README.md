@@ -33,7 +33,8 @@ two-engine build is laid out on its own, routed with no DRC violation and
 with positive slack at both corners. On the release's RTL, `.ci/run`,
 `make synth`, the unit and block parts of `make pnr`, `make gls-synth`,
 `make sanity`, `make top-sweep`, `make soak-engine` and `make soak-top` were
-run. The CI time on two cores was not taken.
+run, and `make top-long` passed in 635 s on two workers. The CI time on two
+cores was not taken.
 
 ## Features
 
@@ -475,7 +476,9 @@ passed, 17 skipped, 6 expected failures) took 2,326 s. Its longest chain was
 the `D_MAX` 3 top-level build, on which every top-level file then ran on one
 worker, so the specification, edge and meeting tests now build folders of
 their own and run beside it, and the two longest specification cases run in
-`make top-long` instead. The run after those changes is the one that lands
+`make top-long` instead, which passed in 635 s on two workers (both builds
+of `test_top_spec.py` with every case). The run after those changes is the
+one that lands
 this release, and its time was not taken here. The run pinned to two cores
 was not taken on this release. The last one, on an earlier release, took
 2,918 s.
@@ -547,8 +550,6 @@ was not taken on this release. The last one, on an earlier release, took
 - Not run on this release: `make gls` (no laid-out top), the two-core CI
   time, the default engine's layout, and of `make formal-deep` all but its
   two `control` path tasks, whose other rows name the RTL they were run on.
-  `make top-long` was not run as a target, and its two cases passed in the
-  CI run above, before they left CI.
 - CI takes far longer than the ten minutes that the requirements aim at:
   4,303 s on this machine beside the release's other runs, and 1,778 s for
   the landing of the release before. Its top-level tests are the bulk of it.
