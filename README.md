@@ -478,8 +478,7 @@ worker, so the specification, edge and meeting tests now build folders of
 their own and run beside it, and the two longest specification cases run in
 `make top-long` instead, which passed in 635 s on two workers (both builds
 of `test_top_spec.py` with every case). The run after those changes is the
-one that lands
-this release, and its time was not taken here. The run pinned to two cores
+one that lands this release, and its time was not taken here. The run pinned to two cores
 was not taken on this release. The last one, on an earlier release, took
 2,918 s.
 
