@@ -105,6 +105,11 @@ module sbq_scheduler
   // the rest covers a round-buffer port still busy with the last dispatch.
   localparam int unsigned PickLatency = 12;
 
+  // A candidate this close to its expiry is picked without waiting for the
+  // windows in qualify, which take up to 7 cycles for the X and Z windows of
+  // one close. Further out, the wait lets them share the idle engines.
+  localparam int unsigned UrgentLead = 8;
+
   // A window waits for engines that still scrub only while its latest
   // dispatch cycle is this far ahead. The rest covers a withdrawal, its abort
   // and two scrubs, so the window still goes out in time after the wait.
@@ -560,14 +565,18 @@ module sbq_scheduler
   // an equal compare. The flags start with one subtraction at the done stage,
   // against the look-ahead and wait cycles of the next cycle.
   logic [  TimeW-1:0] cycle_ahead_q;
+  logic [  TimeW-1:0] cycle_urgent_q;
   logic [  TimeW-1:0] cycle_wait_q;
   logic [Entries-1:0] late_q;
+  logic [Entries-1:0] urgent_q;
   logic [Entries-1:0] waited_q;
   logic [  TimeW-1:0] late_start;
+  logic [  TimeW-1:0] urgent_start;
   logic [  TimeW-1:0] waited_start;
   logic [Entries-1:0] patient;
 
   assign late_start   = latest_new + ~cycle_ahead_q;
+  assign urgent_start = latest_new + ~cycle_urgent_q;
   assign waited_start = latest_new + ~cycle_wait_q;
   assign patient      = ~waited_q;
 
@@ -577,21 +586,26 @@ module sbq_scheduler
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycle_ahead_q <= '0;
-      cycle_wait_q  <= '0;
-      expired_q     <= '0;
-      late_q        <= '0;
-      waited_q      <= '0;
+      cycle_ahead_q  <= '0;
+      cycle_urgent_q <= '0;
+      cycle_wait_q   <= '0;
+      expired_q      <= '0;
+      late_q         <= '0;
+      urgent_q       <= '0;
+      waited_q       <= '0;
     end else begin
-      cycle_ahead_q <= cycle_i[TimeW-1:0] + TimeW'(PickLatency + 1);
-      cycle_wait_q  <= cycle_i[TimeW-1:0] + TimeW'(WaitMargin + 1);
+      cycle_ahead_q  <= cycle_i[TimeW-1:0] + TimeW'(PickLatency + 1);
+      cycle_urgent_q <= cycle_i[TimeW-1:0] + TimeW'(PickLatency + UrgentLead + 1);
+      cycle_wait_q   <= cycle_i[TimeW-1:0] + TimeW'(WaitMargin + 1);
       for (int w = 0; w < Entries; w++) begin
         expired_q[w] <= ready_mask[w] && (hopeless_q[w] || late_q[w]);
         if (done_stage_q.valid && done_stage_q.win == WinW'(w)) begin
           late_q[w]   <= late_start[TimeW-1];
+          urgent_q[w] <= urgent_start[TimeW-1];
           waited_q[w] <= waited_start[TimeW-1];
         end else begin
           late_q[w]   <= late_q[w] || latest_q[w] == cycle_ahead_q;
+          urgent_q[w] <= urgent_q[w] || latest_q[w] == cycle_urgent_q;
           waited_q[w] <= waited_q[w] || latest_q[w] == cycle_wait_q;
         end
       end
@@ -665,7 +679,10 @@ module sbq_scheduler
 
   // Windows that qualify together, such as the X and Z windows of one close,
   // are taken into one snapshot so that they share the idle engines evenly.
+  // An urgent candidate does not wait for them, so that the qualify never
+  // eats into the room that PickLatency covers.
   logic                             qualify_busy;
+  logic                             qualify_wait;
 
   always_comb begin
     qualify_busy = |qualify_mask;
@@ -674,18 +691,20 @@ module sbq_scheduler
     end
   end
 
+  assign qualify_wait = qualify_busy && !(|(pick_cand & urgent_q));
+
   assign avail        = eligible_q & ready_q & idle_q & ~running;
   assign soon         = eligible_q & ready_q & ~idle_q & ~running;
   // The expiry flags are a cycle behind a window that becomes ready, so a
   // window already hopeless or late is kept out of the share by its own flags.
   assign pick_cand    = ready_mask & ~expired_q & ~hopeless_q & ~late_q;
-  assign pick_start   = !pick_busy_q && |pick_cand && !qualify_busy;
+  assign pick_start   = !pick_busy_q && |pick_cand && !qualify_wait;
 
   // A pick that started with no idle engine starts again as soon as one is
   // idle. Its result could only withdraw a copy, and letting it run out
   // would cost a window up to a whole pick of its room.
   assign pick_wake    = pick_busy_q && pick_blind_q && |avail && |pick_cand;
-  assign pick_restart = pick_wake && !qualify_busy;
+  assign pick_restart = pick_wake && !qualify_wait;
   assign pick_go      = pick_start || pick_restart;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1393,12 +1412,14 @@ module sbq_scheduler
   // Expiry flags against the subtraction they stand for. The flags of a
   // ready window are checked, because they start at its done stage.
   logic [Entries-1:0][TimeW-1:0] room;
+  logic [Entries-1:0][TimeW-1:0] urgent_room;
   logic [Entries-1:0][TimeW-1:0] wait_room;
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
-      room[w]      = latest_q[w] - cycle_ahead_q;
-      wait_room[w] = latest_q[w] - cycle_wait_q;
+      room[w]        = latest_q[w] - cycle_ahead_q;
+      urgent_room[w] = latest_q[w] - cycle_urgent_q;
+      wait_room[w]   = latest_q[w] - cycle_wait_q;
     end
   end
 
@@ -1406,7 +1427,7 @@ module sbq_scheduler
     a_late_flag :
     assert property (@(posedge clk_i) disable iff (!sbq_checking)
       state_q[w] == EntReady |-> late_q[w] == room[w][TimeW-1] &&
-        waited_q[w] == wait_room[w][TimeW-1]);
+        urgent_q[w] == urgent_room[w][TimeW-1] && waited_q[w] == wait_room[w][TimeW-1]);
   end
 
   // a window waiting for scrubbing engines is still far from its expiry

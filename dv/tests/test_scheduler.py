@@ -2000,11 +2000,7 @@ TWO_ENGINE_TESTS = [
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own, marked as an expected failure, so that the
 # other tests of the build must still pass.
-KNOWN_ISSUES = {
-    "test_restart_during_qualify": "a pick that started with no idle engine "
-    "does not start again while a new window is qualified, so a window with "
-    "up to 18 cycles of room is released not decoded",
-}
+KNOWN_ISSUES = {}
 
 
 def build(name, engines, cycle_start, tests, known=False):
