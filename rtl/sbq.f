@@ -27,8 +27,11 @@ sbq_round_buffer.sv
 sbq_rst_sync.sv
 sbq_sched_edf.sv
 sbq_sched_engines.sv
+sbq_sched_issue.sv
 sbq_sched_pick.sv
+sbq_sched_qualify.sv
 sbq_sched_records.sv
+sbq_sched_table.sv
 sbq_sched_windows.sv
 sbq_scheduler.sv
 sbq_top.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// sbq_sched_pick.sv : earliest-deadline pick and engine allocation
+// sbq_sched_pick.sv : pick start, earliest deadline and engine choice
 // =============================================================================
 
 `include "sbq_assert.svh"
@@ -17,24 +17,37 @@ module sbq_sched_pick
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    input  logic                             start_i,
-    input  logic                             cancel_i,
-    input  logic [   Entries-1:0]            cand_i,
+    input  logic [     TimeW-1:0]            cycle_i,
+    // candidates
+    input  logic [   Entries-1:0]            ready_i,
+    input  logic [   Entries-1:0]            expired_i,
+    input  logic [   Entries-1:0]            hopeless_i,
+    input  logic [   Entries-1:0]            late_i,
+    input  logic [   Entries-1:0]            urgent_i,
+    input  logic [   Entries-1:0]            patient_i,
+    input  logic                             qualify_busy_i,
+    input  logic                             undecoded_i,
+    input  logic [      WinW-1:0]            undecoded_win_i,
     input  logic [   Entries-1:0][TimeW-1:0] deadline_i,
     input  logic [   Entries-1:0]            basis_z_i,
     input  logic [   Entries-1:0][ EngW-1:0] first_engine_i,
+    // engines
     input  logic [NumEngines-1:0]            avail_i,
     input  logic [NumEngines-1:0]            soon_i,
-    input  logic [   Entries-1:0]            patient_i,
     input  logic [  PartnerW-1:0]            partners_i,
-    output logic                             done_o,
-    output logic                             found_o,
+    // issue
+    input  logic                             issue_idle_i,
+    input  logic                             issue_end_i,
+    // result
+    output logic                             port_o,
+    output logic [      WinW-1:0]            port_win_o,
+    output logic                             issue_o,
+    output logic                             preempt_o,
+    output logic [   Entries-1:0]            in_pick_o,
+    output logic [   Entries-1:0]            onehot_o,
     output logic [      WinW-1:0]            win_o,
     output logic [     TimeW-1:0]            deadline_o,
     output logic                             basis_z_o,
-    output logic [   Entries-1:0]            win_onehot_o,
-    output logic                             no_engine_o,
-    output logic                             hold_o,
     output logic [NumEngines-1:0]            copies_o,
     output logic [      EngW-1:0]            primary_o,
     output logic [NumEngines-1:0][      1:0] rank_o
@@ -63,6 +76,64 @@ module sbq_sched_pick
   end
 
   // ===========================================================================
+  // Start
+  // ===========================================================================
+
+  logic               pick_busy_q;
+  logic               pick_blind_q;
+  logic [Entries-1:0] pick_cand_q;
+  logic [Entries-1:0] pick_cand;
+  logic               qualify_wait;
+  logic               pick_start;
+  logic               pick_wake;
+  logic               pick_restart;
+  logic               pick_go;
+  logic               done_q;
+  logic               found_q;
+  logic               no_engine_q;
+  logic               hold_q;
+  logic               pick_valid;
+
+  // The expiry flags are a cycle behind a window that becomes ready, so a
+  // window already hopeless or late is kept out of the share by its own flags.
+  assign pick_cand    = ready_i & ~expired_i & ~hopeless_i & ~late_i;
+
+  // Windows in qualify are waited for, so that they share the idle engines
+  // with the ready ones. An urgent candidate does not wait, so that the
+  // qualify never eats into the room that PickLatency covers.
+  assign qualify_wait = qualify_busy_i && !(|(pick_cand & urgent_i));
+  assign pick_start   = !pick_busy_q && |pick_cand && !qualify_wait;
+
+  // A pick that started with no idle engine starts again as soon as one is
+  // idle. Its result could only withdraw a copy, and letting it run out
+  // would cost a window up to a whole pick of its room.
+  assign pick_wake    = pick_busy_q && pick_blind_q && |avail_i && |pick_cand;
+  assign pick_restart = pick_wake && !qualify_wait;
+  assign pick_go      = pick_start || pick_restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_blind_q <= 1'b0;
+      pick_cand_q  <= '0;
+    end else if (pick_go) begin
+      pick_blind_q <= avail_i == '0;
+      pick_cand_q  <= pick_cand;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_busy_q <= 1'b0;
+    end else if (pick_go) begin
+      pick_busy_q <= 1'b1;
+    end else if ((done_q && !issue_o) || issue_end_i) begin
+      pick_busy_q <= 1'b0;
+    end
+  end
+
+  assign in_pick_o = (pick_busy_q && issue_idle_i) ? pick_cand_q : '0;
+
+  // ===========================================================================
   // Tree
   // ===========================================================================
 
@@ -77,9 +148,9 @@ module sbq_sched_pick
   ) u_edf (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .start_i (start_i),
-      .cancel_i(cancel_i),
-      .valid_i (cand_i),
+      .start_i (pick_go),
+      .cancel_i(pick_restart),
+      .valid_i (pick_cand),
       .key_i   (key),
       .done_o  (tree_done),
       .found_o (tree_found),
@@ -100,8 +171,8 @@ module sbq_sched_pick
   logic [NumEngines-1:0]                 struck_q;
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      ready_count_q <= CountW'($countones(cand_i));
+    if (pick_go) begin
+      ready_count_q <= CountW'($countones(pick_cand));
       free_count_q  <= EngCountW'($countones(avail_i));
       soon_count_q  <= EngCountW'($countones(soon_i));
       avail_q       <= avail_i;
@@ -246,37 +317,114 @@ module sbq_sched_pick
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_o <= 1'b0;
+      done_q <= 1'b0;
     end else begin
-      done_o <= tree_done && !cancel_i;
+      done_q <= tree_done && !pick_restart;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (tree_done) begin
-      found_o      <= tree_found;
-      win_o        <= tree_index;
-      deadline_o   <= tree_key[KeyW-1:1];
-      basis_z_o    <= tree_key[0];
-      win_onehot_o <= Entries'(1) << tree_index;
-      no_engine_o  <= (free_count_q == '0);
-      hold_o       <= hold_d;
-      copies_o     <= copies_d;
-      primary_o    <= primary_d;
-      rank_o       <= rank_d;
+      found_q     <= tree_found;
+      win_o       <= tree_index;
+      deadline_o  <= tree_key[KeyW-1:1];
+      basis_z_o   <= tree_key[0];
+      onehot_o    <= Entries'(1) << tree_index;
+      no_engine_q <= (free_count_q == '0);
+      hold_q      <= hold_d;
+      copies_o    <= copies_d;
+      primary_o   <= primary_d;
+      rank_o      <= rank_d;
     end
   end
+
+  // ===========================================================================
+  // Result
+  // ===========================================================================
+
+  // The binary index selects the issue fields from the table, a load that
+  // puts it far behind its register. The checks and the handoff port use the
+  // one-hot copy instead, which keeps them short.
+  always_comb begin
+    port_win_o = '0;
+    for (int w = 0; w < Entries; w++) begin
+      if (onehot_o[w]) port_win_o = port_win_o | WinW'(w);
+    end
+  end
+
+  // The window was a candidate when the pick started, and no not-decoded
+  // launch takes a candidate of the pick in flight, so only a window that
+  // left the ready state since is refused here.
+  logic [Entries-1:0] undecoded_hold;
+
+  assign undecoded_hold = undecoded_i ? Entries'(1) << undecoded_win_i : '0;
+  assign pick_valid = done_q && found_q && |(onehot_o & ready_i & ~undecoded_hold);
+  assign issue_o = pick_valid && !no_engine_q && !hold_q;
+  assign port_o = done_q && found_q;
+
+  // A withdrawal for a window that has since run out of room would free an
+  // engine too late to help it, so only a window still in time preempts.
+  // The wake term leaves out the qualify stage, which takes the handoff flags
+  // straight from the ports, so no port reaches the aborts in one cycle.
+  assign preempt_o = pick_valid && no_engine_q && !hold_q && !pick_wake && !(|(onehot_o & late_i));
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // The one-hot and the binary result name the same entry. The proof of the
+  // window order reads this invariant with SBQ_FORMAL.
+`ifndef SYNTHESIS
+  `define SBQ_PICK_ORDER_CHECK
+`elsif SBQ_FORMAL
+  `define SBQ_PICK_ORDER_CHECK
+`endif
+
+`ifdef SBQ_PICK_ORDER_CHECK
+  logic order_pick_held;
+
+  assign order_pick_held = !done_q || onehot_o == Entries'(1) << win_o;
+`endif
+
+`ifdef SBQ_FORMAL
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      f_pick_held : assert (order_pick_held);
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
 
+  a_pick_held :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) order_pick_held);
+
+  // Every candidate lies ahead of the cycle by less than a quarter of the
+  // key range, which the deadline order in the tree needs.
+  for (genvar w = 0; w < Entries; w++) begin : gen_key_assert
+    logic [TimeW-1:0] distance;
+
+    assign distance = deadline_i[w] - cycle_i;
+
+    a_key_in_range :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                     pick_go && pick_cand[w] |-> distance < TimeW'(1 << (TimeW - 2)));
+  end
+
+  // the deadline and basis that the tree carried are those of the entry
+  a_pick_key :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    pick_valid |-> deadline_o == deadline_i[win_o] && basis_z_o == basis_z_i[win_o]);
+
+  // a window waiting for scrubbing engines is still far from its expiry
+  a_hold_in_time :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    pick_valid && hold_q |-> !late_i[win_o]);
+
   a_copies_free :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-                   done_o |-> (copies_o & ~avail_q) == '0);
+                   done_q |-> (copies_o & ~avail_q) == '0);
 
   // a second copy meets a partner that the first has mismatched only when
   // no other free engine remains
@@ -294,12 +442,13 @@ module sbq_sched_pick
 
   a_copies_count :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    done_o && found_o && !no_engine_o && !hold_o |->
+    done_q && found_q && !no_engine_q && !hold_q |->
       $countones(
       copies_o
   ) >= 1 && $countones(
       copies_o
   ) <= MaxCopies);
 `endif
+  `undef SBQ_PICK_ORDER_CHECK
 
 endmodule

@@ -105,13 +105,13 @@ split: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
-cover: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
-prove_count: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
-split: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME -DSBQ_EPOCH_LEMMA sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
-lemma: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
-prove_pipe: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
-prove_spacing: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME -DSBQ_EPOCH_LEMMA sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
+bmc: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
+cover: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
+prove_count: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
+split: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME -DSBQ_EPOCH_LEMMA sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
+lemma: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
+prove_pipe: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
+prove_spacing: read_slang -DSYNTHESIS -DSBQ_EPOCH_TIME -DSBQ_EPOCH_LEMMA sbq_pkg.sv sbq_ram_1r1w.sv sbq_ingest_unpack.sv sbq_ingest.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_release.sv sbq_epoch_formal.sv --top sbq_epoch_formal
 prep -top sbq_epoch_formal
 async2sync
 memory_map
@@ -158,8 +158,11 @@ rtl/sbq_ingest_unpack.sv
 rtl/sbq_ingest.sv
 rtl/sbq_sched_edf.sv
 rtl/sbq_sched_engines.sv
+rtl/sbq_sched_issue.sv
 rtl/sbq_sched_pick.sv
+rtl/sbq_sched_qualify.sv
 rtl/sbq_sched_records.sv
+rtl/sbq_sched_table.sv
 rtl/sbq_sched_windows.sv
 rtl/sbq_scheduler.sv
 rtl/sbq_release.sv

@@ -569,15 +569,15 @@ module sbq_control_formal (
 
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < Entries; w++) begin
-      if (u_scheduler.write_a[w] || u_scheduler.write_b[w] || u_scheduler.write_f[w] ||
-          u_scheduler.write_epoch[w]) begin
-        deadline_full_q[w] <= u_scheduler.write_a[w] ? u_scheduler.deadline_a :
+      if (u_scheduler.u_table.write_a[w] || u_scheduler.u_table.write_b[w] || u_scheduler.u_table.write_f[w] ||
+          u_scheduler.u_table.write_epoch[w]) begin
+        deadline_full_q[w] <= u_scheduler.u_table.write_a[w] ? u_scheduler.deadline_a :
             u_scheduler.pending_deadline;
       end
     end
-    if (u_scheduler.done_stage_q.valid) begin
-      latest_full_q[u_scheduler.done_stage_q.win] <=
-          deadline_full_q[u_scheduler.done_stage_q.win] - CycleW'(u_scheduler.need_total_q);
+    if (u_scheduler.u_qualify.done_stage_q.valid) begin
+      latest_full_q[u_scheduler.u_qualify.done_stage_q.win] <=
+          deadline_full_q[u_scheduler.u_qualify.done_stage_q.win] - CycleW'(u_scheduler.u_qualify.need_total_q);
     end
   end
 
@@ -586,10 +586,10 @@ module sbq_control_formal (
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
-      deadline_low_ok[w] = !(u_scheduler.state_q[w] inside {3'd3, 3'd4, 3'd5, 3'd6}) ||
-          widen(u_scheduler.entry_q[w].deadline, cycle) == deadline_full_q[w];
-      latest_low_ok[w] = u_scheduler.state_q[w] != 3'd4 ||
-          widen(u_scheduler.latest_q[w], cycle) == latest_full_q[w];
+      deadline_low_ok[w] = !(u_scheduler.u_table.state_q[w] inside {3'd3, 3'd4, 3'd5, 3'd6}) ||
+          widen(u_scheduler.u_table.entry_q[w].deadline, cycle) == deadline_full_q[w];
+      latest_low_ok[w] = u_scheduler.u_table.state_q[w] != 3'd4 ||
+          widen(u_scheduler.u_qualify.latest_q[w], cycle) == latest_full_q[w];
     end
   end
 

@@ -259,15 +259,15 @@ module sbq_sched_formal (
       assume (&u_scheduler.order_deps_held && &u_scheduler.order_pending_held);
       assume (u_scheduler.order_room_busy && u_scheduler.order_room_offered);
       assume (u_scheduler.order_launch_held && u_scheduler.order_issue_held);
-      assume (u_scheduler.order_pick_held);
+      assume (u_scheduler.u_pick.order_pick_held);
       // no flag set and nothing in flight, so every launch below has waited
       // for its flags and passed qualify, pick and issue within the run
       assume (lo_ok_q == '0 && hi_ok_q == '0 && !launch_valid);
-      assume (!u_scheduler.read_stage_q.valid && !u_scheduler.count_stage_q.valid);
-      assume (!u_scheduler.sum_stage_q.valid && !u_scheduler.need_stage_q.valid);
-      assume (!u_scheduler.done_stage_q.valid && !u_scheduler.pick_busy_q);
-      assume (u_scheduler.u_pick.u_edf.stage_valid_q == '0 && !u_scheduler.u_pick.done_o);
-      assume (u_scheduler.issue_state_q == 2'd0);
+      assume (!u_scheduler.u_qualify.read_stage_q.valid && !u_scheduler.u_qualify.count_stage_q.valid);
+      assume (!u_scheduler.u_qualify.sum_stage_q.valid && !u_scheduler.u_qualify.need_stage_q.valid);
+      assume (!u_scheduler.u_qualify.done_stage_q.valid && !u_scheduler.u_pick.pick_busy_q);
+      assume (u_scheduler.u_pick.u_edf.stage_valid_q == '0 && !u_scheduler.u_pick.done_q);
+      assume (u_scheduler.u_issue.issue_state_q == 2'd0);
     end
   end
 `else
@@ -301,7 +301,7 @@ module sbq_sched_formal (
       reach_b_launch : cover (launch.kind == WinB && launch.copies != '0);
 `ifdef SBQ_FORMAL_FREE_START
       reach_f_launch :
-      cover (launch.kind == WinF && !u_scheduler.entry_q[launch.win].alone && launch.copies != '0);
+      cover (launch.kind == WinF && !u_scheduler.u_table.entry_q[launch.win].alone && launch.copies != '0);
 `else
       reach_f_launch : cover (launch.kind == WinF && a_closed_q && launch.copies != '0);
 `endif

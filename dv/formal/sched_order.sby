@@ -56,10 +56,10 @@ bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DSYNTHESIS -DSBQ_FORMAL sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
-cover_free: read_slang -DSYNTHESIS -DSBQ_FORMAL -DSBQ_FORMAL_FREE_START sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
-bmc: read_slang -DSYNTHESIS -DSBQ_FORMAL sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
-cover: read_slang -DSYNTHESIS -DSBQ_FORMAL sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_pick.sv sbq_sched_records.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+prove: read_slang -DSYNTHESIS -DSBQ_FORMAL sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+cover_free: read_slang -DSYNTHESIS -DSBQ_FORMAL -DSBQ_FORMAL_FREE_START sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+bmc: read_slang -DSYNTHESIS -DSBQ_FORMAL sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
+cover: read_slang -DSYNTHESIS -DSBQ_FORMAL sbq_pkg.sv sbq_ram_1r1w.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_sched_formal.sv --top sbq_sched_formal
 prep -top sbq_sched_formal
 async2sync
 memory_map
@@ -72,8 +72,11 @@ rtl/sbq_typedef.svh
 rtl/sbq_ram_1r1w.sv
 rtl/sbq_sched_edf.sv
 rtl/sbq_sched_engines.sv
+rtl/sbq_sched_issue.sv
 rtl/sbq_sched_pick.sv
+rtl/sbq_sched_qualify.sv
 rtl/sbq_sched_records.sv
+rtl/sbq_sched_table.sv
 rtl/sbq_sched_windows.sv
 rtl/sbq_scheduler.sv
 dv/formal/sbq_sched_formal.sv

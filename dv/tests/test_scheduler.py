@@ -706,7 +706,7 @@ class Bench:
             if not hopeless and room >= need + 24:
                 if os.environ.get("SBQ_DEBUG"):
                     u = self.dut.u_scheduler
-                    self.dut._log.info(f"rtl latest {int(u.latest_q[win].value):#x} deadline {deadline:#x} now {self.now:#x} defects {w.defects}")
+                    self.dut._log.info(f"rtl latest {int(u.u_qualify.latest_q[win].value):#x} deadline {deadline:#x} now {self.now:#x} defects {w.defects}")
                 self.error(f"{w.name()} not decoded with room {room} need {need}")
         else:
             limit = int(dut.ln_limit_o.value)
@@ -1984,6 +1984,9 @@ SOURCES = [
     sbq_runner.RTL / "sbq_sched_pick.sv",
     sbq_runner.RTL / "sbq_sched_records.sv",
     sbq_runner.RTL / "sbq_sched_engines.sv",
+    sbq_runner.RTL / "sbq_sched_qualify.sv",
+    sbq_runner.RTL / "sbq_sched_issue.sv",
+    sbq_runner.RTL / "sbq_sched_table.sv",
     sbq_runner.RTL / "sbq_sched_windows.sv",
     sbq_runner.RTL / "sbq_scheduler.sv",
     sbq_runner.TB / "sbq_scheduler_tb.sv",

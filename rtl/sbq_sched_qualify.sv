@@ -1,0 +1,370 @@
+// =============================================================================
+// sbq_sched_qualify.sv : window readiness, dispatch need and expiry
+// =============================================================================
+
+`include "sbq_assert.svh"
+
+module sbq_sched_qualify
+  import sbq_pkg::*;
+#(
+    parameter  sbq_cfg_t    Cfg         = SbqCfgDefault,
+    parameter  type         table_t     = logic,
+    parameter  int unsigned PickLatency = 12,
+    parameter  int unsigned UrgentLead  = 8,
+    parameter  int unsigned WaitMargin  = 250,
+    localparam int unsigned Entries     = Cfg.WIN_ENTRIES,
+    localparam int unsigned WinW        = Cfg.WIN_W,
+    localparam int unsigned Vpl         = Cfg.VPL,
+    localparam int unsigned DefectW     = Cfg.DEFECT_W,
+    localparam int unsigned TimeW       = LatencyW + 2
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic   [  TimeW-1:0]            cycle_i,
+    // table
+    input  table_t [Entries-1:0]            entry_i,
+    input  logic   [Entries-1:0]            wait_i,
+    input  logic   [Entries-1:0]            qualify_i,
+    input  logic   [Entries-1:0]            ready_i,
+    // handoff
+    input  logic   [Entries-1:0]            lo_ok_i,
+    input  logic   [Entries-1:0]            hi_ok_i,
+    input  logic   [    Vpl-1:0]            art_lo_i,
+    input  logic   [    Vpl-1:0]            art_hi_i,
+    // record port
+    input  logic                            pick_port_i,
+    input  logic   [DefectW-1:0]            defects_i,
+    input  logic   [BudgetW-1:0]            budget_i,
+    // candidates of the pick in flight
+    input  logic   [Entries-1:0]            in_pick_i,
+    // qualify
+    output logic                            busy_o,
+    output logic                            take_o,
+    output logic   [   WinW-1:0]            win_o,
+    output logic                            read_valid_o,
+    output logic   [   WinW-1:0]            read_win_o,
+    output logic                            done_valid_o,
+    output logic   [   WinW-1:0]            done_win_o,
+    output logic   [ CycleW-1:0]            need_o,
+    // latest dispatch cycles and expiry
+    output logic   [Entries-1:0][TimeW-1:0] latest_o,
+    output logic   [Entries-1:0]            hopeless_o,
+    output logic   [Entries-1:0]            late_o,
+    output logic   [Entries-1:0]            urgent_o,
+    output logic   [Entries-1:0]            patient_o,
+    output logic   [Entries-1:0]            expired_o,
+    // not-decoded launch
+    output logic                            undecoded_launch_o,
+    output logic   [   WinW-1:0]            undecoded_choice_o,
+    output logic                            undecoded_o,
+    output logic   [   WinW-1:0]            undecoded_win_o
+);
+
+  localparam int unsigned ChunkW = 32;
+  localparam int unsigned ArtBits = 2 * Vpl;
+  localparam int unsigned Chunks = (ArtBits + ChunkW - 1) / ChunkW;
+  localparam int unsigned ChunkCntW = $clog2(ChunkW + 1);
+  localparam int unsigned ArtCountW = $clog2(ArtBits + 1);
+  localparam int unsigned NeedBase = CostStart + CostFinish + DispatchSlack;
+
+  // largest load need
+  localparam int unsigned NeedMax = NeedBase + CostLoad * ((1 << DefectW) - 1 + ArtBits);
+  localparam int unsigned NeedW = $clog2(NeedMax + 1);
+
+  function automatic logic [WinW-1:0] lowest(logic [Entries-1:0] mask);
+    lowest = '0;
+    for (int w = Entries - 1; w >= 0; w--) begin
+      if (mask[w]) lowest = WinW'(w);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Dependencies
+  // ===========================================================================
+
+  // Once its dependencies are met, a window's artificial masks are read to
+  // count the entries of its load. The need and the latest dispatch cycle
+  // are then fixed for the life of the window.
+  logic [Entries-1:0] deps_met;
+  logic [Entries-1:0] qualify_mask;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      unique case (entry_i[w].kind)
+        WinA:    deps_met[w] = 1'b1;
+        WinB:    deps_met[w] = lo_ok_i[w] && hi_ok_i[w];
+        default: deps_met[w] = entry_i[w].alone || lo_ok_i[w];
+      endcase
+      qualify_mask[w] = wait_i[w] && deps_met[w] && entry_i[w].has_epoch;
+    end
+  end
+
+  // ===========================================================================
+  // Qualify pipeline
+  // ===========================================================================
+
+  typedef struct packed {
+    logic            valid;
+    logic [WinW-1:0] win;
+    logic            art;
+  } qualify_stage_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [WinW-1:0] win;
+  } qualify_tail_t;
+
+  qualify_stage_t                             read_stage_q;
+  qualify_stage_t                             count_stage_q;
+  qualify_tail_t                              sum_stage_q;
+  qualify_tail_t                              need_stage_q;
+  qualify_tail_t                              done_stage_q;
+  logic           [Chunks-1:0][ChunkCntW-1:0] chunk_count_q;
+  logic           [ NeedW-1:0]                need_part_q;
+  logic           [ NeedW-1:0]                need_total_q;
+
+  logic                                       read_go;
+  logic                                       read_load;
+  logic           [ TimeW-1:0]                latest_new;
+  logic                                       hopeless_done_q;
+
+  // The pick owns the handoff and record read ports in the cycle it reports
+  // a window.
+  assign read_go   = !pick_port_i;
+  assign read_load = !read_stage_q.valid || read_go;
+  assign win_o     = lowest(qualify_mask);
+  assign take_o    = read_load && |qualify_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_stage_q  <= '0;
+      count_stage_q <= '0;
+      sum_stage_q   <= '0;
+      need_stage_q  <= '0;
+      done_stage_q  <= '0;
+    end else begin
+      if (read_load) begin
+        read_stage_q.valid <= take_o;
+        read_stage_q.win   <= win_o;
+        read_stage_q.art   <= entry_i[win_o].kind != WinA && !entry_i[win_o].alone;
+      end
+      count_stage_q       <= read_stage_q;
+      count_stage_q.valid <= read_stage_q.valid && read_go;
+      sum_stage_q.valid   <= count_stage_q.valid;
+      sum_stage_q.win     <= count_stage_q.win;
+      need_stage_q        <= sum_stage_q;
+      done_stage_q        <= need_stage_q;
+    end
+  end
+
+  // Windows that qualify together, such as the X and Z windows of one close,
+  // are picked together.
+  assign busy_o       = |qualify_mask || |qualify_i;
+  assign read_valid_o = read_stage_q.valid;
+  assign read_win_o   = read_stage_q.win;
+  assign done_valid_o = done_stage_q.valid;
+  assign done_win_o   = done_stage_q.win;
+  assign need_o       = CycleW'(need_total_q);
+
+  // mask popcount by chunk
+  logic [ArtBits-1:0] art_both;
+
+  assign art_both = {art_hi_i, art_lo_i};
+
+  logic [   Chunks-1:0][ChunkCntW-1:0] chunk_count;
+  logic [ArtCountW-1:0]                art_count;
+
+  always_comb begin
+    for (int k = 0; k < Chunks; k++) begin
+      logic [ChunkW-1:0] chunk;
+      chunk = '0;
+      for (int i = 0; i < ChunkW; i++) begin
+        if (k * ChunkW + i < ArtBits) chunk[i] = art_both[k*ChunkW+i];
+      end
+      chunk_count[k] = count_stage_q.art ? ChunkCntW'($countones(chunk)) : '0;
+    end
+  end
+
+  // record fields of the load, read with the masks
+  logic [DefectW-1:0] defects_sum_q;
+  logic [DefectW-1:0] defects_need_q;
+  logic [BudgetW-1:0] budget_sum_q;
+  logic [BudgetW-1:0] budget_need_q;
+
+  always_ff @(posedge clk_i) begin
+    chunk_count_q  <= chunk_count;
+    defects_sum_q  <= defects_i;
+    budget_sum_q   <= budget_i;
+    defects_need_q <= defects_sum_q;
+    budget_need_q  <= budget_sum_q;
+  end
+
+  // chunk sum
+  always_comb begin
+    art_count = '0;
+    for (int k = 0; k < Chunks; k++) begin
+      art_count = art_count + ArtCountW'(chunk_count_q[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    need_part_q <= NeedW'(NeedBase) + NeedW'(CostLoad) * NeedW'(art_count);
+  end
+
+  // need of the load
+  logic [NeedW-1:0] need_total;
+
+  assign need_total = need_part_q + NeedW'(CostLoad) * NeedW'(defects_need_q);
+
+  always_ff @(posedge clk_i) begin
+    need_total_q    <= need_total;
+    hopeless_done_q <= (BudgetW + 1)'(need_total) > (BudgetW + 1)'(budget_need_q);
+  end
+
+  // latest dispatch cycle
+  logic [Entries-1:0][TimeW-1:0] latest_q;
+  logic [Entries-1:0]            hopeless_q;
+
+  assign latest_new = entry_i[done_stage_q.win].deadline - TimeW'(need_total_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hopeless_q <= '0;
+    end else if (done_stage_q.valid) begin
+      hopeless_q[done_stage_q.win] <= hopeless_done_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_stage_q.valid) begin
+      latest_q[done_stage_q.win] <= latest_new;
+    end
+  end
+
+  assign latest_o   = latest_q;
+  assign hopeless_o = hopeless_q;
+
+  // ===========================================================================
+  // Expiry
+  // ===========================================================================
+
+  // A window runs out of room once the look-ahead cycle reaches its latest
+  // dispatch cycle, turns urgent UrgentLead cycles before that, and runs out
+  // of patience once the wait cycle reaches it. Each happens once, as the
+  // cycle counter steps by one, so each is a flag set by an equal compare.
+  // The flags start with one subtraction at the done stage, against the
+  // cycles of the next cycle.
+  logic [  TimeW-1:0] cycle_ahead_q;
+  logic [  TimeW-1:0] cycle_urgent_q;
+  logic [  TimeW-1:0] cycle_wait_q;
+  logic [Entries-1:0] expired_q;
+  logic [Entries-1:0] late_q;
+  logic [Entries-1:0] urgent_q;
+  logic [Entries-1:0] waited_q;
+  logic [  TimeW-1:0] late_start;
+  logic [  TimeW-1:0] urgent_start;
+  logic [  TimeW-1:0] waited_start;
+
+  assign late_start   = latest_new + ~cycle_ahead_q;
+  assign urgent_start = latest_new + ~cycle_urgent_q;
+  assign waited_start = latest_new + ~cycle_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_ahead_q  <= '0;
+      cycle_urgent_q <= '0;
+      cycle_wait_q   <= '0;
+      expired_q      <= '0;
+      late_q         <= '0;
+      urgent_q       <= '0;
+      waited_q       <= '0;
+    end else begin
+      cycle_ahead_q  <= cycle_i + TimeW'(PickLatency + 1);
+      cycle_urgent_q <= cycle_i + TimeW'(PickLatency + UrgentLead + 1);
+      cycle_wait_q   <= cycle_i + TimeW'(WaitMargin + 1);
+      for (int w = 0; w < Entries; w++) begin
+        expired_q[w] <= ready_i[w] && (hopeless_q[w] || late_q[w]);
+        if (done_stage_q.valid && done_stage_q.win == WinW'(w)) begin
+          late_q[w]   <= late_start[TimeW-1];
+          urgent_q[w] <= urgent_start[TimeW-1];
+          waited_q[w] <= waited_start[TimeW-1];
+        end else begin
+          late_q[w]   <= late_q[w] || latest_q[w] == cycle_ahead_q;
+          urgent_q[w] <= urgent_q[w] || latest_q[w] == cycle_urgent_q;
+          waited_q[w] <= waited_q[w] || latest_q[w] == cycle_wait_q;
+        end
+      end
+    end
+  end
+
+  assign late_o    = late_q;
+  assign urgent_o  = urgent_q;
+  assign patient_o = ~waited_q;
+  assign expired_o = expired_q;
+
+  // ===========================================================================
+  // Not-decoded launch
+  // ===========================================================================
+
+  // A window that can no longer be dispatched leaves as not decoded once its
+  // record has been read, a cycle after this choice. It stays ready in that
+  // cycle, so its state changes with the launch, and it is kept out of the
+  // next choice and the pick. A candidate of the pick in flight waits for
+  // its result, because the pick started while the window still had room.
+  logic [Entries-1:0] undecoded_hold;
+  logic [Entries-1:0] undecoded_cand;
+
+  assign undecoded_hold     = undecoded_o ? Entries'(1) << undecoded_win_o : '0;
+  assign undecoded_cand     = expired_q & ready_i & ~undecoded_hold & ~in_pick_i;
+  assign undecoded_choice_o = lowest(undecoded_cand);
+  assign undecoded_launch_o = |undecoded_cand && !pick_port_i && !read_stage_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      undecoded_o <= 1'b0;
+    end else begin
+      undecoded_o <= undecoded_launch_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (undecoded_launch_o) begin
+      undecoded_win_o <= undecoded_choice_o;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
+  // Expiry flags against the subtraction they stand for. The flags of a
+  // ready window are checked, because they start at its done stage.
+  logic [Entries-1:0][TimeW-1:0] room;
+  logic [Entries-1:0][TimeW-1:0] urgent_room;
+  logic [Entries-1:0][TimeW-1:0] wait_room;
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      room[w]        = latest_q[w] - cycle_ahead_q;
+      urgent_room[w] = latest_q[w] - cycle_urgent_q;
+      wait_room[w]   = latest_q[w] - cycle_wait_q;
+    end
+  end
+
+  for (genvar w = 0; w < Entries; w++) begin : gen_expiry_assert
+    a_late_flag :
+    assert property (@(posedge clk_i) disable iff (!sbq_checking)
+      ready_i[w] |-> late_q[w] == room[w][TimeW-1] &&
+        urgent_q[w] == urgent_room[w][TimeW-1] && waited_q[w] == wait_room[w][TimeW-1]);
+  end
+
+  // a window leaves the pipeline in the state it entered
+  a_done_in_qualify :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    done_stage_q.valid |-> qualify_i[done_stage_q.win]);
+`endif
+
+endmodule
