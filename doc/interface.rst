@@ -654,9 +654,12 @@ is counted from the cycle after the one in which the scheduler samples the
 idle and enable state of the engines. ``PickLatency`` covers the 6 cycles of
 the pick, the 2 of the issue and 4 for a round-buffer port still busy with
 the last dispatch. A pick that started with no idle engine is started again
-in the first cycle in which one is idle, so the earliest ready window is
-dispatched whenever an engine is idle with ``PickLatency`` or more cycles to
-its latest dispatch cycle. The F windows of an aborted experiment carry the
+in the first cycle in which one is idle. A pick otherwise waits for windows
+whose dependencies have just been met, so that they share the idle engines,
+but not once a ready window is within ``PickLatency`` plus 8 cycles of its
+latest dispatch cycle. The earliest ready window is therefore dispatched
+whenever an engine is idle with ``PickLatency`` or more cycles to its latest
+dispatch cycle, whatever other windows become ready meanwhile. The F windows of an aborted experiment carry the
 abort flag. A window that returns to the queue (its last copy withdrawn, or
 sent back by the checker) keeps its deadline and is dispatched again by the
 same rules, so it is released not decoded only when no dispatch fits before
