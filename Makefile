@@ -97,15 +97,15 @@ elab:
 
 # file:task pairs, each with its own timeout in its .sby file
 FORMAL_TASKS ?= release_timing:prove release_timing:bmc release_timing:one_due \
-                fuse_parity:bmc fuse_parity:bmc_pair control:bmc sched_order:prove \
+                fuse_parity:bmc fuse_parity:bmc_pair control:path_cover control:path_hang_cover \
+                sched_order:prove \
                 epoch:lemma epoch:prove_count epoch:prove_pipe epoch:spacing_a epoch:spacing_b \
                 epoch:spacing_c epoch:spacing_d epoch:spacing_e \
                 unpack_latency:prove
 FORMAL_JOBS  ?= 2
 
 # longer runs, outside CI
-FORMAL_DEEP_TASKS ?= epoch:prove_spacing epoch:bmc epoch:cover control:bmc_dispatch control:path_cover \
-                     control:path_hang_cover \
+FORMAL_DEEP_TASKS ?= epoch:prove_spacing epoch:bmc epoch:cover control:bmc control:cover \
                      fuse_parity:deep fuse_parity:cover_deep
 
 # $(call formal_run,task list), passing on a return code of 0, which sby

@@ -6,11 +6,12 @@
 # with two abstract engines that finish at a free cycle or one cycle after an
 # abort and may never finish on their own, with free results. Assumed: round
 # events of d = 3 rounds at least two cycles apart (two-beat packets sent back
-# to back), C and U free from 1 to 3 per experiment, the smallest legal L
-# (496) and BUDGET (128), an event only when ingest would admit its header
-# (free window and release entries), closing beats at least R_MAX = 14 cycles
-# apart, every engine enabled, no retirement request, and a sink that is
-# always ready. The frame and the record body are left out.
+# to back), C and U free from 1 to 3 per experiment, BUDGET 184 and L = 608
+# (2 * BUDGET + Tail, the least legal L for it), an event only when ingest
+# would admit its header (free window and release entries), closing beats at
+# least R_MAX = 14 cycles apart, every engine enabled, no retirement request,
+# and a sink that is always ready. The frame and the record body are left
+# out.
 #
 # Properties: each epoch reserved once at T_close + L, B and F launches and
 # the B dispatch after their crossing masks, every handed-off mask written
@@ -28,15 +29,22 @@
 #   engines, enables, sink, round buffer  free or fixed inputs, nothing to
 #                                         discharge
 #
-# bmc is bounded with free inputs, depth 16, and bmc_dispatch the same to
-# depth 24 (12 minutes, outside make formal). A window is dispatched only
-# when its limit covers the fixed need of 144 cycles, so with the smallest
-# legal BUDGET (128) every window is released not decoded, as the interface
-# specification allows. No dispatch, copy result, handoff or abort is then
-# reachable, and the properties on them hold vacuously in both tasks. The
-# final results that they reach (an A window at step 22, a B window at step
-# 52) are not-decoded results. cover reaches an epoch reservation from the
-# free inputs.
+# make formal runs path_cover and path_hang_cover, and make formal-deep runs
+# bmc and cover. A window is dispatched only when its limit covers the fixed
+# need of 144 cycles, so at the smallest legal BUDGET (128) every window is
+# released not decoded and the properties on copies, results and masks would
+# hold only vacuously. Every task therefore runs at BUDGET 184.
+#
+# bmc checks the properties from the free inputs to depth 32, which holds the
+# first A dispatch (step 21 at the earliest) and its final result (step 30).
+# cover must reach, from the free inputs within 32 steps, the reservation of
+# epoch 1 and of a final epoch (step 8), an A dispatch and a dispatch to both
+# engines (step 21) and the decoded final result of an A window (step 30).
+# On a shared machine under a load of 10 to 25, cover took 13 minutes with
+# btormc, and bmc with smtbmc yices passed step 24 after 20 minutes (btormc
+# was slower), too long for CI. A B or F dispatch comes at step 65 at
+# the earliest and a release at step 611, far past what a run from free
+# inputs reaches, so the path tasks, which reach both, stand for them in CI.
 #
 # The path tasks follow one experiment of C = U = 1, rounds 0 to 3 at the
 # first cycle the admission rules allow, a round buffer that is always ready
@@ -66,53 +74,53 @@
 # of cycle 16, which the 14-cycle spacing from cycle 2 holds back. The first
 # pick starts in cycle 12, once both A_0 entries have qualified, and A_0 X is
 # dispatched in cycle 20 (step 21), 22 cycles before its latest dispatch
-# cycle of 186 - 144. BUDGET 184 is the least that dispatches all four A
-# windows in path_cover, because the pick of A_1 Z starts exactly
-# PickLatency before its latest dispatch cycle. Events by step (cycle + 1):
+# cycle of 186 - 144. BUDGET 184 was the least that dispatches all four A
+# windows in path_cover while a pick still waited for every window in
+# qualify, because the pick of A_1 Z then started exactly PickLatency before
+# its latest dispatch cycle. It has not been searched again since an urgent
+# window stopped waiting. Events by step (cycle + 1):
 #
 #   event                      path_cover           path_hang_cover
 #   A dispatch                 21 (A_0 X)           21 (A_0 X)
-#   A final result             30 (A_0 X)           59 (A_1 X not decoded)
-#   B dispatch                 68 (B_0 X, 2 copies) 211 (B_0 X)
-#   B final result             77 (B_0 X)           393 (B_0 X, copy aborted)
+#   A final result             30 (A_0 X)           56 (A_1 X not decoded)
+#   B dispatch                 65 (B_0 X, 2 copies) 211 (B_0 X)
+#   B final result             74 (B_0 X)           393 (B_0 X, copy aborted)
 #   abort                      none                 187 (A_0 X and Z)
 #   epoch 0 released           611                  611
 #   epoch 1 released           625                  625
 #   path_reached fails         626                  626
 #
 # The depth of 630 holds that failure with three steps to spare. Each task
-# took about 100 s, of which abc took 7 s and the simulator replay 30 s.
+# took about 100 s on an idle machine, of which abc took 7 s and the
+# simulator replay 30 s. Under a load of about 25 on eight cores they took
+# 10 and 9 minutes of wall time (301 s and 192 s of process time).
 
 [tasks]
 bmc: free
-bmc_dispatch: free
-cover
+cover: free
 path_cover: path fast
 path_hang_cover: path hang
 
 [options]
-free: mode bmc
-bmc: depth 16
-bmc_dispatch: depth 24
+bmc: mode bmc
+bmc: depth 32
 cover: mode cover
-cover: depth 40
+cover: depth 32
 path: mode bmc
 path: depth 630
 path: expect fail
 path: vcd_sim on
-bmc: timeout 600
-bmc_dispatch: timeout 1800
-cover: timeout 600
+bmc: timeout 3600
+cover: timeout 3600
 path: timeout 1200
 
 [engines]
-free: smtbmc yices
-cover: smtbmc yices
+bmc: smtbmc yices
+cover: btor btormc
 path: abc bmc3
 
 [script]
 free: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
-cover: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
 fast: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
 hang: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP -DSBQ_CONTROL_HANG sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
 prep -top sbq_control_formal

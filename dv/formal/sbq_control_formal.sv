@@ -48,19 +48,13 @@ module sbq_control_formal (
   `SBQ_TYPEDEF_ALL(Cfg)
 
   // scaled rates at d = 3
-`ifdef SBQ_CONTROL_DEEP
   // A window is dispatched only when its limit covers the fixed need of 144
-  // cycles plus pick latency, so the smallest legal BUDGET (128) releases
-  // every window not decoded. BUDGET 184 is the least at which all four A
-  // windows of the path are dispatched, because the pick of A_1 Z starts
-  // exactly PickLatency cycles before its latest dispatch cycle. L is the
-  // least legal value for it, 2 * BUDGET + Tail.
+  // cycles plus pick latency, so the smallest legal BUDGET (128) would
+  // release every window not decoded. At BUDGET 184 all four A windows of
+  // the path are dispatched. L is the least legal value for it,
+  // 2 * BUDGET + Tail.
   localparam logic [LatencyW-1:0] Latency = LatencyW'(608);
   localparam logic [BudgetW-1:0] Budget = BudgetW'(184);
-`else
-  localparam logic [LatencyW-1:0] Latency = LatencyW'(496);
-  localparam logic [BudgetW-1:0] Budget = BudgetW'(128);
-`endif
 
   // ===========================================================================
   // Declarations
@@ -801,14 +795,13 @@ module sbq_control_formal (
       end
 
 `ifndef SBQ_CONTROL_DEEP
-      // reachability of the checked cases
+      // Reachability of the checked cases from the free inputs. B and F
+      // dispatches and releases lie deeper and are reached by the path.
       reach_epoch_1 : cover (epoch_valid && epoch.epoch == EpochW'(1));
       reach_final_epoch : cover (epoch_valid && epoch.final_epoch && epoch.epoch != '0);
       reach_a_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinA);
-      reach_a_final : cover (final_valid && final_result.info.kind == WinA);
-      reach_b_dispatch : cover (dispatch_valid != '0 && dispatch.kind == WinB);
-      reach_f_dispatch :
-      cover (dispatch_valid != '0 && dispatch.kind == WinF && lo_written_q[dispatch.win]);
+      reach_a_final :
+      cover (final_valid && final_result.info.kind == WinA && !final_result.flags.not_decoded);
       reach_duplicated : cover (dispatch_valid == 2'b11);
 `endif
 `ifdef SBQ_CONTROL_DEEP
