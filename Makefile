@@ -311,17 +311,30 @@ top-long:
 	SBQ_LONG=1 python3 -m pytest -n $(JOBS) -rA --dist loadgroup dv/tests/test_top_spec.py
 
 # -----------------------------------------------------------------------------
-# long runs: engine windows per D_MAX of 3, 5, 11 and 17, stuck-bit probe,
+# long runs: engine windows per D_MAX of 3, 5, 11 and 17, dense-window search,
+# stuck-bit probe,
 # stuck growth node at three and eight engines
 # -----------------------------------------------------------------------------
 
 SOAK_WINDOWS ?= 2000
 
-.PHONY: soak-engine soak-top
+.PHONY: soak-engine soak-top engine-search
 
 soak-engine:
 	SBQ_SOAK_TOTAL=$(SOAK_WINDOWS) python3 -m pytest -n 2 -rA \
 	  dv/tests/test_engine.py -k test_engine_soak
+
+# Dense windows ranked by the model (deepest finds, most fusions in one
+# pass), the picked ones run on the engine bench at D_MAX 5, 11 and 17. Case
+# files and reports go to $(BUILD)/engine_search.
+SEARCH_WINDOWS ?= 10200
+SEARCH_PICK    ?= 200
+SEARCH_SEED    ?= 1
+
+engine-search:
+	python3 dv/tests/engine_search.py --windows $(SEARCH_WINDOWS) \
+	  --pick $(SEARCH_PICK) --seed $(SEARCH_SEED) --workers 2 \
+	  --out $(BUILD)/engine_search
 
 # The fault probe writes its table to $(BUILD)/stuck_probe.md.
 soak-top:

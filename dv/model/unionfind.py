@@ -95,6 +95,18 @@ class Result:
     overflow_pass: int = -1
     unions: list = field(default_factory=list)
     frontiers: list = field(default_factory=list)
+    # links followed by every find of growth and fusion, in order, and the
+    # fusion-queue entries of every pass
+    find_links: list = field(default_factory=list)
+    pass_fusions: list = field(default_factory=list)
+
+    @property
+    def deepest_find(self):
+        return max(self.find_links, default=0)
+
+    @property
+    def most_fusions(self):
+        return max(self.pass_fusions, default=0)
 
     def summary(self):
         return {
@@ -233,11 +245,15 @@ def decode(desc, defects, d_max):
     parity = {}
     flag = {}
     visited = set()
+    find_links = []
 
     def find(v):
         root = v
+        links = 0
         while parent.get(root, root) != root:
             root = parent[root]
+            links += 1
+        find_links.append(links)
         while parent.get(v, v) != root:
             parent[v], v = root, parent[v]
         return root
@@ -265,6 +281,7 @@ def decode(desc, defects, d_max):
 
     unions = []
     frontiers = []
+    pass_fusions = []
     while odd > 0 and frontier:
         frontiers.append(list(frontier))
         queue = []
@@ -308,6 +325,7 @@ def decode(desc, defects, d_max):
                 next_frontier.append(x)
 
         # fusion pass
+        pass_fusions.append(len(queue))
         for x, direction in queue:
             used += COST_FUSE
             counts.fuses += 1
@@ -346,7 +364,8 @@ def decode(desc, defects, d_max):
         if overflow:
             break
 
-    # peeling
+    # peeling, whose finds are not algorithm steps
+    searched = list(find_links)
     used += COST_TREE * len(tree)
     counts.trees = len(tree)
 
@@ -433,6 +452,8 @@ def decode(desc, defects, d_max):
         overflow_pass=overflow_pass,
         unions=unions,
         frontiers=frontiers,
+        find_links=searched,
+        pass_fusions=pass_fusions,
     )
     return result
 

@@ -867,6 +867,47 @@ async def test_recorded_case(dut):
     bench.finish()
 
 
+CASE_LIST = os.environ.get("SBQ_CASE_LIST")
+BATCH_MONITORS = ("worst_pass_overhead", "worst_first_answer",
+                  "worst_first_visit", "worst_fusion_tail")
+
+
+@cocotb.test(skip=not CASE_LIST)
+async def test_case_batch(dut):
+    """The case files named in SBQ_CASE_LIST, back to back in one
+    simulation. One line per window goes to SBQ_CASE_REPORT, and the file
+    of the window under way to its .current twin, so that a run stopped by
+    an assertion names its window and the caller can go on after it."""
+    names = Path(CASE_LIST).read_text().split()
+    report = Path(os.environ["SBQ_CASE_REPORT"])
+    current = report.with_suffix(".current")
+    bench, rng = await new_bench(dut, 14)
+    for name in names:
+        case = json.loads(Path(name).read_text())
+        desc = Descriptor(**case["descriptor"])
+        defects = [tuple(x) for x in case["defects"]]
+        current.write_text(name)
+        model = decode(desc, defects, D_MAX)
+        failed = len(bench.failures)
+        monitors = [m for m in BATCH_MONITORS if hasattr(dut, m)]
+        for monitor in monitors:
+            getattr(dut, monitor).value = 0
+        seen, corrections = await bench.run_window(desc, defects, rng,
+                                                   gap=case["gap"])
+        bench.compare(case["name"], desc, defects, seen, corrections, model)
+        line = {"case": name, "steps": model.steps, "cycles": seen["cycles"],
+                "margin": model.steps - seen["cycles"],
+                "overflow": model.overflow, "backstop": seen["backstop"],
+                "limit": desc.limit,
+                "problems": (bench.failures[-1]["problems"]
+                             if len(bench.failures) > failed else [])}
+        line |= {m: int(getattr(dut, m).value) for m in monitors}
+        with report.open("a") as handle:
+            handle.write(json.dumps(line) + "\n")
+    current.unlink(missing_ok=True)
+    bench.finish()
+
+
 # =============================================================================
 # Builds
 # =============================================================================
