@@ -312,8 +312,7 @@ top-long:
 
 # -----------------------------------------------------------------------------
 # long runs: engine windows per D_MAX of 3, 5, 11 and 17, dense-window search,
-# stuck-bit probe,
-# stuck growth node at three and eight engines
+# stuck-bit probe, stuck growth node at three and eight engines
 # -----------------------------------------------------------------------------
 
 SOAK_WINDOWS ?= 2000

@@ -29,16 +29,30 @@ SCRUB_DIVISOR = PKG["ScrubDivisor"]
 ABORT_CYCLES = PKG["AbortCycles"]
 RESET_FENCE = PKG["ResetFence"]
 
-# Step costs
-COST_START = PKG["CostStart"]
-COST_LOAD = PKG["CostLoad"]
-COST_VISIT = PKG["CostVisit"]
-COST_PASS = PKG["CostPass"]
-COST_STOP = PKG["CostStop"]
-COST_FUSE = PKG["CostFuse"]
-COST_TREE = PKG["CostTree"]
-COST_FINISH = PKG["CostFinish"]
-VISIT_FANOUT = PKG["VisitFanout"]
+# Step costs of the specification. The package must hold the same values,
+# which the engine tests check, so the model does not take them from it.
+STEP_COSTS = {
+    "CostStart":    32,
+    "CostLoad":     2,
+    "CostGrowPass": 24,
+    "CostFusePass": 16,
+    "CostStop":     12,
+    "CostVisit":    2,
+    "CostFuse":     2,
+    "CostLink":     2,
+    "CostTree":     4,
+    "CostFinish":   48,
+}
+COST_START = STEP_COSTS["CostStart"]
+COST_LOAD = STEP_COSTS["CostLoad"]
+COST_GROW_PASS = STEP_COSTS["CostGrowPass"]
+COST_FUSE_PASS = STEP_COSTS["CostFusePass"]
+COST_STOP = STEP_COSTS["CostStop"]
+COST_VISIT = STEP_COSTS["CostVisit"]
+COST_FUSE = STEP_COSTS["CostFuse"]
+COST_LINK = STEP_COSTS["CostLink"]
+COST_TREE = STEP_COSTS["CostTree"]
+COST_FINISH = STEP_COSTS["CostFinish"]
 
 # Interface field widths
 ROUND_W = PKG["RoundW"]
@@ -58,6 +72,12 @@ KIND_A, KIND_B, KIND_F = 0, 1, 2
 def clog2(value):
     """sbq_clog2: at least one bit."""
     return 1 if value <= 1 else (value - 1).bit_length()
+
+
+def link_max(d_max):
+    """Largest root height under union by size: a tree of height h holds
+    at least 2^h of the LAYERS_MAX * S_MAX real vertices."""
+    return (3 * d_max * (d_max * d_max - 1) // 2).bit_length() - 1
 
 
 def ceil64(bits):
@@ -111,6 +131,10 @@ class Cfg:
     @property
     def R_MAX(self):
         return record_beats(self.D_MAX)
+
+    @property
+    def LINK_MAX(self):
+        return link_max(self.D_MAX)
 
     @property
     def ROW_W(self):

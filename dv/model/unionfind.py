@@ -4,9 +4,10 @@
 
 from dataclasses import dataclass, field, replace
 
-from .constants import (COST_FINISH, COST_FUSE, COST_LOAD, COST_PASS,
-                        COST_START, COST_STOP, COST_TREE, COST_VISIT, DIR_TD,
-                        KIND_A, SLOT_TD, VISIT_FANOUT)
+from .constants import (COST_FINISH, COST_FUSE, COST_FUSE_PASS,
+                        COST_GROW_PASS, COST_LINK, COST_LOAD, COST_START,
+                        COST_STOP, COST_TREE, COST_VISIT, DIR_TD, KIND_A,
+                        SLOT_TD, link_max)
 from .geometry import Geometry, incident_table
 
 MASK16 = 0xFFFF
@@ -67,11 +68,15 @@ class Correction:
 class Counts:
     loads: int = 0
     passes: int = 0
+    fuse_passes: int = 0
     visits: int = 0
     fuses: int = 0
+    links: int = 0
     trees: int = 0
+    height: int = 0
     peeled: int = 0
     unions: int = 0
+    stop: str = ""
 
 
 @dataclass
@@ -95,8 +100,8 @@ class Result:
     overflow_pass: int = -1
     unions: list = field(default_factory=list)
     frontiers: list = field(default_factory=list)
-    # links followed by every find of growth and fusion, in order, and the
-    # fusion-queue entries of every pass
+    # links followed by every find of growth and fusion without path
+    # compression, in order, and the fusion-queue entries taken per pass
     find_links: list = field(default_factory=list)
     pass_fusions: list = field(default_factory=list)
 
@@ -244,19 +249,26 @@ def decode(desc, defects, d_max):
     size = {}
     parity = {}
     flag = {}
+    height = {}
     visited = set()
     find_links = []
 
+    # The reference keeps no path compression, and a find is charged the
+    # height of its root, so the RTL may compress in any cycle.
     def find(v):
-        root = v
         links = 0
-        while parent.get(root, root) != root:
-            root = parent[root]
+        while parent.get(v, v) != v:
+            v = parent[v]
             links += 1
         find_links.append(links)
-        while parent.get(v, v) != root:
-            parent[v], v = root, parent[v]
-        return root
+        return v
+
+    # worst cases and peel charge of the limit checks
+    visit_max = COST_VISIT + COST_LINK * link_max(d_max)
+    fuse_max = COST_FUSE + 2 * COST_LINK * link_max(d_max)
+
+    def peel(trees, tallest):
+        return trees * (COST_TREE + COST_LINK * tallest)
 
     # load
     used = COST_START
@@ -277,7 +289,7 @@ def decode(desc, defects, d_max):
     fuse_check = 0
     overflow = 0
     overflow_pass = -1
-    reserve_fuse = COST_FUSE + COST_TREE
+    tallest = 0
 
     unions = []
     frontiers = []
@@ -286,23 +298,26 @@ def decode(desc, defects, d_max):
         frontiers.append(list(frontier))
         queue = []
         next_frontier = []
+
+        # growth pass
         for m, x in enumerate(frontier):
-            need = (used + (COST_PASS if m == 0 else 0) + COST_VISIT
-                    + VISIT_FANOUT * reserve_fuse + len(queue) * reserve_fuse
-                    + len(tree) * COST_TREE + COST_STOP + COST_FINISH)
+            need = (used + (COST_GROW_PASS if m == 0 else 0) + visit_max
+                    + peel(len(tree), tallest) + COST_STOP + COST_FINISH)
             if need > desc.limit:
                 overflow = 1
                 used += COST_STOP
                 grow_sig = crc_fold(grow_sig, stop_word(x))
                 overflow_pass = counts.passes
+                counts.stop = "growth"
                 break
             if m == 0:
-                used += COST_PASS
+                used += COST_GROW_PASS
                 grow_sig = crc_fold(grow_sig, SIG_PASS)
                 counts.passes += 1
-            used += COST_VISIT
-            counts.visits += 1
             root = find(x)
+            used += COST_VISIT + COST_LINK * height.get(root, 0)
+            counts.visits += 1
+            counts.links += height.get(root, 0)
             active = parity.get(root, 0) == 1 and not flag.get(root, 0)
             below = False
             inc = reach = 0
@@ -324,21 +339,40 @@ def decode(desc, defects, d_max):
             if below:
                 next_frontier.append(x)
 
+        # a stopped growth pass drops its fusion queue
+        if overflow:
+            break
+
         # fusion pass
-        pass_fusions.append(len(queue))
-        for x, direction in queue:
-            used += COST_FUSE
-            counts.fuses += 1
+        taken = 0
+        for k, (x, direction) in enumerate(queue):
+            need = (used + (COST_FUSE_PASS if k == 0 else 0) + fuse_max
+                    + peel(len(tree) + 1, tallest + 1) + COST_STOP
+                    + COST_FINISH)
+            if need > desc.limit:
+                overflow = 1
+                used += COST_STOP
+                overflow_pass = counts.passes
+                counts.stop = "fusion"
+                break
+            if k == 0:
+                used += COST_FUSE_PASS
+                counts.fuse_passes += 1
+            taken += 1
             far = win.edge_in_direction(x, direction)[3]
             a = find(x)
-            if far is None:
+            b = None if far is None else find(far)
+            links = height.get(a, 0) + (0 if b is None else height.get(b, 0))
+            used += COST_FUSE + COST_LINK * links
+            counts.fuses += 1
+            counts.links += links
+            if b is None:
                 if not flag.get(a, 0):
                     tree.append((x, direction))
                     flag[a] = 1
                     if parity.get(a, 0):
                         odd -= 1
                 continue
-            b = find(far)
             if a == b:
                 continue
             fa, fb = flag.get(a, 0), flag.get(b, 0)
@@ -355,19 +389,25 @@ def decode(desc, defects, d_max):
             size[winner] = sa + sb
             parity[winner] = pa ^ pb
             flag[winner] = fa | fb
+            height[winner] = max(height.get(winner, 0),
+                                 height.get(loser, 0) + 1)
+            tallest = max(tallest, height[winner])
             odd += parity[winner] and not flag[winner]
             fuse_check = rotl32(fuse_check) ^ (
                 ((winner & MASK16) << 16) | (loser & MASK16))
             counts.unions += 1
             unions.append((winner, loser))
-        frontier = next_frontier
+        if queue:
+            pass_fusions.append(taken)
         if overflow:
             break
+        frontier = next_frontier
 
-    # peeling, whose finds are not algorithm steps
+    # peeling, whose finds below are no algorithm steps
     searched = list(find_links)
-    used += COST_TREE * len(tree)
+    used += peel(len(tree), tallest)
     counts.trees = len(tree)
+    counts.height = tallest
 
     def peelable(root):
         return parity.get(root, 0) == 0 or flag.get(root, 0) == 1

@@ -320,7 +320,7 @@ def main():
     (folder / "worst.txt").write_text("".join(
         f"{line['margin']} {line['cycles']} {line['steps']} {line['case']}\n"
         for line in worst_all))
-    print(f"ten worst margins: "
+    print("ten worst margins: "
           + ", ".join(f"{Path(x['case']).stem} {x['margin']}"
                       for x in worst_all[:10]))
     return status

@@ -18,8 +18,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import sbq_runner  # noqa: E402
 from model.checker import InvariantError, check_corrections  # noqa: E402
 from model.constants import (  # noqa: E402
-    ABORT_CYCLES, BASIS_X, BASIS_Z, COST_FINISH, COST_LOAD, COST_PASS, COST_START,
-    DISPATCH_SLACK, SCRUB_DIVISOR, Cfg)
+    ABORT_CYCLES, BASIS_X, BASIS_Z, COST_FINISH, COST_FUSE_PASS,
+    COST_GROW_PASS, COST_LOAD, COST_START, DISPATCH_SLACK, SCRUB_DIVISOR,
+    STEP_COSTS, Cfg, read_localparams)
 from model.geometry import Geometry  # noqa: E402
 from model.noise import NoiseGenerator, detection_layers  # noqa: E402
 from model.structs import Types  # noqa: E402
@@ -375,10 +376,11 @@ class EngineBench:
     def finish(self):
         dut = self.dut
         dut._log.info(
-            "worst pass overhead %d (CostPass %d), worst first answer in "
-            "pass cycle %d, worst first visit in pass cycle %d, worst fusion "
-            "tail after the last entry %d",
-            int(dut.worst_pass_overhead.value), COST_PASS,
+            "worst pass overhead %d (CostGrowPass + CostFusePass %d), worst "
+            "first answer in pass cycle %d, worst first visit in pass cycle "
+            "%d, worst fusion tail after the last entry %d",
+            int(dut.worst_pass_overhead.value),
+            COST_GROW_PASS + COST_FUSE_PASS,
             int(dut.worst_first_answer.value),
             int(dut.worst_first_visit.value), int(dut.worst_fusion_tail.value))
         if self.failures:
@@ -412,7 +414,7 @@ async def test_worked_example(dut):
     desc = descriptor_b(3, BASIS_X, 1, limit=5000)
     model = await check_window(bench, rng, "worked example", desc, [(0, p)],
                                gap=0.0)
-    assert model.steps == 192 and model.data_mask == 1
+    assert model.steps == 180 and model.data_mask == 1
     bench.finish()
 
 
@@ -589,15 +591,17 @@ async def test_cycles_per_step(dut):
         rows, cycles = [], []
         for desc, defects, model, used in bench.measure:
             c = model.counts
-            rows.append([1, c.loads, c.passes, c.visits, c.fuses, c.trees])
+            rows.append([1, c.loads, c.passes, c.fuse_passes, c.visits,
+                         c.fuses, c.links, c.trees])
             cycles.append(used)
         fit = np.linalg.lstsq(np.array(rows, float), np.array(cycles, float),
                               rcond=None)[0]
         steps = [m.steps for _, _, m, _ in bench.measure]
         bench.log.info(
             "d=%d: %.0f cycles per window (model steps %.0f); per step kind: "
-            "fixed %.1f, load %.2f, pass %.1f, visit %.2f, fuse %.2f, "
-            "tree %.2f; result to idle %.1f", d, np.mean(cycles),
+            "fixed %.1f, load %.2f, growth pass %.1f, fusion pass %.1f, "
+            "visit %.2f, fuse %.2f, link %.2f, tree %.2f; result to idle "
+            "%.1f", d, np.mean(cycles),
             np.mean(steps), *fit, 8 + np.mean(bench.idle_waits[1:]))
     bench.finish()
 
@@ -948,6 +952,15 @@ def run_build(d_max, windows, testcase=None, seed=1, soak=None,
                              f"failing windows in {dump}, last window "
                              f"started in {dump.with_suffix('.current')}"
                              ) from exc
+
+
+def test_package_step_costs():
+    """The step costs of the RTL package are the specification's."""
+    package = read_localparams()
+    wrong = {name: (package.get(name), value)
+             for name, value in STEP_COSTS.items()
+             if package.get(name) != value}
+    assert not wrong, f"package value, specification value: {wrong}"
 
 
 # More windows on the default build, few on the largest

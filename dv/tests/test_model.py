@@ -102,9 +102,10 @@ def crc32_through_zlib(data, init=0):
 # =============================================================================
 
 def test_costs_match_specification():
-    assert (k.COST_START, k.COST_LOAD, k.COST_PASS, k.COST_STOP,
-            k.COST_VISIT, k.VISIT_FANOUT, k.COST_FUSE, k.COST_TREE,
-            k.COST_FINISH) == (32, 2, 43, 8, 2, 6, 2, 4, 48)
+    assert (k.COST_START, k.COST_LOAD, k.COST_GROW_PASS, k.COST_FUSE_PASS,
+            k.COST_STOP, k.COST_VISIT, k.COST_FUSE, k.COST_LINK, k.COST_TREE,
+            k.COST_FINISH) == (32, 2, 24, 16, 12, 2, 2, 2, 4, 48)
+    assert [Cfg(d).LINK_MAX for d in (3, 5, 7, 11, 17)] == [5, 7, 8, 10, 12]
     assert (k.TAIL, k.SPACING_LEAD, k.DISPATCH_SLACK, k.SCRUB_DIVISOR,
             k.ABORT_CYCLES, k.RESET_FENCE) == (240, 2, 64, 31, 16, 4)
 
@@ -191,8 +192,12 @@ def test_worked_example():
     result = decode(one_layer(), [(0, 6)], D_MAX)
     assert result.corrections == [Correction(0, 0, SLOT_DR, 1)]
     assert result.data_mask == 1 << 0
-    assert result.steps == 192
+    assert result.steps == 180
     assert result.overflow == 0
+    # entries UL, UR, DL and DR are charged 0, 0, 1 and 1 links, and the
+    # three tree edges are peeled at H = 1
+    assert result.counts.links == 2
+    assert (result.counts.trees, result.counts.height) == (3, 1)
     # pass 1 grows UL, UR, DL and DR, pass 2 brings all four to weight
     words = [PASS, visit(0x33, 0x00, 6), PASS, visit(0x33, 0x33, 6)]
     assert result.grow_sig == signature(words)
@@ -212,7 +217,7 @@ def test_second_visit_reads_first_increment():
     assert result.corrections == [Correction(0, 1, SLOT_DL, 1)]
     words = [PASS, visit(0x30, 0x00, 1), visit(0x33, 0x02, 6)]
     assert result.grow_sig == signature(words)
-    assert result.steps == 32 + 4 + 43 + 2 + 2 + 2 + 4 + 48
+    assert result.steps == 32 + 4 + (24 + 2 + 2) + (16 + 2) + (4 + 2) + 48
     assert result.data_mask == 1 << 1
     assert result.peel_sig == (1 << 16) | 4
 
@@ -230,7 +235,10 @@ def test_both_flagged_union_is_no_tree_edge():
     # UR of (3, 1) reaches (2, 2), which the visit of (1, 1) marked already
     words = [PASS, visit(0x33, 0x33, 6), visit(0x03, 0x03, 18)]
     assert result.grow_sig == signature(words)
-    assert result.steps == 159
+    # entries of (1, 1) are charged 0, 0, 1, 1 links and those of (3, 1)
+    # 0 and 1, and four tree edges are peeled at H = 1
+    assert result.steps == (32 + 4 + (24 + 2 + 2) + 16 + (2 + 2 + 4 + 4)
+                            + (2 + 4) + 4 * (4 + 2) + 48) == 170
     check_result(desc, [(0, 6), (0, 18)], result, D_MAX)
 
 
@@ -258,31 +266,145 @@ def test_even_cluster_stays_in_frontier():
     check_result(desc, defects, result, D_MAX)
 
 
-@pytest.mark.parametrize("limit,steps,overflow,words", [
-    (170, 90, 1, [stop(6)]),
-    (171, 135, 1, [PASS, visit(0x33, 0, 6), stop(6)]),
-    (215, 135, 1, [PASS, visit(0x33, 0, 6), stop(6)]),
-    (216, 192, 0, [PASS, visit(0x33, 0, 6), PASS, visit(0x33, 0x33, 6)])])
-def test_overflow_point_worked_example(limit, steps, overflow, words):
+# D_MAX 11: VisitMax = 2 + 2 * 10 = 22 and FuseMax = 2 + 4 * 10 = 42. The
+# worked example checks its first pass at 34 + 24 + 22 + 12 + 48 = 140, its
+# second at 166, and its fusion entries at 210, 218, 232 and 236.
+SECOND_PASS = [PASS, visit(0x33, 0, 6), PASS, visit(0x33, 0x33, 6)]
+
+
+@pytest.mark.parametrize("limit,steps,overflow,fixed,words", [
+    (139, 94, 1, 0, [stop(6)]),
+    (140, 120, 1, 0, [PASS, visit(0x33, 0, 6), stop(6)]),
+    (165, 120, 1, 0, [PASS, visit(0x33, 0, 6), stop(6)]),
+    (166, 146, 1, 0, SECOND_PASS),
+    (209, 146, 1, 0, SECOND_PASS),
+    (210, 168, 1, 1, SECOND_PASS),
+    (217, 168, 1, 1, SECOND_PASS),
+    (218, 178, 1, 1, SECOND_PASS),
+    (232, 182, 1, 1, SECOND_PASS),
+    (235, 182, 1, 1, SECOND_PASS),
+    (236, 180, 0, 1, SECOND_PASS)])
+def test_overflow_point_worked_example(limit, steps, overflow, fixed, words):
     result = decode(one_layer(limit=limit), [(0, 6)], D_MAX)
     assert (result.steps, result.overflow) == (steps, overflow)
-    assert len(result.corrections) == (0 if overflow else 1)
-    # a pass stopped before its first vertex folds no pass word
+    assert len(result.corrections) == fixed
+    # a pass stopped before its first vertex folds no pass word, and a stop
+    # in the fusion pass folds none
     assert result.grow_sig == signature(words)
+    assert result.steps <= limit
+    check_result(one_layer(limit=limit), [(0, 6)], result, D_MAX)
+
+
+def test_fusion_stop_peels_flagged_cluster():
+    # From 210 the flag of (1, 1) through UL is taken and the next entry is
+    # refused: the odd cluster is flagged, so its one tree edge is peeled.
+    result = decode(one_layer(limit=210), [(0, 6)], D_MAX)
+    assert result.overflow == 1
+    assert result.tree_edges == [(6, 1)]
+    assert result.unions == []
+    assert result.corrections == [Correction(0, 0, SLOT_DR, 1)]
+    # steps: 34 + 26 + 26, the fusion pass and one entry, the stop, one
+    # tree edge at H = 0 and the finish
+    assert result.steps == 34 + 26 + 26 + (16 + 2) + 12 + 4 + 48
 
 
 def test_overflow_mid_pass_peels_even_and_flagged():
-    desc = one_layer(weight=1, limit=198)
-    result = decode(desc, [(0, 6), (0, 18)], D_MAX)
+    # Weight 1, defects (1, 1) and (3, 1). The fifth entry, UL of (3, 1),
+    # is checked at 94 + 42 + 4 * (4 + 2 * 2) + 12 + 48 = 228 and refused at
+    # 214: the flagged cluster of (1, 1) is peeled, the odd (3, 1) is not.
+    desc = one_layer(weight=1, limit=214)
+    defects = [(0, 6), (0, 18)]
+    result = decode(desc, defects, D_MAX)
     assert result.overflow == 1
-    assert result.steps == 157
+    assert result.unions == [(1, 6), (1, 13)]
+    assert result.tree_edges == [(6, 1), (6, 2), (6, 6)]
     assert result.corrections == [Correction(0, 0, SLOT_DR, 1)]
-    # the stop before (3, 1) ends the word list of the window
+    assert result.steps == 92 + 12 + 3 * (4 + 2) + 48 == 170
+    # the growth signature holds the whole first pass and no stop word
+    words = [PASS, visit(0x33, 0x33, 6), visit(0x03, 0x03, 18)]
+    assert result.grow_sig == signature(words)
+    check_result(desc, defects, result, D_MAX)
+    # one step later (3, 1) gets its flag and is peeled too; the stop makes
+    # this window dearer than the full one
+    later = decode(desc.replace(limit=226), defects, D_MAX)
+    assert later.overflow == 1 and later.steps == 178
+    assert sorted(c.key() for c in later.corrections) == [
+        (0, 0, SLOT_DR), (0, 12, SLOT_DR)]
+    assert decode(desc.replace(limit=236), defects, D_MAX).overflow == 0
+
+
+def test_growth_stop_drops_fusion_queue():
+    # The visit of (3, 1) is checked at 62 + 22 + 12 + 48 = 144 and refused
+    # at 143, after (1, 1) had queued four entries, which are dropped.
+    desc = one_layer(weight=1, limit=143)
+    defects = [(0, 6), (0, 18)]
+    result = decode(desc, defects, D_MAX)
+    assert result.overflow == 1
+    assert result.unions == [] and result.tree_edges == []
+    assert result.corrections == []
+    assert result.steps == 36 + 24 + 2 + 12 + 48
     words = [PASS, visit(0x33, 0x33, 6), stop(18)]
     assert result.grow_sig == signature(words)
-    check_result(desc, [(0, 6), (0, 18)], result, D_MAX)
-    assert decode(desc.replace(limit=199), [(0, 6), (0, 18)],
-                  D_MAX).overflow == 0
+    # one more step admits the visit, and the first entry is refused
+    later = decode(desc.replace(limit=144), defects, D_MAX)
+    assert later.overflow == 1 and later.unions == []
+    assert later.steps == 36 + 24 + 2 + 2 + 12 + 48
+    words = [PASS, visit(0x33, 0x33, 6), visit(0x03, 0x03, 18)]
+    assert later.grow_sig == signature(words)
+    check_result(desc, defects, result, D_MAX)
+
+
+# d = 3, two layers, weights 2. In the one pass, (3, 1) joins (2, 2) of
+# layer 0 and (2, 2) of layer 1 joins (1, 1) of layer 1, each a tree of
+# height 1, and then TD of (2, 2) in layer 1 unites the two trees.
+TWO_TREES = Descriptor(basis=BASIS_X, d=3, layers=2, lower_open=0,
+                       upper_open=0, space_lo=0, space_hi=1, time_lo=1,
+                       time_hi=1, w_space=2, w_time=2)
+TWO_TREES_DEFECTS = [(0, 13), (0, 18), (1, 6), (1, 13)]
+
+
+def test_links_charged_by_root_height():
+    result = decode(TWO_TREES, TWO_TREES_DEFECTS, D_MAX)
+    assert result.unions == [(13, 18), (78, 85), (13, 78)]
+    assert result.counts.height == 2
+    # the third entry follows one link from 85 and none from the root 13,
+    # and is charged the height of both roots, 1 + 1
+    assert result.find_links[-2:] == [1, 0]
+    assert result.counts.links == 2
+    assert result.steps == (32 + 4 * 2 + (24 + 4 * 2) + (16 + 2 + 2 + 6)
+                            + 3 * (4 + 2 * 2) + 48) == 170
+    check_result(TWO_TREES, TWO_TREES_DEFECTS, result, D_MAX)
+
+
+def test_links_limit_check_between_entries():
+    # The third entry is checked at 92 + 42 + 3 * (4 + 2 * 2) + 12 + 48 =
+    # 218. At 217 it is refused: both even clusters are peeled at H = 1.
+    result = decode(TWO_TREES.replace(limit=217), TWO_TREES_DEFECTS, D_MAX)
+    assert result.overflow == 1
+    assert result.unions == [(13, 18), (78, 85)]
+    assert result.steps == 92 + 12 + 2 * (4 + 2) + 48 == 164
+    assert sorted(c.key() for c in result.corrections) == [
+        (0, 13, SLOT_DL), (1, 6, SLOT_DR)]
+    full = decode(TWO_TREES.replace(limit=218), TWO_TREES_DEFECTS, D_MAX)
+    assert full.overflow == 0 and full.steps == 170
+
+
+def test_steps_within_limit():
+    # whenever the start, the load, the stop and the finish fit, the checks
+    # keep the step count within the limit
+    rng = np.random.default_rng(17)
+    tight = 0
+    for _ in range(300):
+        d_max = int(rng.choice([3, 5, 7, 11, 17]))
+        desc, defects = random_window(rng, d_max)
+        floor = (k.COST_START + k.COST_LOAD * desc.entries(defects)
+                 + k.COST_STOP + k.COST_FINISH)
+        if floor > desc.limit:
+            continue
+        result = decode(desc, defects, d_max)
+        assert result.steps <= desc.limit
+        tight += result.overflow
+    assert tight > 10
 
 
 def test_artificial_masks_and_load_cost():
