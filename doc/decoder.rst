@@ -222,9 +222,9 @@ The algorithm keeps the state below.
    * - ``visited``
      - real vertex
      - 0
-   * - ``parent``, ``size``, ``parity``, ``flag``
+   * - ``parent``, ``size``, ``parity``, ``flag``, ``height``
      - real vertex
-     - itself, 1, 0, 0
+     - itself, 1, 0, 0, 0
    * - ``defect``
      - real vertex
      - 0
@@ -240,9 +240,53 @@ The algorithm keeps the state below.
    * - ``odd``
      - window
      - number of roots with odd parity and no flag
+   * - ``H``
+     - window
+     - 0, the largest ``height`` of any root
 
-``find(v)`` follows ``parent`` to the root. Path compression is allowed and
-changes no result.
+``T`` stands for the number of entries in the tree-edge list.
+
+Finds and links
+---------------
+
+``find(v)`` follows ``parent`` to the root. The reference keeps no path
+compression. The RTL compresses paths, which changes no root and no result.
+
+A find is charged ``height[r]`` links, where ``r`` is the root it reaches,
+whatever the number of links it follows. A root's ``height`` is the height of
+its tree without compression, kept by the union rule of the fusion pass. The
+RTL compresses a path only in a write cycle that no union uses and drops a
+compression when its queue is full, so the links it follows depend on timing.
+The height depends only on the order of unions, and it bounds the links of
+every find, compressed or not.
+
+Union by size bounds every height by ``LinkMax = floor(log2(LAYERS_MAX *
+S_MAX))``, because a tree of height ``h`` holds at least ``2^h`` real vertices.
+``LinkMax`` is a build constant (5, 7, 8, 10 and 12 at ``D_MAX`` 3, 5, 7, 11
+and 17).
+
+Limit checks
+------------
+
+The engine must deliver its result within ``limit`` cycles, so every step
+whose cycles vary with the data is taken only after a check that it, the
+peeling of every tree edge that could exist after it and the finish still fit
+within ``limit``. The checks use the worst case of the step and the charge
+uses its actual links. The peel charge of ``T`` tree edges at largest height
+``H`` is::
+
+    Peel(T, H) = T * (CostTree + CostLink * H)
+
+The worst cases of a visit and of a fusion-queue entry are the build
+constants::
+
+    VisitMax = CostVisit + CostLink * LinkMax
+    FuseMax  = CostFuse + 2 * CostLink * LinkMax
+
+A visit or entry that fails its check ends growth and fusion for the window.
+``used`` grows by ``CostStop``, the window overflows, and peeling follows
+with the clusters as they are. The checks of the two passes are given with the
+passes.
 
 Load
 ----
@@ -254,22 +298,21 @@ address order, gets ``defect = 1``, ``parity = 1``, ``visited = 1`` and is
 appended to the frontier. ``used`` grows by ``CostLoad`` for every defect entry
 of the defect stream and every set bit of ``art_lo`` and ``art_hi``, whether or
 not the entry survives the XOR. The closing beat of the stream costs nothing.
+The load has no check.
 
 Growth pass
 -----------
 
-While ``odd > 0`` and the frontier is not empty, a growth pass runs, followed
-by a fusion pass. A growth pass walks the frontier in list order. For the
-``m``-th vertex ``x`` (``m = 0`` first), with ``q`` entries already in the
-fusion queue of this pass and ``T`` entries in the tree-edge list, the
-reservation is checked first::
+While ``odd > 0`` and the frontier is not empty, a growth pass runs. It walks
+the frontier in list order. For the ``m``-th vertex ``x`` (``m = 0`` first)
+the check is::
 
-    need = used + (CostPass if m = 0 else 0) + CostVisit
-         + VisitFanout * (CostFuse + CostTree)
-         + q * (CostFuse + CostTree) + T * CostTree + CostStop + CostFinish
+    need = used + (CostGrowPass if m = 0 else 0) + VisitMax
+         + Peel(T, H) + CostStop + CostFinish
 
-When ``need <= limit``, ``used`` grows by ``CostPass`` (when ``m = 0``) and by
-``CostVisit``, and ``x`` is visited in three steps.
+When ``need <= limit``, ``used`` grows by ``CostGrowPass`` (when ``m = 0``)
+and by ``CostVisit + CostLink * height[find(x)]``, and ``x`` is visited in
+three steps.
 
 1. ``x`` is *active* when ``find(x)`` has odd parity and no flag. No union
    happens during a growth pass, so this reads the state at the start of the
@@ -282,10 +325,14 @@ When ``need <= limit``, ``used`` grows by ``CostPass`` (when ``m = 0``) and by
 3. When, after step 2, any incident edge of ``x`` is still below its weight,
    ``x`` itself is appended to the next frontier, active or not.
 
-When ``need > limit``, the window overflows. ``used`` grows by ``CostStop``
-and the pass stops before ``x``. The fusion pass runs on the queue as it
-stands, no further growth pass starts, and peeling follows. A pass that stops
-before its first vertex is not charged ``CostPass``.
+When ``need > limit``, the pass stops before ``x`` and the window overflows as
+given under *Limit checks*. The fusion queue of the stopped pass is dropped
+without a fusion pass. A pass that stops before its first vertex is not
+charged ``CostGrowPass``.
+
+When the pass has visited its whole frontier, a fusion pass follows if the
+fusion queue is not empty. After the growth pass and its fusion pass, if any,
+the next frontier becomes the frontier.
 
 Growth signature
 ----------------
@@ -308,11 +355,11 @@ first, with no reflection and no final inversion. The words are listed below.
 
    * - Step
      - Word
-   * - ``CostPass`` charged
+   * - ``CostGrowPass`` charged
      - ``0x80000000``
-   * - ``CostVisit`` charged for ``x``
+   * - visit of ``x`` charged
      - ``0x40000000 | inc << 24 | reach << 16 | addr(x)``
-   * - ``CostStop`` charged before ``x``
+   * - growth stopped before ``x``
      - ``0xC0000000 | addr(x)``
 
 ``addr(x)`` is the vertex address ``t * VPL + p``. ``inc`` and ``reach`` are
@@ -321,7 +368,8 @@ marks the edges that got an increment in step 2, and ``reach`` marks those that
 reached their weight and were appended to the fusion queue. The pass word is
 folded before the visit word of the same vertex, and the fusion-queue entries
 of one visit are the set bits of ``reach`` in direction order, so the
-signature also fixes the fusion queue of every pass.
+signature also fixes the fusion queue of every pass. A stop in the fusion pass
+folds no word.
 
 An edge whose two ends are both visited in one pass sees both increments in
 frontier order, so the second visit reads the support written by the first.
@@ -329,18 +377,34 @@ frontier order, so the second visit reads the support written by the first.
 Fusion pass
 -----------
 
-The fusion pass processes the queue in order. ``used`` grows by ``CostFuse``
-per entry. For entry ``(x, dir)`` with far end ``y``:
+The fusion pass processes the queue in order. For the ``k``-th entry
+``(x, dir)`` (``k = 0`` first) the check is::
 
-* When ``y`` is the boundary, let ``r = find(x)``. If ``flag[r] = 0``, the
-  edge is a tree edge and ``flag[r]`` is set. Otherwise nothing happens.
-* When ``y`` is real, let ``a = find(x)`` and ``b = find(y)``. Nothing happens
-  when ``a = b``. Otherwise the edge is a tree edge unless both ``flag[a]``
-  and ``flag[b]`` are set, and ``a`` and ``b`` are united.
+    need = used + (CostFusePass if k = 0 else 0) + FuseMax
+         + Peel(T + 1, H + 1) + CostStop + CostFinish
+
+with ``T`` and ``H`` as they stand before the entry. When ``need > limit``,
+the entry and every entry after it are dropped and the window overflows as
+given under *Limit checks*. A pass that stops before its first entry is not
+charged ``CostFusePass``.
+
+When ``need <= limit``, let ``y`` be the far end of the entry, ``a = find(x)``
+and, when ``y`` is real, ``b = find(y)``, both before the entry's union.
+``used`` grows by ``CostFusePass`` (when ``k = 0``) and by
+``CostFuse + CostLink * (height[a] + height[b])``, where ``height[b]`` counts
+0 when ``y`` is the boundary. Then:
+
+* When ``y`` is the boundary and ``flag[a] = 0``, the edge is a tree edge and
+  ``flag[a]`` is set. Otherwise nothing happens.
+* When ``y`` is real, nothing happens when ``a = b``. Otherwise the edge is a
+  tree edge unless both ``flag[a]`` and ``flag[b]`` are set, and ``a`` and
+  ``b`` are united.
 
 Union keeps the root with the larger ``size``. On equal sizes the lower
 address becomes the root. The root gets the sum of the sizes, the XOR of the
-parities and the OR of the flags. Each union updates the checksum::
+parities, the OR of the flags and the height
+``max(height[winner], height[loser] + 1)``, and ``H`` becomes the larger of
+``H`` and that height. Each union updates the checksum::
 
     fuse_check = rotl32(fuse_check, 1) XOR (winner[15:0] << 16 | loser[15:0])
 
@@ -348,15 +412,15 @@ where ``winner`` and ``loser`` are the vertex addresses ``t * VPL + p`` of the
 two roots.
 
 Tree edges are appended to the tree-edge list as ``(x, dir)``. ``odd`` is kept
-equal to the number of roots with odd parity and no flag. After the fusion
-pass the next frontier becomes the frontier.
+equal to the number of roots with odd parity and no flag.
 
 Peeling
 -------
 
 A cluster is *peelable* when its root has even parity or a flag. Peeling
 covers the tree edges of peelable clusters only. ``used`` grows by
-``CostTree`` for every entry of the tree-edge list, peelable or not.
+``Peel(T, H)`` with the final ``T`` and ``H``, for peelable and other tree
+edges alike.
 
 For every real vertex the peel state holds the number of incident tree edges
 (``degree``) and the XOR of their direction codes as seen from the vertex
@@ -378,7 +442,9 @@ every vertex of a peelable cluster has ``defect = 0``.
 Finish
 ------
 
-``used`` grows by ``CostFinish``, and the result is formed.
+``used`` grows by ``CostFinish``, and the result is formed. The checks keep
+the final ``used`` at or below ``limit`` whenever ``CostStart``, the load,
+``CostStop`` and ``CostFinish`` fit within ``limit`` together.
 
 Result
 ======
@@ -393,7 +459,7 @@ The engine result holds the fields below.
      - Definition
    * - ``overflow``
      - 1
-     - the reservation stopped growth
+     - a visit or a fusion-queue entry failed its limit check
    * - ``steps``
      - 16
      - final ``used``
@@ -475,33 +541,73 @@ dispatch. The costs are listed below.
    * - ``CostLoad``
      - 2
      - one defect-stream entry or one set artificial-mask bit
-   * - ``CostPass``
-     - 43
-     - turnaround of one growth pass and its fusion pass
+   * - ``CostGrowPass``
+     - 24
+     - start of a growth pass, its walk fill and drain
+   * - ``CostFusePass``
+     - 16
+     - start of a fusion pass, its fill and drain
    * - ``CostStop``
-     - 8
-     - stop of a growth pass by the reservation
+     - 12
+     - end of growth and fusion by a failed check
    * - ``CostVisit``
      - 2
      - one frontier vertex with all its support increments
-   * - ``VisitFanout``
-     - 6
-     - most fusion-queue entries one visit can add
    * - ``CostFuse``
      - 2
      - one fusion-queue entry
+   * - ``CostLink``
+     - 2
+     - one link charged to a find
    * - ``CostTree``
      - 4
-     - one tree edge, leaf search and peel
+     - one tree edge, its leaf-search lookup and its peel
    * - ``CostFinish``
      - 48
      - start of peeling and result delivery
 
-``CostPass`` is the walk fill plus the fusion drain of one pass (20 + 23). The
-two link-table read ports give four reads per two-cycle visit or fusion, so a
-first lookup of three links puts the first visit in pass cycle ``14 + 2 * 3``,
-and a full ring of eight fusion jobs whose finds follow one link each is idle
-23 cycles after its last entry.
+Finds, fusion-queue entries and the lookups of growth and peeling share one
+ring of eight jobs in the fusion unit. Jobs are decided in order, at most one
+per cycle, and the two read ports of the link table serve the oldest jobs
+first. A read issued in cycle ``c`` lands in cycle ``c + 2``, because the
+macro's read data are registered before use, and a landing on a link issues
+the next read in the same cycle. A find therefore follows one link per two
+cycles, which is ``CostLink``.
+
+A job decided in cycle ``D`` has had its last read land by ``D - 1``, so it
+issues no read in cycles ``D - 2`` and ``D - 1``. The job behind it is in the
+ring by then, because the fusion queue and the lookup queue run ahead of the
+decisions, and it issues its first reads in those cycles at the latest. They
+land by ``D + 1``, each further link takes two cycles, and the decision follows
+one cycle after the last landing. Consecutive decisions are therefore at most
+``2 + 2 * l`` cycles apart, where ``l`` is the links of the deeper end of the
+job. This is ``CostFuse`` plus ``CostLink`` for each link of the entry, both
+ends summed. A growth visit is accepted at most every two cycles once its
+lookup has been answered, which gives ``CostVisit`` plus ``CostLink`` for each
+link in the same way. In peeling, the leaf search makes one lookup per tree
+edge, of at most ``H`` links, and the peel takes two cycles per edge, so a tree
+edge costs ``CostTree`` plus ``CostLink * H``.
+
+The limit check of a fusion entry is decided in the fusion unit's pipeline.
+While the margin left covers the entries in flight at their worst case, the
+unit decides one entry per cycle. Otherwise it decides an entry only on the
+exact margin, which is known two cycles after the decision before it, so those
+entries are two cycles apart and still within their charge.
+
+``CostGrowPass`` covers the walk fill and the growth drain. The first list
+word is read in the cycle the pass starts, its vertex enters the lookup queue
+in cycle 4, its lookup is answered in cycle 9 when the vertex is its own root,
+and the evaluation stages accept it in cycle 14, of which the first visit's
+charge covers 2. The last visit's record, the write-back of its supports and
+the turnaround through the engine's pass decision take up to 12 cycles more
+when the fusion queue is empty. ``CostFusePass`` covers the fill and drain of
+the fusion pass: 4 cycles to the first entry and 2 cycles for its first reads,
+which no earlier decision has hidden, then after the last decision the table
+write, up to four queued compressions, the tree-edge register and the engine's
+turnaround, 10 cycles in all. ``CostStop`` covers the end of a pass by a
+failed check: the fusion unit drops every job and read still in flight at
+once, and the table writes of decided unions, the compression queue and the
+engine's turnaround to peeling follow.
 
 Worked example
 ==============
@@ -520,10 +626,17 @@ next frontier holds ``(0, 2)`` and ``(2, 2)``. ``(1, 1)`` is not appended,
 because all its edges are at weight.
 
 The fusion pass sets the flag of ``(1, 1)`` through UL, a tree edge. UR unites
-``(1, 1)`` with ``(0, 2)``. This is a tree edge, and ``(0, 2)`` wins the tie
-with the lower address. DL finds a flagged root and is skipped. DR unites the
-root ``(0, 2)`` (size 2) with ``(2, 2)``. ``odd`` is 0, so peeling follows.
-``(0, 2)`` and ``(2, 2)`` are leaves without a defect. After them ``(1, 1)``
-is a leaf whose one edge is UL, which is corrected, so the data mask holds
-qubit ``(0, 0)``. The step count is 32 + 2 + (43 + 2) + 0 + (43 + 2) + 4 * 2
-+ 3 * 4 + 48 = 192.
+``(1, 1)`` with ``(0, 2)``. This is a tree edge, ``(0, 2)`` wins the tie with
+the lower address, and its height becomes 1. DL finds the flagged root
+``(0, 2)`` of height 1 and is skipped. DR unites the root ``(0, 2)`` (size 2,
+height 1) with ``(2, 2)``, which leaves the height at 1. ``odd`` is 0, so
+peeling follows with ``T = 3`` and ``H = 1``. ``(0, 2)`` and ``(2, 2)`` are
+leaves without a defect. After them ``(1, 1)`` is a leaf whose one edge is UL,
+which is corrected, so the data mask holds qubit ``(0, 0)``.
+
+The step count is the start, one load, two growth passes of one visit each at
+height 0, one fusion pass whose entries are charged 0, 0, 1 and 1 links, the
+peel of three tree edges at ``H = 1`` and the finish::
+
+    32 + 2 + (24 + 2) + (24 + 2) + 16 + (2 + 2 + 4 + 4)
+       + 3 * (4 + 2 * 1) + 48 = 180
