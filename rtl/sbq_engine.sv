@@ -50,12 +50,15 @@ module sbq_engine #(
   localparam int unsigned FusW = Cfg.DEFECT_W + 3;
   localparam int unsigned TreeW = Cfg.DEFECT_W;
 
-  // Work is only charged past the limit by the load, which has no
-  // reservation, so the larger of the limit and the largest load work bounds
-  // every sum that the accumulator and the reservation form.
+  // Work is only charged past the limit by the load, which has no check, so
+  // the larger of the limit and the largest load work bounds every sum that
+  // the accumulator and the checks form.
+  localparam int unsigned LinkMax = sbq_link_max(DMax);
+  localparam int unsigned HeightW = sbq_clog2(LinkMax + 2);
   localparam int unsigned LoadMax = Cfg.LAYERS_MAX * Cfg.S_MAX + 2 * Vpl;
-  localparam int unsigned LoadWork = CostStart + CostLoad * LoadMax + CostPass + CostVisit +
-      VisitFanout * (CostFuse + CostTree) + CostStop + CostFinish;
+  localparam int unsigned LoadWork = CostStart + CostLoad * LoadMax + CostGrowPass + CostVisit +
+      CostLink * LinkMax + CostStop + CostFinish;
+  localparam int unsigned LinkW = Cfg.DEFECT_W + HeightW;
   localparam int unsigned AccW = sbq_clog2(
       (LoadWork >= (1 << BudgetW)) ? LoadWork + 1 : (1 << BudgetW)
   );
@@ -105,23 +108,25 @@ module sbq_engine #(
   // State
   // ===========================================================================
 
-  state_e                state_q;
-  dispatch_t             desc_q;
-  dispatch_t             desc_in;
-  logic      [ TagW-1:0] tag_q;
-  logic                  clear_q;
-  logic      [ AccW-1:0] used_q;
-  logic      [TreeW-1:0] tree_count_q;
-  logic      [ CycW-1:0] cycles_q;
-  logic                  overflow_q;
-  logic                  stream_open_q;
-  logic                  result_sent_q;
-  logic                  aborted_q;
-  logic      [ OddW-1:0] defects_q;
-  logic                  dispatch;
-  logic                  running;
-  logic                  backstop_fire;
-  logic                  abort_fire;
+  state_e                  state_q;
+  dispatch_t               desc_q;
+  dispatch_t               desc_in;
+  logic      [   TagW-1:0] tag_q;
+  logic                    clear_q;
+  logic      [   AccW-1:0] used_q;
+  logic      [  TreeW-1:0] tree_count_q;
+  logic      [HeightW-1:0] height_q;
+  logic      [   AccW-1:0] peel_q;
+  logic      [   CycW-1:0] cycles_q;
+  logic                    overflow_q;
+  logic                    stream_open_q;
+  logic                    result_sent_q;
+  logic                    aborted_q;
+  logic      [   OddW-1:0] defects_q;
+  logic                    dispatch;
+  logic                    running;
+  logic                    backstop_fire;
+  logic                    abort_fire;
 
   assign desc_in = dispatch_i;
   assign dispatch = dispatch_valid_i && state_q == StIdle;
@@ -175,7 +180,8 @@ module sbq_engine #(
   logic       [        AccW-1:0] pass_base;
   logic                          pass_done;
   logic       [        OddW-1:0] pass_visits;
-  logic       [        FusW-1:0] pass_fusions;
+  logic       [       LinkW-1:0] pass_links;
+  logic       [        FusW-1:0] pass_queued;
   logic                          pass_overflow;
   logic                          front_empty;
   logic       [      CheckW-1:0] grow_sig;
@@ -198,12 +204,19 @@ module sbq_engine #(
   logic       [   Cfg.VTX_W-1:0] find_rsp_root;
   logic                          find_rsp_parity;
   logic                          find_rsp_flag;
+  logic       [     HeightW-1:0] find_rsp_height;
   logic                          find_to_peel_q;
 
   logic                          fuse_valid;
   logic                          fuse_ready;
   fuse_edge_t                    fuse_edge;
   logic                          fuse_idle;
+  logic                          fuse_flush;
+  logic                          entry_go;
+  logic                          entry_head;
+  logic                          entry_valid;
+  logic       [       HeightW:0] entry_links;
+  logic       [     HeightW-1:0] entry_height;
   logic                          tree_valid;
   fuse_edge_t                    tree_edge;
   logic       [        OddW-1:0] odd;
@@ -219,7 +232,8 @@ module sbq_engine #(
       .Cfg        (Cfg),
       .vtx_t      (vtx_t),
       .fuse_edge_t(fuse_edge_t),
-      .AccW       (AccW)
+      .AccW       (AccW),
+      .HeightW    (HeightW)
   ) u_grow (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -239,9 +253,12 @@ module sbq_engine #(
       .load_vtx_i       (load_vtx),
       .pass_start_i     (pass_start),
       .pass_base_i      (pass_base),
+      .tree_count_i     (tree_count_q),
+      .height_i         (height_q),
       .pass_done_o      (pass_done),
       .pass_visits_o    (pass_visits),
-      .pass_fusions_o   (pass_fusions),
+      .pass_links_o     (pass_links),
+      .pass_fusions_o   (pass_queued),
       .pass_overflow_o  (pass_overflow),
       .front_empty_o    (front_empty),
       .grow_sig_o       (grow_sig),
@@ -252,9 +269,17 @@ module sbq_engine #(
       .find_rsp_valid_i (find_rsp_valid && !find_to_peel_q),
       .find_rsp_parity_i(find_rsp_parity),
       .find_rsp_flag_i  (find_rsp_flag),
+      .find_rsp_height_i(find_rsp_height),
       .fuse_valid_o     (fuse_valid),
       .fuse_ready_i     (fuse_ready),
-      .fuse_edge_o      (fuse_edge)
+      .fuse_edge_o      (fuse_edge),
+      .flush_o          (fuse_flush),
+      .entry_go_o       (entry_go),
+      .entry_head_i     (entry_head),
+      .entry_valid_i    (entry_valid),
+      .entry_links_i    (entry_links),
+      .entry_height_i   (entry_height),
+      .entry_tree_i     (tree_valid)
   );
 
   // one lookup port, owned by growth or by peeling
@@ -266,11 +291,13 @@ module sbq_engine #(
   sbq_fuse #(
       .Cfg        (Cfg),
       .vtx_t      (vtx_t),
-      .fuse_edge_t(fuse_edge_t)
+      .fuse_edge_t(fuse_edge_t),
+      .HeightW    (HeightW)
   ) u_fuse (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_q),
+      .flush_i          (fuse_flush),
       .tag_i            (tag_q),
       .scrub_valid_i    (scrub_valid),
       .scrub_addr_i     (scrub_addr),
@@ -283,10 +310,16 @@ module sbq_engine #(
       .find_rsp_root_o  (find_rsp_root),
       .find_rsp_parity_o(find_rsp_parity),
       .find_rsp_flag_o  (find_rsp_flag),
+      .find_rsp_height_o(find_rsp_height),
       .fuse_valid_i     (fuse_valid),
       .fuse_ready_o     (fuse_ready),
       .fuse_edge_i      (fuse_edge),
       .fuse_idle_o      (fuse_idle),
+      .entry_go_i       (entry_go),
+      .entry_head_o     (entry_head),
+      .entry_valid_o    (entry_valid),
+      .entry_links_o    (entry_links),
+      .entry_height_o   (entry_height),
       .tree_valid_o     (tree_valid),
       .tree_edge_o      (tree_edge),
       .odd_o            (odd),
@@ -328,7 +361,7 @@ module sbq_engine #(
   );
 
   logic unused_units;
-  assign unused_units = ^{find_rsp_root, peel_tree_count};
+  assign unused_units = ^{find_rsp_root, peel_tree_count, pass_queued};
 
   // ===========================================================================
   // Corrections: owner, slot, masks and signature
@@ -425,18 +458,50 @@ module sbq_engine #(
   // ===========================================================================
 
   logic [AccW-1:0] pass_cost;
+  logic [AccW-1:0] fuse_charge_q;
+  logic [FusW-1:0] pass_fusions;
+  logic            height_raise;
   logic            decide_grow;
   logic            first_pass_q;
 
   assign abort_fire = abort_i && running;
   assign backstop_fire = running && !abort_i && cycles_q == CycW'(desc_q.limit);
-  assign pass_base = used_q + AccW'(tree_count_q) * AccW'(CostTree) + AccW'(CostFinish);
-  assign pass_cost     = ((pass_visits != '0) ? AccW'(CostPass) : '0) +
+  assign pass_base = used_q + peel_q + AccW'(CostFinish);
+  assign pass_cost     = ((pass_visits != '0) ? AccW'(CostGrowPass) : '0) +
       (pass_overflow ? AccW'(CostStop) : '0) + AccW'(pass_visits) * AccW'(CostVisit) +
-      AccW'(pass_fusions) * AccW'(CostFuse);
+      AccW'(pass_links) * AccW'(CostLink) + fuse_charge_q;
 
-  assign pass_start = state_q == StDecide && decide_grow;
-  assign peel_start = state_q == StDecide && !decide_grow;
+  // Entry charges of the running pass, the first carrying the pass start. The
+  // peel charge of every tree edge at the largest height is kept as tree
+  // edges and heights grow.
+  assign height_raise = entry_valid && entry_height > height_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fuse_charge_q <= '0;
+      pass_fusions  <= '0;
+      height_q      <= '0;
+      peel_q        <= '0;
+    end else if (dispatch) begin
+      height_q <= '0;
+      peel_q   <= '0;
+    end else begin
+      if (pass_start) begin
+        fuse_charge_q <= '0;
+        pass_fusions  <= '0;
+      end else if (entry_valid) begin
+        fuse_charge_q <= fuse_charge_q + AccW'(CostFuse) + AccW'(CostLink) * AccW'(entry_links) +
+            ((pass_fusions == '0) ? AccW'(CostFusePass) : '0);
+        pass_fusions <= pass_fusions + FusW'(1);
+      end
+      if (height_raise) height_q <= entry_height;
+      peel_q <= peel_q + (tree_valid ? AccW'(CostTree) + AccW'(CostLink) * AccW'(height_q) : '0) +
+          (height_raise ? AccW'(CostLink) * (AccW'(tree_count_q) + AccW'(tree_valid)) : '0);
+    end
+  end
+
+  assign pass_start  = state_q == StDecide && decide_grow;
+  assign peel_start  = state_q == StDecide && !decide_grow;
 
   // growth goes on while an odd cluster and a frontier remain
   assign decide_grow = !overflow_q && !front_empty && (first_pass_q ? defects_q != '0 : odd != '0);
@@ -515,7 +580,7 @@ module sbq_engine #(
           end else begin
             state_q        <= StPeel;
             find_to_peel_q <= 1'b1;
-            used_q         <= used_q + AccW'(tree_count_q) * AccW'(CostTree);
+            used_q         <= used_q + peel_q;
           end
         end
 
@@ -666,13 +731,50 @@ module sbq_engine #(
   peel_within_cost :
   assert property (@(posedge clk_i)
       result_pulse && !abort_fire && !backstop_fire |->
-      32'(peel_cycles_q) + 32'(2) <= 32'(tree_count_q) * CostTree + CostFinish)
-  else $error("peeling of %0d cycles, %0d tree edges", peel_cycles_q + 2, tree_count_q);
+      32'(peel_cycles_q) + 32'(2) <= 32'(peel_q) + CostFinish)
+  else
+    $error(
+        "peeling of %0d cycles, %0d tree edges at height %0d",
+        peel_cycles_q + 2,
+        tree_count_q,
+        height_q
+    );
 
   window_within_steps :
   assert property (@(posedge clk_i)
       result_pulse && !abort_fire |->
       !backstop_fire && 32'(cycles_q) <= 32'(used_q) + CostFinish);
+
+  // The checks keep the steps within the limit once the load fits with the
+  // stop and the finish.
+  logic [AccW-1:0] load_used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_used_q <= '0;
+    end else if (state_q == StLoad && load_end) begin
+      load_used_q <= used_q + AccW'(art_pop) * AccW'(CostLoad);
+    end
+  end
+
+  steps_within_limit :
+  assert property (@(posedge clk_i)
+      result_pulse && !abort_fire && !backstop_fire &&
+      32'(load_used_q) + CostStop + CostFinish <= 32'(desc_q.limit) |->
+      32'(used_q) + CostFinish <= 32'(desc_q.limit))
+  else $error("%0d steps past the limit %0d", 32'(used_q) + CostFinish, desc_q.limit);
+
+  // the largest height grows by one at most, and the peel charge follows it
+  height_step :
+  assert property (@(posedge clk_i) height_raise |-> 32'(entry_height) == 32'(height_q) + 1);
+
+  peel_charge :
+  assert property (@(posedge clk_i)
+      32'(peel_q) == 32'(tree_count_q) * (CostTree + CostLink * 32'(height_q)));
+
+  entries_from_queue :
+  assert property (@(posedge clk_i)
+      state_q == StFuseWait && fuse_idle |-> 32'(pass_fusions) <= 32'(pass_queued));
 
   // the neighbour logic is as wide as D_MAX
   distance_within_build :
@@ -683,11 +785,10 @@ module sbq_engine #(
   assert property (@(posedge clk_i)
       state_q == StFuseWait && fuse_idle |-> 33'(used_q) + 33'(pass_cost) < 33'(1) << AccW);
 
-  reservation_within_width :
+  check_within_width :
   assert property (@(posedge clk_i)
-      pass_start |-> 33'(used_q) + 33'(tree_count_q) * 33'(CostTree) + 33'(CostFinish) +
-      33'(CostPass + CostVisit + VisitFanout * (CostFuse + CostTree) + CostStop) <
-      33'(1) << AccW);
+      pass_start |-> 33'(used_q) + 33'(peel_q) + 33'(CostFinish) +
+      33'(CostGrowPass + CostVisit + CostLink * LinkMax + CostStop) < 33'(1) << AccW);
 
   aborted_result_at_once :
   assert property (@(posedge clk_i) abort_fire |=> result_valid_o && result_o.aborted);

@@ -7,13 +7,15 @@
 module sbq_fuse #(
     parameter sbq_pkg::sbq_cfg_t Cfg         = sbq_pkg::SbqCfgDefault,
     parameter type               vtx_t       = logic,
-    parameter type               fuse_edge_t = logic
+    parameter type               fuse_edge_t = logic,
+    parameter int unsigned       HeightW     = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // window start and memory scrub
+    // window start, stop and memory scrub
     input logic                     clear_i,
+    input logic                     flush_i,
     input logic [sbq_pkg::TagW-1:0] tag_i,
     input logic                     scrub_valid_i,
     input logic [    Cfg.VTX_W-1:0] scrub_addr_i,
@@ -30,12 +32,20 @@ module sbq_fuse #(
     output logic [Cfg.VTX_W-1:0] find_rsp_root_o,
     output logic find_rsp_parity_o,
     output logic find_rsp_flag_o,
+    output logic [HeightW-1:0] find_rsp_height_o,
 
-    // fusion queue
+    // fusion queue and the limit check of its entries
     input  logic       fuse_valid_i,
     output logic       fuse_ready_o,
     input  fuse_edge_t fuse_edge_i,
     output logic       fuse_idle_o,
+    input  logic       entry_go_i,
+    output logic       entry_head_o,
+
+    // decided entries, one cycle after the decision
+    output logic               entry_valid_o,
+    output logic [  HeightW:0] entry_links_o,
+    output logic [HeightW-1:0] entry_height_o,
 
     // tree edges in fusion order
     output logic       tree_valid_o,
@@ -61,13 +71,15 @@ module sbq_fuse #(
   localparam int unsigned Sides = 2 * Jobs;
   localparam int unsigned CompDepth = 4;
   localparam int unsigned CompW = 2;
+  localparam int unsigned LinkMax = sbq_pkg::sbq_link_max(Cfg.D_MAX);
 
   typedef logic [AddrW-1:0] addr_t;
 
   typedef struct packed {
-    logic [SizeW-1:0] size;
-    logic             parity;
-    logic             flag;
+    logic [SizeW-1:0]   size;
+    logic [HeightW-1:0] height;
+    logic               parity;
+    logic               flag;
   } root_data_t;
 
   // parent table word, is_self set on a root
@@ -127,7 +139,7 @@ module sbq_fuse #(
   localparam int unsigned LinkW = $bits(link_word_t);
   localparam int unsigned RootW = $bits(root_word_t);
 
-  localparam root_data_t RootReset = '{size: SizeW'(1), parity: 1'b0, flag: 1'b0};
+  localparam root_data_t RootReset = '{size: SizeW'(1), height: '0, parity: 1'b0, flag: 1'b0};
 
   function automatic addr_t vtx_addr(vtx_t vtx);
     return addr_t'(vtx.layer) * addr_t'(Cfg.VPL) + addr_t'(vtx.plaq.i) * addr_t'(Cfg.HALF) +
@@ -173,10 +185,10 @@ module sbq_fuse #(
 
   logic       [           Jobs-1:0] job_valid_q;
   logic       [           Jobs-1:0] job_find_q;
-  fuse_edge_t                       job_edge_q    [     Jobs];
-  side_t                            side_q        [     Jobs] [2];
-  side_t                            side_eff      [     Jobs] [2];
-  side_t                            side_d        [     Jobs] [2];
+  fuse_edge_t                       job_edge_q     [     Jobs];
+  side_t                            side_q         [     Jobs] [2];
+  side_t                            side_eff       [     Jobs] [2];
+  side_t                            side_d         [     Jobs] [2];
   logic       [           JobW-1:0] head_q;
   logic       [           JobW-1:0] tail_q;
   logic       [           JobW-1:0] head_next;
@@ -188,17 +200,17 @@ module sbq_fuse #(
   update_t                          update_d;
 
   logic       [          Ports-1:0] issue_valid;
-  logic       [           JobW-1:0] issue_job     [    Ports];
-  logic                             issue_side    [    Ports];
-  addr_t                            issue_addr    [    Ports];
-  read_t                            read_q        [    Ports];
-  read_t                            land_q        [    Ports];
-  link_word_t                       link_rdata    [    Ports];
-  root_word_t                       root_rdata    [    Ports];
-  link_word_t                       link_q        [    Ports];
-  root_word_t                       root_q        [    Ports];
-  addr_t                            land_parent   [    Ports];
-  side_t                            land_side     [    Ports];
+  logic       [           JobW-1:0] issue_job      [    Ports];
+  logic                             issue_side     [    Ports];
+  addr_t                            issue_addr     [    Ports];
+  read_t                            read_q         [    Ports];
+  read_t                            land_q         [    Ports];
+  link_word_t                       link_rdata     [    Ports];
+  root_word_t                       root_rdata     [    Ports];
+  link_word_t                       link_q         [    Ports];
+  root_word_t                       root_q         [    Ports];
+  addr_t                            land_parent    [    Ports];
+  side_t                            land_side      [    Ports];
 
   logic                             link_we;
   addr_t                            link_waddr;
@@ -239,17 +251,22 @@ module sbq_fuse #(
   addr_t                            rsp_root_q;
   logic                             rsp_parity_q;
   logic                             rsp_flag_q;
+  logic       [        HeightW-1:0] rsp_height_q;
+  logic                             entry_valid_q;
+  logic       [          HeightW:0] entry_links_q;
+  logic       [        HeightW-1:0] entry_height_q;
+  logic       [        HeightW-1:0] winner_height;
 
-  comp_t                            comp_q        [CompDepth];
+  comp_t                            comp_q         [CompDepth];
   logic       [          CompW-1:0] comp_head_q;
   logic       [          CompW-1:0] comp_tail_q;
   logic       [            CompW:0] comp_count_q;
   logic       [                1:0] comp_push;
   logic       [                1:0] comp_write;
-  logic       [          CompW-1:0] comp_slot     [        2];
+  logic       [          CompW-1:0] comp_slot      [        2];
   logic       [          CompW-1:0] comp_tail_d;
   logic       [            CompW:0] comp_count_d;
-  comp_t                            comp_entry    [        2];
+  comp_t                            comp_entry     [        2];
   logic                             comp_pop;
 
   // ===========================================================================
@@ -258,9 +275,9 @@ module sbq_fuse #(
 
   // Fusion entries take precedence. Finds and fusions share the job ring, so
   // a find issued after a fusion sees its union.
-  assign fuse_ready_o = count_q != (JobW + 1)'(Jobs);
+  assign fuse_ready_o = count_q != (JobW + 1)'(Jobs) && !flush_i;
   assign find_ready_o = fuse_ready_o && !fuse_valid_i;
-  assign take         = (fuse_valid_i || find_valid_i) && fuse_ready_o && !clear_i;
+  assign take         = (fuse_valid_i || find_valid_i) && fuse_ready_o && !clear_i && !flush_i;
   assign take_find    = !fuse_valid_i;
 
   always_comb begin
@@ -344,7 +361,7 @@ module sbq_fuse #(
     for (int p = 0; p < Ports; p++) begin
       issue_hit[p] = Sides'({pick_rotated[p], pick_rotated[p]} >>
           ((JobW + 2)'(Sides) - (JobW + 2)'({head_q, 1'b0})));
-      issue_valid[p] = pick_rotated[p] != '0 && !clear_i;
+      issue_valid[p] = pick_rotated[p] != '0 && !clear_i && !flush_i;
       issue_job[p] = '0;
       issue_side[p] = 1'b0;
       issue_addr[p] = '0;
@@ -415,7 +432,7 @@ module sbq_fuse #(
       land_side[p] = side_snoop(side, update_q);
     end
 
-    // a clear drops the reads still in flight
+    // a clear or a flush drops the reads still in flight
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         read_q[p] <= '0;
@@ -424,7 +441,7 @@ module sbq_fuse #(
         read_q[p].valid <= issue_valid[p];
         read_q[p].job   <= issue_job[p];
         read_q[p].side  <= issue_side[p];
-        land_q[p].valid <= read_q[p].valid && !clear_i;
+        land_q[p].valid <= read_q[p].valid && !clear_i && !flush_i;
         land_q[p].job   <= read_q[p].job;
         land_q[p].side  <= read_q[p].side;
       end
@@ -498,8 +515,11 @@ module sbq_fuse #(
   assign head_ready = job_valid_q[head_q] && head_a.state == SideHave && head_a.root &&
       (head_b.state == SideOff || (head_b.state == SideHave && head_b.root));
 
-  // a loaded defect owns the update slot of its cycle
-  assign decide = head_ready && !init_valid_i && !clear_i;
+  // A loaded defect owns the update slot of its cycle. A fusion entry waits
+  // for its limit check, a lookup does not.
+  assign decide = head_ready && !init_valid_i && !clear_i && !flush_i &&
+      (job_find_q[head_q] || entry_go_i);
+  assign entry_head_o = job_valid_q[head_q] && !job_find_q[head_q];
   assign decide_find = job_find_q[head_q];
   assign boundary = head_b.state == SideOff;
 
@@ -509,8 +529,18 @@ module sbq_fuse #(
   assign winner_addr = a_wins ? head_a.addr : head_b.addr;
   assign winner_size = a_wins ? head_a.data.size : head_b.data.size;
   assign loser_addr = a_wins ? head_b.addr : head_a.addr;
+  assign winner_height = a_wins ? head_a.data.height : head_b.data.height;
   assign merged = '{
           size: head_a.data.size + head_b.data.size,
+          height:
+          (
+          a_wins ? head_b.data.height : head_a.data.height
+          ) >=
+          winner_height
+          ?
+          (a_wins ? head_b.data.height : head_a.data.height) + HeightW'(1)
+          :
+          winner_height,
           parity: head_a.data.parity ^ head_b.data.parity,
           flag: head_a.data.flag | head_b.data.flag
       };
@@ -522,7 +552,7 @@ module sbq_fuse #(
     if (init_valid_i) begin
       update_d.valid       = 1'b1;
       update_d.winner_addr = vtx_addr(init_vtx_i);
-      update_d.data        = '{size: SizeW'(1), parity: 1'b1, flag: 1'b0};
+      update_d.data        = '{size: SizeW'(1), height: '0, parity: 1'b1, flag: 1'b0};
       odd_d                = odd_q + OddW'(1);
     end else if (decide && !decide_find) begin
       if (boundary) begin
@@ -564,7 +594,7 @@ module sbq_fuse #(
         side_q[j][0]  <= '0;
         side_q[j][1]  <= '0;
       end
-    end else if (clear_i) begin
+    end else if (clear_i || flush_i) begin
       job_valid_q <= '0;
       head_q      <= '0;
       tail_q      <= '0;
@@ -712,28 +742,38 @@ module sbq_fuse #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      odd_q        <= '0;
-      check_q      <= '0;
-      tree_valid_q <= 1'b0;
-      tree_edge_q  <= '0;
-      rsp_valid_q  <= 1'b0;
-      rsp_root_q   <= '0;
-      rsp_parity_q <= 1'b0;
-      rsp_flag_q   <= 1'b0;
+      odd_q          <= '0;
+      check_q        <= '0;
+      tree_valid_q   <= 1'b0;
+      tree_edge_q    <= '0;
+      rsp_valid_q    <= 1'b0;
+      rsp_root_q     <= '0;
+      rsp_parity_q   <= 1'b0;
+      rsp_flag_q     <= 1'b0;
+      rsp_height_q   <= '0;
+      entry_valid_q  <= 1'b0;
+      entry_links_q  <= '0;
+      entry_height_q <= '0;
     end else if (clear_i) begin
-      odd_q        <= '0;
-      check_q      <= '0;
-      tree_valid_q <= 1'b0;
-      rsp_valid_q  <= 1'b0;
+      odd_q         <= '0;
+      check_q       <= '0;
+      tree_valid_q  <= 1'b0;
+      rsp_valid_q   <= 1'b0;
+      entry_valid_q <= 1'b0;
     end else begin
-      odd_q        <= odd_d;
-      tree_valid_q <= decide && !decide_find && tree;
-      rsp_valid_q  <= decide && decide_find;
+      odd_q         <= odd_d;
+      tree_valid_q  <= decide && !decide_find && tree;
+      rsp_valid_q   <= decide && decide_find;
+      entry_valid_q <= decide && !decide_find;
       if (decide) begin
-        tree_edge_q  <= job_edge_q[head_q];
-        rsp_root_q   <= head_a.addr;
+        tree_edge_q <= job_edge_q[head_q];
+        rsp_root_q <= head_a.addr;
         rsp_parity_q <= head_a.data.parity;
-        rsp_flag_q   <= head_a.data.flag;
+        rsp_flag_q <= head_a.data.flag;
+        rsp_height_q <= head_a.data.height;
+        entry_links_q <= (HeightW + 1)'(head_a.data.height) +
+            (boundary ? '0 : (HeightW + 1)'(head_b.data.height));
+        entry_height_q <= update_d.merge ? merged.height : '0;
       end
       if (update_q.valid && update_q.merge) begin
         check_q <= {check_q[sbq_pkg::CheckW-2:0], check_q[sbq_pkg::CheckW-1]} ^
@@ -748,11 +788,15 @@ module sbq_fuse #(
   assign find_rsp_root_o = rsp_root_q;
   assign find_rsp_parity_o = rsp_parity_q;
   assign find_rsp_flag_o = rsp_flag_q;
+  assign find_rsp_height_o = rsp_height_q;
+  assign entry_valid_o = entry_valid_q;
+  assign entry_links_o = entry_links_q;
+  assign entry_height_o = entry_height_q;
   assign odd_o = odd_q;
   assign fuse_check_o = check_q;
 
   assign fuse_idle_o = count_q == '0 && !update_q.valid && comp_count_q == '0 &&
-      !tree_valid_q && !rsp_valid_q;
+      !tree_valid_q && !rsp_valid_q && !entry_valid_q;
 
   // ===========================================================================
   // Assertions
@@ -765,14 +809,14 @@ module sbq_fuse #(
   // input handshakes
   fuse_input_stable :
   assert property (@(posedge clk_i)
-      fuse_valid_i && !fuse_ready_o && !clear_i |=> fuse_valid_i && $stable(
+      fuse_valid_i && !fuse_ready_o && !clear_i && !flush_i |=> flush_i || fuse_valid_i && $stable(
       fuse_edge_i
   ));
 
   find_input_stable :
   assert property (@(posedge clk_i)
-      find_valid_i && !find_ready_o && !fuse_valid_i && !clear_i |=>
-      find_valid_i && $stable(
+      find_valid_i && !find_ready_o && !fuse_valid_i && !clear_i && !flush_i |=>
+      flush_i || find_valid_i && $stable(
       find_vtx_i
   ));
 
@@ -783,6 +827,14 @@ module sbq_fuse #(
   merge_distinct_roots :
   assert property (@(posedge clk_i)
       update_d.valid && update_d.merge |-> update_d.winner_addr != update_d.loser_addr);
+
+  // union by size keeps every height within the build's bound
+  merge_height_bound :
+  assert property (@(posedge clk_i)
+      update_d.valid && update_d.merge |-> 32'(merged.height) <= LinkMax);
+
+  entry_after_check :
+  assert property (@(posedge clk_i) decide && !decide_find |-> entry_go_i);
 
   merge_size_grows :
   assert property (@(posedge clk_i) update_d.valid && update_d.merge |-> merged.size > winner_size);

@@ -8,7 +8,8 @@ module sbq_grow #(
     parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
     parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0],
     parameter type fuse_edge_t = logic [2*$bits(vtx_t)+3:0],
-    parameter int unsigned AccW = sbq_pkg::BudgetW
+    parameter int unsigned AccW = sbq_pkg::BudgetW,
+    parameter int unsigned HeightW = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,28 +35,39 @@ module sbq_grow #(
     input vtx_t load_vtx_i,
 
     // pass control
-    input  logic                       pass_start_i,
-    input  logic [           AccW-1:0] pass_base_i,
-    output logic                       pass_done_o,
-    output logic [   Cfg.DEFECT_W-1:0] pass_visits_o,
-    output logic [   Cfg.DEFECT_W+2:0] pass_fusions_o,
-    output logic                       pass_overflow_o,
-    output logic                       front_empty_o,
-    output logic [sbq_pkg::CheckW-1:0] grow_sig_o,
-    output logic                       busy_o,
+    input  logic                            pass_start_i,
+    input  logic [                AccW-1:0] pass_base_i,
+    input  logic [        Cfg.DEFECT_W-1:0] tree_count_i,
+    input  logic [             HeightW-1:0] height_i,
+    output logic                            pass_done_o,
+    output logic [        Cfg.DEFECT_W-1:0] pass_visits_o,
+    output logic [Cfg.DEFECT_W+HeightW-1:0] pass_links_o,
+    output logic [        Cfg.DEFECT_W+2:0] pass_fusions_o,
+    output logic                            pass_overflow_o,
+    output logic                            front_empty_o,
+    output logic [     sbq_pkg::CheckW-1:0] grow_sig_o,
+    output logic                            busy_o,
 
     // root lookup for the activity test
     output logic find_valid_o,
-    input  logic find_ready_i,
+    input logic find_ready_i,
     output vtx_t find_vtx_o,
-    input  logic find_rsp_valid_i,
-    input  logic find_rsp_parity_i,
-    input  logic find_rsp_flag_i,
+    input logic find_rsp_valid_i,
+    input logic find_rsp_parity_i,
+    input logic find_rsp_flag_i,
+    input logic [HeightW-1:0] find_rsp_height_i,
 
-    // fusion queue toward the fusion unit
-    output logic       fuse_valid_o,
-    input  logic       fuse_ready_i,
-    output fuse_edge_t fuse_edge_o
+    // fusion queue toward the fusion unit, and the limit check of its entries
+    output logic                     fuse_valid_o,
+    input  logic                     fuse_ready_i,
+    output fuse_edge_t               fuse_edge_o,
+    output logic                     flush_o,
+    output logic                     entry_go_o,
+    input  logic                     entry_head_i,
+    input  logic                     entry_valid_i,
+    input  logic       [  HeightW:0] entry_links_i,
+    input  logic       [HeightW-1:0] entry_height_i,
+    input  logic                     entry_tree_i
 );
 
   import sbq_pkg::*;
@@ -67,8 +79,16 @@ module sbq_grow #(
   localparam int unsigned Dirs = int'(DirDr);
   localparam int unsigned OddW = Cfg.DEFECT_W;
   localparam int unsigned FusW = Cfg.DEFECT_W + 3;
-  localparam int unsigned StepFuseTree = CostFuse + CostTree;
-  localparam int unsigned RoomW = AccW + 1;
+  localparam int unsigned RoomW = AccW + 2;
+  localparam int unsigned LinkW = Cfg.DEFECT_W + HeightW;
+  localparam int unsigned LinkMax = sbq_link_max(Cfg.D_MAX);
+  localparam int unsigned VisitMax = CostVisit + CostLink * LinkMax;
+  localparam int unsigned FuseMax = CostFuse + 2 * CostLink * LinkMax;
+
+  // Growth room to fusion margin at the end of a walk, less the T and H terms
+  localparam int unsigned ConvBase = FuseMax + CostFusePass + CostTree + CostLink - VisitMax;
+  // two entries at their worst, less the T and H terms, which lag two cycles
+  localparam int unsigned TwoBase = 2 * FuseMax + 2 * CostTree + 12 * CostLink;
   localparam int unsigned SigW = CheckW;
   localparam int unsigned AddrW = 16;
 
@@ -130,52 +150,63 @@ module sbq_grow #(
   // Declarations
   // ===========================================================================
 
-  logic             growing_q;
-  logic             feeding_q;
-  logic             overflow_q;
-  logic [ OddW-1:0] visits_q;
-  logic [ FusW-1:0] fusions_q;
-  logic [RoomW-1:0] room_q;
+  logic               growing_q;
+  logic               feeding_q;
+  logic               overflow_q;
+  logic [   OddW-1:0] visits_q;
+  logic [   FusW-1:0] fusions_q;
+  logic [  LinkW-1:0] links_q;
+  logic [  RoomW-1:0] room_q;
+  logic               fusing_q;
+  logic               fast_q;
+  logic [  RoomW-1:0] conv_q;
+  logic [  RoomW-1:0] two_max_q;
+  logic [  RoomW-1:0] entry_cost;
+  logic               entry_raise;
+  logic               fuse_stop;
 
-  logic             halted;
-  logic             short;
-  logic             stop;
-  logic             next_seen;
-  logic             read_busy;
-  logic             pend_any;
-  logic             swap;
-  logic             growth_idle;
-  logic             finds_idle;
-  logic             lookup_busy;
-  logic             feed_done;
-  logic             eval_busy;
-  logic             write_busy;
+  logic               halted;
+  logic               short;
+  logic               stop;
+  logic               next_seen;
+  logic               read_busy;
+  logic               pend_any;
+  logic               swap;
+  logic               growth_idle;
+  logic               finds_idle;
+  logic               lookup_busy;
+  logic               feed_done;
+  logic               eval_busy;
+  logic               write_busy;
 
-  logic             pend_valid;
-  vtx_t             pend_vtx;
-  logic             pend_active;
-  logic             pend_pop;
+  logic               pend_valid;
+  vtx_t               pend_vtx;
+  logic               pend_active;
+  logic [HeightW-1:0] pend_height;
+  logic               pend_pop;
 
-  logic             eval_valid;
-  logic             eval_accept;
-  logic [      2:0] eval_full_count;
-  vtx_t             read_vtx;
-  vtx_t             front_head;
+  logic               eval_valid;
+  logic               eval_accept;
+  logic [        2:0] eval_full_count;
+  logic [HeightW-1:0] eval_links;
+  vtx_t               read_vtx;
+  vtx_t               front_head;
 
-  logic             record_valid;
-  vtx_t             record_x;
-  logic [ Dirs-1:0] record_take;
-  logic             record_self;
-  logic [ Dirs-1:0] record_inc;
-  logic [ Dirs-1:0] record_full;
+  logic               record_valid;
+  vtx_t               record_x;
+  logic [   Dirs-1:0] record_take;
+  logic               record_self;
+  logic [   Dirs-1:0] record_inc;
+  logic [   Dirs-1:0] record_full;
 
   // ===========================================================================
   // Frontier and activity lookups
   // ===========================================================================
 
   sbq_grow_front #(
-      .Cfg  (Cfg),
-      .vtx_t(vtx_t)
+      .Cfg    (Cfg),
+      .vtx_t  (vtx_t),
+      .HeightW(HeightW)
   ) u_front (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -188,6 +219,7 @@ module sbq_grow #(
       .pass_start_i     (pass_start_i),
       .growing_i        (growing_q),
       .halted_i         (halted),
+      .flush_i          (flush_o),
       .swap_i           (swap),
       .front_empty_o    (front_empty_o),
       .front_head_o     (front_head),
@@ -205,10 +237,12 @@ module sbq_grow #(
       .find_rsp_valid_i (find_rsp_valid_i),
       .find_rsp_parity_i(find_rsp_parity_i),
       .find_rsp_flag_i  (find_rsp_flag_i),
+      .find_rsp_height_i(find_rsp_height_i),
       .pend_valid_o     (pend_valid),
       .pend_any_o       (pend_any),
       .pend_vtx_o       (pend_vtx),
       .pend_active_o    (pend_active),
+      .pend_height_o    (pend_height),
       .pend_pop_i       (pend_pop)
   );
 
@@ -217,8 +251,9 @@ module sbq_grow #(
   // ===========================================================================
 
   sbq_grow_eval #(
-      .Cfg  (Cfg),
-      .vtx_t(vtx_t)
+      .Cfg    (Cfg),
+      .vtx_t  (vtx_t),
+      .HeightW(HeightW)
   ) u_eval (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -244,10 +279,12 @@ module sbq_grow #(
       .pend_valid_i     (pend_valid),
       .pend_vtx_i       (pend_vtx),
       .pend_active_i    (pend_active),
+      .pend_height_i    (pend_height),
       .pend_pop_o       (pend_pop),
       .eval_valid_o     (eval_valid),
       .eval_accept_i    (eval_accept),
       .eval_full_count_o(eval_full_count),
+      .eval_links_o     (eval_links),
       .record_valid_o   (record_valid),
       .record_x_o       (record_x),
       .record_take_o    (record_take),
@@ -276,7 +313,8 @@ module sbq_grow #(
       .lower_open_i  (lower_open_i),
       .upper_open_i  (upper_open_i),
       .pass_start_i  (pass_start_i),
-      .start_i       (feeding_q && finds_idle),
+      .start_i       (feeding_q && finds_idle && !overflow_q),
+      .halt_i        (overflow_q || fuse_stop),
       .done_o        (feed_done),
       .record_valid_i(record_valid),
       .record_x_i    (record_x),
@@ -287,57 +325,108 @@ module sbq_grow #(
   );
 
   // ===========================================================================
-  // Reservation, the overflow rule
+  // Limit checks, the overflow rule
   // ===========================================================================
 
   // The room left for the next vertex is known one cycle after an accept,
   // while that vertex is still in the read or data stage. The pass stops
-  // there, and a vertex that the reservation turns away costs no cycle of its
-  // own. A pass starts only on a frontier that is not empty.
+  // there, and a vertex that the check turns away costs no cycle of its own.
+  // A pass starts only on a frontier that is not empty.
   assign short       = room_q[RoomW-1];
   assign next_seen   = read_busy || pend_any || visits_q == '0;
   assign stop        = growing_q && short && next_seen;
   assign eval_accept = eval_valid;
   assign halted      = stop || overflow_q;
 
+  // In the fusion pass the room is the margin left for the next entry, and a
+  // decided entry shows in it two cycles after its decision. The head entry
+  // goes at once while the margin covers two entries at their worst, and
+  // otherwise only on the exact margin, when no decision is still to show.
+  // Entries enter the fusion unit while the last visits are evaluated, but
+  // none is decided before the walk is charged.
+  assign entry_raise = entry_height_i > height_i;
+
+  always_comb begin
+    entry_cost = RoomW'(CostFuse) + RoomW'(CostLink) * RoomW'(entry_links_i);
+    if (entry_tree_i) begin
+      entry_cost = entry_cost + RoomW'(CostTree) + RoomW'(CostLink) * (RoomW'(height_i) + RoomW'(1));
+    end
+    if (entry_raise) begin
+      entry_cost = entry_cost + RoomW'(CostLink) *
+          (RoomW'(tree_count_i) + RoomW'(entry_tree_i) + RoomW'(1));
+    end
+  end
+
+  assign entry_go_o = fusing_q && (fast_q || !entry_valid_i && !room_q[RoomW-1]);
+  assign fuse_stop  = fusing_q && !overflow_q && entry_head_i && !fast_q && !entry_valid_i &&
+      room_q[RoomW-1];
+  assign flush_o = stop && !overflow_q || fuse_stop;
+
   // ===========================================================================
   // Pass control and counts
   // ===========================================================================
 
   assign growth_idle = finds_idle && !pend_valid && !eval_busy;
-  assign swap        = growing_q && growth_idle && !pass_start_i && !clear_i;
+  assign swap = growing_q && growth_idle && !pass_start_i && !clear_i;
+
+  // margin terms that depend on the tree edges and the height
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conv_q    <= '0;
+      two_max_q <= '0;
+    end else begin
+      conv_q <= RoomW'(ConvBase) + RoomW'(CostLink) * (RoomW'(tree_count_i) + RoomW'(height_i));
+      two_max_q <= RoomW'(TwoBase) + RoomW'(2 * CostLink) * (RoomW'(tree_count_i) + RoomW'(height_i));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       growing_q   <= 1'b0;
       feeding_q   <= 1'b0;
+      fusing_q    <= 1'b0;
       overflow_q  <= 1'b0;
       visits_q    <= '0;
+      links_q     <= '0;
       fusions_q   <= '0;
       room_q      <= '0;
+      fast_q      <= 1'b0;
       pass_done_o <= 1'b0;
     end else begin
       pass_done_o <= 1'b0;
+      fast_q      <= !room_q[RoomW-1] && room_q >= two_max_q;
       if (clear_i) begin
         growing_q  <= 1'b0;
         feeding_q  <= 1'b0;
+        fusing_q   <= 1'b0;
         overflow_q <= 1'b0;
+        fast_q     <= 1'b0;
       end else if (pass_start_i) begin
         growing_q <= 1'b1;
         feeding_q <= 1'b1;
+        fusing_q <= 1'b0;
         overflow_q <= 1'b0;
         visits_q <= '0;
+        links_q <= '0;
         fusions_q <= '0;
+        fast_q <= 1'b0;
         room_q     <= RoomW'(limit_i) - RoomW'(pass_base_i) -
-            RoomW'(CostPass + CostVisit + VisitFanout * StepFuseTree + CostStop);
+            RoomW'(CostGrowPass + VisitMax + CostStop);
       end else begin
-        if (stop) overflow_q <= 1'b1;
+        if (stop || fuse_stop) overflow_q <= 1'b1;
         if (eval_accept) begin
           visits_q <= visits_q + OddW'(1);
+          links_q <= links_q + LinkW'(eval_links);
           fusions_q <= fusions_q + FusW'(eval_full_count);
-          room_q <= room_q - RoomW'(CostVisit) - RoomW'(eval_full_count) * RoomW'(StepFuseTree);
+          room_q <= room_q - RoomW'(CostVisit) - RoomW'(CostLink) * RoomW'(eval_links);
         end
-        if (swap) growing_q <= 1'b0;
+        if (swap) begin
+          growing_q <= 1'b0;
+          fusing_q  <= !halted;
+          fast_q    <= 1'b0;
+          room_q    <= room_q - conv_q;
+        end
+        if (entry_valid_i) room_q <= room_q - entry_cost;
         if (feeding_q && !growing_q && growth_idle && feed_done) begin
           feeding_q   <= 1'b0;
           pass_done_o <= 1'b1;
@@ -347,6 +436,7 @@ module sbq_grow #(
   end
 
   assign pass_visits_o   = visits_q;
+  assign pass_links_o    = links_q;
   assign pass_fusions_o  = fusions_q;
   assign pass_overflow_o = overflow_q;
 

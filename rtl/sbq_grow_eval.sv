@@ -6,7 +6,8 @@
 
 module sbq_grow_eval #(
     parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
-    parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0]
+    parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0],
+    parameter int unsigned HeightW = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,15 +40,17 @@ module sbq_grow_eval #(
     output logic write_busy_o,
 
     // answered vertices
-    input  logic pend_valid_i,
-    input  vtx_t pend_vtx_i,
-    input  logic pend_active_i,
+    input logic pend_valid_i,
+    input vtx_t pend_vtx_i,
+    input logic pend_active_i,
+    input logic [HeightW-1:0] pend_height_i,
     output logic pend_pop_o,
 
     // evaluated vertex and its reservation check
-    output logic       eval_valid_o,
-    input  logic       eval_accept_i,
-    output logic [2:0] eval_full_count_o,
+    output logic               eval_valid_o,
+    input  logic               eval_accept_i,
+    output logic [        2:0] eval_full_count_o,
+    output logic [HeightW-1:0] eval_links_o,
 
     // records of the evaluated vertex
     output logic                      record_valid_o,
@@ -112,6 +115,7 @@ module sbq_grow_eval #(
   typedef struct packed {
     vertex_t                    x;
     logic                       active;
+    logic [HeightW-1:0]         links;
     logic [Dirs-1:0]            exists;
     logic [Dirs-1:0]            far_real;
     logic [Dirs-1:0][KeyW-1:0]  key;
@@ -315,6 +319,7 @@ module sbq_grow_eval #(
     geo_info        = '0;
     geo_info.x      = geo_vtx;
     geo_info.active = pend_active_i;
+    geo_info.links  = pend_height_i;
     for (int unsigned k = 0; k < Dirs; k++) begin
       far_vtx = vertex_t'(geo_far[k]);
       geo_info.exists[k] = geo_exists[k];
@@ -517,6 +522,7 @@ module sbq_grow_eval #(
 
   assign eval_valid_o      = eval_valid_q;
   assign eval_full_count_o = count_ones(full);
+  assign eval_links_o      = eval_q.links;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

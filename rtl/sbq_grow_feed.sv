@@ -23,6 +23,7 @@ module sbq_grow_feed #(
     // pass control
     input  logic pass_start_i,
     input  logic start_i,
+    input  logic halt_i,
     output logic done_o,
 
     // edges of an evaluated vertex that reached their weight
@@ -125,37 +126,34 @@ module sbq_grow_feed #(
   logic                   land_bypass_q;
   fuse_rec_t              bypass_q;
   fuse_rec_t              land_rec;
-  logic                   next_valid_q;
-  fuse_rec_t              next_q;
-  logic                   spare_valid_q;
-  fuse_rec_t              spare_q;
-  logic                   rec_valid_q;
-  fuse_rec_t              rec_q;
-  logic                   rec_free;
+  logic                   rec_valid;
+  fuse_rec_t              rec;
+  fuse_rec_t              rec_step;
+  logic                   rec_flush;
   logic                   feed_fire;
   logic                   rec_issue;
-  logic      [       2:0] rec_held;
+  logic      [       1:0] rec_held;
+  logic      [       2:0] read_held;
   logic      [  Dirs-1:0] rec_pick;
   logic                   rec_last;
   edge_t                  feed_edge;
   vtx_t                   feed_far;
   logic                   feed_far_boundary;
 
-  assign rec_pick = lowest_one(rec_q.full);
-  assign rec_last = (rec_q.full == rec_pick);
+  assign rec_pick = lowest_one(rec.full);
+  assign rec_last = (rec.full == rec_pick);
   assign feed_fire = fuse_valid_o && fuse_ready_i;
-  assign rec_free = !rec_valid_q || (feed_fire && rec_last);
+
   // Two reads are in flight behind the read data register, so a spare
   // register keeps one record per cycle while the fusion unit keeps up. The
   // first records are read ahead of the start to hide that latency, and only
   // the edge shown to the fusion unit waits for it.
-  assign rec_held = 3'(rec_valid_q && !(feed_fire && rec_last)) + 3'(next_valid_q) +
-      3'(spare_valid_q) + 3'(pending_q) + 3'(land_valid_q);
-  assign rec_issue = (index_q < count_q) && rec_held <= 3'd2;
+  assign read_held = 3'(rec_held) + 3'(pending_q) + 3'(land_valid_q);
+  assign rec_issue = (index_q < count_q) && read_held <= 3'd2 && !halt_i;
 
   // A record written while the reader is level with the queue lands from the
   // write data, so the last fusions of a pass skip the read latency.
-  assign bypass = queue_we && index_q == count_q && !pending_q && rec_held <= 3'd2;
+  assign bypass = queue_we && index_q == count_q && !pending_q && read_held <= 3'd2;
 
   assign queue_re = rec_issue;
   assign queue_raddr = QueueAW'(index_q);
@@ -169,7 +167,7 @@ module sbq_grow_feed #(
       .layers_i      (layers_i),
       .lower_open_i  (lower_open_i),
       .upper_open_i  (upper_open_i),
-      .vtx_i         (rec_q.x),
+      .vtx_i         (rec.x),
       .dir_i         (dir_of(rec_pick)),
       .far_o         (feed_far),
       .far_boundary_o(feed_far_boundary),
@@ -185,13 +183,13 @@ module sbq_grow_feed #(
   );
 
   assign feed_edge = '{
-          x: rec_q.x,
+          x: rec.x,
           dir: dir_of(rec_pick),
           far: feed_far,
           far_boundary: feed_far_boundary
       };
 
-  assign fuse_valid_o = rec_valid_q && start_i;
+  assign fuse_valid_o = rec_valid && start_i && !halt_i;
   assign fuse_edge_o = fuse_edge_t'(feed_edge);
 
   // read data register, and the written record on a bypass
@@ -202,75 +200,52 @@ module sbq_grow_feed #(
 
   assign land_rec = land_bypass_q ? bypass_q : queue_rdata_q;
 
+  // A stop of the fusion pass drops the records still to be fed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q       <= '0;
       pending_q     <= 1'b0;
       land_valid_q  <= 1'b0;
       land_bypass_q <= 1'b0;
-      spare_valid_q <= 1'b0;
-      spare_q       <= '0;
-      next_valid_q  <= 1'b0;
-      next_q        <= '0;
-      rec_valid_q   <= 1'b0;
-      rec_q         <= '0;
     end else if (clear_i || pass_start_i) begin
       index_q       <= '0;
       pending_q     <= 1'b0;
       land_valid_q  <= 1'b0;
       land_bypass_q <= 1'b0;
-      spare_valid_q <= 1'b0;
-      next_valid_q  <= 1'b0;
-      rec_valid_q   <= 1'b0;
+    end else if (halt_i) begin
+      index_q       <= count_q;
+      pending_q     <= 1'b0;
+      land_valid_q  <= 1'b0;
+      land_bypass_q <= 1'b0;
     end else begin
       pending_q     <= rec_issue;
       land_valid_q  <= pending_q || bypass;
       land_bypass_q <= bypass;
       if (rec_issue || bypass) index_q <= index_q + CountW'(1);
-
-      // record being fed
-      if (rec_free) begin
-        if (next_valid_q) begin
-          rec_valid_q <= 1'b1;
-          rec_q       <= next_q;
-        end else if (land_valid_q) begin
-          rec_valid_q <= 1'b1;
-          rec_q       <= land_rec;
-        end else begin
-          rec_valid_q <= 1'b0;
-        end
-      end else if (feed_fire) begin
-        rec_q.full <= rec_q.full & ~rec_pick;
-      end
-
-      // waiting records, in order
-      if (rec_free && next_valid_q) begin
-        if (spare_valid_q) begin
-          next_q <= spare_q;
-        end else if (land_valid_q) begin
-          next_q <= land_rec;
-        end else begin
-          next_valid_q <= 1'b0;
-        end
-        if (spare_valid_q && land_valid_q) begin
-          spare_q <= land_rec;
-        end else begin
-          spare_valid_q <= 1'b0;
-        end
-      end else if (!rec_free && land_valid_q) begin
-        if (!next_valid_q) begin
-          next_valid_q <= 1'b1;
-          next_q       <= land_rec;
-        end else begin
-          spare_valid_q <= 1'b1;
-          spare_q       <= land_rec;
-        end
-      end
     end
   end
 
-  assign done_o = index_q == count_q && !pending_q && !land_valid_q && !spare_valid_q &&
-      !next_valid_q && !rec_valid_q;
+  // record being fed
+  assign rec_flush = clear_i || pass_start_i || halt_i;
+  assign rec_step  = '{x: rec.x, full: rec.full & ~rec_pick};
+
+  sbq_grow_land #(
+      .rec_t(fuse_rec_t)
+  ) u_land (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (rec_flush),
+      .land_valid_i   (land_valid_q),
+      .land_rec_i     (land_rec),
+      .rec_valid_o    (rec_valid),
+      .rec_o          (rec),
+      .rec_done_i     (feed_fire && rec_last),
+      .rec_step_i     (feed_fire),
+      .rec_step_data_i(rec_step),
+      .held_o         (rec_held)
+  );
+
+  assign done_o = index_q == count_q && !pending_q && !land_valid_q && !rec_valid && rec_held == '0;
 
   // ===========================================================================
   // Assertions
@@ -286,19 +261,13 @@ module sbq_grow_feed #(
 
   fuse_entry_stable :
   assert property (@(posedge clk_i)
-      fuse_valid_o && !fuse_ready_i && !clear_i && !pass_start_i |=> fuse_valid_o && $stable(
+      fuse_valid_o && !fuse_ready_i && !clear_i && !pass_start_i && !halt_i |=>
+      halt_i || fuse_valid_o && $stable(
       fuse_edge_o
   ));
 
   bypass_alone :
   assert property (@(posedge clk_i) bypass |-> !rec_issue);
-
-  record_lands_free :
-  assert property (@(posedge clk_i) land_valid_q |-> !(spare_valid_q && !rec_free));
-
-  waiting_in_order :
-  assert property (@(posedge clk_i)
-      (!spare_valid_q || next_valid_q) && (!next_valid_q || rec_valid_q));
 `endif
 
 endmodule

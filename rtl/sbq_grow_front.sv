@@ -6,7 +6,8 @@
 
 module sbq_grow_front #(
     parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
-    parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0]
+    parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0],
+    parameter int unsigned HeightW = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +24,7 @@ module sbq_grow_front #(
     input  logic pass_start_i,
     input  logic growing_i,
     input  logic halted_i,
+    input  logic flush_i,
     input  logic swap_i,
     output logic front_empty_o,
     output vtx_t front_head_o,
@@ -41,18 +43,20 @@ module sbq_grow_front #(
 
     // root lookup for the activity test
     output logic find_valid_o,
-    input  logic find_ready_i,
+    input logic find_ready_i,
     output vtx_t find_vtx_o,
-    input  logic find_rsp_valid_i,
-    input  logic find_rsp_parity_i,
-    input  logic find_rsp_flag_i,
+    input logic find_rsp_valid_i,
+    input logic find_rsp_parity_i,
+    input logic find_rsp_flag_i,
+    input logic [HeightW-1:0] find_rsp_height_i,
 
     // answered vertices toward the evaluation
     output logic pend_valid_o,
     output logic pend_any_o,
     output vtx_t pend_vtx_o,
     output logic pend_active_o,
-    input  logic pend_pop_i
+    output logic [HeightW-1:0] pend_height_o,
+    input logic pend_pop_i
 );
 
   import sbq_pkg::*;
@@ -224,17 +228,14 @@ module sbq_grow_front #(
   logic                     land_valid_q;
   front_rec_t [        1:0] front_rdata_q;
   front_rec_t               land_rec;
-  logic                     next_valid_q;
-  front_rec_t               next_q;
-  logic                     spare_valid_q;
-  front_rec_t               spare_q;
-  logic                     rec_valid_q;
-  front_rec_t               rec_q;
+  logic                     rec_valid;
+  front_rec_t               rec;
+  front_rec_t               rec_step;
   logic                     rec_done;
-  logic                     rec_free;
   logic                     rec_issue;
   logic                     first_issue;
-  logic       [        2:0] rec_held;
+  logic                     rec_flush;
+  logic       [        1:0] rec_held;
   logic                     reader_done;
   logic       [   Dirs-1:0] rec_pick;
   vtx_t                     expand_far;
@@ -247,23 +248,21 @@ module sbq_grow_front #(
   logic                     vf_pop;
   vtx_t                     vf_push_vtx;
 
-  assign rec_pick = lowest_one(rec_q.take);
-  assign vf_push = rec_valid_q && (vf_count_q < (VfW + 1)'(VfDepth)) && !halted_i;
-  assign rec_done = vf_push && ((rec_q.take == '0) || (rec_q.take == rec_pick && !rec_q.self));
-  assign rec_free = !rec_valid_q || rec_done;
+  assign rec_pick = lowest_one(rec.take);
+  assign vf_push = rec_valid && (vf_count_q < (VfW + 1)'(VfDepth)) && !halted_i;
+  assign rec_done = vf_push && ((rec.take == '0) || (rec.take == rec_pick && !rec.self));
 
   // A read is started only when its word has a register to land in. Two
   // reads are in flight behind the read data register, so a spare register
   // keeps one record per cycle while the expander keeps up.
-  assign rec_held = 3'(rec_valid_q && !rec_done) + 3'(next_valid_q) + 3'(spare_valid_q) +
-      3'(rd_pending_q) + 3'(land_valid_q);
-  assign rec_issue = growing_i && !halted_i && (rd_index_q < front_count_q) && rec_held <= 3'd2;
+  assign rec_issue = growing_i && !halted_i && (rd_index_q < front_count_q) &&
+      3'(rec_held) + 3'(rd_pending_q) + 3'(land_valid_q) <= 3'd2;
 
   // The first record is read in the cycle the pass starts, a cycle ahead of
   // the reader, which makes up for the read data register.
   assign first_issue = pass_start_i && !clear_i && front_count_q != '0;
   assign reader_done = rd_index_q == front_count_q && !rd_pending_q && !land_valid_q &&
-      !spare_valid_q && !next_valid_q && !rec_valid_q && vf_count_q == '0;
+      rec_held == '0 && !rec_valid && vf_count_q == '0;
 
   sbq_nbr #(
       .Cfg  (Cfg),
@@ -274,7 +273,7 @@ module sbq_grow_front #(
       .layers_i      (layers_i),
       .lower_open_i  (lower_open_i),
       .upper_open_i  (upper_open_i),
-      .vtx_i         (rec_q.x),
+      .vtx_i         (rec.x),
       .dir_i         (dir_of(rec_pick)),
       .far_o         (expand_far),
       // edge outputs are not needed for a far end
@@ -289,7 +288,7 @@ module sbq_grow_front #(
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign vf_push_vtx = (rec_q.take != '0) ? expand_far : rec_q.x;
+  assign vf_push_vtx = (rec.take != '0) ? expand_far : rec.x;
 
   always_comb begin
     front_re    = '0;
@@ -311,69 +310,41 @@ module sbq_grow_front #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_index_q    <= '0;
-      rd_pending_q  <= 1'b0;
-      rd_buf_q      <= 1'b0;
-      land_valid_q  <= 1'b0;
-      spare_valid_q <= 1'b0;
-      spare_q       <= '0;
-      next_valid_q  <= 1'b0;
-      next_q        <= '0;
-      rec_valid_q   <= 1'b0;
-      rec_q         <= '0;
-    end else if (clear_i || pass_start_i || halted_i) begin
-      rd_index_q    <= CountW'(first_issue);
-      rd_pending_q  <= first_issue;
-      rd_buf_q      <= clear_i ? 1'b0 : front_buf_q;
-      land_valid_q  <= 1'b0;
-      spare_valid_q <= 1'b0;
-      next_valid_q  <= 1'b0;
-      rec_valid_q   <= 1'b0;
+      rd_index_q   <= '0;
+      rd_pending_q <= 1'b0;
+      rd_buf_q     <= 1'b0;
+      land_valid_q <= 1'b0;
+    end else if (rec_flush) begin
+      rd_index_q   <= CountW'(first_issue);
+      rd_pending_q <= first_issue;
+      rd_buf_q     <= clear_i ? 1'b0 : front_buf_q;
+      land_valid_q <= 1'b0;
     end else begin
       rd_pending_q <= rec_issue;
       land_valid_q <= rd_pending_q;
       if (rec_issue) rd_index_q <= rd_index_q + CountW'(1);
-
-      // expanding record
-      if (rec_free) begin
-        if (next_valid_q) begin
-          rec_valid_q <= 1'b1;
-          rec_q       <= next_q;
-        end else if (land_valid_q) begin
-          rec_valid_q <= 1'b1;
-          rec_q       <= land_rec;
-        end else begin
-          rec_valid_q <= 1'b0;
-        end
-      end else if (vf_push) begin
-        rec_q.take <= rec_q.take & ~rec_pick;
-      end
-
-      // waiting records, in order
-      if (rec_free && next_valid_q) begin
-        if (spare_valid_q) begin
-          next_q <= spare_q;
-        end else if (land_valid_q) begin
-          next_q <= land_rec;
-        end else begin
-          next_valid_q <= 1'b0;
-        end
-        if (spare_valid_q && land_valid_q) begin
-          spare_q <= land_rec;
-        end else begin
-          spare_valid_q <= 1'b0;
-        end
-      end else if (!rec_free && land_valid_q) begin
-        if (!next_valid_q) begin
-          next_valid_q <= 1'b1;
-          next_q       <= land_rec;
-        end else begin
-          spare_valid_q <= 1'b1;
-          spare_q       <= land_rec;
-        end
-      end
     end
   end
+
+  // expanding record
+  assign rec_flush = clear_i || pass_start_i || halted_i;
+  assign rec_step  = '{x: rec.x, take: rec.take & ~rec_pick, self: rec.self};
+
+  sbq_grow_land #(
+      .rec_t(front_rec_t)
+  ) u_land (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (rec_flush),
+      .land_valid_i   (land_valid_q),
+      .land_rec_i     (land_rec),
+      .rec_valid_o    (rec_valid),
+      .rec_o          (rec),
+      .rec_done_i     (rec_done),
+      .rec_step_i     (vf_push),
+      .rec_step_data_i(rec_step),
+      .held_o         (rec_held)
+  );
 
   // vertex FIFO
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -400,22 +371,24 @@ module sbq_grow_front #(
   // Activity lookups
   // ===========================================================================
 
-  logic                 find_hold_q;
-  logic                 find_fire;
-  logic [      PendW:0] pend_count_q;
-  logic [      PendW:0] out_count_q;
-  vtx_t [PendDepth-1:0] pend_vtx_q;
-  logic [PendDepth-1:0] pend_active_q;
-  logic [    PendW-1:0] pend_head_q;
-  logic [    PendW-1:0] pend_tail_q;
-  logic [    PendW-1:0] pend_rsp_q;
-  logic [      PendW:0] pend_ready_q;
+  logic                              find_hold_q;
+  logic                              find_fire;
+  logic [      PendW:0]              pend_count_q;
+  logic [      PendW:0]              out_count_q;
+  vtx_t [PendDepth-1:0]              pend_vtx_q;
+  logic [PendDepth-1:0]              pend_active_q;
+  logic [PendDepth-1:0][HeightW-1:0] pend_height_q;
+  logic [    PendW-1:0]              pend_head_q;
+  logic [    PendW-1:0]              pend_tail_q;
+  logic [    PendW-1:0]              pend_rsp_q;
+  logic [      PendW:0]              pend_ready_q;
 
-  // a request once shown is held until taken, also across an overflow stop
+  // A request once shown is held until taken. A stop flushes the fusion
+  // unit's jobs, so the request and every answer still owed are dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       find_hold_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear_i || flush_i) begin
       find_hold_q <= 1'b0;
     end else begin
       find_hold_q <= find_valid_o && !find_ready_i;
@@ -444,7 +417,8 @@ module sbq_grow_front #(
       pend_rsp_q   <= '0;
       pend_ready_q <= '0;
     end else begin
-      out_count_q <= out_count_q + (PendW + 1)'(find_fire) - (PendW + 1)'(find_rsp_valid_i);
+      out_count_q <= flush_i ? '0 :
+          out_count_q + (PendW + 1)'(find_fire) - (PendW + 1)'(find_rsp_valid_i);
       if (halted_i) begin
         // owed answers dropped, pointers restart
         pend_count_q <= '0;
@@ -461,16 +435,18 @@ module sbq_grow_front #(
 
   always_ff @(posedge clk_i) begin
     if (find_fire) pend_vtx_q[pend_tail_q] <= vf_q[vf_head_q];
-    if (find_rsp_valid_i) pend_active_q[pend_rsp_q] <= find_rsp_parity_i && !find_rsp_flag_i;
+    if (find_rsp_valid_i) begin
+      pend_active_q[pend_rsp_q] <= find_rsp_parity_i && !find_rsp_flag_i;
+      pend_height_q[pend_rsp_q] <= find_rsp_height_i;
+    end
   end
 
   assign pend_valid_o = pend_ready_q != '0 && !halted_i;
   assign pend_any_o = pend_ready_q != '0;
   assign pend_vtx_o = pend_vtx_q[pend_head_q];
   assign pend_active_o = pend_active_q[pend_head_q];
+  assign pend_height_o = pend_height_q[pend_head_q];
 
-  // After an overflow stop the answers still owed are dropped as they come,
-  // because the fusion unit gives them ahead of any union queued behind them.
   assign finds_idle_o = !growing_i ||
       !find_hold_q && (halted_i || reader_done && out_count_q == '0);
   assign lookup_busy_o = out_count_q != '0 || find_hold_q || pend_ready_q != '0;
@@ -495,17 +471,10 @@ module sbq_grow_front #(
 
   find_request_stable :
   assert property (@(posedge clk_i)
-      find_valid_o && !find_ready_i && !halted_i && !clear_i |=>
-      find_valid_o && $stable(
+      find_valid_o && !find_ready_i && !halted_i && !clear_i && !flush_i |=>
+      flush_i || find_valid_o && $stable(
       find_vtx_o
   ));
-
-  record_lands_free :
-  assert property (@(posedge clk_i) land_valid_q |-> !(spare_valid_q && !rec_free));
-
-  waiting_in_order :
-  assert property (@(posedge clk_i)
-      (!spare_valid_q || next_valid_q) && (!next_valid_q || rec_valid_q));
 
   // the kept first vertex is the first one the reader expands
   logic first_push_q;

@@ -126,13 +126,25 @@ package sbq_pkg;
 
   localparam int unsigned CostStart = 32;
   localparam int unsigned CostLoad = 2;
+  localparam int unsigned CostGrowPass = 24;
+  localparam int unsigned CostFusePass = 16;
+  localparam int unsigned CostStop = 12;
   localparam int unsigned CostVisit = 2;
-  localparam int unsigned CostPass = 43;
-  localparam int unsigned CostStop = 8;
   localparam int unsigned CostFuse = 2;
+  localparam int unsigned CostLink = 2;
   localparam int unsigned CostTree = 4;
   localparam int unsigned CostFinish = 48;
-  localparam int unsigned VisitFanout = 6;
+
+  // Largest root height under union by size, floor(log2(LAYERS_MAX * S_MAX)),
+  // because a tree of height h holds 2^h real vertices or more.
+  function automatic int unsigned sbq_link_max(int unsigned d_max);
+    int unsigned vertices;
+    int unsigned height;
+    vertices = 3 * d_max * ((d_max * d_max - 1) / 2);
+    height   = 0;
+    while ((2 << height) <= vertices) height++;
+    return height;
+  endfunction
 
   // ===========================================================================
   // Enumerations

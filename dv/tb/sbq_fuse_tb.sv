@@ -8,12 +8,14 @@ module sbq_fuse_tb #(
     parameter  int unsigned       DMax       = 11,
     parameter  int unsigned       NumEngines = 4,
     localparam sbq_pkg::sbq_cfg_t Cfg        = sbq_pkg::sbq_cfg(DMax, NumEngines),
-    localparam int unsigned       VtxW       = Cfg.LAYER_W + Cfg.ROW_W + Cfg.COL_W
+    localparam int unsigned       VtxW       = Cfg.LAYER_W + Cfg.ROW_W + Cfg.COL_W,
+    localparam int unsigned       HeightW    = sbq_pkg::sbq_clog2(sbq_pkg::sbq_link_max(DMax) + 2)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic                     clear_i,
+    input logic                     flush_i,
     input logic [sbq_pkg::TagW-1:0] tag_i,
     input logic                     scrub_valid_i,
     input logic [    Cfg.VTX_W-1:0] scrub_addr_i,
@@ -28,6 +30,7 @@ module sbq_fuse_tb #(
     output logic [Cfg.VTX_W-1:0] find_rsp_root_o,
     output logic                 find_rsp_parity_o,
     output logic                 find_rsp_flag_o,
+    output logic [  HeightW-1:0] find_rsp_height_o,
 
     input  logic            fuse_valid_i,
     output logic            fuse_ready_o,
@@ -36,6 +39,13 @@ module sbq_fuse_tb #(
     input  logic [VtxW-1:0] fuse_far_i,
     input  logic            fuse_far_boundary_i,
     output logic            fuse_idle_o,
+
+    // held entries wait at the head, so the default lets every entry go
+    input  logic               entry_hold_i,
+    output logic               entry_head_o,
+    output logic               entry_valid_o,
+    output logic [  HeightW:0] entry_links_o,
+    output logic [HeightW-1:0] entry_height_o,
 
     output logic            tree_valid_o,
     output logic [VtxW-1:0] tree_x_o,
@@ -71,11 +81,13 @@ module sbq_fuse_tb #(
   sbq_fuse #(
       .Cfg        (Cfg),
       .vtx_t      (vtx_t),
-      .fuse_edge_t(fuse_edge_t)
+      .fuse_edge_t(fuse_edge_t),
+      .HeightW    (HeightW)
   ) u_fuse (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_i),
+      .flush_i          (flush_i),
       .tag_i            (tag_i),
       .scrub_valid_i    (scrub_valid_i),
       .scrub_addr_i     (scrub_addr_i),
@@ -88,10 +100,16 @@ module sbq_fuse_tb #(
       .find_rsp_root_o  (find_rsp_root),
       .find_rsp_parity_o(find_rsp_parity_o),
       .find_rsp_flag_o  (find_rsp_flag_o),
+      .find_rsp_height_o(find_rsp_height_o),
       .fuse_valid_i     (fuse_valid_i),
       .fuse_ready_o     (fuse_ready_o),
       .fuse_edge_i      (fuse_edge),
       .fuse_idle_o      (fuse_idle_o),
+      .entry_go_i       (!entry_hold_i),
+      .entry_head_o     (entry_head_o),
+      .entry_valid_o    (entry_valid_o),
+      .entry_links_o    (entry_links_o),
+      .entry_height_o   (entry_height_o),
       .tree_valid_o     (tree_valid_o),
       .tree_edge_o      (tree_edge),
       .odd_o            (odd_o),
