@@ -974,18 +974,9 @@ def recorded_cases():
     return sorted(p.name for p in CASES.glob("engine_*.json"))
 
 
-# Cases found by the long run. Each stays here, marked while it fails.
-CASE_ISSUES = {
-    "engine_pass_deep_d5.json":
-        "pass 4 takes 558 cycles against its charge of 523, because 98 of "
-        "its 105 fusions read five links and run slower than CostFuse",
-    "engine_pass_deep_d11.json":
-        "pass 3 takes 2,980 cycles against its charge of 2,933, because "
-        "its fusions read up to eight links and run slower than CostFuse",
-    "engine_pass_deep_d17.json":
-        "pass 7 takes 4,739 cycles against its charge of 4,395, because 784 "
-        "of its 969 fusions read five links or more",
-}
+# Cases found by the long runs and the dense-window search. Each stays here,
+# marked as a strict expected failure with its reason while it fails.
+CASE_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", [
