@@ -200,6 +200,7 @@ def bench_run(job):
         current = report.with_suffix(".current")
         current.unlink(missing_ok=True)
         start = len(lines)
+        seen_log = log.stat().st_size if log.exists() else 0
         with open(log, "a") as out:
             saved = os.dup(1), os.dup(2)
             os.dup2(out.fileno(), 1)
@@ -223,18 +224,18 @@ def bench_run(job):
         todo = [p for p in todo if p not in done]
         if not crashed and not todo:
             break
-        if current.exists() and current.read_text() in todo:
-            name = current.read_text()
-            messages = [x.strip() for x in log.read_text().splitlines()
+        with open(log) as handle:
+            handle.seek(seen_log)
+            messages = [x.strip() for x in handle
                         if "Assertion failed" in x]
-            stopped.append({"case": name,
-                            "message": messages[-1] if messages else
-                            "simulation stopped"})
+        if messages and current.exists() and current.read_text() in todo:
+            name = current.read_text()
+            stopped.append({"case": name, "message": messages[-1]})
             todo.remove(name)
-        elif len(lines) == start:
-            # no window ran, so the bench itself failed
-            stopped.extend({"case": p, "message": "bench did not run"}
-                           for p in todo)
+        else:
+            # no assertion stopped the run, so the bench itself failed
+            stopped.extend({"case": p, "message": "bench failed, see "
+                            f"{log.name}"} for p in todo)
             break
     return d_max, lines, stopped
 
@@ -254,15 +255,21 @@ def main():
     parser.add_argument("--workers", type=int, default=2)
     parser.add_argument("--out", default=str(ROOT / "build" / "engine_search"))
     parser.add_argument("--model-only", action="store_true")
+    parser.add_argument("--bench-only", action="store_true",
+                        help="run the case files of an earlier search again")
     args = parser.parse_args()
 
     d_set = [int(x) for x in args.dmax.split(",")]
     folder = Path(args.out).resolve()
     cases = folder / "cases"
+    workers = max(1, min(2, args.workers))
+    if args.bench_only:
+        paths = {d_max: sorted(str(p) for p in cases.glob(
+            f"engine_search_{d_max}_*.json")) for d_max in d_set}
+        return run_bench(d_set, paths, folder, workers)
     cases.mkdir(parents=True, exist_ok=True)
     for old in cases.glob("*.json"):
         old.unlink()
-    workers = max(1, min(2, args.workers))
     per = -(-args.windows // len(d_set))
 
     # model search
@@ -287,8 +294,11 @@ def main():
              for d_max, picked in chosen.items()}
     if args.model_only:
         return 0
+    return run_bench(d_set, paths, folder, workers)
 
-    # engine bench, one build per D_MAX
+
+def run_bench(d_set, paths, folder, workers):
+    """Engine bench, one build per D_MAX, and the summary."""
     with Pool(workers) as pool:
         outcomes = pool.map(bench_run, [(d_max, paths[d_max], folder)
                                         for d_max in d_set], chunksize=1)

@@ -895,7 +895,7 @@ async def test_case_batch(dut):
         failed = len(bench.failures)
         monitors = [m for m in BATCH_MONITORS if hasattr(dut, m)]
         for monitor in monitors:
-            getattr(dut, monitor).value = 0
+            bench.drive(getattr(dut, monitor), 0)
         seen, corrections = await bench.run_window(desc, defects, rng,
                                                    gap=case["gap"])
         bench.compare(case["name"], desc, defects, seen, corrections, model)
