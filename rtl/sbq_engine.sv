@@ -465,7 +465,9 @@ module sbq_engine #(
   logic            first_pass_q;
 
   assign abort_fire = abort_i && running;
-  assign backstop_fire = running && !abort_i && cycles_q == CycW'(desc_q.limit);
+  // The result register adds a cycle, so the backstop fires one cycle before
+  // the limit and its result still comes within the limit.
+  assign backstop_fire = running && !abort_i && cycles_q + CycW'(1) == CycW'(desc_q.limit);
   assign pass_base = used_q + peel_q + AccW'(CostFinish);
   assign pass_cost     = ((pass_visits != '0) ? AccW'(CostGrowPass) : '0) +
       (pass_overflow ? AccW'(CostStop) : '0) + AccW'(pass_visits) * AccW'(CostVisit) +
@@ -743,7 +745,13 @@ module sbq_engine #(
   window_within_steps :
   assert property (@(posedge clk_i)
       result_pulse && !abort_fire |->
-      !backstop_fire && 32'(cycles_q) <= 32'(used_q) + CostFinish);
+      !backstop_fire && 32'(cycles_q) + 32'(1) <= 32'(used_q) + CostFinish)
+  else
+    $error(
+        "result %0d cycles after the dispatch, %0d steps",
+        32'(cycles_q) + 1,
+        32'(used_q) + CostFinish
+    );
 
   // The checks keep the steps within the limit once the load fits with the
   // stop and the finish.

@@ -255,7 +255,8 @@ module sbq_fuse #(
   logic                             entry_valid_q;
   logic       [          HeightW:0] entry_links_q;
   logic       [        HeightW-1:0] entry_height_q;
-  logic       [        HeightW-1:0] winner_height;
+  logic       [        HeightW-1:0] height_a_wins;
+  logic       [        HeightW-1:0] height_b_wins;
 
   comp_t                            comp_q         [CompDepth];
   logic       [          CompW-1:0] comp_head_q;
@@ -529,18 +530,14 @@ module sbq_fuse #(
   assign winner_addr = a_wins ? head_a.addr : head_b.addr;
   assign winner_size = a_wins ? head_a.data.size : head_b.data.size;
   assign loser_addr = a_wins ? head_b.addr : head_a.addr;
-  assign winner_height = a_wins ? head_a.data.height : head_b.data.height;
+  // both outcomes of the height, formed beside the size compare
+  assign height_a_wins = (head_b.data.height >= head_a.data.height) ?
+      head_b.data.height + HeightW'(1) : head_a.data.height;
+  assign height_b_wins = (head_a.data.height >= head_b.data.height) ?
+      head_a.data.height + HeightW'(1) : head_b.data.height;
   assign merged = '{
           size: head_a.data.size + head_b.data.size,
-          height:
-          (
-          a_wins ? head_b.data.height : head_a.data.height
-          ) >=
-          winner_height
-          ?
-          (a_wins ? head_b.data.height : head_a.data.height) + HeightW'(1)
-          :
-          winner_height,
+          height: a_wins ? height_a_wins : height_b_wins,
           parity: head_a.data.parity ^ head_b.data.parity,
           flag: head_a.data.flag | head_b.data.flag
       };

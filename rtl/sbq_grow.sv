@@ -161,7 +161,8 @@ module sbq_grow #(
   logic               fast_q;
   logic [  RoomW-1:0] conv_q;
   logic [  RoomW-1:0] two_max_q;
-  logic [  RoomW-1:0] entry_cost;
+  logic [  RoomW-1:0] entry_own;
+  logic [  RoomW-1:0] entry_all;
   logic               entry_raise;
   logic               fuse_stop;
 
@@ -332,11 +333,11 @@ module sbq_grow #(
   // while that vertex is still in the read or data stage. The pass stops
   // there, and a vertex that the check turns away costs no cycle of its own.
   // A pass starts only on a frontier that is not empty.
-  assign short       = room_q[RoomW-1];
-  assign next_seen   = read_busy || pend_any || visits_q == '0;
-  assign stop        = growing_q && short && next_seen;
+  assign short = room_q[RoomW-1];
+  assign next_seen = read_busy || pend_any || visits_q == '0;
+  assign stop = growing_q && short && next_seen;
   assign eval_accept = eval_valid;
-  assign halted      = stop || overflow_q;
+  assign halted = stop || overflow_q;
 
   // In the fusion pass the room is the margin left for the next entry, and a
   // decided entry shows in it two cycles after its decision. The head entry
@@ -346,16 +347,12 @@ module sbq_grow #(
   // none is decided before the walk is charged.
   assign entry_raise = entry_height_i > height_i;
 
-  always_comb begin
-    entry_cost = RoomW'(CostFuse) + RoomW'(CostLink) * RoomW'(entry_links_i);
-    if (entry_tree_i) begin
-      entry_cost = entry_cost + RoomW'(CostTree) + RoomW'(CostLink) * (RoomW'(height_i) + RoomW'(1));
-    end
-    if (entry_raise) begin
-      entry_cost = entry_cost + RoomW'(CostLink) *
-          (RoomW'(tree_count_i) + RoomW'(entry_tree_i) + RoomW'(1));
-    end
-  end
+  // the entry's own charge and tree edge, and the peel of every tree edge at
+  // a height one higher, formed side by side
+  assign entry_own = RoomW'(CostFuse) + RoomW'(CostLink) * RoomW'(entry_links_i) +
+      (entry_tree_i ? RoomW'(CostTree) + RoomW'(CostLink) * (RoomW'(height_i) + RoomW'(1)) : '0);
+  assign entry_all = entry_raise ?
+      RoomW'(CostLink) * (RoomW'(tree_count_i) + RoomW'(entry_tree_i) + RoomW'(1)) : '0;
 
   assign entry_go_o = fusing_q && (fast_q || !entry_valid_i && !room_q[RoomW-1]);
   assign fuse_stop  = fusing_q && !overflow_q && entry_head_i && !fast_q && !entry_valid_i &&
@@ -426,7 +423,7 @@ module sbq_grow #(
           fast_q    <= 1'b0;
           room_q    <= room_q - conv_q;
         end
-        if (entry_valid_i) room_q <= room_q - entry_cost;
+        if (entry_valid_i) room_q <= room_q - entry_own - entry_all;
         if (feeding_q && !growing_q && growth_idle && feed_done) begin
           feeding_q   <= 1'b0;
           pass_done_o <= 1'b1;

@@ -40,13 +40,13 @@ def heavy_window(rng, d, rate, limit):
     return desc.replace(w_space=2, w_time=2, limit=limit), defects
 
 
-async def run_held(bench, rng, stuck, desc, defects):
+async def run_held(bench, rng, stuck, desc, defects, abort_at=None):
     """One window with the bit held, then the bit released. Returns the
     result fields and corrections."""
     await stuck.apply()
     try:
         seen, corrections = await bench.run_window(
-            desc, defects, rng, settle=IDLE_BOUND + 4)
+            desc, defects, rng, settle=IDLE_BOUND + 4, abort_at=abort_at)
     finally:
         await stuck.remove()
     return seen, corrections
@@ -106,10 +106,6 @@ CASES = Path(__file__).resolve().parent / "cases"
 CASE_NAME = os.environ.get("SBQ_BACKSTOP_CASE", "backstop_link0_d5.json")
 
 
-class LateBackstop(Exception):
-    """A backstop result later than the work limit allows, a known issue."""
-
-
 def load_case():
     case = json.loads((CASES / CASE_NAME).read_text())
     desc = eng.Descriptor(**case["descriptor"])
@@ -122,16 +118,20 @@ def now_ps():
     return int(get_sim_time(unit="ps"))
 
 
-async def backstop_window(dut, salt):
-    """The case window with its bit held: the result fields, the bench and
-    its generator."""
+async def backstop_window(dut, salt, limit=None, abort_at=None):
+    """The case window with its bit held, at its own work limit or the one
+    given, with an abort request abort_at cycles after the dispatch when
+    given: the result fields, the bench and its generator."""
     case, desc, defects, (path, bit, value) = load_case()
+    if limit is not None:
+        desc = desc.replace(limit=limit)
     bench, rng = await eng.new_bench(dut, salt)
     stuck = StuckRamBit(ram_handle(dut, None, path, root=dut.u_engine), bit,
                         value)
     bench.log.info("held bit applied at %d ps: %s.rdata_o[%d] at %d",
                    now_ps(), path, bit, value)
-    seen, corrections = await run_held(bench, rng, stuck, desc, defects)
+    seen, corrections = await run_held(bench, rng, stuck, desc, defects,
+                                       abort_at)
     bench.log.info("%s %d ps", RELEASE_MARK, now_ps())
     bench.log.info("%s: backstop %d aborted %d, result %d cycles after the "
                    "dispatch (limit %d), idle at %s, %d corrections",
@@ -169,16 +169,41 @@ async def test_backstop_result(dut):
     bench.finish()
 
 
-@cocotb.test(expect_error=LateBackstop)
+@cocotb.test()
 async def test_backstop_within_limit(dut):
     """The backstop result pulse comes at most limit cycles after the
     dispatch cycle, as the engine protocol bounds every result."""
     bench, _, desc, _, seen = await backstop_window(dut, 42)
     assert seen["backstop"], "stimulus: the backstop did not fire"
-    if seen["cycles"] > desc.limit:
-        # the backstop result is formed in the limit cycle and pulsed after it
-        raise LateBackstop(f"backstop result {seen['cycles']} cycles after "
-                           f"the dispatch, limit {desc.limit}")
+    assert seen["cycles"] <= desc.limit, \
+        f"backstop result {seen['cycles']} cycles after the dispatch, " \
+        f"limit {desc.limit}"
+
+
+@cocotb.test()
+async def test_backstop_cut_limit(dut):
+    """A copy whose work limit was cut short by its deadline meets the
+    backstop at that limit. The scheduler aborts a copy still running at the
+    deadline, which is limit cycles after the dispatch, so the abort request
+    of that cycle must find the backstop result already given and be
+    ignored: the copy is reported as a backstop, within its limit."""
+    _, desc, defects, _ = load_case()
+    cut = max(eng.least_limit(desc, defects), desc.limit // 3)
+    assert cut < desc.limit, "stimulus: the limit is not cut"
+    bench, _, desc, _, seen = await backstop_window(dut, 43, limit=cut,
+                                                    abort_at=cut)
+    problems = []
+    if not seen["backstop"]:
+        problems.append("result without the backstop bit")
+    if not seen["aborted"]:
+        problems.append("backstop result without the aborted bit")
+    if seen["cycles"] > cut:
+        problems.append(f"result {seen['cycles']} cycles after the dispatch, "
+                        f"cut limit {cut}")
+    if seen["abort_cycle"] is not None and seen["abort_cycle"] < seen["cycles"]:
+        problems.append(f"deadline abort in cycle {seen['abort_cycle']} came "
+                        f"before the result in cycle {seen['cycles']}")
+    assert not problems, "; ".join(problems)
 
 
 # =============================================================================
@@ -232,7 +257,8 @@ def run_case(d_max):
     folder = sbq_runner.BUILD / build / "case"
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "sim.log"
-    tests = ["test_backstop_result", "test_backstop_within_limit"]
+    tests = ["test_backstop_result", "test_backstop_within_limit",
+             "test_backstop_cut_limit"]
     # The engine's own assertions fire on the held bit and must not stop
     # the run, so the error limit is raised and the log is read instead.
     # The simulator then ends with an error code, which is not a failure.

@@ -16,8 +16,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import sbq_runner  # noqa: E402
 from model.constants import (ABORT_CYCLES, COST_FINISH, COST_FUSE,  # noqa: E402
-                             COST_LOAD, COST_PASS, COST_START, COST_STOP,
-                             COST_TREE, COST_VISIT, SCRUB_DIVISOR)
+                             COST_LOAD, COST_START, COST_STOP, COST_VISIT,
+                             PKG, SCRUB_DIVISOR)
 from model.unionfind import decode  # noqa: E402
 import test_engine as bench_lib  # noqa: E402
 
@@ -32,7 +32,14 @@ ST_FINISH = 8
 # peeling unit phases, as encoded in sbq_peel
 PH_WALK, PH_PEEL = 1, 2
 
-# cycles per peeled edge that the peel phase must reach
+# Costs of the step rule that the measurement splits apart, read from the
+# package as the model reads the others
+COST_GROW_PASS = PKG["CostGrowPass"]
+COST_FUSE_PASS = PKG["CostFusePass"]
+COST_LINK = PKG["CostLink"]
+
+# cycles per frontier vertex, fusion and peeled edge that the engine must reach
+RATE_TARGET = 2.0
 PEEL_TARGET = 2.0
 
 SCRUB_CHUNK = -(-(CFG.LAYERS_MAX + 1) * CFG.VPL // SCRUB_DIVISOR)
@@ -46,8 +53,10 @@ class PhaseMonitor:
     """Splits the cycles of a window into load, growth passes and peeling.
 
     Every sample is the state the engine is in for one cycle. A pass runs
-    from its decision cycle to the next decision, and its visit and fusion
-    counts are read from the engine when it is decided on. The cycles in
+    from its decision cycle to the next decision, and its counts are read
+    from the engine when it is decided on: visits, the links charged to
+    them, decided fusion entries, their charge (with the fusion pass start
+    when there was an entry) and whether a check stopped it. The cycles in
     which the frontier is walked are counted apart from the fusion tail.
 
     The peeling unit's own phase splits the peel cycles further: the walk
@@ -64,6 +73,7 @@ class PhaseMonitor:
         self.passes = []
         self.peel = 0
         self.trees = 0
+        self.peel_charge = 0
         self.leaf_search = 0
         self.peel_alone = 0
         self.peeled = 0
@@ -83,10 +93,13 @@ class PhaseMonitor:
                     self.load += 1
                 elif state == ST_DECIDE:
                     if previous == ST_FUSE_WAIT:
-                        self.passes.append((
-                            self.pass_cycles, self.walk_cycles,
-                            int(engine.pass_visits.value),
-                            int(engine.pass_fusions.value)))
+                        self.passes.append(dict(
+                            cycles=self.pass_cycles, walk=self.walk_cycles,
+                            visits=int(engine.pass_visits.value),
+                            links=int(engine.pass_links.value),
+                            fusions=int(engine.pass_fusions.value),
+                            fuse_charge=int(engine.fuse_charge_q.value),
+                            stopped=int(engine.overflow_q.value)))
                     self.pass_cycles = 1
                     self.walk_cycles = 1
                     self.peel = 1
@@ -96,6 +109,7 @@ class PhaseMonitor:
                 elif state in (ST_PEEL, ST_FINISH):
                     self.peel += 1
                     self.trees = int(engine.tree_count_q.value)
+                    self.peel_charge = int(engine.peel_q.value)
                     phase = int(peel.phase_q.value)
                     self.leaf_search += phase == PH_WALK
                     self.peel_alone += phase == PH_PEEL
@@ -136,7 +150,7 @@ async def test_step_costs(dut):
     geo = bench_lib.Geometry(d, D_MAX, desc.basis)
     bulk = geo.plaq_p[len(geo.plaq_p) // 2]
     await measured(bench, monitor, rng, desc, [(desc.layers // 2, bulk)])
-    assert sum(f for _, _, _, f in monitor.passes) >= 6
+    assert sum(p["fusions"] for p in monitor.passes) >= 6
 
     problems = []
     for d in [x for x in (5, 7, 11, 17) if x <= D_MAX]:
@@ -144,40 +158,50 @@ async def test_step_costs(dut):
         peel_rows, peel_cycles = [], []
         search_rows, search_cycles = [], []
         alone_rows, alone_cycles = [], []
-        worst_turn = worst_finish = worst_load = -10**9
-        worst_walk = worst_tail = worst_stop = -10**9
+        links_seen = 0
+        worst = dict(walk=-10**9, tail=-10**9, turn=-10**9, stop=-10**9,
+                     load=-10**9, finish=-10**9)
         for n in range(windows):
             rate = float(rng.choice([0.002, 0.005, 0.01, 0.02, 0.05]))
             kind = "ABF"[n % 3]
             desc, defects = bench_lib.synthetic_window(rng, kind, d, rate)
             desc = desc.replace(w_space=int(rng.choice([1, 2, 3])),
                                 w_time=int(rng.choice([1, 2, 3])))
-            # every fourth window stops growth by its work limit
+            # every fourth window is stopped by its work limit
             full = decode(desc, defects, D_MAX)
             low = bench_lib.least_limit(desc, defects)
             if n % 4 == 3 and full.steps > low + 8:
                 desc = desc.replace(limit=int(rng.integers(low, full.steps)))
             seen = await measured(bench, monitor, rng, desc, defects)
             model = decode(desc, defects, D_MAX)
-            worst_load = max(worst_load, monitor.load - COST_LOAD
-                             * model.counts.loads)
-            for index, (cycles, walk, visits, fusions) in \
-                    enumerate(monitor.passes):
-                stopped = model.overflow and index == len(monitor.passes) - 1
-                turn = cycles - COST_VISIT * visits - COST_FUSE * fusions
-                if stopped:
-                    # cycles over the charge of a pass the reservation stopped
-                    charged = (COST_PASS if visits else 0) + COST_STOP
-                    worst_stop = max(worst_stop, turn - charged)
+            worst["load"] = max(worst["load"], monitor.load - COST_LOAD
+                                * model.counts.loads)
+            for rec in monitor.passes:
+                # Cycles over the charge of the visits and of the entries,
+                # with the pass starts left out: the walk against
+                # CostGrowPass, the fusion tail against CostFusePass.
+                walk_over = rec["walk"] - COST_VISIT * rec["visits"] \
+                    - COST_LINK * rec["links"]
+                entry_charge = rec["fuse_charge"] - (
+                    COST_FUSE_PASS if rec["fusions"] else 0)
+                tail_over = rec["cycles"] - rec["walk"] - entry_charge
+                turn = walk_over + tail_over
+                links_seen += rec["links"] + (entry_charge - COST_FUSE
+                                              * rec["fusions"]) // COST_LINK
+                if rec["stopped"]:
+                    charged = (COST_GROW_PASS if rec["visits"] else 0) + (
+                        COST_FUSE_PASS if rec["fusions"] else 0) + COST_STOP
+                    worst["stop"] = max(worst["stop"], turn - charged)
                     continue
-                walk_rows.append([1, visits])
-                walk_cycles.append(walk)
-                tail_rows.append([1, fusions])
-                tail_cycles.append(cycles - walk)
-                worst_walk = max(worst_walk, walk - COST_VISIT * visits)
-                worst_tail = max(worst_tail, cycles - walk - COST_FUSE * fusions)
-                worst_turn = max(worst_turn, cycles - COST_VISIT * visits
-                                 - COST_FUSE * fusions)
+                walk_rows.append([1, rec["visits"] + rec["links"]])
+                walk_cycles.append(rec["walk"])
+                tail_rows.append([1, rec["fusions"]])
+                tail_cycles.append(rec["cycles"] - rec["walk"])
+                worst["walk"] = max(worst["walk"], walk_over)
+                if rec["fusions"]:
+                    worst["tail"] = max(worst["tail"], tail_over)
+                worst["turn"] = max(worst["turn"], turn - (
+                    COST_FUSE_PASS if rec["fusions"] else 0))
             peel_rows.append([1, monitor.trees])
             peel_cycles.append(monitor.peel)
             search_rows.append([1, monitor.trees])
@@ -188,8 +212,8 @@ async def test_step_costs(dut):
                 problems.append(f"d={d} window {n}: {monitor.peeled} edges "
                                 f"peeled of {monitor.trees}")
             # the result register adds one cycle to the peel phase
-            worst_finish = max(worst_finish, monitor.peel + 1
-                               - COST_TREE * monitor.trees)
+            worst["finish"] = max(worst["finish"], monitor.peel + 1
+                                  - monitor.peel_charge)
             if seen["cycles"] > model.steps:
                 problems.append(f"d={d} window {n}: {seen['cycles']} cycles "
                                 f"> {model.steps} steps")
@@ -206,33 +230,38 @@ async def test_step_costs(dut):
             "peeled edge)", d, sum(r[1] for r in peel_rows), peeled, tree,
             search, search_start, alone, alone_start, sum(alone_cycles),
             sum(alone_cycles) / max(peeled, 1))
+        dut._log.info(
+            "d=%d: %d passes, %d visits, %d fusions, %d links charged; fit "
+            "per visit or visit link %.2f (walk start %.1f), per fusion %.2f "
+            "(tail %.1f); worst walk over its visits %d and fusion tail over "
+            "its entries %d (CostGrowPass %d, CostFusePass %d), worst "
+            "turnaround of a pass without entries %d, worst stopped pass over "
+            "its charge %d; worst start and load %d (CostStart %d), worst "
+            "peel start and result %d (CostFinish %d)", d, len(walk_rows),
+            sum(r[1] for r in walk_rows), sum(r[1] for r in tail_rows),
+            links_seen, visit, walk_start, fuse, tail_start, worst["walk"],
+            worst["tail"], COST_GROW_PASS, COST_FUSE_PASS, worst["turn"],
+            worst["stop"], worst["load"], COST_START, worst["finish"],
+            COST_FINISH)
+        if visit > RATE_TARGET:
+            problems.append(f"d={d}: {visit:.2f} cycles per frontier vertex")
+        if fuse > RATE_TARGET:
+            problems.append(f"d={d}: {fuse:.2f} cycles per fusion")
         if alone > PEEL_TARGET:
             problems.append(f"d={d}: peel alone {alone:.2f} cycles per edge")
-        dut._log.info(
-            "d=%d: %d passes, %d visits, %d fusions, %d tree edges; fit per "
-            "visit %.2f (walk start %.1f), per fusion %.2f (tail %.1f), per "
-            "tree edge %.2f (peel start %.1f); worst pass turnaround %d "
-            "(CostPass %d), worst walk fill %d, worst fusion tail %d, worst "
-            "stopped pass over its charge %d; worst "
-            "start and load %d (CostStart %d), worst peel start and result %d "
-            "(CostFinish %d)", d, len(walk_rows),
-            sum(r[1] for r in walk_rows), sum(r[1] for r in tail_rows),
-            sum(r[1] for r in peel_rows), visit, walk_start, fuse, tail_start,
-            tree, start,
-            worst_turn, COST_PASS, worst_walk, worst_tail, worst_stop, worst_load, COST_START, worst_finish,
-            COST_FINISH)
-        if worst_turn > COST_PASS:
-            problems.append(f"d={d}: pass turnaround {worst_turn}")
-        if worst_stop > 0:
-            problems.append(f"d={d}: stopped pass {worst_stop} cycles over")
-        if worst_load > COST_START:
-            problems.append(f"d={d}: start and load {worst_load}")
-        if worst_finish > COST_FINISH:
-            problems.append(f"d={d}: peel start and result {worst_finish}")
-        # every pass walks its frontier at two cycles per vertex after a
-        # fixed fill, and fuses at two cycles per entry or better
-        if worst_walk + max(worst_tail, 0) > COST_PASS:
-            problems.append(f"d={d}: walk fill {worst_walk}, tail {worst_tail}")
+        if worst["walk"] > COST_GROW_PASS:
+            problems.append(f"d={d}: walk {worst['walk']} over its visits")
+        if worst["tail"] > COST_FUSE_PASS:
+            problems.append(f"d={d}: fusion tail {worst['tail']} over its "
+                            "entries")
+        if worst["turn"] > COST_GROW_PASS:
+            problems.append(f"d={d}: pass turnaround {worst['turn']}")
+        if worst["stop"] > 0:
+            problems.append(f"d={d}: stopped pass {worst['stop']} cycles over")
+        if worst["load"] > COST_START:
+            problems.append(f"d={d}: start and load {worst['load']}")
+        if worst["finish"] > COST_FINISH:
+            problems.append(f"d={d}: peel start and result {worst['finish']}")
     assert not problems, "; ".join(problems)
     bench.finish()
 

@@ -97,8 +97,10 @@ class UnionFind:
     def __init__(self):
         self.parent = {}
         self.size = {}
+        self.height = {}
         self.parity = {}
         self.flag = {}
+        self.entries = []
         self.defects = set()
         self.odd = 0
         self.check = 0
@@ -117,16 +119,21 @@ class UnionFind:
         self.odd += 1
 
     def fuse(self, x, far, far_boundary):
-        """Process one queue entry; True when it is a tree edge."""
+        """Process one queue entry; True when it is a tree edge. The links
+        charged to the entry (the heights of its roots) and the height of a
+        merged root go to self.entries."""
         if far_boundary:
             r = self.find(x)
+            self.entries.append((self.height.get(r, 0), 0))
             if self.flag.get(r, 0):
                 return False
             self.odd -= self._odd(r)
             self.flag[r] = 1
             return True
         a, b = self.find(x), self.find(far)
+        links = self.height.get(a, 0) + self.height.get(b, 0)
         if a == b:
+            self.entries.append((links, 0))
             return False
         fa, fb = self.flag.get(a, 0), self.flag.get(b, 0)
         sa, sb = self.size.get(a, 1), self.size.get(b, 1)
@@ -135,6 +142,9 @@ class UnionFind:
         self.odd -= self._odd(a) + self._odd(b)
         self.parent[loser] = winner
         self.size[winner] = sa + sb
+        self.height[winner] = max(self.height.get(winner, 0),
+                                  self.height.get(loser, 0) + 1)
+        self.entries.append((links, self.height[winner]))
         self.parity[winner] = self.parity.get(a, 0) ^ self.parity.get(b, 0)
         self.flag[winner] = fa | fb
         self.odd += self._odd(winner)
@@ -167,6 +177,7 @@ class FuseBench:
         self.tag = 0
         self.trees = []
         self.responses = []
+        self.entries = []
         self.cycle = 0
 
     async def start(self):
@@ -181,8 +192,9 @@ class FuseBench:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("clear_i", "scrub_valid_i", "init_valid_i", "find_valid_i",
-                     "fuse_valid_i", "fuse_far_boundary_i"):
+        for name in ("clear_i", "flush_i", "scrub_valid_i", "init_valid_i",
+                     "find_valid_i", "fuse_valid_i", "fuse_far_boundary_i",
+                     "entry_hold_i"):
             getattr(dut, name).value = 0
         for name in ("tag_i", "scrub_addr_i", "init_vtx_i", "find_vtx_i", "fuse_x_i",
                      "fuse_dir_i", "fuse_far_i"):
@@ -202,7 +214,11 @@ class FuseBench:
             if int(dut.find_rsp_valid_o.value):
                 self.responses.append((int(dut.find_rsp_root_o.value),
                                        int(dut.find_rsp_parity_o.value),
-                                       int(dut.find_rsp_flag_o.value)))
+                                       int(dut.find_rsp_flag_o.value),
+                                       int(dut.find_rsp_height_o.value)))
+            if int(dut.entry_valid_o.value):
+                self.entries.append((int(dut.entry_links_o.value),
+                                     int(dut.entry_height_o.value)))
 
     async def cycles(self, count):
         for _ in range(count):
@@ -235,6 +251,7 @@ class FuseBench:
             await FallingEdge(dut.clk_i)
         dut.init_valid_i.value = 0
         self.trees = []
+        self.entries = []
         return model
 
     async def wait_idle(self, limit=20000):
@@ -253,6 +270,8 @@ class FuseBench:
         expected = []
         start = self.cycle
         first = len(self.trees)
+        first_entry = len(self.entries)
+        model_entry = len(model.entries)
         for x, code, far in entries:
             while gap and self.rng.random() < gap:
                 dut.fuse_valid_i.value = 0
@@ -276,6 +295,10 @@ class FuseBench:
         cycles = self.cycle - start
         got = self.trees[first:]
         assert got == expected, f"tree edges differ: {len(got)} against {len(expected)}"
+        got = self.entries[first_entry:]
+        want = model.entries[model_entry:]
+        assert got == want, \
+            f"entry links and heights differ: {got[:8]} against {want[:8]}"
         assert int(dut.odd_o.value) == model.odd, "odd count"
         assert int(dut.fuse_check_o.value) == model.check, "fusion checksum"
         return cycles
@@ -304,10 +327,11 @@ class FuseBench:
         cycles = self.cycle - start
         got = self.responses[first:]
         assert len(got) == len(order), "find response count"
-        for vtx, (root, parity, flag) in zip(order, got):
+        for vtx, (root, parity, flag, height) in zip(order, got):
             addr = self.geo.addr(vtx)
             want = model.find(addr)
             assert root == want, f"root of {vtx}"
+            assert height == model.height.get(want, 0), f"height of {vtx}"
             assert parity == model.parity.get(want, 0), f"parity of {vtx}"
             assert flag == model.flag.get(want, 0), f"flag of {vtx}"
         return cycles
@@ -548,6 +572,8 @@ async def drive_mixed(bench, model, items, gap=0.0):
     rng = bench.rng
     first_tree = len(bench.trees)
     first_rsp = len(bench.responses)
+    first_entry = len(bench.entries)
+    model_entry = len(model.entries)
     expected_trees = []
     expected_rsp = []
     for item in items:
@@ -563,7 +589,8 @@ async def drive_mixed(bench, model, items, gap=0.0):
             port = "find_ready_o"
             root = model.find(bench.geo.addr(vtx))
             expected_rsp.append((vtx, root, model.parity.get(root, 0),
-                                 model.flag.get(root, 0)))
+                                 model.flag.get(root, 0),
+                                 model.height.get(root, 0)))
         else:
             _, x, code, far = item
             dut.find_valid_i.value = 0
@@ -590,10 +617,11 @@ async def drive_mixed(bench, model, items, gap=0.0):
     assert bench.trees[first_tree:] == expected_trees, "tree edges differ"
     got = bench.responses[first_rsp:]
     assert len(got) == len(expected_rsp), "find response count"
-    for n, ((vtx, root, parity, flag), seen) in enumerate(
-            zip(expected_rsp, got)):
-        assert seen == (root, parity, flag), (
-            f"find {n} of {vtx}: expected {(root, parity, flag)}, seen {seen}")
+    for n, ((vtx, *want), seen) in enumerate(zip(expected_rsp, got)):
+        assert seen == tuple(want), (
+            f"find {n} of {vtx}: expected {tuple(want)}, seen {seen}")
+    assert bench.entries[first_entry:] == model.entries[model_entry:], \
+        "entry links and heights differ"
     assert int(dut.odd_o.value) == model.odd, "odd count"
     assert int(dut.fuse_check_o.value) == model.check, "fusion checksum"
 
@@ -639,6 +667,60 @@ async def test_deep_trees(dut):
             if n % 5 == 4:
                 items.append(("fuse", v, rng.randint(1, 6), None))
         await drive_mixed(bench, model, items, gap=0.1 * window)
+        await bench.find_all(model, vertices)
+
+
+@cocotb.test()
+async def test_entry_hold_and_flush(dut):
+    """Entries held by their limit check wait at the head while their finds
+    run, and a flush drops every job at once: no decision, tree edge or
+    answer follows it, the unit is idle, and later entries and finds work on
+    the state the decided entries left."""
+    bench = FuseBench(dut, 19)
+    await bench.start()
+    await bench.scrub_all(30)
+    rng = bench.rng
+    d = min(bench.geo.d_max, 5)
+    for window in range(3):
+        vertices = bench.geo.vertices(d, window % 2, 6)
+        defects = rng.sample(vertices, len(vertices) // 3)
+        model = await bench.new_window(31 + window, defects)
+        await drive_mixed(bench, model,
+                          [("fuse", *e) for e in random_entries(vertices, 40, rng)])
+
+        # held entries fill the ring, then are flushed undecided
+        dut.entry_hold_i.value = 1
+        trees, entries = len(bench.trees), len(bench.entries)
+        for x, code, far in random_entries(vertices, 6 + window, rng):
+            dut.fuse_valid_i.value = 1
+            dut.fuse_x_i.value = bench.geo.pack(x)
+            dut.fuse_dir_i.value = code
+            dut.fuse_far_i.value = bench.geo.pack(far) if far else 0
+            dut.fuse_far_boundary_i.value = 0 if far else 1
+            while True:
+                await ReadOnly()
+                ready = int(dut.fuse_ready_o.value)
+                await FallingEdge(dut.clk_i)
+                if ready:
+                    break
+        dut.fuse_valid_i.value = 0
+        await bench.cycles(12 + 8 * window)
+        assert int(dut.entry_head_o.value), "no held entry at the head"
+        assert int(dut.fuse_idle_o.value) == 0, "idle with held entries"
+        dut.flush_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.flush_i.value = 0
+        dut.entry_hold_i.value = 0
+        await bench.wait_idle(limit=16)
+        await bench.cycles(4)
+        assert len(bench.trees) == trees and len(bench.entries) == entries, \
+            "a held entry was decided"
+        assert int(dut.odd_o.value) == model.odd, "odd count after the flush"
+
+        # the unit goes on from the decided state
+        await drive_mixed(bench, model,
+                          [("fuse", *e) for e in random_entries(vertices, 30, rng)]
+                          + [("find", v) for v in vertices[:20]])
         await bench.find_all(model, vertices)
 
 
