@@ -595,19 +595,24 @@ exact margin, which is known two cycles after the decision before it, so those
 entries are two cycles apart and still within their charge.
 
 ``CostGrowPass`` covers the walk fill and the growth drain. The first list
-word is read in the cycle the pass starts, its vertex enters the lookup queue
-in cycle 4, its lookup is answered in cycle 9 when the vertex is its own root,
-and the evaluation stages accept it in cycle 14, of which the first visit's
-charge covers 2. The last visit's record, the write-back of its supports and
-the turnaround through the engine's pass decision take up to 12 cycles more
-when the fusion queue is empty. ``CostFusePass`` covers the fill and drain of
-the fusion pass: 4 cycles to the first entry and 2 cycles for its first reads,
-which no earlier decision has hidden, then after the last decision the table
-write, up to four queued compressions, the tree-edge register and the engine's
-turnaround, 10 cycles in all. ``CostStop`` covers the end of a pass by a
-failed check: the fusion unit drops every job and read still in flight at
-once, and the table writes of decided unions, the compression queue and the
-engine's turnaround to peeling follow.
+word is read in the cycle the pass starts, its lookup is answered by pass
+cycle 12 when the vertex is its own root, and the evaluation stages accept it
+by pass cycle 17, of which the first visit's own charge covers 2. After the
+last visit, the write-back of its supports, the end of the walk and the
+engine's pass decision take up to 4 cycles when the fusion queue is empty, so
+a pass without entries runs at most 19 cycles over its visits.
+
+``CostFusePass`` covers the fill and drain of the fusion pass. Entries enter
+the fusion unit while the last visits are evaluated, but none is decided
+before the walk has been charged, so the first decision waits for the end of
+the walk and its exact margin (2 cycles) and for its first reads where no
+earlier decision has hidden them (2 cycles). After the last decision come the
+table write, up to four queued compressions, the tree-edge register and the
+engine's turnaround, 8 cycles in all. ``CostStop`` covers the end of growth
+and fusion by a failed check: the fusion unit drops every job and read still
+in flight at once, and the table writes of decided unions (3 cycles), the
+compression queue (4 cycles) and the engine's turnaround to peeling (2 cycles)
+follow.
 
 Worked example
 ==============

@@ -187,9 +187,9 @@ async def test_backstop_cut_limit(dut):
     deadline, which is limit cycles after the dispatch, so the abort request
     of that cycle must find the backstop result already given and be
     ignored: the copy is reported as a backstop, within its limit."""
-    _, desc, defects, _ = load_case()
-    cut = max(eng.least_limit(desc, defects), desc.limit // 3)
-    assert cut < desc.limit, "stimulus: the limit is not cut"
+    # Cut by an eighth, which keeps the held find in the window's path.
+    _, desc, _, _ = load_case()
+    cut = desc.limit - desc.limit // 8
     bench, _, desc, _, seen = await backstop_window(dut, 43, limit=cut,
                                                     abort_at=cut)
     problems = []

@@ -193,7 +193,7 @@ async def test_step_costs(dut):
                         COST_FUSE_PASS if rec["fusions"] else 0) + COST_STOP
                     worst["stop"] = max(worst["stop"], turn - charged)
                     continue
-                walk_rows.append([1, rec["visits"] + rec["links"]])
+                walk_rows.append([1, rec["visits"]])
                 walk_cycles.append(rec["walk"])
                 tail_rows.append([1, rec["fusions"]])
                 tail_cycles.append(rec["cycles"] - rec["walk"])
@@ -232,7 +232,7 @@ async def test_step_costs(dut):
             sum(alone_cycles) / max(peeled, 1))
         dut._log.info(
             "d=%d: %d passes, %d visits, %d fusions, %d links charged; fit "
-            "per visit or visit link %.2f (walk start %.1f), per fusion %.2f "
+            "per frontier vertex %.2f (walk start %.1f), per fusion %.2f "
             "(tail %.1f); worst walk over its visits %d and fusion tail over "
             "its entries %d (CostGrowPass %d, CostFusePass %d), worst "
             "turnaround of a pass without entries %d, worst stopped pass over "
