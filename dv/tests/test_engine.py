@@ -18,8 +18,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import sbq_runner  # noqa: E402
 from model.checker import InvariantError, check_corrections  # noqa: E402
 from model.constants import (  # noqa: E402
-    ABORT_CYCLES, BASIS_X, BASIS_Z, COST_FINISH, COST_LOAD, COST_PASS, COST_START,
-    DISPATCH_SLACK, SCRUB_DIVISOR, Cfg)
+    ABORT_CYCLES, BASIS_X, BASIS_Z, COST_FINISH, COST_FUSE_PASS,
+    COST_GROW_PASS, COST_LOAD, COST_START, DISPATCH_SLACK, SCRUB_DIVISOR,
+    STEP_COSTS, Cfg, read_localparams)
 from model.geometry import Geometry  # noqa: E402
 from model.noise import NoiseGenerator, detection_layers  # noqa: E402
 from model.structs import Types  # noqa: E402
@@ -375,10 +376,11 @@ class EngineBench:
     def finish(self):
         dut = self.dut
         dut._log.info(
-            "worst pass overhead %d (CostPass %d), worst first answer in "
-            "pass cycle %d, worst first visit in pass cycle %d, worst fusion "
-            "tail after the last entry %d",
-            int(dut.worst_pass_overhead.value), COST_PASS,
+            "worst pass overhead %d (CostGrowPass + CostFusePass %d), worst "
+            "first answer in pass cycle %d, worst first visit in pass cycle "
+            "%d, worst fusion tail after the last entry %d",
+            int(dut.worst_pass_overhead.value),
+            COST_GROW_PASS + COST_FUSE_PASS,
             int(dut.worst_first_answer.value),
             int(dut.worst_first_visit.value), int(dut.worst_fusion_tail.value))
         if self.failures:
@@ -412,7 +414,7 @@ async def test_worked_example(dut):
     desc = descriptor_b(3, BASIS_X, 1, limit=5000)
     model = await check_window(bench, rng, "worked example", desc, [(0, p)],
                                gap=0.0)
-    assert model.steps == 192 and model.data_mask == 1
+    assert model.steps == 180 and model.data_mask == 1
     bench.finish()
 
 
@@ -589,15 +591,17 @@ async def test_cycles_per_step(dut):
         rows, cycles = [], []
         for desc, defects, model, used in bench.measure:
             c = model.counts
-            rows.append([1, c.loads, c.passes, c.visits, c.fuses, c.trees])
+            rows.append([1, c.loads, c.passes, c.fuse_passes, c.visits,
+                         c.fuses, c.links, c.trees])
             cycles.append(used)
         fit = np.linalg.lstsq(np.array(rows, float), np.array(cycles, float),
                               rcond=None)[0]
         steps = [m.steps for _, _, m, _ in bench.measure]
         bench.log.info(
             "d=%d: %.0f cycles per window (model steps %.0f); per step kind: "
-            "fixed %.1f, load %.2f, pass %.1f, visit %.2f, fuse %.2f, "
-            "tree %.2f; result to idle %.1f", d, np.mean(cycles),
+            "fixed %.1f, load %.2f, growth pass %.1f, fusion pass %.1f, "
+            "visit %.2f, fuse %.2f, link %.2f, tree %.2f; result to idle "
+            "%.1f", d, np.mean(cycles),
             np.mean(steps), *fit, 8 + np.mean(bench.idle_waits[1:]))
     bench.finish()
 
@@ -867,6 +871,47 @@ async def test_recorded_case(dut):
     bench.finish()
 
 
+CASE_LIST = os.environ.get("SBQ_CASE_LIST")
+BATCH_MONITORS = ("worst_pass_overhead", "worst_first_answer",
+                  "worst_first_visit", "worst_fusion_tail")
+
+
+@cocotb.test(skip=not CASE_LIST)
+async def test_case_batch(dut):
+    """The case files named in SBQ_CASE_LIST, back to back in one
+    simulation. One line per window goes to SBQ_CASE_REPORT, and the file
+    of the window under way to its .current twin, so that a run stopped by
+    an assertion names its window and the caller can go on after it."""
+    names = Path(CASE_LIST).read_text().split()
+    report = Path(os.environ["SBQ_CASE_REPORT"])
+    current = report.with_suffix(".current")
+    bench, rng = await new_bench(dut, 14)
+    for name in names:
+        case = json.loads(Path(name).read_text())
+        desc = Descriptor(**case["descriptor"])
+        defects = [tuple(x) for x in case["defects"]]
+        current.write_text(name)
+        model = decode(desc, defects, D_MAX)
+        failed = len(bench.failures)
+        monitors = [m for m in BATCH_MONITORS if hasattr(dut, m)]
+        for monitor in monitors:
+            getattr(dut, monitor).value = 0
+        seen, corrections = await bench.run_window(desc, defects, rng,
+                                                   gap=case["gap"])
+        bench.compare(case["name"], desc, defects, seen, corrections, model)
+        line = {"case": name, "steps": model.steps, "cycles": seen["cycles"],
+                "margin": model.steps - seen["cycles"],
+                "overflow": model.overflow, "backstop": seen["backstop"],
+                "limit": desc.limit,
+                "problems": (bench.failures[-1]["problems"]
+                             if len(bench.failures) > failed else [])}
+        line |= {m: int(getattr(dut, m).value) for m in monitors}
+        with report.open("a") as handle:
+            handle.write(json.dumps(line) + "\n")
+    current.unlink(missing_ok=True)
+    bench.finish()
+
+
 # =============================================================================
 # Builds
 # =============================================================================
@@ -909,6 +954,15 @@ def run_build(d_max, windows, testcase=None, seed=1, soak=None,
                              ) from exc
 
 
+def test_package_step_costs():
+    """The step costs of the RTL package are the specification's."""
+    package = read_localparams()
+    wrong = {name: (package.get(name), value)
+             for name, value in STEP_COSTS.items()
+             if package.get(name) != value}
+    assert not wrong, f"package value, specification value: {wrong}"
+
+
 # More windows on the default build, few on the largest
 @pytest.mark.parametrize("d_max,windows", [
     (3, 16), (5, 16), (7, 16), (11, 40), (17, 6)])
@@ -920,18 +974,9 @@ def recorded_cases():
     return sorted(p.name for p in CASES.glob("engine_*.json"))
 
 
-# Cases found by the long run. Each stays here, marked while it fails.
-CASE_ISSUES = {
-    "engine_pass_deep_d5.json":
-        "pass 4 takes 558 cycles against its charge of 523, because 98 of "
-        "its 105 fusions read five links and run slower than CostFuse",
-    "engine_pass_deep_d11.json":
-        "pass 3 takes 2,980 cycles against its charge of 2,933, because "
-        "its fusions read up to eight links and run slower than CostFuse",
-    "engine_pass_deep_d17.json":
-        "pass 7 takes 4,739 cycles against its charge of 4,395, because 784 "
-        "of its 969 fusions read five links or more",
-}
+# Cases found by the long runs and the dense-window search. Each stays here,
+# marked as a strict expected failure with its reason while it fails.
+CASE_ISSUES = {}
 
 
 @pytest.mark.parametrize("name", [
