@@ -678,13 +678,13 @@ async def test_entry_hold_and_flush(dut):
     the state the decided entries left."""
     bench = FuseBench(dut, 19)
     await bench.start()
-    await bench.scrub_all(30)
+    await bench.scrub_all(8)
     rng = bench.rng
     d = min(bench.geo.d_max, 5)
     for window in range(3):
         vertices = bench.geo.vertices(d, window % 2, 6)
         defects = rng.sample(vertices, len(vertices) // 3)
-        model = await bench.new_window(31 + window, defects)
+        model = await bench.new_window(9 + window, defects)
         await drive_mixed(bench, model,
                           [("fuse", *e) for e in random_entries(vertices, 40, rng)])
 
