@@ -325,15 +325,17 @@ soak-engine:
 
 # Dense windows ranked by the model (deepest finds, most fusions in one
 # pass), the picked ones run on the engine bench at D_MAX 5, 11 and 17. Case
-# files and reports go to $(BUILD)/engine_search.
+# files and reports go to $(BUILD)/engine_search. SEARCH_KEEP copies that many
+# windows with the most cycles per step into the CI cases.
 SEARCH_WINDOWS ?= 10200
 SEARCH_PICK    ?= 200
 SEARCH_SEED    ?= 1
+SEARCH_KEEP    ?= 0
 
 engine-search:
 	python3 dv/tests/engine_search.py --windows $(SEARCH_WINDOWS) \
 	  --pick $(SEARCH_PICK) --seed $(SEARCH_SEED) --workers 2 \
-	  --out $(BUILD)/engine_search
+	  --keep $(SEARCH_KEEP) --out $(BUILD)/engine_search
 
 # The fault probe writes its table to $(BUILD)/stuck_probe.md.
 soak-top:

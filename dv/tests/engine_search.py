@@ -174,7 +174,9 @@ def case_file(folder, seed, row):
         "gap": 0.0,
     }
     path = folder / f"{name}.json"
-    path.write_text(json.dumps(case, indent=1) + "\n")
+    path.write_text("{\n" + ",\n".join(
+        f" {json.dumps(key)}: {json.dumps(value)}"
+        for key, value in case.items()) + "\n}\n")
     return path
 
 
@@ -199,7 +201,6 @@ def bench_run(job):
         listing.write_text("\n".join(todo) + "\n")
         current = report.with_suffix(".current")
         current.unlink(missing_ok=True)
-        start = len(lines)
         seen_log = log.stat().st_size if log.exists() else 0
         with open(log, "a") as out:
             saved = os.dup(1), os.dup(2)
@@ -255,6 +256,8 @@ def main():
     parser.add_argument("--workers", type=int, default=2)
     parser.add_argument("--out", default=str(ROOT / "build" / "engine_search"))
     parser.add_argument("--model-only", action="store_true")
+    parser.add_argument("--keep", type=int, default=0,
+                        help="copy the worst windows to the CI cases")
     parser.add_argument("--bench-only", action="store_true",
                         help="run the case files of an earlier search again")
     args = parser.parse_args()
@@ -266,7 +269,7 @@ def main():
     if args.bench_only:
         paths = {d_max: sorted(str(p) for p in cases.glob(
             f"engine_search_{d_max}_*.json")) for d_max in d_set}
-        return run_bench(d_set, paths, folder, workers)
+        return run_bench(d_set, paths, folder, workers, args.keep)
     cases.mkdir(parents=True, exist_ok=True)
     for old in cases.glob("*.json"):
         old.unlink()
@@ -294,21 +297,19 @@ def main():
              for d_max, picked in chosen.items()}
     if args.model_only:
         return 0
-    return run_bench(d_set, paths, folder, workers)
+    return run_bench(d_set, paths, folder, workers, args.keep)
 
 
-def run_bench(d_set, paths, folder, workers):
+def run_bench(d_set, paths, folder, workers, keep=0):
     """Engine bench, one build per D_MAX, and the summary."""
     with Pool(workers) as pool:
         outcomes = pool.map(bench_run, [(d_max, paths[d_max], folder)
                                         for d_max in d_set], chunksize=1)
     status = 0
-    worst_all = []
     for d_max, lines, stopped in outcomes:
         backstops = sum(line["backstop"] for line in lines)
         failing = [line for line in lines if line["problems"]]
         worst = sorted(lines, key=lambda line: line["margin"])
-        worst_all.extend(worst[:10])
         low = worst[0] if worst else None
         overhead = max((line.get("worst_pass_overhead", 0)
                         for line in lines), default=0)
@@ -326,13 +327,20 @@ def run_bench(d_set, paths, folder, workers):
                   f"{'; '.join(line['problems'])[:400]}")
         if stopped or failing or backstops or (low and low["margin"] < 0):
             status = 1
-    worst_all.sort(key=lambda line: line["margin"])
+    # The absolute margin favours small windows, so the windows closest to
+    # their count are ranked by cycles per step.
+    every = [line for _, lines, _ in outcomes for line in lines]
+    every.sort(key=lambda line: -line["cycles"] / max(line["steps"], 1))
     (folder / "worst.txt").write_text("".join(
-        f"{line['margin']} {line['cycles']} {line['steps']} {line['case']}\n"
-        for line in worst_all))
-    print("ten worst margins: "
-          + ", ".join(f"{Path(x['case']).stem} {x['margin']}"
-                      for x in worst_all[:10]))
+        f"{line['cycles'] / max(line['steps'], 1):.3f} {line['cycles']} "
+        f"{line['steps']} {line['case']}\n" for line in every))
+    print("ten worst by cycles per step: " + ", ".join(
+        f"{Path(x['case']).stem} {x['cycles']}/{x['steps']}"
+        for x in every[:10]))
+    for line in every[:keep]:
+        target = HERE / "cases" / Path(line["case"]).name
+        target.write_text(Path(line["case"]).read_text())
+        print(f"kept {target.name}")
     return status
 
 
