@@ -610,9 +610,9 @@ earlier decision has hidden them (2 cycles). After the last decision come the
 table write, up to four queued compressions, the tree-edge register and the
 engine's turnaround, 8 cycles in all. ``CostStop`` covers the end of growth
 and fusion by a failed check: the fusion unit drops every job and read still
-in flight at once, and the table writes of decided unions (3 cycles), the
-compression queue (4 cycles) and the engine's turnaround to peeling (2 cycles)
-follow.
+in flight in the next cycle, and the table writes of decided unions (3
+cycles), the compression queue (4 cycles) and the engine's turnaround to
+peeling (2 cycles) follow.
 
 Worked example
 ==============

@@ -315,7 +315,7 @@ module sbq_grow #(
       .upper_open_i  (upper_open_i),
       .pass_start_i  (pass_start_i),
       .start_i       (feeding_q && finds_idle && !overflow_q),
-      .halt_i        (overflow_q || fuse_stop),
+      .halt_i        (overflow_q),
       .done_o        (feed_done),
       .record_valid_i(record_valid),
       .record_x_i    (record_x),
@@ -354,10 +354,9 @@ module sbq_grow #(
   assign entry_all = entry_raise ?
       RoomW'(CostLink) * (RoomW'(tree_count_i) + RoomW'(entry_tree_i) + RoomW'(1)) : '0;
 
-  assign entry_go_o = fusing_q && (fast_q || !entry_valid_i && !room_q[RoomW-1]);
+  assign entry_go_o = fusing_q && !overflow_q && (fast_q || !entry_valid_i && !room_q[RoomW-1]);
   assign fuse_stop  = fusing_q && !overflow_q && entry_head_i && !fast_q && !entry_valid_i &&
       room_q[RoomW-1];
-  assign flush_o = stop && !overflow_q || fuse_stop;
 
   // ===========================================================================
   // Pass control and counts
@@ -365,6 +364,21 @@ module sbq_grow #(
 
   assign growth_idle = finds_idle && !pend_valid && !eval_busy;
   assign swap = growing_q && growth_idle && !pass_start_i && !clear_i;
+
+  // The fusion unit is flushed in the cycle after a stop, which keeps the
+  // stop off its issue and decision paths. Nothing is decided in between,
+  // and a job taken then is flushed with the rest.
+  logic flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= !clear_i && (stop && !overflow_q || fuse_stop);
+    end
+  end
+
+  assign flush_o = flush_q;
 
   // margin terms that depend on the tree edges and the height
   always_ff @(posedge clk_i or negedge rst_ni) begin
