@@ -61,6 +61,8 @@ STATUS_BIT = {"abort": 0, "drop": 1, "reject": 2, "overflow": 3,
 COUNTERS = ["CNT_WINDOWS", "CNT_DUPLICATED", "CNT_VOTED", "CNT_OVERFLOW",
             "CNT_NOT_DECODED", "CNT_MISMATCH", "CNT_LATE", "CNT_ABORT",
             "CNT_DROP"]
+STATUS_ALL = (1 << len(STATUS_BIT)) - 1
+COUNT_ALL = (1 << len(COUNTERS)) - 1
 
 
 def byte_mask(strb):
@@ -884,8 +886,9 @@ class Bench:
         if not node:
             build = os.environ.get("SBQ_BUILD", "default")
             node = f"dv/tests/test_top.py::test_top_{build}"
-        return (f"SBQ_SEED={self.seed // 1000} SBQ_TESTCASE={self.name} "
-                f"python3 -m pytest -q '{node}'")
+        long = "SBQ_LONG=1 " if os.environ.get("SBQ_LONG") else ""
+        return (f"{long}SBQ_SEED={self.seed // 1000} "
+                f"SBQ_TESTCASE={self.name} python3 -m pytest -q '{node}'")
 
     def fail(self, message):
         text = (f"[{self.name} seed {self.seed} cycle {self.cycle}] "
@@ -1325,6 +1328,32 @@ class Bench:
 
 def base_seed(default):
     return int(os.environ.get("SBQ_SEED", str(default)))
+
+
+async def new_bench(dut, name, salt, kind=Bench):
+    """A started bench of type kind, seeded from SBQ_SEED and salt."""
+    seed = base_seed(1) * 1000 + salt
+    bench = await kind.create(dut, seed, name)
+    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed,
+                   bench.d_max, bench.engines)
+    return bench
+
+
+def clear_tally(bench):
+    """Record tallies back to zero, the experiment count kept."""
+    for key in bench.sb.tally:
+        if key != "experiments":
+            bench.sb.tally[key] = 0
+
+
+async def clear_sticky(bench, irq_en=None):
+    """STATUS and the counters cleared, the tallies with them, and IRQ_EN
+    written unless irq_en is None."""
+    await bench.write("STATUS", STATUS_ALL)
+    await bench.write("CNT_CLEAR", COUNT_ALL)
+    if irq_en is not None:
+        await bench.write("IRQ_EN", irq_en)
+    clear_tally(bench)
 
 
 async def run_experiments(bench, items, gap=0.0, pause=0, drain=True):

@@ -71,7 +71,7 @@ def top_build(d_max, engines, part=None):
 
 def run(toplevel, sources, test_module, build_name, parameters=None,
         defines=None, testcase=None, seed=1, extra_env=None,
-        test_filter=None):
+        test_filter=None, results_xml=None):
     """Build once per build_name and run test_module against toplevel."""
     runner = get_runner("verilator")
     build_dir = BUILD / build_name
@@ -106,6 +106,7 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         seed=seed,
         build_dir=build_dir,
         test_dir=build_dir,
+        results_xml=results_xml,
         extra_env=env,
         plusargs=plusargs,
     )

@@ -18,11 +18,10 @@ from cocotb.utils import get_sim_time
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
-    CLOCK_PS, COUNTERS, ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Bench,
-    Packet, generate, packets_of, run_experiments, scaled_cfg, base_seed)
-from sbq_top_build import run_top  # noqa: E402
+    CLOCK_PS, ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Packet, clear_sticky,
+    generate, new_bench, packets_of, run_experiments, scaled_cfg)
+from sbq_top_build import TopBuilds  # noqa: E402
 from model.constants import (  # noqa: E402
     BASIS_X, BASIS_Z, COST_FINISH, COST_START, DISPATCH_SLACK, KIND_A, KIND_B,
     KIND_F, RESET_FENCE, TAIL)
@@ -43,14 +42,6 @@ ENGINES = int(os.environ.get("SBQ_ENGINES", "4"))
 
 def distances(*wanted):
     return [d for d in wanted if d <= D_MAX]
-
-
-async def new_bench(dut, name, salt):
-    seed = base_seed(1) * 1000 + salt
-    bench = await Bench.create(dut, seed, name)
-    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
-                   ENGINES)
-    return bench
 
 
 def central_plaquette(d, basis):
@@ -998,9 +989,7 @@ async def test_stuck_engine(dut):
     retire_bit = 1 << STATUS_BIT["retired"]
     xcfg = XCfg()
     await bench.configure(xcfg)
-    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
-    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
-    await bench.write("IRQ_EN", retire_bit)
+    await clear_sticky(bench, irq_en=retire_bit)
 
     seen = {}
 
@@ -1262,8 +1251,7 @@ async def fault_bench(dut, name, salt, epochs):
     xcfg = scaled_cfg(d)
     exp = generate(d, epochs * xcfg.period + 3, 0.005, seed=bench.seed)
     await bench.configure(xcfg)
-    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
-    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
+    await clear_sticky(bench)
     faults = EngineFaults(bench, dut)
     faults.start()
     return bench, faults, xcfg, exp
@@ -1668,86 +1656,30 @@ def test_stream_errors():
 # Builds
 # =============================================================================
 
-TOP_TESTS = {
-    "default": ["test_d3_end_to_end", "test_duplicated_d11",
-                "test_core_reset", "test_stuck_engine",
-                "test_stuck_engine_share"],
-    "dmax3_e2": ["test_d3_end_to_end", "test_chain_across_ab",
-                 "test_closing_after_a", "test_back_to_back",
-                 "test_empty_window", "test_abort", "test_core_reset",
-                 "test_two_engine_heavy_end"]
-    + [f"test_release_table_full/offset={offset}"
-       for offset in TABLE_OFFSETS]
-    + [f"test_restart_table_full/offset={offset}"
-       for offset in RESTART_OFFSETS]
-    + ["test_time_wrap"],
-    "dmax5": ["test_scaled_d5_d7", "test_chain_across_ab",
-              "test_closing_after_a", "test_overflow_then_light",
-              "test_commit_once", "test_apb_reset", "test_retire_timing",
-              "test_vote_majority_retired", "test_abort_sendback"],
-    "dmax7": ["test_scaled_d5_d7", "test_back_to_back",
-              "test_commit_backpressure"],
-    "dmax17": ["test_reset_first_cycle"],
-}
-
-
-TOP_BUILDS = {
-    "default":  (11, 4),
-    "dmax3_e2": (3, 2),
-    "dmax5":    (5, 4),
-    "dmax7":    (7, 4),
-    "dmax17":   (17, 4),
-}
-
-# Tests that fail on the current RTL, with their known issues. They run in a
-# pytest function of their own per build, marked as an expected failure, so
-# that the other tests of the build must still pass.
+# Tests that fail on the current RTL, with their known issues
 KNOWN_ISSUES = {}
 
+BUILDS = TopBuilds("test_top", {
+    "default": (11, 4, ["test_d3_end_to_end", "test_duplicated_d11",
+                        "test_core_reset", "test_stuck_engine",
+                        "test_stuck_engine_share"]),
+    "dmax3_e2": (3, 2, ["test_d3_end_to_end", "test_chain_across_ab",
+                        "test_closing_after_a", "test_back_to_back",
+                        "test_empty_window", "test_abort", "test_core_reset",
+                        "test_two_engine_heavy_end"]
+                 + [f"test_release_table_full/offset={offset}"
+                    for offset in TABLE_OFFSETS]
+                 + [f"test_restart_table_full/offset={offset}"
+                    for offset in RESTART_OFFSETS]
+                 + ["test_time_wrap"]),
+    "dmax5": (5, 4, ["test_scaled_d5_d7", "test_chain_across_ab",
+                     "test_closing_after_a", "test_overflow_then_light",
+                     "test_commit_once", "test_apb_reset",
+                     "test_retire_timing", "test_vote_majority_retired",
+                     "test_abort_sendback"]),
+    "dmax7": (7, 4, ["test_scaled_d5_d7", "test_back_to_back",
+                     "test_commit_backpressure"]),
+    "dmax17": (17, 4, ["test_reset_first_cycle"]),
+}, known=KNOWN_ISSUES)
 
-def run_build(build, known=False):
-    d_max, engines = TOP_BUILDS[build]
-    tests = [t for t in TOP_TESTS[build] if (t in KNOWN_ISSUES) == known]
-    if not tests:
-        pytest.skip(f"no {'known' if known else 'other'} failures on this "
-                    "build")
-    run_top("test_top", build, d_max, engines, tests)
-
-
-def group(build):
-    return pytest.mark.xdist_group(sbq_runner.top_build(*TOP_BUILDS[build]))
-
-
-@group("default")
-def test_top_default():
-    run_build("default")
-
-
-@group("dmax3_e2")
-def test_top_dmax3_e2():
-    run_build("dmax3_e2")
-
-
-@group("dmax5")
-def test_top_dmax5():
-    run_build("dmax5")
-
-
-@group("dmax7")
-def test_top_dmax7():
-    run_build("dmax7")
-
-
-@group("dmax17")
-def test_top_dmax17():
-    run_build("dmax17")
-
-
-@pytest.mark.parametrize("build", [
-    pytest.param(build, marks=[group(build), pytest.mark.xfail(
-        strict=False, reason="; ".join(
-            f"{t}: {KNOWN_ISSUES[t]}" for t in tests if t in KNOWN_ISSUES))])
-    for build, tests in TOP_TESTS.items()
-    if any(t in KNOWN_ISSUES for t in tests)])
-def test_top_known(build):
-    run_build(build, known=True)
+globals().update(BUILDS.pytest_functions())

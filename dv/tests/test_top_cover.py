@@ -7,15 +7,13 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
-    RESET_GRACE, Bench, Packet, base_seed, generate, scaled_cfg)
-from sbq_top_build import run_top  # noqa: E402
+    RESET_GRACE, Packet, generate, new_bench, scaled_cfg)
+from sbq_top_build import TopBuilds  # noqa: E402
 from model.experiment import scaled_rates  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "3"))
@@ -27,14 +25,6 @@ ST_PAYLOAD = 1
 ST_DROP = 2
 
 RESET_LENGTH = 16
-
-
-async def new_bench(dut, name, salt):
-    seed = base_seed(1) * 1000 + salt
-    bench = await Bench.create(dut, seed, name)
-    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
-                   ENGINES)
-    return bench
 
 
 def parser_state(dut):
@@ -137,9 +127,8 @@ async def test_voted_copies(dut):
 # Build
 # =============================================================================
 
-COVER_TESTS = ["test_resets_per_parser_state", "test_voted_copies"]
+BUILDS = TopBuilds("test_top_cover", {
+    "dmax3_e6": (3, 6, ["test_resets_per_parser_state", "test_voted_copies"]),
+})
 
-
-@pytest.mark.xdist_group(sbq_runner.top_build(3, 6))
-def test_top_cover_dmax3_e6():
-    run_top("test_top_cover", "cover", 3, 6, COVER_TESTS)
+globals().update(BUILDS.pytest_functions())

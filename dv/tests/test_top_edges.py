@@ -7,21 +7,19 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
-    REG, RESET_GRACE, STATUS_BIT, Bench, base_seed, generate, scaled_cfg)
-from sbq_top_build import run_top  # noqa: E402
+    REG, RESET_GRACE, STATUS_ALL, STATUS_BIT, generate, new_bench,
+    scaled_cfg)
+from sbq_top_build import TopBuilds  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "3"))
 ENGINES = int(os.environ.get("SBQ_ENGINES", "2"))
 
 ENGINE_MASK = (1 << ENGINES) - 1
-STATUS_ALL = (1 << len(STATUS_BIT)) - 1
 
 # settle time of a core level before it is read back
 MARGIN = 16
@@ -31,14 +29,6 @@ RESET_LENGTH = 12
 
 # rounds of the short experiment, sent back to back
 FAST_PERIOD = 8
-
-
-async def new_bench(dut, name, salt):
-    seed = base_seed(1) * 1000 + salt
-    bench = await Bench.create(dut, seed, name)
-    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
-                   ENGINES)
-    return bench
 
 
 def running_engines(dut):
@@ -140,51 +130,12 @@ RETIRE_OFFSETS = [-3, -2, -1, 0, 1]
 EDGE_TESTS = [f"test_retire_busy_core_reset/offset={offset}"
               for offset in RETIRE_OFFSETS]
 
-TOP_TESTS = {
-    "dmax3_e2": EDGE_TESTS,
-    "dmax5": EDGE_TESTS,
-}
-
-TOP_BUILDS = {
-    "dmax3_e2": (3, 2),
-    "dmax5":    (5, 4),
-}
-
-# Tests that fail on the current RTL, with their known issues. They run in a
-# pytest function of their own per build, marked as an expected failure, so
-# that the other tests of the build must still pass.
+# Tests that fail on the current RTL, with their known issues
 KNOWN_ISSUES = {}
 
+BUILDS = TopBuilds("test_top_edges", {
+    "dmax3_e2": (3, 2, EDGE_TESTS),
+    "dmax5": (5, 4, EDGE_TESTS),
+}, known=KNOWN_ISSUES, part="edges")
 
-def run_build(build, known=False):
-    d_max, engines = TOP_BUILDS[build]
-    tests = [t for t in TOP_TESTS[build] if (t in KNOWN_ISSUES) == known]
-    if not tests:
-        pytest.skip(f"no {'known' if known else 'other'} failures on this "
-                    "build")
-    run_top("test_top_edges", build, d_max, engines, tests, part="edges")
-
-
-def group(build):
-    return pytest.mark.xdist_group(
-        sbq_runner.top_build(*TOP_BUILDS[build], "edges"))
-
-
-@group("dmax3_e2")
-def test_top_edges_dmax3_e2():
-    run_build("dmax3_e2")
-
-
-@group("dmax5")
-def test_top_edges_dmax5():
-    run_build("dmax5")
-
-
-@pytest.mark.parametrize("build", [
-    pytest.param(build, marks=[group(build), pytest.mark.xfail(
-        strict=False, reason="; ".join(
-            f"{t}: {KNOWN_ISSUES[t]}" for t in tests if t in KNOWN_ISSUES))])
-    for build, tests in TOP_TESTS.items()
-    if any(t in KNOWN_ISSUES for t in tests)])
-def test_top_edges_known(build):
-    run_build(build, known=True)
+globals().update(BUILDS.pytest_functions())

@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, ValueChange
 from cocotb.utils import get_sim_time
@@ -15,11 +14,10 @@ from cocotb.utils import get_sim_time
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
-    CLOCK_PS, COUNTERS, REG, RESET_GRACE, STATUS_BIT, Bench, Packet,
-    base_seed, generate, packets_of, scaled_cfg)
-from sbq_top_build import run_top  # noqa: E402
+    CLOCK_PS, REG, RESET_GRACE, STATUS_BIT, Packet, base_seed, clear_sticky,
+    generate, new_bench, packets_of, scaled_cfg)
+from sbq_top_build import TopBuilds  # noqa: E402
 from model.experiment import scaled_rates  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
@@ -27,14 +25,6 @@ from model.structs import Types  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "3"))
 ENGINES = int(os.environ.get("SBQ_ENGINES", "2"))
-
-
-async def new_bench(dut, name, salt):
-    seed = base_seed(1) * 1000 + salt
-    bench = await Bench.create(dut, seed, name)
-    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
-                   ENGINES)
-    return bench
 
 
 def edited(packets):
@@ -242,8 +232,6 @@ class EngineWatch:
 # =============================================================================
 
 ENGINE_MASK = (1 << ENGINES) - 1
-STATUS_ALL = (1 << len(STATUS_BIT)) - 1
-COUNT_ALL = (1 << len(COUNTERS)) - 1
 
 class Trials:
     """Runs one experiment again and again, each time straight after a
@@ -268,11 +256,7 @@ class Trials:
         bench.apb.max_gap = 0
         await bench.write("ENG_EN", ENGINE_MASK)
         await bench.wait_core_ready()
-        await bench.write("STATUS", STATUS_ALL)
-        await bench.write("CNT_CLEAR", COUNT_ALL)
-        for key in bench.sb.tally:
-            if key != "experiments":
-                bench.sb.tally[key] = 0
+        await clear_sticky(bench)
         await bench.run_cycles(8)
 
     async def run(self, name, writes=(), hang=None):
@@ -599,11 +583,11 @@ async def test_retire_meets_deadline(dut):
 # Build
 # =============================================================================
 
-TOP_TESTS = ["test_closing_length_error", "test_abort_after_close",
-             "test_retire_meets_dispatch", "test_enable_meets_dispatch",
-             "test_retire_meets_deadline"]
+BUILDS = TopBuilds("test_top_meet", {
+    "dmax3_e2": (3, 2, ["test_closing_length_error", "test_abort_after_close",
+                        "test_retire_meets_dispatch",
+                        "test_enable_meets_dispatch",
+                        "test_retire_meets_deadline"]),
+}, part="meet")
 
-
-@pytest.mark.xdist_group(sbq_runner.top_build(3, 2, "meet"))
-def test_top_meet_dmax3_e2():
-    run_top("test_top_meet", "meet_dmax3_e2", 3, 2, TOP_TESTS, part="meet")
+globals().update(BUILDS.pytest_functions())

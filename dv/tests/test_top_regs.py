@@ -7,20 +7,20 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import sbq_runner  # noqa: E402
+import sbq_env  # noqa: E402
 from sbq_env import (  # noqa: E402
-    CLOCK_PS, COUNTERS, ID_VALUE, REG, RESET_GRACE, STATUS_BIT, Bench,
-    Packet, base_seed, generate, packets_of, scaled_cfg)
+    CLOCK_PS, COUNT_ALL, COUNTERS, ID_VALUE, REG, RESET_GRACE, STATUS_ALL,
+    STATUS_BIT, Packet, clear_sticky, clear_tally, generate, packets_of,
+    scaled_cfg)
 from model.constants import RESET_FENCE  # noqa: E402
 from sbq_regmap import RegisterMap  # noqa: E402
-from sbq_top_build import run_top  # noqa: E402
+from sbq_top_build import TopBuilds  # noqa: E402
 from model.experiment import scaled_rates  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
@@ -30,8 +30,6 @@ ENGINES = int(os.environ.get("SBQ_ENGINES", "2"))
 
 WORD = 0xFFFF_FFFF
 ENGINE_MASK = (1 << ENGINES) - 1
-STATUS_ALL = (1 << len(STATUS_BIT)) - 1
-COUNT_ALL = (1 << len(COUNTERS)) - 1
 NAMES = {offset: name for name, offset in REG.items()}
 
 # Access types and field masks of the register map
@@ -296,8 +294,7 @@ class PortWatch:
 
 
 async def new_bench(dut, name, salt):
-    seed = base_seed(1) * 1000 + salt
-    bench = await Bench.create(dut, seed, name)
+    bench = await sbq_env.new_bench(dut, name, salt)
     bench.watch = PortWatch(bench)
     bench.done_items = []
     complete = bench.sb.complete
@@ -307,8 +304,6 @@ async def new_bench(dut, name, salt):
         bench.done_items.append(item)
 
     bench.sb.complete = keep
-    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
-                   ENGINES)
     return bench
 
 
@@ -332,20 +327,6 @@ def compare(bench, what, got, expected, names=None):
              for n in (names or expected) if got[n] != expected[n]]
     if wrong:
         bench.fail(f"{what}: " + ", ".join(wrong))
-
-
-def clear_tally(bench):
-    for key in bench.sb.tally:
-        if key != "experiments":
-            bench.sb.tally[key] = 0
-
-
-async def clear_sticky(bench, irq_en=0):
-    """STATUS and the counters cleared, the tallies with them."""
-    await bench.write("STATUS", STATUS_ALL)
-    await bench.write("CNT_CLEAR", COUNT_ALL)
-    await bench.write("IRQ_EN", irq_en)
-    clear_tally(bench)
 
 
 def stray_packet(index, beats=2, label="stray"):
@@ -704,7 +685,7 @@ async def test_status_irq(dut):
     xcfg = scaled_cfg(d)
     period = scaled_rates(d)[0]
     await bench.configure(xcfg)
-    await clear_sticky(bench)
+    await clear_sticky(bench, irq_en=0)
     bit = {name: 1 << n for name, n in STATUS_BIT.items()}
 
     # dropped packets, no interrupt enabled
@@ -848,7 +829,7 @@ async def test_engine_regs(dut):
     d = 3
     xcfg = scaled_cfg(d)
     await bench.configure(xcfg)
-    await clear_sticky(bench)
+    await clear_sticky(bench, irq_en=0)
 
     # one engine at a time
     for enabled in (0b01, 0b10):
@@ -875,7 +856,7 @@ async def test_engine_regs(dut):
     if count != len(pairs) or not (status >> STATUS_BIT["not_decoded"]) & 1:
         bench.fail(f"CNT_NOT_DECODED {count} for {len(pairs)} windows, "
                    f"STATUS 0x{status:03x}, with ENG_EN 0")
-    await clear_sticky(bench)
+    await clear_sticky(bench, irq_en=0)
 
     # enables changed while windows run
     await bench.write("ENG_EN", ENGINE_MASK)
@@ -992,7 +973,7 @@ async def test_engine_requests(dut):
     d = 3
     xcfg = scaled_cfg(d)
     await bench.configure(xcfg)
-    await clear_sticky(bench)
+    await clear_sticky(bench, irq_en=0)
     last = 1 << (ENGINES - 1)
 
     # one write for every engine: the lowest-numbered engine stays, and
@@ -1056,7 +1037,7 @@ async def test_engine_requests(dut):
         bench.fail(f"ENG_RETIRED 0x{got[0]:x}, STATUS.retired {got[1]} "
                    f"after ENG_RETIRE 0x{last:x} and at once ENG_EN "
                    f"0x{last:x}, expected the retirement taken")
-    await clear_sticky(bench)
+    await clear_sticky(bench, irq_en=0)
     bench.sb.allow_not_decoded = True
     pairs = await run_one(bench, xcfg, 2 * xcfg.period + 1, 12)
     bench.sb.allow_not_decoded = False
@@ -1117,7 +1098,7 @@ async def test_retire_core_reset(dut):
     d = 3
     xcfg = scaled_cfg(d)
     await bench.configure(xcfg)
-    await clear_sticky(bench)
+    await clear_sticky(bench, irq_en=0)
     last = 1 << (ENGINES - 1)
     outcomes = []
     wrong = []
@@ -1178,7 +1159,7 @@ async def test_retire_apb_reset(dut):
     d = 3
     xcfg = scaled_cfg(d)
     await bench.configure(xcfg)
-    await clear_sticky(bench)
+    await clear_sticky(bench, irq_en=0)
     last = 1 << (ENGINES - 1)
     outcomes = []
     wrong = []
@@ -1743,42 +1724,21 @@ async def test_config_latch_previous_cycle(dut):
 # Build
 # =============================================================================
 
-TOP_TESTS = {
-    "apbv_dmax3_e2": ["test_reg_map", "test_reads_in_traffic",
-                      "test_status_irq", "test_engine_regs",
-                      "test_last_err",
-                      "test_core_reset_regs", "test_apb_reset_regs",
-                      "test_config_latch",
-                      "test_config_latch_previous_cycle",
-                      "test_engine_requests",
-                      "test_core_levels_apb_reset",
-                      "test_retire_core_reset",
-                      "test_retire_apb_reset",
-                      "test_core_levels_core_reset"],
-}
-
-
-# Tests that fail on the current RTL, with their known issues. They run in a
-# pytest function of their own, marked as an expected failure, so that the
-# other tests of the build must still pass.
+# Tests that fail on the current RTL, with their known issues
 KNOWN_ISSUES = {}
 
+BUILDS = TopBuilds("test_top_regs", {
+    "dmax3_e2": (3, 2, ["test_reg_map", "test_reads_in_traffic",
+                        "test_status_irq", "test_engine_regs",
+                        "test_last_err",
+                        "test_core_reset_regs", "test_apb_reset_regs",
+                        "test_config_latch",
+                        "test_config_latch_previous_cycle",
+                        "test_engine_requests",
+                        "test_core_levels_apb_reset",
+                        "test_retire_core_reset",
+                        "test_retire_apb_reset",
+                        "test_core_levels_core_reset"]),
+}, known=KNOWN_ISSUES)
 
-def run_build(build, d_max, engines, known=False):
-    tests = [t for t in TOP_TESTS[build] if (t in KNOWN_ISSUES) == known]
-    if not tests:
-        pytest.skip(f"no {'known' if known else 'other'} failures on this "
-                    "build")
-    run_top("test_top_regs", build, d_max, engines, tests)
-
-
-@pytest.mark.xdist_group(sbq_runner.top_build(3, 2))
-def test_top_regs_dmax3_e2():
-    run_build("apbv_dmax3_e2", 3, 2)
-
-
-@pytest.mark.xdist_group(sbq_runner.top_build(3, 2))
-@pytest.mark.xfail(strict=False, reason="; ".join(
-    f"{t}: {reason}" for t, reason in KNOWN_ISSUES.items()))
-def test_top_regs_known_dmax3_e2():
-    run_build("apbv_dmax3_e2", 3, 2, known=True)
+globals().update(BUILDS.pytest_functions())

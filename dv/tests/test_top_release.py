@@ -9,18 +9,17 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import sbq_runner  # noqa: E402
+import sbq_env  # noqa: E402
 from sbq_env import (  # noqa: E402
-    CLOCK_PS, COUNTERS, REG, STATUS_BIT, Bench, base_seed, generate,
-    packets_of, run_experiments, scaled_cfg)
-from sbq_top_build import run_top  # noqa: E402
+    CLOCK_PS, REG, clear_sticky, generate, packets_of, run_experiments,
+    scaled_cfg)
+from sbq_top_build import TopBuilds  # noqa: E402
 from model.constants import (  # noqa: E402
     BASIS_X, BASIS_Z, KIND_A, TAIL)
 from model.experiment import (  # noqa: E402
@@ -153,27 +152,11 @@ class HoldWatch:
 
 
 async def new_bench(dut, name, salt, watch=False, holds=False):
-    seed = base_seed(1) * 1000 + salt
-    bench = await Bench.create(dut, seed, name)
+    bench = await sbq_env.new_bench(dut, name, salt)
     if watch:
         bench.watch = PortWatch(bench)
     bench.holds = HoldWatch(bench) if holds else None
-    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
-                   ENGINES)
     return bench
-
-
-def clear_tally(bench):
-    for key in bench.sb.tally:
-        if key != "experiments":
-            bench.sb.tally[key] = 0
-
-
-async def clear_sticky(bench):
-    """STATUS and the counters cleared, the tallies with them."""
-    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
-    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
-    clear_tally(bench)
 
 
 def section_named(bench, name):
@@ -928,56 +911,18 @@ async def test_latency_extremes(dut):
 # Builds
 # =============================================================================
 
-TOP_TESTS = {
-    "dmax3_e2": ["test_chain_across_ba", "test_empty_beside_busy",
-                 "test_overflow_then_light_pair",
-                 "test_core_reset_table_full", "test_holds_explained",
-                 "test_reset_minimum_pulse", "test_apb_release_sweep",
-                 "test_latency_extremes"],
-    "dmax5": ["test_chain_across_ba", "test_empty_beside_busy",
-              "test_back_to_back_tight", "test_holds_explained",
-              "test_restart_other_distance"],
-}
-
-TOP_BUILDS = {
-    "dmax3_e2": (3, 2),
-    "dmax5":    (5, 4),
-}
-
-# Tests that fail on the current RTL, with their known issues. They run in a
-# pytest function of their own per build, marked as an expected failure, so
-# that the other tests of the build must still pass.
+# Tests that fail on the current RTL, with their known issues
 KNOWN_ISSUES = {}
 
+BUILDS = TopBuilds("test_top_release", {
+    "dmax3_e2": (3, 2, ["test_chain_across_ba", "test_empty_beside_busy",
+                        "test_overflow_then_light_pair",
+                        "test_core_reset_table_full", "test_holds_explained",
+                        "test_reset_minimum_pulse", "test_apb_release_sweep",
+                        "test_latency_extremes"]),
+    "dmax5": (5, 4, ["test_chain_across_ba", "test_empty_beside_busy",
+                     "test_back_to_back_tight", "test_holds_explained",
+                     "test_restart_other_distance"]),
+}, known=KNOWN_ISSUES)
 
-def run_build(build, known=False):
-    d_max, engines = TOP_BUILDS[build]
-    tests = [t for t in TOP_TESTS[build] if (t in KNOWN_ISSUES) == known]
-    if not tests:
-        pytest.skip(f"no {'known' if known else 'other'} failures on this "
-                    "build")
-    run_top("test_top_release", build, d_max, engines, tests)
-
-
-def group(build):
-    return pytest.mark.xdist_group(sbq_runner.top_build(*TOP_BUILDS[build]))
-
-
-@group("dmax3_e2")
-def test_top_release_dmax3_e2():
-    run_build("dmax3_e2")
-
-
-@group("dmax5")
-def test_top_release_dmax5():
-    run_build("dmax5")
-
-
-@pytest.mark.parametrize("build", [
-    pytest.param(build, marks=[group(build), pytest.mark.xfail(
-        strict=False, reason="; ".join(
-            f"{t}: {KNOWN_ISSUES[t]}" for t in tests if t in KNOWN_ISSUES))])
-    for build, tests in TOP_TESTS.items()
-    if any(t in KNOWN_ISSUES for t in tests)])
-def test_top_release_known(build):
-    run_build(build, known=True)
+globals().update(BUILDS.pytest_functions())

@@ -7,18 +7,17 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.triggers import FallingEdge, ReadOnly
 from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import sbq_runner  # noqa: E402
+import sbq_env  # noqa: E402
 from sbq_env import (  # noqa: E402
-    CLOCK_PS, COUNTERS, REG, STATUS_BIT, Bench, Packet, base_seed, generate,
+    CLOCK_PS, COUNTERS, REG, STATUS_BIT, Packet, clear_sticky, generate,
     packets_of, run_experiments, scaled_cfg)
-from sbq_top_build import run_top  # noqa: E402
+from sbq_top_build import TopBuilds  # noqa: E402
 from model.constants import (  # noqa: E402
     BASIS_X, BASIS_Z, KIND_A, RESET_FENCE, TAIL)
 from model.experiment import scaled_rates  # noqa: E402
@@ -138,25 +137,10 @@ class CounterReader:
 
 
 async def new_bench(dut, name, salt, holds=True):
-    seed = base_seed(1) * 1000 + salt
-    bench = await Bench.create(dut, seed, name)
+    bench = await sbq_env.new_bench(dut, name, salt)
     bench.closed = ClosedWatch(bench)
     bench.holds = HoldWatch(bench) if holds else None
-    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
-                   ENGINES)
     return bench
-
-
-def clear_tally(bench):
-    for key in bench.sb.tally:
-        if key != "experiments":
-            bench.sb.tally[key] = 0
-
-
-async def clear_sticky(bench):
-    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
-    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
-    clear_tally(bench)
 
 
 async def exact_counters(bench, exact_drop=None):
@@ -1369,71 +1353,29 @@ async def test_random_mix(dut):
 # Builds
 # =============================================================================
 
-TOP_TESTS = {
-    "dmax3_e2": ["test_reset_closed_outputs", "test_sink_stall_release",
-                 "test_restart_at_epoch_close", "test_config_extremes",
-                 "test_abort_every_state", "test_duplicated_share",
-                 "test_last_err_stages", "test_clear_meets_event",
-                 "test_round_index_wrap", "test_retire_sweep",
-                 "test_limit_rule", "test_random_mix",
-                 "test_stall_two_experiments", "test_entry_return_cycle",
-                 "test_largest_f"],
-    "dmax5": ["test_reset_closed_outputs", "test_sink_stall_release",
-              "test_restart_at_epoch_close", "test_config_extremes",
-              "test_abort_every_state", "test_duplicated_share",
-              "test_last_err_stages", "test_clear_meets_event",
-              "test_retire_sweep", "test_limit_rule", "test_random_mix",
-              "test_stall_two_experiments", "test_entry_return_cycle",
-              "test_largest_f"],
-}
-
-TOP_BUILDS = {
-    "dmax3_e2": (3, 2),
-    "dmax5":    (5, 4),
-}
-
-# Tests that fail on the current RTL, with their known issues. They run in a
-# pytest function of their own per build, marked as an expected failure, so
-# that the other tests of the build must still pass.
+# Tests that fail on the current RTL, with their known issues
 KNOWN_ISSUES = {}
-
 
 # The largest L and the round-index wrap each run for over a million
 # cycles, so they run outside CI (make top-long).
 LONG_TESTS = {"test_config_extremes", "test_round_index_wrap"}
 
+BUILDS = TopBuilds("test_top_spec", {
+    "dmax3_e2": (3, 2, ["test_reset_closed_outputs", "test_sink_stall_release",
+                        "test_restart_at_epoch_close", "test_config_extremes",
+                        "test_abort_every_state", "test_duplicated_share",
+                        "test_last_err_stages", "test_clear_meets_event",
+                        "test_round_index_wrap", "test_retire_sweep",
+                        "test_limit_rule", "test_random_mix",
+                        "test_stall_two_experiments",
+                        "test_entry_return_cycle", "test_largest_f"]),
+    "dmax5": (5, 4, ["test_reset_closed_outputs", "test_sink_stall_release",
+                     "test_restart_at_epoch_close", "test_config_extremes",
+                     "test_abort_every_state", "test_duplicated_share",
+                     "test_last_err_stages", "test_clear_meets_event",
+                     "test_retire_sweep", "test_limit_rule", "test_random_mix",
+                     "test_stall_two_experiments", "test_entry_return_cycle",
+                     "test_largest_f"]),
+}, known=KNOWN_ISSUES, long=LONG_TESTS, part="spec")
 
-def run_build(build, known=False):
-    d_max, engines = TOP_BUILDS[build]
-    tests = [t for t in TOP_TESTS[build] if (t in KNOWN_ISSUES) == known]
-    if not os.environ.get("SBQ_LONG"):
-        tests = [t for t in tests if t not in LONG_TESTS]
-    if not tests:
-        pytest.skip(f"no {'known' if known else 'other'} failures on this "
-                    "build")
-    run_top("test_top_spec", build, d_max, engines, tests, part="spec")
-
-
-def group(build):
-    return pytest.mark.xdist_group(
-        sbq_runner.top_build(*TOP_BUILDS[build], "spec"))
-
-
-@group("dmax3_e2")
-def test_top_spec_dmax3_e2():
-    run_build("dmax3_e2")
-
-
-@group("dmax5")
-def test_top_spec_dmax5():
-    run_build("dmax5")
-
-
-@pytest.mark.parametrize("build", [
-    pytest.param(build, marks=[group(build), pytest.mark.xfail(
-        strict=False, reason="; ".join(
-            f"{t}: {KNOWN_ISSUES[t]}" for t in tests if t in KNOWN_ISSUES))])
-    for build, tests in TOP_TESTS.items()
-    if any(t in KNOWN_ISSUES for t in tests)])
-def test_top_spec_known(build):
-    run_build(build, known=True)
+globals().update(BUILDS.pytest_functions())

@@ -19,15 +19,15 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
-    CLOCK_PS, COUNTERS, STATUS_BIT, generate, scaled_cfg)
+    CLOCK_PS, STATUS_BIT, clear_sticky, generate, new_bench, scaled_cfg)
 from model.constants import Cfg  # noqa: E402
 from model.experiment import XCfg  # noqa: E402
 from model.experiment import epoch_windows  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_OVERFLOW, FLAG_VOTED)
 from model.structs import Types  # noqa: E402
-from sbq_top_build import FORCE_VLT, run_top  # noqa: E402
-from test_top import StuckTolerance, new_bench, section_spans  # noqa: E402
+from sbq_top_build import FORCE_VLT, TopBuilds  # noqa: E402
+from test_top import StuckTolerance, section_spans  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
 ENGINES = int(os.environ.get("SBQ_ENGINES", "4"))
@@ -399,9 +399,7 @@ async def stuck_node_observe(dut, name, salt, node, engine, epochs, obs,
     retire_bit = 1 << STATUS_BIT["retired"]
     xcfg = XCfg()
     await bench.configure(xcfg)
-    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
-    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
-    await bench.write("IRQ_EN", retire_bit)
+    await clear_sticky(bench, irq_en=retire_bit)
     log = ResultLog(bench, dut)
     verdicts = VerdictLog(dut, engine)
     errors = set()
@@ -839,8 +837,7 @@ async def backstop_run(dut, name, salt, sole):
     d = 5
     xcfg = scaled_cfg(d)
     await bench.configure(xcfg)
-    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
-    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
+    await clear_sticky(bench)
     if sole:
         await bench.write("ENG_EN", 1 << BACKSTOP_ENGINE)
     log = ResultLog(bench, dut)
@@ -951,17 +948,16 @@ async def test_backstop_sole_copy(dut):
 # Builds
 # =============================================================================
 
-STUCK_TESTS = {
-    "topv2_default": (11, 4, ["test_stuck_grow", "test_stuck_grow_rare",
-                              "test_stuck_fuse", "test_stuck_peel",
-                              "test_duplicated_share"]),
-    "topv2_e3": (11, 3, ["test_stuck_grow"]),
-    "topv2_e8": (11, 8, ["test_stuck_grow", "test_voted_flags"]),
-}
+BUILDS = TopBuilds("test_top_stuck", {
+    "default": (11, 4, ["test_stuck_grow", "test_stuck_grow_rare",
+                        "test_stuck_fuse", "test_stuck_peel",
+                        "test_duplicated_share"]),
+    # stuck growth node at three and eight engines, in make soak-top
+    "e3": (11, 3, ["test_stuck_grow"], []),
+    "e8": (11, 8, ["test_stuck_grow", "test_voted_flags"], []),
+})
 
-def run_build(build):
-    d_max, engines, tests = STUCK_TESTS[build]
-    run_top("test_top_stuck", build, d_max, engines, tests)
+globals().update(BUILDS.pytest_functions())
 
 
 PROBE_TOTAL = os.environ.get("SBQ_PROBE_ALL")
@@ -1384,26 +1380,6 @@ def test_fault_probe():
     bad = [f"{r['path']}[{r['bit']}]={r['value']} seed {r.get('seed')}: "
            + "; ".join(judge(r)) for r in rows if judge(r)]
     assert not bad, "\n".join(bad)
-
-
-@pytest.mark.xdist_group(sbq_runner.top_build(11, 4))
-def test_top_stuck_default():
-    run_build("topv2_default")
-
-
-LONG = os.environ.get("SBQ_LONG")
-
-
-@pytest.mark.skipif(not LONG, reason="long build outside CI (make soak-top)")
-@pytest.mark.xdist_group(sbq_runner.top_build(11, 3))
-def test_top_stuck_e3():
-    run_build("topv2_e3")
-
-
-@pytest.mark.skipif(not LONG, reason="long build outside CI (make soak-top)")
-@pytest.mark.xdist_group(sbq_runner.top_build(11, 8))
-def test_top_stuck_e8():
-    run_build("topv2_e8")
 
 
 def backstop_problems(text, engine):

@@ -7,7 +7,6 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, ValueChange
 from cocotb.utils import get_sim_time
@@ -15,9 +14,8 @@ from cocotb.utils import get_sim_time
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
-    CLOCK_PS, COUNTERS, STATUS_BIT, Bench, base_seed, generate,
+    CLOCK_PS, STATUS_BIT, clear_sticky, generate, new_bench,
     run_experiments, scaled_cfg)
 from model.constants import (  # noqa: E402
     ABORT_CYCLES, BASIS_Z, KIND_A, TAIL)
@@ -25,42 +23,11 @@ from model.experiment import XCfg  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
 from model.structs import Types  # noqa: E402
-from sbq_top_build import run_top  # noqa: E402
+from sbq_top_build import TopBuilds  # noqa: E402
 from test_top import StuckTolerance  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
 ENGINES = int(os.environ.get("SBQ_ENGINES", "4"))
-HERE = Path(__file__).name
-
-
-class SweepBench(Bench):
-    """The common bench, with a rerun line that names this file."""
-
-    def fail(self, message):
-        build = os.environ.get("SBQ_BUILD", "sweep")
-        text = (f"[{self.name} seed {self.seed} cycle {self.cycle}] "
-                f"{message}\n  rerun: SBQ_LONG=1 SBQ_SEED="
-                f"{self.seed // 1000} SBQ_TESTCASE={self.name} python3 -m "
-                f"pytest -q dv/tests/{HERE} -k {build}")
-        self.log.error(text)
-        self.errors.append(text)
-        for _, event in self.waiters:
-            event.set()
-        raise AssertionError(text)
-
-
-async def new_bench(dut, name, salt):
-    seed = base_seed(1) * 1000 + salt
-    bench = await SweepBench.create(dut, seed, name)
-    bench.log.info("%s: seed %d, D_MAX %d, %d engines", name, seed, D_MAX,
-                   ENGINES)
-    return bench
-
-
-async def clear_sticky(bench, irq=()):
-    await bench.write("STATUS", (1 << len(STATUS_BIT)) - 1)
-    await bench.write("CNT_CLEAR", (1 << len(COUNTERS)) - 1)
-    await bench.write("IRQ_EN", sum(1 << STATUS_BIT[n] for n in irq))
 
 
 # =============================================================================
@@ -307,7 +274,7 @@ async def engine_sweep(dut, name, strict, retire=True):
     xcfg = scaled_cfg(d)
     exp = generate(d, 5 * xcfg.period + 3, 0.005, seed=bench.seed)
     await bench.configure(xcfg)
-    await clear_sticky(bench, irq=("retired",))
+    await clear_sticky(bench, irq_en=1 << STATUS_BIT["retired"])
     ports = EnginePorts(bench, dut, ENGINES, stuck_bit_of(bench))
     ports.start()
     seen = {}
@@ -571,7 +538,7 @@ async def in_flight_start(dut, name, salt, enabled, epochs=7,
     xcfg = scaled_cfg(d, latency=latency_scale * scaled_cfg(d).latency)
     exp = generate(d, epochs * xcfg.period + 3, 0.005, seed=bench.seed)
     await bench.configure(xcfg)
-    await clear_sticky(bench, irq=("retired",))
+    await clear_sticky(bench, irq_en=1 << STATUS_BIT["retired"])
     await bench.write("ENG_EN", sum(1 << e for e in enabled))
     ports = EnginePorts(bench, dut, ENGINES, stuck_bit_of(bench))
     ports.start()
@@ -919,7 +886,7 @@ async def pairing_run(dut, name, count):
     exp = generate(d, PAIRING_EPOCHS * xcfg.period + 3, 0.005,
                    seed=bench.seed)
     await bench.configure(xcfg)
-    await clear_sticky(bench)
+    await clear_sticky(bench, irq_en=0)
     await bench.write("ENG_EN", sum(1 << e for e in enabled))
     ports = EnginePorts(bench, dut, ENGINES, stuck_bit_of(bench))
     ports.start()
@@ -1032,38 +999,13 @@ async def test_below_dmax17(dut):
 # Builds
 # =============================================================================
 
-# Builds of the CI run, and builds that run only with SBQ_LONG set (make
-# top-sweep), to keep the compile time of the CI run down. Each build is
-# one xdist group, so that two workers never compile into one folder.
 SOLE_COPY_TESTS = (
     ["test_retire_sole_copy"]
     + [f"test_retire_sole_copy_lead/lead={lead}" for lead in range(-3, 4)]
     + [f"test_retire_sole_copy_dispatch/offset={offset}"
        for offset in range(-3, 4)])
 
-SWEEP_TESTS = {
-    "sweep_e3": (5, 3, ["test_retire_in_flight_strikes",
-                        "test_retire_in_flight_software",
-                        "test_engine_sweep",
-                        "test_engine_sweep_voted_flags",
-                        "test_pairing_epochs/count=3"] + SOLE_COPY_TESTS),
-    "sweep_e4": (5, 4, ["test_pairing_epochs/count=3",
-                        "test_pairing_epochs/count=4"]),
-    "sweep_dmax17": (17, 4, ["test_d17_end_to_end", "test_below_dmax17"]),
-    "sweep_e5": (5, 5, ["test_engine_sweep",
-                        "test_retire_in_flight_strikes"]),
-    "sweep_e6": (5, 6, ["test_engine_sweep",
-                        "test_retire_in_flight_software"]),
-    "sweep_e7": (5, 7, ["test_engine_sweep"]),
-    "sweep_e8": (5, 8, ["test_engine_sweep",
-                        "test_retire_in_flight_software",
-                        "test_retire_sole_copy",
-                        "test_engine_sweep_voted_flags"]),
-}
-
-# Tests that fail on the current RTL, with their known issues. They run in a
-# pytest function of their own per build, marked as an expected failure, so
-# that the other tests of the build must still pass.
+# Tests that fail on the current RTL, with their known issues
 PAIRING_THREE = ("with three enabled engines the A-window offset moves by one "
                  "engine per epoch, so two engines meet a single partner in "
                  "some pairs of consecutive epochs (two partners within three "
@@ -1072,71 +1014,28 @@ KNOWN_ISSUES = {
     "test_pairing_epochs/count=3": PAIRING_THREE,
 }
 
-LONG = bool(os.environ.get("SBQ_LONG"))
-long_run = pytest.mark.skipif(
-    not LONG, reason="long run outside CI, set SBQ_LONG (make top-sweep)")
-
-
-def run_build(build, tests=None, known=False):
-    d_max, engines, default = SWEEP_TESTS[build]
-    tests = [t for t in tests or default if (t in KNOWN_ISSUES) == known]
-    if not tests:
-        pytest.skip(f"no {'known' if known else 'other'} failures on this "
-                    "build")
-    run_top("test_top_sweep", build, d_max, engines, tests)
-
-
-def group(build):
-    d_max, engines, _ = SWEEP_TESTS[build]
-    return pytest.mark.xdist_group(sbq_runner.top_build(d_max, engines))
-
-
 # CI runs the engine sweep on the five-, seven- and eight-engine builds, so
-# every shipped build has a top-level test; make top-sweep runs the rest.
+# every shipped build has a top-level test, and leaves out the six-engine
+# build. make top-sweep runs every test of every build.
 CI_TESTS = ["test_engine_sweep"]
 
+BUILDS = TopBuilds("test_top_sweep", {
+    "e3": (5, 3, ["test_retire_in_flight_strikes",
+                  "test_retire_in_flight_software",
+                  "test_engine_sweep",
+                  "test_engine_sweep_voted_flags",
+                  "test_pairing_epochs/count=3"] + SOLE_COPY_TESTS),
+    "e4": (5, 4, ["test_pairing_epochs/count=3",
+                  "test_pairing_epochs/count=4"]),
+    "dmax17": (17, 4, ["test_d17_end_to_end", "test_below_dmax17"]),
+    "e5": (5, 5, ["test_engine_sweep", "test_retire_in_flight_strikes"],
+           CI_TESTS),
+    "e6": (5, 6, ["test_engine_sweep", "test_retire_in_flight_software"],
+           []),
+    "e7": (5, 7, ["test_engine_sweep"], CI_TESTS),
+    "e8": (5, 8, ["test_engine_sweep", "test_retire_in_flight_software",
+                  "test_retire_sole_copy", "test_engine_sweep_voted_flags"],
+           CI_TESTS),
+}, known=KNOWN_ISSUES)
 
-@group("sweep_e3")
-def test_top_sweep_e3():
-    run_build("sweep_e3")
-
-
-@group("sweep_e4")
-def test_top_sweep_e4():
-    run_build("sweep_e4")
-
-
-@group("sweep_dmax17")
-def test_top_sweep_dmax17():
-    run_build("sweep_dmax17")
-
-
-@group("sweep_e5")
-def test_top_sweep_e5():
-    run_build("sweep_e5", None if LONG else CI_TESTS)
-
-
-@long_run
-@group("sweep_e6")
-def test_top_sweep_e6():
-    run_build("sweep_e6")
-
-
-@group("sweep_e7")
-def test_top_sweep_e7():
-    run_build("sweep_e7", None if LONG else CI_TESTS)
-
-
-@group("sweep_e8")
-def test_top_sweep_e8():
-    run_build("sweep_e8", None if LONG else CI_TESTS)
-
-
-@pytest.mark.parametrize("build", [
-    pytest.param(build, marks=[group(build), pytest.mark.xfail(
-        strict=False, reason="; ".join(
-            f"{t}: {KNOWN_ISSUES[t]}" for t in tests if t in KNOWN_ISSUES))])
-    for build, (_, _, tests) in SWEEP_TESTS.items()
-    if any(t in KNOWN_ISSUES for t in tests)])
-def test_top_sweep_known(build):
-    run_build(build, known=True)
+globals().update(BUILDS.pytest_functions())
