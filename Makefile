@@ -53,8 +53,12 @@ lint:
 # test
 # -----------------------------------------------------------------------------
 
+# Items start in the order that dv/tests/conftest.py gives them, so xdist
+# keeps it (--no-loadscope-reorder).
+PYTEST_ARGS := -n $(JOBS) --dist loadgroup --no-loadscope-reorder
+
 test:
-	python3 -m pytest -n $(JOBS) --dist loadgroup dv/tests
+	python3 -m pytest $(PYTEST_ARGS) dv/tests
 
 # -----------------------------------------------------------------------------
 # coverage: the test suite on coverage builds, then the figures
@@ -64,7 +68,7 @@ COV_BUILD := $(BUILD)/cov
 
 coverage:
 	rm -rf $(COV_BUILD)/data $(COV_BUILD)/merged.dat $(COV_BUILD)/summary.txt
-	SBQ_COVERAGE=1 python3 -m pytest -n $(JOBS) --dist loadgroup dv/tests
+	SBQ_COVERAGE=1 python3 -m pytest $(PYTEST_ARGS) --durations=30 dv/tests
 	python3 dv/coverage/check_coverage.py --data $(COV_BUILD)/data \
 	  --merged $(COV_BUILD)/merged.dat --report $(COV_BUILD)/summary.txt
 
@@ -301,14 +305,14 @@ sanity:
 # -----------------------------------------------------------------------------
 
 top-sweep:
-	SBQ_LONG=1 python3 -m pytest -n $(JOBS) -rA --dist loadgroup dv/tests/test_top_sweep.py
+	SBQ_LONG=1 python3 -m pytest $(PYTEST_ARGS) -rA dv/tests/test_top_sweep.py
 
 # -----------------------------------------------------------------------------
 # long top-level cases of the specification tests, outside CI
 # -----------------------------------------------------------------------------
 
 top-long:
-	SBQ_LONG=1 python3 -m pytest -n $(JOBS) -rA --dist loadgroup dv/tests/test_top_spec.py
+	SBQ_LONG=1 python3 -m pytest $(PYTEST_ARGS) -rA dv/tests/test_top_spec.py
 
 # -----------------------------------------------------------------------------
 # long runs: engine windows per D_MAX of 3, 5, 11 and 17, stuck-bit probe,

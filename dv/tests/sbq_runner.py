@@ -2,6 +2,7 @@
 # sbq_runner.py : builds and runs one cocotb bench under Verilator
 # =============================================================================
 
+import fcntl
 import os
 import uuid
 from pathlib import Path
@@ -59,56 +60,75 @@ def build_dir(build_name):
     return folder
 
 
-def top_build(d_max, engines, part=None):
-    """Build folder of the top at one build. The top-level test files share
-    it, so a build compiles once; the pytest functions of one build carry
-    its name as their xdist group and run on one worker, one after the
-    other. A file of long tests names a part of its own, so that it compiles
-    the build once more and runs beside the others."""
-    name = f"top_d{d_max}_e{engines}"
-    return f"{name}_{part}" if part else name
+def top_build(d_max, engines):
+    """Build folder name of the top at one configuration, shared by every
+    top-level test file."""
+    return f"top_d{d_max}_e{engines}"
+
+
+def compile_bench(toplevel, sources, build_name, parameters=None,
+                  defines=None):
+    """Compiles a bench into its build folder unless it is up to date there,
+    and returns the folder.
+
+    Pytest workers that use one build take a file lock for the compile, so
+    the first compiles while the others wait and then find the model built.
+    Verilator skips a build whose sources and options are unchanged."""
+    folder = build_dir(build_name)
+    build_args = VERILATOR_ARGS + ["--top-module", toplevel]
+    if COVERAGE:
+        build_args = build_args + COVERAGE_ARGS
+        sources = with_cover_points(sources)
+    with open(folder / "compile.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        get_runner("verilator").build(
+            sources=sources,
+            includes=[str(RTL)],
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            defines=defines or {},
+            build_args=build_args,
+            build_dir=folder,
+            timescale=("1ns", "1ps"),
+            always=False,
+        )
+    return folder
 
 
 def run(toplevel, sources, test_module, build_name, parameters=None,
         defines=None, testcase=None, seed=1, extra_env=None,
-        test_filter=None, results_xml=None):
-    """Build once per build_name and run test_module against toplevel."""
-    runner = get_runner("verilator")
-    build_dir = BUILD / build_name
-    build_args = VERILATOR_ARGS + ["--top-module", toplevel]
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        test_filter=None, test_dir=None, plusargs=(), log_file=None,
+        results_xml=None):
+    """Compiles the bench of build_name if needed and runs test_module
+    against toplevel, in test_dir (the build folder by default)."""
+    folder = compile_bench(toplevel, sources, build_name, parameters,
+                           defines)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                *plusargs]
     data_file = None
     if COVERAGE:
-        build_dir = COVERAGE_BUILD / build_name
-        build_args = build_args + COVERAGE_ARGS
-        sources = with_cover_points(sources)
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
-        data_file = COVERAGE_DATA / f"{build_name}.{seed}.{uuid.uuid4().hex[:12]}.dat"
+        run_name = f"{build_name}.{Path(test_dir).name}" if test_dir \
+            else build_name
+        data_file = COVERAGE_DATA / f"{run_name}.{seed}.{uuid.uuid4().hex[:12]}.dat"
         plusargs.append(f"+verilator+coverage+file+{data_file}")
-    runner.build(
-        sources=sources,
-        includes=[str(RTL)],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=build_args,
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-        always=False,
-    )
     env = {"SBQ_ROOT": str(ROOT)}
     env.update(extra_env or {})
-    results = runner.test(
+    results = get_runner("verilator").test(
         test_module=test_module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         testcase=testcase,
         test_filter=test_filter,
         seed=seed,
-        build_dir=build_dir,
-        test_dir=build_dir,
+        build_dir=folder,
+        test_dir=test_dir or folder,
         results_xml=results_xml,
+        parameters=parameters or {},
         extra_env=env,
         plusargs=plusargs,
+        timescale=("1ns", "1ps"),
+        log_file=log_file,
     )
     if data_file is not None and not data_file.is_file():
         raise RuntimeError(f"no coverage data written by {build_name}")

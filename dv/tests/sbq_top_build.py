@@ -16,6 +16,12 @@ FORCE_VLT = sbq_runner.TB / "sbq_top_force.vlt"
 LONG = bool(os.environ.get("SBQ_LONG"))
 
 
+def top_sources():
+    """Sources of the top. The control file goes first, because the runner
+    takes the language of the top level from the last source."""
+    return [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
+
+
 class KnownIssue(AssertionError):
     """A known-issue test failed as its entry says."""
 
@@ -34,7 +40,7 @@ def selected(tests):
     return tests
 
 
-def test_outcomes(results):
+def cocotb_outcomes(results):
     """Outcome of every cocotb test in a results file, by test name: True
     for a pass, False for a failure. Skipped tests are left out."""
     outcomes = {}
@@ -49,28 +55,31 @@ def test_outcomes(results):
     return outcomes
 
 
-def run_top(test_module, build, d_max, engines, tests, part=None):
+def run_top(test_module, build, d_max, engines, tests):
     """Runs the cocotb tests of test_module named in tests on the top build
-    of D_MAX d_max with engines engines, in the build folder of part.
-    Returns the names of the tests that failed, and fails itself when any
-    named test did not run."""
+    of D_MAX d_max with engines engines. Returns the names of the tests
+    that failed, and fails itself when any named test did not run.
+
+    Every top-level file runs on the one compiled model of a configuration,
+    each pytest item in a test folder of its own below the build folder,
+    so items of one build can run side by side on several workers."""
     # pytest test that runs the build, for the rerun line of a failure
     node = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
     item = re.sub(r"[^\w.=-]+", "_", node.split("::")[-1] or test_module)
-    build_name = sbq_runner.top_build(d_max, engines, part)
-    results = sbq_runner.build_dir(build_name) / f"{item}.result.xml"
+    build_name = sbq_runner.top_build(d_max, engines)
+    folder = sbq_runner.build_dir(build_name) / "runs" / item
+    folder.mkdir(parents=True, exist_ok=True)
+    results = folder / "results.xml"
     if results.exists():
         results.unlink()
 
-    # the control file goes first, because the runner takes the language
-    # of the top level from the last source
-    sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
     stop = None
     try:
         sbq_runner.run(
-            "sbq_top", sources, test_module, build_name,
+            "sbq_top", top_sources(), test_module, build_name,
             parameters={"DMax": d_max, "NumEngines": engines},
-            testcase=tests, seed=base_seed(1), results_xml=str(results),
+            testcase=tests, seed=base_seed(1), test_dir=folder,
+            results_xml=str(results),
             extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
                        "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build,
                        "SBQ_RERUN": node})
@@ -78,7 +87,7 @@ def run_top(test_module, build, d_max, engines, tests, part=None):
         stop = error
 
     # a name that matches no test runs nothing, which must not pass
-    outcomes = test_outcomes(results)
+    outcomes = cocotb_outcomes(results)
     missing = [t for t in tests if t not in outcomes]
     assert not missing, (f"tests {missing} did not run on build {build} "
                          f"(simulator stop: {stop}), see {results}")
@@ -99,83 +108,74 @@ class TopBuild:
 class TopBuilds:
     """The top builds of one test file with its known issues.
 
-    Each build runs in one pytest function, named after the file and the
-    build, with every test of the build that is not a known issue. Each
-    known issue runs alone in an item of the file's _known function, as a
-    strict expected failure: the item fails when the test passes, so a
-    fixed issue is noticed and its entry removed. Tests named in long run
-    only with SBQ_LONG set (make top-long and make top-sweep)."""
+    Each build has one pytest function, named after the file and the build,
+    with one item per cocotb test (the cases of a parametrized test
+    together), so that the tests of a build run side by side on several
+    workers. Each known issue runs alone in an item of its own as a strict
+    expected failure: the item fails when the test passes, so a fixed issue
+    is noticed and its entry removed. Tests named in long, and those of a
+    build left out of its ci list, run only with SBQ_LONG set."""
 
-    def __init__(self, module, builds, known=None, long=(), part=None):
+    def __init__(self, module, builds, known=None, long=()):
         self.module = module
         self.builds = {name: TopBuild(*spec) for name, spec in builds.items()}
         self.known = dict(known or {})
         self.long = set(long)
-        self.part = part
         listed = {t for b in self.builds.values() for t in b.tests}
         unknown = set(self.known) - listed
         assert not unknown, f"{module}: known issues of no build: {unknown}"
 
-    def tests(self, name, known):
-        build = self.builds[name]
-        tests = build.tests
-        if not LONG:
-            ci = build.tests if build.ci is None else build.ci
-            tests = [t for t in tests if t in ci and t not in self.long]
-        return [t for t in tests if (t in self.known) == known]
+    def in_run(self, build, test):
+        """Whether test runs in this run (CI, or SBQ_LONG)."""
+        if LONG:
+            return True
+        ci = build.tests if build.ci is None else build.ci
+        return test in ci and test not in self.long
 
-    def run(self, name):
+    def run(self, name, tests):
         build = self.builds[name]
-        tests = self.tests(name, known=False)
-        if not tests:
-            pytest.skip("no tests on this build outside SBQ_LONG"
-                        if not LONG else "every test is a known issue")
+        tests = [t for t in tests if self.in_run(build, t)]
         failed = run_top(self.module, name, build.d_max, build.engines,
-                         selected(tests), self.part)
-        assert not failed, f"failed on build {name}: {failed}"
+                         selected(tests))
+        known = [t for t in failed if t in self.known]
+        assert len(known) == len(failed), f"failed on build {name}: {failed}"
+        if known:
+            raise KnownIssue("; ".join(f"{t}: {self.known[t]}"
+                                       for t in known))
 
-    def run_known(self, name, test):
+    def params(self, name):
+        """One pytest parameter per cocotb test of a build, with the cases
+        of a parametrized test together and every known issue alone."""
         build = self.builds[name]
-        if test not in self.tests(name, known=True):
-            pytest.skip("long test outside SBQ_LONG")
-        failed = run_top(self.module, name, build.d_max, build.engines,
-                         selected([test]), self.part)
-        if failed:
-            raise KnownIssue(f"{test}: {self.known[test]}")
-
-    def group(self, name):
-        build = self.builds[name]
-        return pytest.mark.xdist_group(
-            sbq_runner.top_build(build.d_max, build.engines, self.part))
+        units = {}
+        for test in build.tests:
+            key = test if test in self.known else test.split("/")[0]
+            units.setdefault(key, []).append(test)
+        params = []
+        for key, tests in units.items():
+            marks = [pytest.mark.shared_build(
+                build=sbq_runner.top_build(build.d_max, build.engines),
+                d_max=build.d_max, tests=tests)]
+            if not any(self.in_run(build, t) for t in tests):
+                marks.append(pytest.mark.skip(
+                    reason="long test outside CI (SBQ_LONG)"))
+            if key in self.known:
+                marks.append(pytest.mark.xfail(
+                    strict=True, raises=KnownIssue, reason=self.known[key]))
+            params.append(pytest.param(tests, id=key, marks=marks))
+        return params
 
     def pytest_functions(self):
-        """The pytest functions of the file: one per build, and one
-        parametrized over the known issues when there are any."""
+        """The pytest functions of the file, one per build."""
         functions = {}
-        for name, build in self.builds.items():
+        for name in self.builds:
             function = self._build_function(name)
             function.__name__ = f"{self.module}_{name}"
-            function = self.group(name)(function)
-            if build.ci == [] and not LONG:
-                function = pytest.mark.skip(
-                    reason="long build outside CI (SBQ_LONG)")(function)
-            functions[function.__name__] = function
-
-        known = [pytest.param(
-            name, test, id=f"{name}-{test}",
-            marks=[self.group(name), pytest.mark.xfail(
-                strict=True, raises=KnownIssue, reason=self.known[test])])
-            for name, build in self.builds.items()
-            for test in build.tests if test in self.known]
-        if known:
-            def known_function(build, test):
-                self.run_known(build, test)
-            known_function.__name__ = f"{self.module}_known"
-            functions[known_function.__name__] = pytest.mark.parametrize(
-                "build,test", known)(known_function)
+            functions[function.__name__] = pytest.mark.parametrize(
+                "tests", self.params(name))(function)
         return functions
 
     def _build_function(self, name):
-        def function():
-            self.run(name)
+        def function(tests):
+            self.run(name, tests)
         return function

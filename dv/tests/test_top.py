@@ -910,6 +910,23 @@ def section_spans(windows, d):
     return spans
 
 
+def watch_retirement(bench, tolerance, seen, counts=("windows",
+                                                    "duplicated")):
+    """Starts a task that waits for irq_o to rise at a retirement, marks
+    its cycle in seen and tolerance, and reads ENG_RETIRED, the counters
+    named in counts (CNT_ in upper case) and LAST_ERR into seen."""
+    async def watch():
+        await RisingEdge(bench.dut.irq_o)
+        now = int(get_sim_time(unit="ps"))
+        seen["cycle"] = (now - bench.t_start) // CLOCK_PS
+        tolerance.retired_at = seen["cycle"]
+        seen["retired"] = await bench.read("ENG_RETIRED")
+        for name in counts:
+            seen[name] = await bench.read(f"CNT_{name.upper()}")
+        seen["last_err"] = await bench.read("LAST_ERR")
+    return cocotb.start_soon(watch())
+
+
 class StuckTolerance:
     """Mask differences from the model are accepted in windows that may
     have been decided before the retirement (their epoch closed before it),
@@ -992,18 +1009,7 @@ async def test_stuck_engine(dut):
     await clear_sticky(bench, irq_en=retire_bit)
 
     seen = {}
-
-    async def watch_retirement():
-        await RisingEdge(dut.irq_o)
-        now = int(get_sim_time(unit="ps"))
-        seen["cycle"] = (now - bench.t_start) // CLOCK_PS
-        tolerance.retired_at = seen["cycle"]
-        seen["retired"] = await bench.read("ENG_RETIRED")
-        seen["windows"] = await bench.read("CNT_WINDOWS")
-        seen["duplicated"] = await bench.read("CNT_DUPLICATED")
-        seen["last_err"] = await bench.read("LAST_ERR")
-
-    watcher = cocotb.start_soon(watch_retirement())
+    watcher = watch_retirement(bench, tolerance, seen)
 
     # seven epochs, so 20 windows follow the close of epoch 1
     exp = generate(11, 7 * xcfg.period, 0.001, seed=bench.seed)

@@ -136,6 +136,6 @@ KNOWN_ISSUES = {}
 BUILDS = TopBuilds("test_top_edges", {
     "dmax3_e2": (3, 2, EDGE_TESTS),
     "dmax5": (5, 4, EDGE_TESTS),
-}, known=KNOWN_ISSUES, part="edges")
+}, known=KNOWN_ISSUES)
 
 globals().update(BUILDS.pytest_functions())

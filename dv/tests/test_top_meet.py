@@ -588,6 +588,6 @@ BUILDS = TopBuilds("test_top_meet", {
                         "test_retire_meets_dispatch",
                         "test_enable_meets_dispatch",
                         "test_retire_meets_deadline"]),
-}, part="meet")
+})
 
 globals().update(BUILDS.pytest_functions())

@@ -1376,6 +1376,6 @@ BUILDS = TopBuilds("test_top_spec", {
                      "test_retire_sweep", "test_limit_rule", "test_random_mix",
                      "test_stall_two_experiments", "test_entry_return_cycle",
                      "test_largest_f"]),
-}, known=KNOWN_ISSUES, long=LONG_TESTS, part="spec")
+}, known=KNOWN_ISSUES, long=LONG_TESTS)
 
 globals().update(BUILDS.pytest_functions())

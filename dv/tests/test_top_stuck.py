@@ -26,8 +26,10 @@ from model.experiment import epoch_windows  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_OVERFLOW, FLAG_VOTED)
 from model.structs import Types  # noqa: E402
-from sbq_top_build import FORCE_VLT, TopBuilds  # noqa: E402
-from test_top import StuckTolerance, section_spans  # noqa: E402
+from sbq_top_build import (  # noqa: E402
+    FORCE_VLT, TopBuilds, cocotb_outcomes, top_sources)
+from test_top import (  # noqa: E402
+    StuckTolerance, section_spans, watch_retirement)
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "11"))
 ENGINES = int(os.environ.get("SBQ_ENGINES", "4"))
@@ -406,17 +408,7 @@ async def stuck_node_observe(dut, name, salt, node, engine, epochs, obs,
     seen = {}
     obs.update(bench=bench, seen=seen, tolerance=tolerance, log=log,
                xcfg=xcfg)
-
-    async def watch_retirement():
-        await RisingEdge(dut.irq_o)
-        now = int(get_sim_time(unit="ps"))
-        seen["cycle"] = (now - bench.t_start) // CLOCK_PS
-        tolerance.retired_at = seen["cycle"]
-        seen["retired"] = await bench.read("ENG_RETIRED")
-        seen["windows"] = await bench.read("CNT_WINDOWS")
-        seen["last_err"] = await bench.read("LAST_ERR")
-
-    watcher = cocotb.start_soon(watch_retirement())
+    watcher = watch_retirement(bench, tolerance, seen, counts=("windows",))
     exp = generate(11, epochs * xcfg.period, 0.001, seed=bench.seed)
     bench.send_experiment(exp, xcfg, period=480, gap=0.2)
     while sum(e.kind == "epoch" for e in bench.events) < 2:
@@ -1062,39 +1054,19 @@ def int_list(name, default):
     return [int(x) for x in os.environ.get(name, default).split(",") if x]
 
 
-def build_only(toplevel, sources, build, parameters):
-    """The build step of sbq_runner.run, with its options, so that runs in
-    their own folders can share it."""
-    from cocotb_tools.runner import get_runner
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources, includes=[str(sbq_runner.RTL)],
-        hdl_toplevel=toplevel, parameters=parameters,
-        build_args=sbq_runner.VERILATOR_ARGS + ["--top-module", toplevel],
-        build_dir=sbq_runner.BUILD / build, timescale=("1ns", "1ps"),
-        always=False)
-
-
-def simulate(toplevel, build, testcase, folder, env, parameters, seed=1,
-             plusargs=()):
-    """One simulation of a built bench in its own folder. Returns the text
-    of its log."""
-    from cocotb_tools.runner import get_runner
-    runner = get_runner("verilator")
+def simulate(toplevel, sources, build, testcase, folder, env, parameters,
+             seed=1, plusargs=(), results_xml=None):
+    """One simulation of a bench, compiled once per build, in its own
+    folder. Returns the text of its log."""
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "sim.log"
     try:
-        runner.test(
-            test_module="test_top_stuck", hdl_toplevel=toplevel,
-            hdl_toplevel_lang="verilog",
-            testcase=[testcase] if isinstance(testcase, str) else testcase,
-            seed=seed,
-            build_dir=sbq_runner.BUILD / build, test_dir=folder,
+        sbq_runner.run(
+            toplevel, sources, "test_top_stuck", build,
             parameters=parameters,
-            extra_env={"SBQ_ROOT": str(sbq_runner.ROOT)} | env,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                      *plusargs],
-            timescale=("1ns", "1ps"), log_file=log)
+            testcase=[testcase] if isinstance(testcase, str) else testcase,
+            seed=seed, extra_env=env, test_dir=folder, plusargs=plusargs,
+            log_file=log, results_xml=results_xml)
     except (SystemExit, RuntimeError, OSError) as err:
         with open(log, "a") as handle:
             handle.write(f"\nrunner: {err!r}\n")
@@ -1137,8 +1109,7 @@ def engine_sweep(folder, rams):
     import test_engine as eng
     build = "topv2_engine_probe"
     params = {"DMax": 11, "NumEngines": 4}
-    build_only("sbq_engine_tb", [str(FORCE_VLT)] + eng.engine_sources(),
-               build, params)
+    sources = [str(FORCE_VLT)] + eng.engine_sources()
 
     def work(job):
         path, bit, value = job
@@ -1149,8 +1120,8 @@ def engine_sweep(folder, rams):
             log.unlink()
         env = {"SBQ_DMAX": "11", "SBQ_ENGINES": "4", "SBQ_SEED": "1",
                "SBQ_PROBE_LOG": str(log), "SBQ_PROBE": f"{path}:{bit}:{value}"}
-        text = simulate("sbq_engine_tb", build, "probe_stuck_bits", run, env,
-                        params)
+        text = simulate("sbq_engine_tb", sources, build, "probe_stuck_bits",
+                        run, env, params)
         if log.exists():
             return json.loads(log.read_text().splitlines()[0])
         return dict(path=path, bit=bit, value=value, stopped=True,
@@ -1191,8 +1162,9 @@ def top_probe_run(job, folder, build, params):
            "SBQ_PROBE_NODE": f"{path}:{bit}:{value}",
            "SBQ_PROBE_ENGINE": str(PROBE_ENGINE),
            "SBQ_PROBE_EPOCHS": str(PROBE_EPOCHS)}
-    text = simulate("sbq_top", build, "probe_stuck_node", run, env, params,
-                    seed=seed, plusargs=[ERROR_LIMIT] if tolerated else [])
+    text = simulate("sbq_top", top_sources(), build, "probe_stuck_node", run,
+                    env, params, seed=seed,
+                    plusargs=[ERROR_LIMIT] if tolerated else [])
     scopes = ASSERT_FAILED.findall(text)
     own = f"g_engine[{PROBE_ENGINE}]"
     base = dict(label=label, path=path, bit=bit, value=value,
@@ -1322,7 +1294,8 @@ def probe_table(rows):
 @pytest.mark.skipif(not PROBE_TOTAL,
                     reason="fault probe on the top, outside CI (make "
                     "soak-top)")
-@pytest.mark.xdist_group(sbq_runner.top_build(11, 4))
+@pytest.mark.shared_build(build=sbq_runner.top_build(11, 4), d_max=11,
+                          tests=["probe_stuck_node"])
 def test_fault_probe():
     """Growth, fusion and peeling nodes held in engine 1 of four at d = 11
     and 0.1 % noise, each on three seeds, and the link and peel-state bits
@@ -1365,8 +1338,7 @@ def test_fault_probe():
                      for seed in int_list("SBQ_PROBE_STOP_SEEDS", "1")]
     build = sbq_runner.top_build(11, 4)
     params = {"DMax": 11, "NumEngines": 4}
-    build_only("sbq_top", [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f"),
-               build, params)
+    sbq_runner.compile_bench("sbq_top", top_sources(), build, params)
 
     rows = [row for found in run_parallel(
         jobs, lambda job: top_probe_run(job, folder, build, params))
@@ -1394,26 +1366,25 @@ def backstop_problems(text, engine):
 BACKSTOP_TESTS = ["test_backstop_copy", "test_backstop_sole_copy"]
 
 
-@pytest.mark.xdist_group(sbq_runner.top_build(5, 4))
+@pytest.mark.shared_build(build=sbq_runner.top_build(5, 4), d_max=5,
+                          tests=BACKSTOP_TESTS)
 def test_top_backstop_dmax5():
     """The backstop tests on the D_MAX 5 build, with the error limit raised
     so that the held engine's assertions do not stop the run."""
-    from cocotb_tools.runner import get_results
     build = sbq_runner.top_build(5, 4)
-    params = {"DMax": 5, "NumEngines": 4}
-    build_only("sbq_top", [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f"),
-               build, params)
-    folder = sbq_runner.BUILD / build / "backstop"
-    # the runner names the results file after the pytest function
-    results = folder / "test_top_backstop_dmax5.result.xml"
-    text = simulate("sbq_top", build, BACKSTOP_TESTS, folder,
+    folder = sbq_runner.build_dir(build) / "runs" / "test_top_backstop_dmax5"
+    results = folder / "results.xml"
+    if results.exists():
+        results.unlink()
+    text = simulate("sbq_top", top_sources(), build, BACKSTOP_TESTS, folder,
                     {"SBQ_DMAX": "5", "SBQ_ENGINES": "4",
                      "SBQ_SEED": "1", "SBQ_BUILD": "backstop"},
-                    params, plusargs=[ERROR_LIMIT])
-    assert results.exists(), "the simulation wrote no results"
-    ran, failed = get_results(results)
-    assert ran == len(BACKSTOP_TESTS) and not failed, \
-        f"{failed} of {ran} backstop tests failed, see {folder / 'sim.log'}"
+                    {"DMax": 5, "NumEngines": 4}, plusargs=[ERROR_LIMIT],
+                    results_xml=str(results))
+    outcomes = cocotb_outcomes(results)
+    failed = [t for t in BACKSTOP_TESTS if not outcomes.get(t)]
+    assert not failed, \
+        f"backstop tests failed or not run: {failed}, see {folder / 'sim.log'}"
     others = backstop_problems(text, BACKSTOP_ENGINE)
     assert not others, f"assertions outside engine {BACKSTOP_ENGINE}: " \
         + ", ".join(sorted(set(others))[:5])
