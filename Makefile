@@ -24,8 +24,32 @@ ELAB_BUILDS := 3:2 11:4
 
 all: ci
 
-# The coverage run is the test run of CI, so the suite runs once.
-ci: lint elab formal mutants coverage
+# The coverage run is the test run of CI, so the suite runs once. On a
+# machine of CI_SIDE_CORES or more cores the other targets run one after
+# another beside it, into a log that is shown when both are done, with
+# MUTANT_JOBS lowered to leave the suite its workers. The suite's compiles
+# come first, and its last items leave cores idle, which the side run
+# fills. On fewer cores every target runs in turn.
+CI_SIDE_CORES ?= 6
+CI_SIDE_LOG    = $(BUILD)/ci_side.log
+
+ci:
+	@if [ "$$(nproc)" -ge $(CI_SIDE_CORES) ]; then \
+	  mkdir -p $(BUILD); \
+	  rm -f $(CI_SIDE_LOG).rc; \
+	  ( if $(MAKE) --no-print-directory lint elab formal mutants LINT_JOBS=2 \
+	      MUTANT_JOBS=4 > $(CI_SIDE_LOG) 2>&1; then echo 0; else echo 1; fi \
+	      > $(CI_SIDE_LOG).rc ) & side=$$!; \
+	  status=0; \
+	  $(MAKE) --no-print-directory coverage || status=1; \
+	  wait $$side || true; \
+	  echo "=== lint, elab, formal and mutants (run beside the coverage run)"; \
+	  cat $(CI_SIDE_LOG); \
+	  [ "$$(cat $(CI_SIDE_LOG).rc)" = 0 ] || status=1; \
+	  exit $$status; \
+	else \
+	  $(MAKE) --no-print-directory lint elab formal mutants coverage; \
+	fi
 
 # -----------------------------------------------------------------------------
 # lint
@@ -33,15 +57,25 @@ ci: lint elab formal mutants coverage
 
 FORMAT_FILES = $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/asap7/*.sv dv/formal/*.sv syn/*.sv)
 
+# builds linted LINT_JOBS at a time, each into its own log, shown in order
+LINT_JOBS ?= $(JOBS)
+
 lint:
+	@mkdir -p $(BUILD)/lint && rm -f $(BUILD)/lint/lint_*
+	@echo $(BUILDS) $(LINT_ONLY) | tr ' ' '\n' | xargs -P $(LINT_JOBS) -I{} sh -c ' \
+	  d=$${1%%:*}; n=$${1##*:}; log=$(BUILD)/lint/lint_$${d}_$${n}.log; \
+	  status=0; \
+	  { echo "lint D_MAX=$$d NUM_ENGINES=$$n"; \
+	    verilator --lint-only -Wall -Irtl $(LINT_CFG) -F $(FILELIST) \
+	      --top-module $(TOP) -GDMax=$$d -GNumEngines=$$n || status=1; \
+	    slang -q -Irtl -F $(FILELIST) --top $(TOP) \
+	      -G DMax=$$d -G NumEngines=$$n || status=1; } > $$log 2>&1; \
+	  echo $$status > $$log.rc' sh {}
 	@status=0; \
 	for build in $(BUILDS) $(LINT_ONLY); do \
-	  d=$${build%%:*}; n=$${build##*:}; \
-	  echo "lint D_MAX=$$d NUM_ENGINES=$$n"; \
-	  verilator --lint-only -Wall -Irtl $(LINT_CFG) -F $(FILELIST) \
-	    --top-module $(TOP) -GDMax=$$d -GNumEngines=$$n || status=1; \
-	  slang -q -Irtl -F $(FILELIST) --top $(TOP) \
-	    -G DMax=$$d -G NumEngines=$$n || status=1; \
+	  log=$(BUILD)/lint/lint_$${build%%:*}_$${build##*:}.log; \
+	  cat $$log; \
+	  [ "$$(cat $$log.rc 2>/dev/null)" = 0 ] || status=1; \
 	done; \
 	for file in $(FORMAT_FILES); do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || \
@@ -141,8 +175,11 @@ formal-deep:
 # mutants
 # -----------------------------------------------------------------------------
 
+MUTANT_JOBS ?= $(JOBS)
+
 mutants:
-	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv \
+	  --jobs $(MUTANT_JOBS)
 
 # units and the test that each new row of theirs runs against
 MUTANT_UNITS ?= sbq_checker=dv/tests/test_checker.py::test_checker_engines4,$\
