@@ -4,9 +4,28 @@
 
 import pytest
 
-# Cocotb tests that run for minutes on the coverage builds, started before
-# the others so that the run does not end on one of them
-SLOW_TESTS = {}
+# Cocotb tests that run for a minute or more on a coverage build, with
+# their seconds at the largest build that runs them, measured with pytest
+# --durations on two workers. They start before the unit benches so that
+# the run does not end on one of them.
+SLOW_TESTS = {
+    "test_latency_extremes":       600,
+    "test_abort_every_state":      320,
+    "test_release_table_full":     130,
+    "test_random_mix":              90,
+    "test_retire_sweep":            80,
+    "test_stuck_grow":              95,
+    "test_duplicated_share":        90,
+    "test_stuck_grow_rare":         90,
+    "test_stuck_peel":              85,
+    "test_stuck_fuse":              85,
+    "test_retire_meets_deadline":   60,
+}
+
+
+# Unit bench files whose items each use one build with fixed options and
+# write only files named after the item, so that they may run side by side
+SPREAD_FILES = {"test_engine.py"}
 
 
 def pytest_configure(config):
@@ -26,19 +45,20 @@ def slowness(item):
             mark.kwargs["d_max"])
 
 
-# Tests of one file share their bench builds, so they stay on one worker.
-# Top-level items take a file lock for the compile of their build and run
-# in folders of their own, so each is free to go to any worker.
+# Tests of one file share their bench builds, so they stay on one worker,
+# except those of SPREAD_FILES. Every compile takes a file lock in its
+# build folder. Top-level items run in folders of their own, so each is
+# free to go to any worker.
 #
 # Items start in this order (make runs xdist without its reordering): the
-# first item of each top build, largest build first, so that the top builds
-# compile side by side, then the unit benches, then the other top-level
-# items, slowest first. A worker that takes an item of a build that another
-# worker is still compiling waits on the lock.
+# slowest item of each top build, largest build first, so that the top
+# builds compile side by side, then the other slow top-level items, the
+# unit benches and the rest of the top-level items. A worker that takes an
+# item of a build that another worker is still compiling waits on the lock.
 @pytest.hookimpl(tryfirst=True)
 def pytest_collection_modifyitems(items):
     for item in items:
-        if shared(item) is None and \
+        if shared(item) is None and item.path.name not in SPREAD_FILES and \
                 item.get_closest_marker("xdist_group") is None:
             item.add_marker(pytest.mark.xdist_group(item.path.name))
 
@@ -51,4 +71,5 @@ def pytest_collection_modifyitems(items):
                    reverse=True)
     units = [i for i in items if shared(i) is None]
     rest = [i for i in tops if i not in first]
-    items[:] = first + units + rest
+    slow = [i for i in rest if slowness(i)[0]]
+    items[:] = first + slow + units + [i for i in rest if i not in slow]

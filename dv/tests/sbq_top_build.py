@@ -98,11 +98,23 @@ def run_top(test_module, build, d_max, engines, tests):
 class TopBuild:
     """One top build of a test file: its configuration, its cocotb tests,
     and the tests that run without SBQ_LONG (all of them when ci is None,
-    none when it is empty)."""
+    none when it is empty). A tuple in tests names tests that must run in
+    one simulation, because a later one reads what an earlier one saw."""
     d_max: int
     engines: int
     tests: list
     ci: list = None
+
+    def __post_init__(self):
+        self.together = {}
+        names = []
+        for entry in self.tests:
+            if isinstance(entry, tuple):
+                self.together.update((test, entry[0]) for test in entry)
+                names += entry
+            else:
+                names.append(entry)
+        self.tests = names
 
 
 class TopBuilds:
@@ -149,7 +161,8 @@ class TopBuilds:
         build = self.builds[name]
         units = {}
         for test in build.tests:
-            key = test if test in self.known else test.split("/")[0]
+            key = build.together.get(test) or (
+                test if test in self.known else test.split("/")[0])
             units.setdefault(key, []).append(test)
         params = []
         for key, tests in units.items():

@@ -1667,8 +1667,8 @@ KNOWN_ISSUES = {}
 
 BUILDS = TopBuilds("test_top", {
     "default": (11, 4, ["test_d3_end_to_end", "test_duplicated_d11",
-                        "test_core_reset", "test_stuck_engine",
-                        "test_stuck_engine_share"]),
+                        "test_core_reset",
+                        ("test_stuck_engine", "test_stuck_engine_share")]),
     "dmax3_e2": (3, 2, ["test_d3_end_to_end", "test_chain_across_ab",
                         "test_closing_after_a", "test_back_to_back",
                         "test_empty_window", "test_abort", "test_core_reset",

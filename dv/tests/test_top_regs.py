@@ -1086,6 +1086,30 @@ async def test_engine_requests(dut):
     bench.watch.check_live()
 
 
+async def retire_bench(dut, name, salt):
+    """A d = 3 bench with STATUS, the counters and IRQ_EN cleared, and the
+    ENG_RETIRE bit of the last engine."""
+    bench = await new_bench(dut, name, salt)
+    xcfg = scaled_cfg(3)
+    await bench.configure(xcfg)
+    await clear_sticky(bench, irq_en=0)
+    return bench, xcfg, 1 << (ENGINES - 1)
+
+
+async def retire_around_reset(bench, which, offset, last):
+    """Pulses the reset pin of `which` 40 cycles from now and submits the
+    retirement of `last` to complete `offset` cycles after the pin falls.
+    Returns the fall and rise cycles and the finished operation."""
+    bench.apb.max_gap = 2
+    fall = bench.cycle + 40
+    rise = fall + RETIRE_RESET_LENGTH
+    bench.pulse_reset(which, fall, RETIRE_RESET_LENGTH)
+    op = bench.apb_submit(REG["ENG_RETIRE"], True, last,
+                          at=fall + offset - 1)
+    await op.event.wait()
+    return fall, rise, op
+
+
 @cocotb.test()
 async def test_retire_core_reset(dut):
     """ENG_RETIRE of one engine written in each cycle from three cycles
@@ -1094,22 +1118,12 @@ async def test_retire_core_reset(dut):
     pslverr and retires nothing. Any other write retires the engine and
     sets STATUS.retired, and one done before the pin falls is returned to
     service by the core reset."""
-    bench = await new_bench(dut, "test_retire_core_reset", 12)
-    d = 3
-    xcfg = scaled_cfg(d)
-    await bench.configure(xcfg)
-    await clear_sticky(bench, irq_en=0)
-    last = 1 << (ENGINES - 1)
+    bench, _, last = await retire_bench(dut, "test_retire_core_reset", 12)
     outcomes = []
     wrong = []
     for offset in RETIRE_RESET_OFFSETS:
-        bench.apb.max_gap = 2
-        fall = bench.cycle + 40
-        rise = fall + RETIRE_RESET_LENGTH
-        bench.pulse_reset("core", fall, RETIRE_RESET_LENGTH)
-        op = bench.apb_submit(REG["ENG_RETIRE"], True, last,
-                              at=fall + offset - 1)
-        await op.event.wait()
+        fall, rise, op = await retire_around_reset(bench, "core", offset,
+                                                   last)
         if op.done_cycle != fall + offset:
             bench.fail(f"stimulus: retirement done in {op.done_cycle}, "
                        f"wanted {fall + offset}")
@@ -1155,22 +1169,11 @@ async def test_retire_apb_reset(dut):
     Retirement lives in the core, so every write retires the engine without
     an error. STATUS.retired is set by every write that completes after the
     register file's reset and cleared by that reset for the earlier ones."""
-    bench = await new_bench(dut, "test_retire_apb_reset", 13)
-    d = 3
-    xcfg = scaled_cfg(d)
-    await bench.configure(xcfg)
-    await clear_sticky(bench, irq_en=0)
-    last = 1 << (ENGINES - 1)
+    bench, xcfg, last = await retire_bench(dut, "test_retire_apb_reset", 13)
     outcomes = []
     wrong = []
     for offset in RETIRE_RESET_OFFSETS:
-        bench.apb.max_gap = 2
-        fall = bench.cycle + 40
-        rise = fall + RETIRE_RESET_LENGTH
-        bench.pulse_reset("apb", fall, RETIRE_RESET_LENGTH)
-        op = bench.apb_submit(REG["ENG_RETIRE"], True, last,
-                              at=fall + offset - 1)
-        await op.event.wait()
+        fall, rise, op = await retire_around_reset(bench, "apb", offset, last)
         await bench.wait_cycle(rise + 2 * RESET_GRACE)
         got = await retire_outcome(bench)
         outcomes.append((offset, op.done_cycle - fall, op.err, *got))
