@@ -1360,22 +1360,21 @@ KNOWN_ISSUES = {}
 # cycles, so they run outside CI (make top-long).
 LONG_TESTS = {"test_config_extremes", "test_round_index_wrap"}
 
+SPEC_TESTS = ["test_reset_closed_outputs", "test_sink_stall_release",
+              "test_restart_at_epoch_close", "test_config_extremes",
+              "test_abort_every_state", "test_duplicated_share",
+              "test_last_err_stages", "test_clear_meets_event",
+              "test_retire_sweep", "test_limit_rule", "test_random_mix",
+              "test_stall_two_experiments", "test_entry_return_cycle",
+              "test_largest_f"]
+
+# The abort sweep sends the same d = 3 experiments on both builds, so at
+# D_MAX 5 it runs in make top-long only. In CI the sweep of the D_MAX 3
+# build (test_top_spec_dmax3_e2[test_abort_every_state]) covers it.
 BUILDS = TopBuilds("test_top_spec", {
-    "dmax3_e2": (3, 2, ["test_reset_closed_outputs", "test_sink_stall_release",
-                        "test_restart_at_epoch_close", "test_config_extremes",
-                        "test_abort_every_state", "test_duplicated_share",
-                        "test_last_err_stages", "test_clear_meets_event",
-                        "test_round_index_wrap", "test_retire_sweep",
-                        "test_limit_rule", "test_random_mix",
-                        "test_stall_two_experiments",
-                        "test_entry_return_cycle", "test_largest_f"]),
-    "dmax5": (5, 4, ["test_reset_closed_outputs", "test_sink_stall_release",
-                     "test_restart_at_epoch_close", "test_config_extremes",
-                     "test_abort_every_state", "test_duplicated_share",
-                     "test_last_err_stages", "test_clear_meets_event",
-                     "test_retire_sweep", "test_limit_rule", "test_random_mix",
-                     "test_stall_two_experiments", "test_entry_return_cycle",
-                     "test_largest_f"]),
+    "dmax3_e2": (3, 2, SPEC_TESTS + ["test_round_index_wrap"]),
+    "dmax5": (5, 4, SPEC_TESTS,
+              [t for t in SPEC_TESTS if t != "test_abort_every_state"]),
 }, known=KNOWN_ISSUES, long=LONG_TESTS)
 
 globals().update(BUILDS.pytest_functions())
