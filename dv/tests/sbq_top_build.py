@@ -1,16 +1,29 @@
 # =============================================================================
-# sbq_top_build.py : runs a test list on one top build
+# sbq_top_build.py : top builds, test lists and known issues
 # =============================================================================
 
 import os
+import re
+import xml.etree.ElementTree as ElementTree
+from dataclasses import dataclass
 
 import pytest
-from cocotb_tools.runner import get_results
 
 import sbq_runner
 from sbq_env import base_seed
 
 FORCE_VLT = sbq_runner.TB / "sbq_top_force.vlt"
+LONG = bool(os.environ.get("SBQ_LONG"))
+
+
+def top_sources():
+    """Sources of the top. The control file goes first, because the runner
+    takes the language of the top level from the last source."""
+    return [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
+
+
+class KnownIssue(AssertionError):
+    """A known-issue test failed as its entry says."""
 
 
 def selected(tests):
@@ -27,27 +40,155 @@ def selected(tests):
     return tests
 
 
-def run_top(test_module, build, d_max, engines, tests, part=None):
-    """Runs the cocotb tests of test_module named in tests on the top build
-    of D_MAX d_max with engines engines, in the build folder of part."""
-    tests = selected(tests)
+def cocotb_outcomes(results):
+    """Outcome of every cocotb test in a results file, by test name: True
+    for a pass, False for a failure. Skipped tests are left out."""
+    outcomes = {}
+    if not results.is_file():
+        return outcomes
+    for case in ElementTree.parse(results).iter("testcase"):
+        if case.find("skipped") is not None:
+            continue
+        failed = case.find("failure") is not None or \
+            case.find("error") is not None
+        outcomes[case.get("name")] = not failed
+    return outcomes
 
+
+def run_top(test_module, build, d_max, engines, tests):
+    """Runs the cocotb tests of test_module named in tests on the top build
+    of D_MAX d_max with engines engines. Returns the names of the tests
+    that failed, and fails itself when any named test did not run.
+
+    Every top-level file runs on the one compiled model of a configuration,
+    each pytest item in a test folder of its own below the build folder,
+    so items of one build can run side by side on several workers."""
     # pytest test that runs the build, for the rerun line of a failure
     node = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    item = re.sub(r"[^\w.=-]+", "_", node.split("::")[-1] or test_module)
+    build_name = sbq_runner.top_build(d_max, engines)
+    folder = sbq_runner.build_dir(build_name) / "runs" / item
+    folder.mkdir(parents=True, exist_ok=True)
+    results = folder / "results.xml"
+    if results.exists():
+        results.unlink()
 
-    # the control file goes first, because the runner takes the language
-    # of the top level from the last source
-    sources = [str(FORCE_VLT)] + sbq_runner.read_filelist("sbq.f")
-    results = sbq_runner.run(
-        "sbq_top", sources, test_module,
-        sbq_runner.top_build(d_max, engines, part),
-        parameters={"DMax": d_max, "NumEngines": engines},
-        testcase=tests, seed=base_seed(1),
-        extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
-                   "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build,
-                   "SBQ_RERUN": node})
+    stop = None
+    try:
+        sbq_runner.run(
+            "sbq_top", top_sources(), test_module, build_name,
+            parameters={"DMax": d_max, "NumEngines": engines},
+            testcase=tests, seed=base_seed(1), test_dir=folder,
+            results_xml=str(results),
+            extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
+                       "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build,
+                       "SBQ_RERUN": node})
+    except SystemExit as error:
+        stop = error
 
     # a name that matches no test runs nothing, which must not pass
-    ran, _ = get_results(results)
-    assert ran == len(tests), \
-        f"{ran} of the {len(tests)} tests {tests} ran on build {build}"
+    outcomes = cocotb_outcomes(results)
+    missing = [t for t in tests if t not in outcomes]
+    assert not missing, (f"tests {missing} did not run on build {build} "
+                         f"(simulator stop: {stop}), see {results}")
+    return [t for t in tests if not outcomes[t]]
+
+
+@dataclass
+class TopBuild:
+    """One top build of a test file: its configuration, its cocotb tests,
+    and the tests that run without SBQ_LONG (all of them when ci is None,
+    none when it is empty). A tuple in tests names tests that must run in
+    one simulation, because a later one reads what an earlier one saw."""
+    d_max: int
+    engines: int
+    tests: list
+    ci: list = None
+
+    def __post_init__(self):
+        self.together = {}
+        names = []
+        for entry in self.tests:
+            if isinstance(entry, tuple):
+                self.together.update((test, entry[0]) for test in entry)
+                names += entry
+            else:
+                names.append(entry)
+        self.tests = names
+
+
+class TopBuilds:
+    """The top builds of one test file with its known issues.
+
+    Each build has one pytest function, named after the file and the build,
+    with one item per cocotb test (the cases of a parametrized test
+    together), so that the tests of a build run side by side on several
+    workers. Each known issue runs alone in an item of its own as a strict
+    expected failure: the item fails when the test passes, so a fixed issue
+    is noticed and its entry removed. Tests named in long, and those of a
+    build left out of its ci list, run only with SBQ_LONG set."""
+
+    def __init__(self, module, builds, known=None, long=()):
+        self.module = module
+        self.builds = {name: TopBuild(*spec) for name, spec in builds.items()}
+        self.known = dict(known or {})
+        self.long = set(long)
+        listed = {t for b in self.builds.values() for t in b.tests}
+        unknown = set(self.known) - listed
+        assert not unknown, f"{module}: known issues of no build: {unknown}"
+
+    def in_run(self, build, test):
+        """Whether test runs in this run (CI, or SBQ_LONG)."""
+        if LONG:
+            return True
+        ci = build.tests if build.ci is None else build.ci
+        return test in ci and test not in self.long
+
+    def run(self, name, tests):
+        build = self.builds[name]
+        tests = [t for t in tests if self.in_run(build, t)]
+        failed = run_top(self.module, name, build.d_max, build.engines,
+                         selected(tests))
+        known = [t for t in failed if t in self.known]
+        assert len(known) == len(failed), f"failed on build {name}: {failed}"
+        if known:
+            raise KnownIssue("; ".join(f"{t}: {self.known[t]}"
+                                       for t in known))
+
+    def params(self, name):
+        """One pytest parameter per cocotb test of a build, with the cases
+        of a parametrized test together and every known issue alone."""
+        build = self.builds[name]
+        units = {}
+        for test in build.tests:
+            key = build.together.get(test) or (
+                test if test in self.known else test.split("/")[0])
+            units.setdefault(key, []).append(test)
+        params = []
+        for key, tests in units.items():
+            marks = [pytest.mark.shared_build(
+                build=sbq_runner.top_build(build.d_max, build.engines),
+                d_max=build.d_max, tests=tests)]
+            if not any(self.in_run(build, t) for t in tests):
+                marks.append(pytest.mark.skip(
+                    reason="long test outside CI (SBQ_LONG)"))
+            if key in self.known:
+                marks.append(pytest.mark.xfail(
+                    strict=True, raises=KnownIssue, reason=self.known[key]))
+            params.append(pytest.param(tests, id=key, marks=marks))
+        return params
+
+    def pytest_functions(self):
+        """The pytest functions of the file, one per build."""
+        functions = {}
+        for name in self.builds:
+            function = self._build_function(name)
+            function.__name__ = f"{self.module}_{name}"
+            functions[function.__name__] = pytest.mark.parametrize(
+                "tests", self.params(name))(function)
+        return functions
+
+    def _build_function(self, name):
+        def function(tests):
+            self.run(name, tests)
+        return function
