@@ -117,15 +117,15 @@ module sbq_ram_1r1w #(
     localparam int unsigned Cols = (Width * Lanes + TileWidth - 1) / TileWidth;
     localparam int unsigned RowW = sbq_pkg::sbq_clog2(Rows);
     localparam int unsigned WideW = Cols * TileWidth;
-    // one AND-OR input per row and lane, and one for the held word
-    localparam int unsigned Terms = Rows * Lanes + 1;
+    localparam int unsigned Tiles = Rows * Cols;
+    // one AND-OR input per tile, and one for the held word
+    localparam int unsigned Terms = Tiles + 1;
 
     // Word address bits past the last row and the pad bits of the last column
     // are left unused.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [AddrW-1:0] write_word;
     logic [AddrW-1:0] read_word;
-    logic [WideW-1:0] rdata_masked[ Rows];
     /* verilator lint_on UNUSEDSIGNAL */
     logic [ RowW-1:0] write_row;
     logic [ RowW-1:0] read_row;
@@ -134,6 +134,7 @@ module sbq_ram_1r1w #(
     logic [WideW-1:0] wmask_wide;
     logic [Width-1:0] hold_word;
     logic             hold_select;
+    logic [Width-1:0] tile_words  [Tiles];
     logic [Terms-1:0] read_terms  [Width];
 
     assign write_word = waddr_i >> Fold;
@@ -183,9 +184,12 @@ module sbq_ram_1r1w #(
         logic [TileAddrW-1:0] tile_raddr;
         logic [TileWidth-1:0] tile_wdata;
         logic [TileWidth-1:0] tile_wmask;
+        // pad bits past the last lane are not read
+        /* verilator lint_off UNUSEDSIGNAL */
         logic [TileWidth-1:0] tile_rdata;
+        /* verilator lint_on UNUSEDSIGNAL */
         logic [TileLanes-1:0] lane_select_q;
-        logic [TileWidth-1:0] tile_select;
+        logic [    Width-1:0] tile_word;
 
         assign tile_waddr = TileAddrW'(write_word);
         assign tile_raddr = TileAddrW'(read_word);
@@ -202,17 +206,25 @@ module sbq_ram_1r1w #(
           end
         end
 
-        // pad bits past the last lane read as zero
+        // The lanes of the tile are merged beside its macro, so each tile
+        // sends Width wires to the final OR instead of all its read pins. All
+        // read pins of a folded table crossing its macro group to one place
+        // overflowed global routing.
         always_comb begin
-          for (int unsigned bit_index = 0; bit_index < TileWidth; bit_index++) begin
-            int unsigned lane;
-            lane = (c * TileWidth + bit_index) / Width;
-            if (lane < Lanes) tile_select[bit_index] = lane_select_q[lane-FirstLane];
-            else tile_select[bit_index] = 1'b0;
+          tile_word = '0;
+          for (int unsigned lane = FirstLane; lane <= LastLane; lane++) begin
+            for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
+              int unsigned position;
+              position = lane * Width + bit_index;
+              if (position / TileWidth == c) begin
+                tile_word[bit_index] = tile_word[bit_index] ||
+                    (tile_rdata[position-c*TileWidth] && lane_select_q[lane-FirstLane]);
+              end
+            end
           end
         end
 
-        assign rdata_masked[r][c*TileWidth+:TileWidth] = tile_rdata & tile_select;
+        assign tile_words[r*Cols+c] = tile_word;
 
         case (Shape)
           0: begin : g_32x46
@@ -284,10 +296,8 @@ module sbq_ram_1r1w #(
     always_comb begin
       for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
         read_terms[bit_index][0] = hold_select && hold_word[bit_index];
-        for (int unsigned row = 0; row < Rows; row++) begin
-          for (int unsigned lane = 0; lane < Lanes; lane++) begin
-            read_terms[bit_index][1+row*Lanes+lane] = rdata_masked[row][lane*Width+bit_index];
-          end
+        for (int unsigned tile = 0; tile < Tiles; tile++) begin
+          read_terms[bit_index][1+tile] = tile_words[tile][bit_index];
         end
         rdata_o[bit_index] = |read_terms[bit_index];
       end
