@@ -20,7 +20,7 @@ BUILDS      := 3:2 5:4 7:4 11:4 17:4 5:3 5:5 3:6 5:7 5:8
 LINT_ONLY   := 5:6 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test coverage elab formal formal-deep mutants mutants-draw synth synth-engine-d5 pnr gls gls-synth sanity top-sweep top-long clean
+.PHONY: all ci lint test coverage elab formal formal-deep mutants mutants-draw synth synth-engine-d5 pnr gls sanity top-sweep top-long clean
 
 all: ci
 
@@ -188,36 +188,21 @@ synth-%:
 # layout (OpenROAD flow scripts in FLOW_HOME) and gate-level run
 # -----------------------------------------------------------------------------
 
-# The units of the D_MAX 5 two-engine build are laid out one by one: the
-# engine and the scheduler as the blocks of the hierarchical top
-# (syn/sbq_engine_syn, syn/sbq_scheduler_syn), the others as units
-# (make pnr-units). That top is then laid out whole in the flow's
-# hierarchical mode, with each block in place of its module in the top's flat
-# netlist (syn/block_netlist.py), because the flat top would not route in
-# 24 GB. The default engine is laid out on its own last. make pnr-<unit> with
-# SBQ_DMAX and SBQ_ENGINES lays out one target at any build.
-PNR_UNITS    ?= ingest round_buffer checker handoff regs release frame
-PNR_CORES    ?= 4
-PNR_CHECK     = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt
-HIER_DMAX    ?= 5
-HIER_ENGINES ?= 2
-HIER_TOP      = tophier_d$(HIER_DMAX)_e$(HIER_ENGINES)
-HIER_BLOCKS   = sbq_engine_syn sbq_scheduler_syn
-HIER_RESULTS  = $(BUILD)/syn/results/asap7
-HIER_FLOW     = $(MAKE) -C $(FLOW_HOME) SBQ_DMAX=$(HIER_DMAX) SBQ_ENGINES=$(HIER_ENGINES) \
-                SBQ_HIER_BLOCKS="$(HIER_BLOCKS)" NUM_CORES=$(PNR_CORES)
+# Every unit of the D_MAX 5 two-engine build, the engine and the scheduler
+# included, is laid out on its own, and then the default engine whole. make
+# pnr-<unit> with SBQ_DMAX and SBQ_ENGINES lays out one unit at any build.
+PNR_UNITS ?= engine scheduler ingest round_buffer checker handoff regs release frame
+PNR_CORES ?= 4
+PNR_CHECK  = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt
 
-.PHONY: pnr-units pnr-blocks pnr-tophier
+.PHONY: pnr-units
 
 pnr:
 	@status=0; \
-	$(MAKE) pnr-blocks || status=1; \
 	$(MAKE) pnr-units || status=1; \
-	$(MAKE) pnr-tophier || status=1; \
 	$(MAKE) pnr-engine SBQ_DMAX=11 SBQ_ENGINES=4 || status=1; \
-	for check in $(foreach block,$(HIER_BLOCKS),$(BUILD)/syn/reports/asap7/sbq_$(HIER_TOP)_$(block)/base/layout_check.txt) \
-	    $(foreach unit,$(PNR_UNITS),$(call PNR_CHECK,$(unit),5,2)) \
-	    $(call PNR_CHECK,tophier,$(HIER_DMAX),$(HIER_ENGINES)) $(call PNR_CHECK,engine,11,4); do \
+	for check in $(foreach unit,$(PNR_UNITS),$(call PNR_CHECK,$(unit),5,2)) \
+	    $(call PNR_CHECK,engine,11,4); do \
 	  cat $$check && awk 'NR == 1 && / pass$$/ {ok = 1} END {exit !ok}' $$check || status=1; \
 	done; \
 	exit $$status
@@ -229,37 +214,10 @@ pnr-units:
 	done; \
 	exit $$status
 
-# The flow's rule for a block names a typical view, which a two-corner block
-# does not write, so its slow view stands in for it. The top reads the slow
-# and fast views at its corners.
-pnr-blocks:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@for block in $(HIER_BLOCKS); do \
-	  views=$(HIER_RESULTS)/sbq_$(HIER_TOP)_$$block/base/$$block; \
-	  rm -f $(BUILD)/syn/reports/asap7/sbq_$(HIER_TOP)_$$block/base/layout_check.txt; \
-	  $(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk generate_abstract; \
-	  $(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$block/config.mk run \
-	    RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl || true; \
-	  cp $${views}_WC.lib $${views}_typ.lib; \
-	done
-
-pnr-tophier: pnr-blocks
-	rm -f $(call PNR_CHECK,tophier,$(HIER_DMAX),$(HIER_ENGINES))
-	$(SYN_FLOW) SBQ_UNIT=top SBQ_DMAX=$(HIER_DMAX) SBQ_ENGINES=$(HIER_ENGINES) synth
-	@mkdir -p $(BUILD)/syn/blocks
-	python3 syn/block_netlist.py --top sbq_top \
-	  --netlist $(HIER_RESULTS)/sbq_top_d$(HIER_DMAX)_e$(HIER_ENGINES)/base/1_2_yosys.v \
-	  --out $(BUILD)/syn/blocks/sbq_$(HIER_TOP).v \
-	  $(foreach block,$(HIER_BLOCKS),--block $(block:_syn=)=$(block) \
-	    --view $(block)=$(HIER_RESULTS)/sbq_$(HIER_TOP)_$(block)/base/1_2_yosys.v)
-	$(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBQ_UNIT=tophier finish
-	$(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk SBQ_UNIT=tophier run \
-	  RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl
-
 # the summary of an earlier run is removed first, so that only this run's
 # check can pass make pnr
-PNR_DMAX    = $(or $(SBQ_DMAX),$(if $(filter top tophier,$*),5,11))
-PNR_ENGINES = $(or $(SBQ_ENGINES),$(if $(filter top tophier,$*),2,4))
+PNR_DMAX    = $(or $(SBQ_DMAX),$(if $(filter top,$*),5,11))
+PNR_ENGINES = $(or $(SBQ_ENGINES),$(if $(filter top,$*),2,4))
 
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -267,25 +225,16 @@ pnr-%:
 	$(SYN_FLOW) SBQ_UNIT=$* NUM_CORES=$(PNR_CORES) finish
 	$(SYN_FLOW) SBQ_UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/layout_check.tcl
 
-# make gls runs the laid-out hierarchical top, its routed netlist with the
-# routed netlist of each block, and fails when the layout has not been run.
-# make gls-synth runs the synthesized D_MAX 3 two-engine top, which the flow
+# make gls runs the synthesized D_MAX 3 two-engine top, which the flow
 # synthesizes again when its sources have changed.
-GLS_MODELS    = $(wildcard dv/tb/asap7/*.sv)
-GLS_NETLISTS  = $(HIER_RESULTS)/sbq_$(HIER_TOP)/base/6_final.v \
-                $(foreach block,$(HIER_BLOCKS),$(HIER_RESULTS)/sbq_$(HIER_TOP)_$(block)/base/6_final.v)
-GLS_SYNTH_DIR = $(HIER_RESULTS)/sbq_top_d3_e2/base
+GLS_MODELS = $(wildcard dv/tb/asap7/*.sv)
+GLS_DIR    = $(BUILD)/syn/results/asap7/sbq_top_d3_e2/base
 
 gls:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	python3 dv/tests/gls_run.py --dmax $(HIER_DMAX) --engines $(HIER_ENGINES) \
-	  --netlist $(GLS_NETLISTS) --models $(GLS_MODELS)
-
-gls-synth:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(SYN_FLOW) SBQ_UNIT=top SBQ_DMAX=3 SBQ_ENGINES=2 synth
 	python3 dv/tests/gls_run.py --dmax 3 --engines 2 \
-	  --netlist $(GLS_SYNTH_DIR)/1_2_yosys.v --models $(GLS_MODELS)
+	  --netlist $(GLS_DIR)/1_2_yosys.v --models $(GLS_MODELS)
 
 # -----------------------------------------------------------------------------
 # decoding sanity: logical failure rates at d = 5 and 7, 1 % noise

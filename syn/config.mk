@@ -7,17 +7,11 @@
 # -----------------------------------------------------------------------------
 
 # SBQ_UNIT names one target: engine, ingest, round_buffer, scheduler, checker,
-# release, frame, handoff, regs, top, tophier or full. The units default to the
-# full-size build, top and tophier to the reduced build that goes through
-# layout and full to the default build. top is synthesized flat, and tophier is
-# the layout of that netlist with the engines as hardened blocks.
+# release, frame, handoff, regs, top or full. The units default to the
+# full-size build, top to the reduced build and full to the default build.
 SBQ_UNIT ?= engine
 
 ifeq ($(SBQ_UNIT),top)
-  SBQ_DMAX    ?= 5
-  SBQ_ENGINES ?= 2
-  export DESIGN_NAME = sbq_top
-else ifeq ($(SBQ_UNIT),tophier)
   SBQ_DMAX    ?= 5
   SBQ_ENGINES ?= 2
   export DESIGN_NAME = sbq_top
@@ -35,7 +29,6 @@ export PLATFORM           = asap7
 export DESIGN_NICKNAME    = sbq_$(SBQ_UNIT)_d$(SBQ_DMAX)_e$(SBQ_ENGINES)
 export VERILOG_TOP_PARAMS = DMax $(SBQ_DMAX) NumEngines $(SBQ_ENGINES)
 
-# this file is also included by the block configurations one folder down
 SBQ_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SBQ_ROOT    := $(abspath $(SBQ_SYN_DIR)/..)
 
@@ -101,6 +94,17 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# The engine and the scheduler routed congested at 40 %, so they get more
+# room. The fakeregfile macros have every pin on one vertical edge, so the
+# engine's wider halo in x leaves a channel where the pins of two facing
+# macros reach the upper layers.
+ifeq ($(SBQ_UNIT),engine)
+  export CORE_UTILIZATION = 30
+  export MACRO_PLACE_HALO = 5 2
+else ifeq ($(SBQ_UNIT),scheduler)
+  export CORE_UTILIZATION = 25
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair and routing
 # -----------------------------------------------------------------------------
@@ -112,30 +116,3 @@ export HOLD_SLACK_MARGIN  = 20
 
 export MIN_ROUTING_LAYER = M2
 export MAX_ROUTING_LAYER = M7
-
-# -----------------------------------------------------------------------------
-# Blocks of the hierarchical layout
-# -----------------------------------------------------------------------------
-
-# A block routes up to M6 and brings its power grid out on M6, so the parent
-# can route on M7 across it and strap its own grid to the block's.
-ifeq ($(SBQ_BLOCK),1)
-  export PDN_TCL           = $(SBQ_SYN_DIR)/pdn_block.tcl
-  export MAX_ROUTING_LAYER = M6
-  export CORE_UTILIZATION  = 35
-endif
-
-# The hierarchical top takes the netlist of the flat synthesis with each engine
-# replaced by the block (make pnr-tophier writes it), and adds the block's
-# slow and fast views to the corners.
-SBQ_HIER_BLOCKS ?= sbq_engine_syn sbq_scheduler_syn
-
-ifeq ($(SBQ_UNIT),tophier)
-  export BLOCKS              = $(SBQ_HIER_BLOCKS)
-  export SYNTH_NETLIST_FILES = $(WORK_HOME)/blocks/$(DESIGN_NICKNAME).v
-  export PDN_TCL             = $(SBQ_SYN_DIR)/pdn_parent.tcl
-  export CORE_UTILIZATION    = 30
-  SBQ_BLOCK_VIEW = $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/base/$(block)_$(1).lib)
-  export WC_LIB_FILES += $(call SBQ_BLOCK_VIEW,WC)
-  export BC_LIB_FILES += $(call SBQ_BLOCK_VIEW,BC)
-endif
