@@ -152,6 +152,43 @@ if {[llength $hold] > 0} {
   set hold_row "no constrained path"
 }
 
+# Between units of the top: the worst path from the registers of one unit to
+# those of another, searched unit by unit, because the worst path into an
+# endpoint is often one from inside its own unit.
+set unit_row ""
+set unit_path ""
+if {$::env(DESIGN_NAME) == "sbq_top"} {
+  set unit_regs [dict create]
+  foreach reg [all_registers] {
+    set name [get_full_name $reg]
+    if {[string first / $name] > 0} {
+      dict lappend unit_regs [lindex [split $name /] 0] $reg
+    }
+  }
+  set unit_slack inf
+  foreach unit [dict keys $unit_regs] {
+    set others {}
+    foreach other [dict keys $unit_regs] {
+      if {$other != $unit} {
+        lappend others {*}[dict get $unit_regs $other]
+      }
+    }
+    set found [find_timing_paths -path_delay max -corner $corner \
+                 -from [dict get $unit_regs $unit] -to $others -group_path_count 1]
+    if {[llength $found] > 0} {
+      set path_end [lindex $found 0]
+      if {$unit_slack == "inf" || [get_property $path_end slack] < $unit_slack} {
+        set unit_slack [get_property $path_end slack]
+        set unit_row [path_row $path_end]
+        set unit_path [list [get_property $path_end startpoint] [get_property $path_end endpoint]]
+      }
+    }
+  }
+  if {$unit_row == ""} {
+    set unit_row "no path between units"
+  }
+}
+
 set failing [find_timing_paths -path_delay max -corner $corner \
                -group_path_count $path_limit -endpoint_path_count 1 \
                -slack_max 0 -sort_by_slack]
@@ -198,6 +235,9 @@ puts $out "worst_path     $worst_row"
 puts $out "worst_internal $internal_row"
 puts $out "worst_port     $through_row"
 puts $out "worst_hold_bc  $hold_row"
+if {$unit_row != ""} {
+  puts $out "worst_units    $unit_row"
+}
 puts $out ""
 puts $out "failing groups: worst slack, levels, endpoints, start -> end"
 set shown 0
@@ -229,6 +269,11 @@ close $out
 report_checks -path_delay max -corner $corner -group_path_count 5 \
   -endpoint_path_count 1 -fields {fanout slew cap input_pins} -digits 1 \
   > $report_name
+if {$unit_path != ""} {
+  lassign $unit_path from_pin to_pin
+  report_checks -path_delay max -corner $corner -from $from_pin -to $to_pin \
+    -fields {fanout slew cap input_pins} -digits 1 >> $report_name
+}
 
 puts [exec cat $summary]
 
