@@ -1,0 +1,1144 @@
+=================================
+Sandbag-QEC verification report
+=================================
+
+.. sectnum::
+
+Sandbag-QEC is verified against one transaction-level Python reference model,
+written from the interface specification and the decoding engine reference.
+The cocotb benches run the RTL on Verilator from random initial state with
+every assertion on. The top-level benches compare every commit record with
+the model and its release cycle with ``T_close + L``, and the engine bench
+compares every corrected edge. SymbiYosys proves the release timing and the
+order of window launches at d = 3 with two engines, and the root-parity
+invariant on the fusion unit. The OpenROAD flow synthesizes the block and lays
+it out on ASAP7 at 2,083 ps (480 MHz) at the slow and fast corners.
+
+Every figure in this report names the make target that measured it. It was
+taken on release 1.0 RTL unless it names another RTL.
+
+Runs
+====
+
+The shipped builds are ``D_MAX`` 3 with two engines, ``D_MAX`` 5, 7, 11 and
+17 with four engines, and the engine counts 3, 5, 7 and 8 at ``D_MAX`` 5 and 6
+at ``D_MAX`` 3. Each of them runs a top-level test in ``make ci``. The engine
+counts 2 to 8 at ``D_MAX`` 11 and the six-engine ``D_MAX`` 5 build are linted
+in CI, and the six-engine ``D_MAX`` 5 build runs in ``make top-sweep``.
+``make elab`` reads the ``D_MAX`` 3 two-engine build and the default build.
+The tests run on fixed seeds.
+
+The runs on release 1.0 RTL are listed below, together with the runs that
+were not made on it.
+
+.. list-table:: Runs on release 1.0 RTL
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Make target
+     - Run
+     - Outcome
+   * - ``make ci`` (``.ci/run``)
+     - on a clean clone with an empty home folder, on eight cores beside
+       other runs
+     - pass, 4,303 s (see `CI time`_)
+   * - ``make synth``
+     - yes
+     - no failing path at 2,083 ps. The worst path between two units of the
+       full top is not yet reported.
+   * - ``make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`` for the checker, release
+       timer, ingest, round buffer, handoff, register file and frame
+     - yes
+     - every layout check passes
+   * - engine and scheduler of the ``D_MAX`` 5 two-engine build
+     - as the blocks of the hierarchical flow (``make pnr-blocks``), not by
+       ``make pnr-engine`` and ``make pnr-scheduler`` with
+       ``SBQ_DMAX=5 SBQ_ENGINES=2``
+     - both layout checks pass
+   * - ``make pnr-engine`` (default engine)
+     - started, and stopped in its floorplan
+     - no layout on release 1.0 RTL
+   * - ``D_MAX`` 5 two-engine top, laid out whole
+     - no
+     - see `Layout`_
+   * - ``make gls``
+     - yes, under the name ``make gls-synth``
+     - pass
+   * - ``make sanity``
+     - yes
+     - d = 7 lower than d = 5
+   * - ``make top-sweep``
+     - yes
+     - 7 passed, 2 expected failures
+   * - ``make top-long``
+     - yes, on two workers
+     - pass, 635 s
+   * - ``make soak-engine``
+     - yes
+     - pass, no failure in 8,000 windows
+   * - ``make soak-top``
+     - yes
+     - fail, on the fault probe's own check of retirement within 20 windows
+   * - ``make formal-deep``
+     - the ``control`` tasks path_cover and path_hang_cover only
+     - pass. The other tasks name the RTL they were run on.
+   * - ``make engine-search``
+     - no
+     -
+   * - ``.ci/run`` pinned to two cores
+     - no
+     -
+
+Release timing and model agreement
+==================================
+
+Release timing and model agreement are measured by ``make test`` and
+``make coverage`` in every top-level test (``dv/tests/test_top*.py``). The
+figures below come from the CI run described under `CI time`_.
+
+Every record and strobe is checked against ``T_close + L`` with zero cycles of
+deviation. A record is due in its release cycle, or in the cycle after the
+last beat of the record ahead of it when the sink's stalls held that record
+past its own release cycle. A record presented in any other cycle fails the test. Every
+record of a non-overflow window is checked against the model. Each of those
+tests passes on release 1.0 RTL or is an expected failure listed as a known
+issue.
+
+Limits of the checks
+--------------------
+
+A reading of the top-level tests against the interface specification found
+the limits below.
+
+- The release time of a record is taken from the beats that the bench saw
+  accepted. A hold of ``s_axis_syn_tready`` that no rule allows is therefore
+  caught only by the hold monitor of ``test_top_release.py``, which the tests
+  of ``test_top_spec.py`` also run. That monitor counts header holds without
+  judging them, because the specification gives no bound for the unpacking of
+  a round, which holds the next header.
+- The work limit of a section is checked against ``BUDGET`` only in the tests
+  that set the full-limit check, and against its deadline only in
+  ``test_top_spec.py::test_limit_rule``.
+- The shared counter check bounds the copy counters by the sections' flags.
+  Only the tests of ``test_top_spec.py`` require them equal.
+- The stuck-node tests read ``LAST_ERR`` without checking it. Its contents are
+  checked per stage in ``test_top_spec.py::test_last_err_stages`` on faults at
+  the engine result ports. The interface specification does not say which
+  copy ``LAST_ERR`` names as the first compared copy. In every load seen by
+  that test it is the lower engine of the pair, and the test checks the set of
+  engines only.
+
+Decoding sanity
+===============
+
+Decoding sanity is measured by ``make sanity`` on the ``D_MAX`` 7 build at
+scaled rates, with 1 % data and measurement noise and 100 trials of four
+commit periods per distance (400 periods). The run took 765 s. The bench seed
+is 1100, and the experiment of trial n at distance d has seed
+1100 + 1000 d + n. Every record agreed with the model, and 8 sections at d = 5
+and none at d = 7 overflowed. The logical failures are given below.
+
+.. list-table:: Logical failures at 1 % noise
+   :header-rows: 1
+
+   * - d
+     - Periods
+     - Logical failures
+     - Rate per trial
+   * - 5
+     - 400
+     - 5
+     - 0.05
+   * - 7
+     - 400
+     - 1
+     - 0.01
+
+The figures rest on 100 trials per distance. A model-only estimate over 1,000
+trials gives 65 failures at d = 5 against 23 at d = 7, so another seed could,
+with a chance of a few per cent, fail to show d = 7 lower.
+
+Duplicate checker
+=================
+
+Stuck nodes
+-----------
+
+The stuck-node tests hold a node inside one engine of the default build at
+d = 11 and 0.1 % noise. They were measured by ``make soak-top``, whose
+``test_top_stuck.py::test_top_stuck_default`` is also the default build's part
+of ``make test``. The outcomes are listed below.
+
+.. list-table:: Stuck-node tests at d = 11, four engines
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Test
+     - Node held
+     - Outcome
+   * - ``test_top_stuck.py::test_stuck_fuse``
+     - fusion root-table read bit of engine 3 at 1 (changes only the fusion
+       checksum)
+     - retired 6 windows after the fault
+   * - ``test_top_stuck.py::test_stuck_peel``
+     - peeling state read bit of engine 2 at 1
+     - retired 9 windows after the fault
+   * - ``test_top_stuck.py::test_stuck_grow``
+     - growth support read bit of engine 1 at 1
+     - retired 22 windows after the fault (expected failure)
+
+No healthy engine was retired and every record left on time in each run.
+``test_top_stuck.py::test_duplicated_share`` found 44 of 44 windows run on two
+or more copies, and the three tests above ran 31 of 36, 19 of 28 and 20 of 28
+windows on two or more copies. The same growth node held in engine 5 of eight
+was retired 21 windows after the fault, and in engine 1 of three it was not
+retired within 34 windows (``test_stuck_grow_rare``, expected failure). The
+held bit changes the growth of 2 of the 12 windows that the faulted engine
+shares with another, and retirement needs mismatches with two different
+engines.
+
+``test_top.py::test_stuck_engine`` holds a data-mask bit of engine 2's result
+at 1 and passes in the CI run. On an RTL before release 1.0 it retired engine
+2 six windows after the fault. That figure was not taken on release 1.0 RTL.
+``test_top_stuck.py::test_top_backstop_dmax5`` meets the cycle backstop with a
+link-table bit of engine 1 held at 1 and checks that the copy is lost.
+
+Fault probe
+-----------
+
+The fault probe (``make soak-top``, ``test_top_stuck.py::test_fault_probe``)
+holds one node of engine 1 of four from epoch 2 of a d = 11 experiment at
+0.1 % noise and runs 34 windows after the fault. The nodes of the growth,
+fusion and peeling units run on seeds 1001, 2001 and 3001, and every
+link-table and peel-state bit that stops the engine bench runs on seed 1001.
+The table gives the windows to retirement per seed. An nc means that no
+compared value changed in the run, and never means that a compared value
+changed but the engine was not retired within the 34 windows. Runs marked *
+are those in which an assertion of the faulted engine fired and the run
+continued with Verilator's error limit raised. Every assertion stays on, and
+one outside engine 1 fails the run. This is done because Verilator 5.052
+ignores the scope of ``$assertoff``.
+
+.. list-table:: Fault probe, windows to retirement
+   :header-rows: 1
+   :widths: 40 10 20 15 15
+
+   * - Node of engine 1
+     - Held
+     - 1001
+     - 2001
+     - 3001
+   * - space support bank 0, bit 2
+     - 1
+     - 22
+     - 6
+     - 18
+   * - space support bank 0, bit 0
+     - 0
+     - 22
+     - 6
+     - 18
+   * - space support bank 1, bit 1
+     - 1
+     - 22
+     - 6
+     - 18
+   * - time support bank 2, bit 0
+     - 0
+     - 19
+     - 6
+     - 18
+   * - time support bank 3, bit 1
+     - 1
+     - 23
+     - 7
+     - 14
+   * - visited bank 0, bit 0
+     - 0
+     - 22*
+     - 8*
+     - never*
+   * - visited bank 2, bit 0
+     - 0
+     - 22*
+     - 13*
+     - never*
+   * - visited bank 1, bit 0
+     - 1
+     - nc
+     - nc
+     - nc
+   * - frontier list 0, bit 0
+     - 1
+     - nc
+     - nc
+     - nc
+   * - frontier list 1, bit 4
+     - 0
+     - nc
+     - nc
+     - nc
+   * - frontier list 0, bit 17
+     - 0
+     - 7*
+     - 7
+     - 7*
+   * - fusion root table, bit 3
+     - 1
+     - 5
+     - 6
+     - 6
+   * - peeling state, bit 4
+     - 1
+     - 27
+     - 6
+     - 26
+   * - link table, 23 bit and value pairs
+     - 0, 1
+     - nc on all*
+     - not run
+     - not run
+   * - peeling state, 19 bit and value pairs
+     - 0, 1
+     - 5 to 22 on 8, nc on 7, never on 4*
+     - not run
+     - not run
+
+The probe took 89 runs, 8 of them stopped by an assertion of the faulted
+engine and run again with the error limit raised. In every run no healthy
+engine was retired, no record was lost, every record left at exactly ``L``,
+and the pool never hung. The probe fails its own check, because some runs are
+retired after more than 20 windows or never.
+
+For every such run the probe writes to ``build/stuck_probe.md`` the windows in
+which engine 1's compared value differed, with the partner (E0 to E3) of each.
+They are given below.
+
+.. list-table:: Fault probe, windows in which engine 1 differed
+   :header-rows: 1
+   :widths: 30 10 12 18 30
+
+   * - Node of engine 1
+     - Held
+     - Seed
+     - Windows to retirement
+     - Differing windows
+   * - space support bank 0 bit 2, bank 0 bit 0, bank 1 bit 1
+     - 1, 0, 1
+     - 1001
+     - 22
+     - 10 with E2, 22 with E0
+   * - time support bank 3, bit 1
+     - 1
+     - 1001
+     - 23
+     - 10 with E2, 23 with E0
+   * - visited bank 0 and bank 2, bit 0
+     - 0
+     - 1001, 3001
+     - 22, never
+     - 10 with E2 and 22 with E0, or 18 with E2
+   * - peeling state, bit 4
+     - 1
+     - 1001, 3001
+     - 27, 26
+     - 5 with E0 and 27 with E2, or 14 with E0 and 26 with E2
+   * - peeling state, bit 4 and bit 8
+     - 0 and 1
+     - 1001
+     - 22
+     - 10 with E2 and 22 with E0, or 5 with E0 and 22 with E3
+   * - peeling state, bits 1, 2, 6 and 8
+     - 0
+     - 1001
+     - never
+     - one window, 27 or 10 with E2
+
+Every run over 20 windows changes two windows of the faulted engine at most,
+and the runs that are never retired change one, so no rule that needs two
+windows retires them.
+
+With frontier list bit 17 held at 0, the checker used the faulted engine's
+copy on a mismatch, so its overflow flag went into a flagged section. The copy
+choice of the interface specification allows this and the probe accepts it,
+but the tolerance of ``test_top.py`` would not. Many read-data bits of the
+engine's link and peel-state RAMs, held at a fixed value, stop the simulation
+on an engine assertion, so retirement for those nodes is tested only in the
+fault probe.
+
+Engine-count sweep
+------------------
+
+The engine-count sweep was measured by ``make top-sweep`` on the ``D_MAX`` 5
+builds at d = 5 and 0.5 % noise, over 20 windows with one engine retired by
+software in mid-run. It took 1,218 s on two workers beside layout and CI runs.
+Every test of the sweep passed except the pairing test at three engines
+(``test_top_sweep.py::test_pairing_epochs``), an expected failure, for 7
+passed and 2 expected failures. With exactly three enabled engines every
+engine meets two different partners within three epochs, not two as finding
+R8 of the design review asks. The copies per window are given below. A window
+run on three copies counts in both columns.
+
+.. list-table:: Copies per engine count, 20 windows
+   :header-rows: 1
+
+   * - Engines
+     - Duplicated windows
+     - Voted windows
+   * - 5
+     - 20
+     - 6
+   * - 6
+     - 20
+     - 14
+   * - 7
+     - 20
+     - 19
+   * - 8
+     - 20
+     - 19
+
+The voted-flag test of the eight-engine build, with no retirement, voted all
+20 windows. The engine-count builds 5 to 8 run at ``D_MAX`` 5. At ``D_MAX`` 11
+only the three- and eight-engine builds run, in the stuck growth node tests of
+``make soak-top``, and the other engine counts are linted only.
+
+Engine
+======
+
+Random windows
+--------------
+
+``make soak-engine`` ran 2,000 random windows at each ``D_MAX`` of 3, 5, 11
+and 17 (seeds 101 to 108) in 1,066 s, with stream bubbles, dispatch delays,
+aborts, core resets and noise up to overflow. Of the 8,000 windows 1,620 overflowed.
+Every window was checked per corrected edge against the model, with no
+failure.
+
+An independent review of the engine ran 15,500 windows at ``D_MAX`` 3, 5 and
+11 on other seeds with no failure, on an RTL before release 1.0. At ``D_MAX``
+17 it found the pass that ``CostPass`` did not cover (finding R37 of the
+design review). The search for deeper finds (finding R40) ran about 210
+windows on the engine bench at ``D_MAX`` 5, 11 and 17, chosen by a model
+search over about 6,000 windows, and kept the three that overrun their charge
+as cases. ``make engine-search`` runs such a model search of dense windows on
+the engine bench. It has not been run on release 1.0 RTL.
+
+A growth pass stopped while its vertex is an answered lookup, a case of the
+growth signature's stop word, was reached once in a sweep of about 6,000 stop
+positions at ``D_MAX`` 3, 5 and 11 (``test_engine.py::test_stop_sweep`` with
+``SBQ_SWEEP_WINDOWS`` set, outside CI). It matched the model and is kept as
+the case ``engine_stop_answered_d5.json``, which CI runs.
+
+Step rates
+----------
+
+The step rates are measured by ``make test`` in
+``dv/tests/test_engine_smoke.py::test_step_costs`` on the ``D_MAX`` 17 build.
+The figures below were printed by
+``python3 -m pytest -rA -s "dv/tests/test_engine_smoke.py::test_engine_smoke[17-test_step_costs]"``.
+The targets are one frontier vertex, one fusion and one peeled edge per two
+cycles or better. The frontier figure is the slope of pass cycles over visits,
+so it includes the fill of each pass, which weighs most at d = 5 (10 passes,
+52 visits). The peeling unit first walks its tree-edge list to find the leaves
+(leaf search) and then peels. The test measures both phases and fails when the
+peel is slower than two cycles per peeled edge.
+
+.. list-table:: Engine step rates in cycles
+   :header-rows: 1
+
+   * - d
+     - Per frontier vertex
+     - Per fusion
+     - Per tree edge (leaf search and peel)
+     - Leaf search per tree edge
+     - Peel per peeled edge
+     - Worst pass turnaround
+   * - 5
+     - 2.13
+     - 0.36
+     - 2.84
+     - 1.33
+     - 1.45
+     - 19
+   * - 7
+     - 2.02
+     - 0.91
+     - 2.39
+     - 1.08
+     - 1.27
+     - 20
+   * - 11
+     - 2.00
+     - 1.16
+     - 2.24
+     - 1.05
+     - 1.19
+     - 21
+   * - 17
+     - 2.00
+     - 1.12
+     - 2.21
+     - 1.08
+     - 1.13
+     - 19
+
+The peel meets its target at every d. The leaf search and the peel run one
+after the other and together do not.
+
+Step charges
+------------
+
+The stopped-pass cost (``CostStop``, 8 steps) rests on measurement and a
+bound of eight lookups in flight, not on a proved worst case. ``CostPass``
+(43) covers a first lookup of up to three links and a fusion drain whose finds
+follow one link each, as the decoding engine reference derives it, but the RTL
+does not bound the depth of a find. A fusion whose two ends lie in clusters of
+several vertices, one of them a link deeper after an earlier union of the same
+pass, reads five links or more and takes more than ``CostFuse`` on the two
+read ports. The overrun grows with the fusions of the pass, and no value of
+``CostPass`` covers it.
+
+Dense windows overrun their charge by 35 cycles at ``D_MAX`` 5, 47 at 11 and
+344 at 17, in the ``test_engine.py`` cases ``engine_pass_deep_d5.json``,
+``engine_pass_deep_d11.json`` and ``engine_pass_deep_d17.json`` (expected
+failures on the assertion ``pass_within_cost``). With the simulator's error limit raised,
+the ``D_MAX`` 11 case at its own limit and the ``D_MAX`` 5 and 17 cases at
+work limits that stop growth within or after the overrunning pass still
+matched the model without the cycle backstop, because earlier passes and the
+reservation left spare steps. At 17 a stopped pass ran 146 cycles over its
+charge. Nothing bounds that margin. A copy that runs out of it meets the cycle
+backstop, whose result carries the aborted bit, so the window is taken from
+another copy or released not decoded at ``T_close + L``, and
+``STATUS.backstop`` is set. Its engine takes a lone strike, so a healthy
+engine can be retired after two such windows. No run has shown a backstop on
+a healthy engine.
+
+The result of a copy stopped by the cycle backstop comes one cycle after its
+work limit, not within it as the decoding engine reference states
+(``test_engine_backstop.py::test_backstop_within_limit``, expected failure).
+A copy whose limit was cut by its deadline loses to the deadline abort in that
+cycle, so the late cycle reaches no record. Such a copy meets the backstop in
+the cycle of its deadline abort, and the abort wins, as the interface
+specification states. A fault that hangs such a copy is then counted as a
+deadline abort and not reported in ``STATUS.backstop``. This was found by
+reading the RTL and is not tested.
+
+Formal proofs
+=============
+
+Proofs
+------
+
+The tasks of ``make formal`` were measured by that target in the CI run of
+`CI time`_, two tasks at a time, and ``make formal`` passed again on the final
+``control`` harness in 625 s. A task fails unless it ends as its file expects,
+with a pass or with a reached cover marked as an expected failure. The ``make formal-deep`` rows name the RTL they
+were run on. Each proof file in ``dv/formal`` states what it contains, what it
+assumes and why its depth was chosen. The proofs are listed below.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 12 26 16 10 12 14 10
+
+   * - Proof
+     - Property
+     - Scope
+     - Engine
+     - Bound
+     - Result
+     - Time
+   * - ``release_timing`` prove
+     - every reserved record fires once, exactly in its release cycle, with
+       the strobe
+     - release timer
+     - smtbmc bitwuzla
+     - unbounded (k-induction, depth 2)
+     - pass
+     - 171 s
+   * - ``release_timing`` one_due
+     - at most one record falls due per cycle
+     - release timer
+     - smtbmc bitwuzla
+     - unbounded (depth 1)
+     - pass
+     - 20 s
+   * - ``release_timing`` bmc
+     - the same as prove, without the induction invariants
+     - release timer
+     - smtbmc yices
+     - 18 cycles
+     - pass
+     - 77 s
+   * - ``unpack_latency`` prove
+     - the unpack unit is busy at most 18 cycles (18 is reached)
+     - ingest unpack, ``D_MAX`` 3
+     - abc pdr
+     - unbounded
+     - pass
+     - 1 s
+   * - ``epoch`` lemma
+     - the distance rules of the harness, their operand swap and ingest's own
+       rule agree
+     - harness functions on free 32-bit values
+     - smtbmc bitwuzla
+     - 3 cycles (combinational)
+     - pass
+     - 4 s
+   * - ``epoch`` prove_count
+     - every closing beat that ingest accepts gives exactly one reservation,
+       of the right kind, into an entry offered as free and not in use, with
+       the release-entry credit equal to the entries not in use less the beats
+       not yet reserved
+     - ingest, scheduler and release timer, ``D_MAX`` 3, two engines
+     - smtbmc yices
+     - unbounded (k-induction, depth 6)
+     - pass
+     - 7 s
+   * - ``epoch`` prove_pipe
+     - the spacing query pipeline: query times against the cycle counter, the
+       ``L`` that ingest used, answers that cover the table and ingest's own
+       releases, every closing beat checked and recorded at ``T_close + L``
+     - the same
+     - smtbmc bitwuzla
+     - unbounded (one step)
+     - pass
+     - 50 s
+   * - ``epoch`` spacing_a to spacing_e
+     - reservation at ``T_close + L`` into a free, unused entry with 2 or 4
+       sections at d = 3, 2 to 2^31 - 1 cycles ahead, ``R_MAX`` from every
+       pending release, entries in use and ingest's own releases pairwise apart
+     - the same
+     - smtbmc bitwuzla
+     - unbounded (one step of an induction on time over the five groups)
+     - pass
+     - 37, 95, 167, 123 and 137 s
+   * - ``sched_order`` prove
+     - no B launch before both handoff flags, no F launch before its lower flag
+     - scheduler
+     - smtbmc yices
+     - unbounded (k-induction, depth 2)
+     - pass
+     - 11 s
+   * - ``fuse_parity`` bmc
+     - a root's parity and flag equal the XOR and OR of its cluster's defects
+       and boundaries
+     - fusion unit, four vertices
+     - smtbmc bitwuzla
+     - 15 cycles
+     - pass
+     - 51 s
+   * - ``fuse_parity`` bmc_pair
+     - the same
+     - fusion unit, two vertices
+     - smtbmc bitwuzla
+     - 13 cycles
+     - pass
+     - 21 s
+   * - ``fuse_parity`` deep
+     - the same, through a path compression (cover at step 14) and a find on a
+       merged pair of defects (cover at step 15)
+     - fusion unit, four vertices
+     - smtbmc bitwuzla
+     - 16 cycles
+     - pass (``make formal-deep``, on the fusion unit of an RTL before
+       release 1.0)
+     - 12 min, covers 36 min
+   * - ``control`` bmc
+     - each epoch reserved once at ``T_close + L``, B and F launches after
+       their masks, each mask written once, each result taken once, one final
+       result per launch by its deadline plus 16 cycles, 22-bit table times
+       equal to the full ones
+     - scheduler, checker, handoff and release timer with two abstract
+       engines that may hang, d = 3, L = 496, BUDGET = 128
+     - smtbmc yices
+     - 16 cycles
+     - pass, but no window is dispatched (see `Control harness`_)
+     - 49 s
+   * - ``control`` bmc_dispatch
+     - the same
+     - the same
+     - smtbmc yices
+     - 24 cycles
+     - pass, no dispatch (``make formal-deep``, on an RTL before release 1.0,
+       whose scheduler kept its window records in flops)
+     - 744 s
+   * - ``control`` path_cover, path_hang_cover
+     - every assertion of ``control`` on the one trace of a constant
+       experiment of C = U = 1 with L = 608 and BUDGET = 184, with engines that
+       finish in the cycle after dispatch or never, until ``path_reached``
+       fails at the release of epoch 1 after an A dispatch (step 21), its final
+       result, a B dispatch (step 68, or 211 after the aborts of the hanging
+       copies), its final result and the release of epoch 0 (step 611)
+     - the same
+     - abc bmc3
+     - 630 cycles
+     - pass, with the expected failure at step 626 (``make formal-deep``,
+       run one by one)
+     - 97 s and 103 s
+
+Control harness
+---------------
+
+A window is dispatched only when its work limit covers the fixed dispatch need
+of 144 cycles. At the smallest legal ``BUDGET`` (128) every window of the
+``control`` bmc tasks is therefore released not decoded, as the interface
+specification allows, and their properties on copies, results, masks and
+aborts hold only vacuously.
+
+The path tasks follow one experiment with a ``BUDGET`` that dispatches every A
+window. On the path the other assertions of the harness are assumptions.
+Because the trace is unique, the expected failure of ``path_reached`` is found
+only if every one of them holds at every step up to it. A copy of the harness
+with ``epoch_at_latency`` broken made the task fail. On those traces the
+B-after-both, mask-once, result-once, final-once, epoch-once,
+epoch-at-latency and final-in-time assertions are each enabled between 2 and
+356 times, and the F-window assertion never, because the path has no F
+window. The path has no closing packet, abort of the experiment, mismatch,
+overflow, retirement or withdrawal either.
+
+Assumptions
+-----------
+
+The release-timing proofs form a chain, in which each proof assumes facts
+that another discharges. Each assumption and what discharges it is given
+below.
+
+.. list-table:: Assumptions of the release-timing chain
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Assumption
+     - Made by
+     - Discharged by
+   * - every reservation is in a free, unused entry, 2 to 2^31 - 1 cycles
+       ahead, with 2 or 4 sections
+     - ``release_timing``
+     - ``epoch`` prove_count, spacing_a and spacing_b
+   * - reservations are apart by ``R_MAX`` from every pending release
+     - ``release_timing``
+     - ``epoch`` spacing_c
+   * - the facts of every spacing group in earlier cycles
+     - each of ``epoch`` spacing_a to spacing_e
+     - the five groups together, an induction on time
+   * - the count and phase invariants, the spacing pipeline invariants and the
+       distance lemma
+     - ``epoch`` spacing tasks
+     - ``epoch`` prove_count, prove_pipe and lemma
+   * - one legal L and BUDGET per experiment
+     - ``epoch``
+     - not discharged. A bmc with free values per experiment reached 26
+       cycles on an RTL before release 1.0.
+   * - the unpack unit is busy at most 20 cycles
+     - ``epoch``
+     - ``unpack_latency`` prove (18)
+   * - admission and closing beats ``R_MAX`` apart
+     - ``control``
+     - ``epoch`` prove_count and spacing_a to spacing_e
+   * - handoff flags fall only at a clear
+     - ``sched_order``
+     - not discharged
+
+Every window is therefore reserved once and released at exactly
+``T_close + L``, unbounded, at d = 3 with two engines, under one legal ``L``
+and ``BUDGET`` per experiment. That each result is taken once, each final
+result and mask given once, and every launched window finished by its deadline
+plus 16 cycles is asserted in the ``control`` harness, but no proof reaches a
+dispatch.
+
+What is not proved
+------------------
+
+The gaps of the proofs are listed below.
+
+- That every launched window reaches a final result is not proved. A window
+  is followed from dispatch to release only on the two traces of the path
+  tasks.
+- The frame is in no proof.
+- The single-call ``epoch`` prove_spacing stays undecided. The split tasks
+  spacing_a to spacing_e prove the same facts.
+- The release timer starts only one record when two entries fall due in the
+  same cycle. ``release_timing`` one_due proves this unreachable under the
+  release proof's assumptions, which ``epoch`` spacing_a to spacing_c
+  discharge under one legal ``L`` and ``BUDGET`` per experiment.
+- The scheduler keeps window deadlines and latest dispatch cycles in 22 bits
+  and rebuilds full cycle values from the cycle counter, which holds while
+  every stored time lies within 2^21 cycles of the counter (``L`` is a 20-bit
+  field). Simulation assertions and the ``control`` bmc (16 cycles) compare
+  them with full-width copies, and no unbounded proof covers it.
+
+Coverage
+========
+
+Coverage was measured by ``make coverage`` in the CI run described under `CI time`_. The
+figures are given below.
+
+.. list-table:: Coverage
+   :header-rows: 1
+
+   * - Measure
+     - Covered
+     - Excluded
+   * - RTL lines
+     - 3,901 of 3,938 (99.1 %)
+     - 64 lines, functions that run only at elaboration
+   * - RTL branches
+     - 1,226 of 1,240 (98.9 %)
+     - 4 branches, functions that run only at elaboration
+   * - cover points of ``dv/tb/sbq_*_cover.sv``
+     - 64 of 64
+     - none
+
+The exclusions and their reasons are in ``dv/coverage/exclusions.tsv``.
+
+Mutants
+=======
+
+The mutants were measured by ``make mutants`` in the CI run described under `CI time`_. Of
+the 30 rows of ``dv/mutants/mutants.tsv``, 26 are killed by their tests and
+two are proved equivalent, M27 by ``dv/mutants/eqy/M27.eqy`` and M12 by the
+SymbiYosys miter ``dv/formal/mutant_M12.sby``. Two rows (M17 and M30) are
+waived as equivalent, with their reasons in ``dv/mutants/waived.tsv``. Rows
+M08, M20 and M21 left the table because their lines are gone. Row M33 was
+drawn in place of M08 by ``make mutants-draw`` with ``MUTANT_UNITS`` set to
+the scheduler unit, ``MUTANT_COUNT=1`` and ``MUTANT_SEED=3``.
+
+Row M12 (``rtl/sbq_grow_eval.sv``, the write phase of the visited bits) is
+proved equivalent by k-induction at depth 8 on the ``D_MAX`` 3 build, under
+the engine's drive rules only and with an invariant that repeats the RTL's
+visited-index formula. At the growth evaluator's own ports it is not
+equivalent, because a clear that cuts a write-back leaves a different visited
+word in each version. The engine does this only on an abort. That the scrub
+rewrites such a word before its tag returns is checked by an assertion in
+simulation and is not proved.
+
+Synthesis
+=========
+
+Timing
+------
+
+Slow-corner timing before placement at 2,083 ps was measured by
+``make synth``. The units are at ``D_MAX`` 11 with four engines unless a row
+states otherwise, with zero wire load, high-fanout nets buffered in memory
+before timing, and a third of the period on each side of every port. Each row
+names the make target of its part of ``make synth``. Cells include flops and
+macros. The slack is that of the worst path, with its kind where the worst
+register-to-register path differs. No path fails at any target. The scheduler
+row at ``D_MAX`` 5 with two engines is outside ``make synth``. The results are
+given below.
+
+.. list-table:: Synthesis at 2,083 ps, slow corner, before placement
+   :header-rows: 1
+   :widths: 20 28 10 8 34
+
+   * - Target
+     - Make target
+     - Cells
+     - Macros
+     - Setup slack (ps)
+   * - engine, ``D_MAX`` 11
+     - ``make synth-engine``
+     - 48,383
+     - 93
+     - +516.6 (engine tag to a fusion link-table macro)
+   * - engine, ``D_MAX`` 5
+     - ``make synth-engine-d5``
+     - 33,734
+     - 19
+     - +412.5 (growth data stage to fusion ``side_q``)
+   * - scheduler
+     - ``make synth-scheduler``
+     - 23,697
+     - 6
+     - +415.4 input to register, +695.1 register to register
+   * - scheduler, ``D_MAX`` 5, two engines
+     - ``make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 21,157
+     - 6
+     - +445.2 register to output, +830.5 register to register
+   * - checker
+     - ``make synth-checker``
+     - 25,001
+     - 32
+     - +526.3
+   * - round buffer
+     - ``make synth-round_buffer``
+     - 14,047
+     - 10
+     - +711.3 input to register
+   * - ingest
+     - ``make synth-ingest``
+     - 10,052
+     - 0
+     - +383.2 port to port, +1,052.7 register to register
+   * - release
+     - ``make synth-release``
+     - 9,832
+     - 2
+     - +501.7 input to register, +846.9 register to register
+   * - frame
+     - ``make synth-frame``
+     - 4,764
+     - 0
+     - +921.6 input to register
+   * - handoff
+     - ``make synth-handoff``
+     - 981
+     - 4
+     - +1,061.6 macro to output
+   * - register file
+     - ``make synth-regs``
+     - 2,358
+     - 0
+     - +557.6 port to port (reset pin to ``pslverr_o``)
+   * - top, ``D_MAX`` 5, two engines
+     - ``make synth-top``
+     - 134,597
+     - 55
+     - +362.6 port to port, +534.9 register to register (growth data stage
+       to fusion ``side_q``)
+   * - top, ``D_MAX`` 3, two engines
+     - ``make synth-top SBQ_DMAX=3 SBQ_ENGINES=2``
+     - 119,485
+     - 41
+     - +363.5 port to port, +646.6 register to register
+   * - top, ``D_MAX`` 11, four engines
+     - ``make synth-full``
+     - 294,120
+     - 426
+     - +364.5 port to port, +498.8 register to register (engine tag to a
+       fusion link-table macro)
+
+The worst path between two units of the full top, which ``make synth`` also
+reports, has not been taken on release 1.0 RTL. No layout times such a path,
+because the ``D_MAX`` 5 two-engine build is laid out unit by unit.
+
+Cells per module
+----------------
+
+The cells per kept module of the two-engine tops, measured by
+``make synth-top``, are given below.
+
+.. list-table:: Cells per module of the two-engine tops
+   :header-rows: 1
+
+   * - Module
+     - ``D_MAX`` 3
+     - ``D_MAX`` 5
+   * - engine (each)
+     - 28,061
+     - 33,913
+   * - scheduler
+     - 20,447
+     - 21,182
+   * - checker
+     - 10,441
+     - 10,219
+   * - release timer
+     - 9,773
+     - 9,947
+   * - ingest
+     - 7,622
+     - 7,861
+   * - round buffer
+     - 6,513
+     - 5,816
+   * - handoff
+     - 1,871
+     - 3,595
+   * - register file
+     - 2,433
+     - 2,358
+   * - frame
+     - 1,852
+     - 2,251
+   * - top
+     - 119,485
+     - 134,597
+
+The ``D_MAX`` 3 top is 89 % of the ``D_MAX`` 5 one. The release timer,
+ingest, checker, frame, top glue and engines are cut to their build's sizes,
+but the engine and the scheduler keep most of their cells in pipelines whose
+size follows the rates, not the distance. The scheduler's 21,157 cells at
+``D_MAX`` 5 with two engines are mostly per-entry state that the pick and the
+expiry compare in parallel (the entry table, the latest dispatch cycles and
+two 22-bit equality compares per entry) for its 16 entries, whose number
+follows ``L`` and the window scheme, not ``D_MAX``. Its window records are in
+a RAM, and the pick tree keeps no key snapshot.
+
+Layout
+======
+
+Units of the D_MAX 5 two-engine build
+-------------------------------------
+
+The block is past 40,000 cells, so the requirements allow it to be laid out
+unit by unit. Every unit of the ``D_MAX`` 5 two-engine build is laid out on
+its own at 2,083 ps at both corners, from ``syn/config.mk`` and
+``syn/constraint.sdc``, and each run ends with ``syn/layout_check.tcl``. The
+engine and the scheduler were laid out as the blocks of the hierarchical flow
+by ``make pnr-blocks``, on the same configuration and constraints, and the
+other units by ``make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2``. The run times are
+those of the flow steps, with synthesis, simulation and CI runs beside them on
+the eight cores. Every unit is routed with no DRC violation, no unrouted net
+and positive setup and hold slack at the WC and BC corners, as the layout
+check summaries below give. Each layout target removes the summary of an
+earlier run first, so that only its own check can pass.
+
+.. list-table:: Layout of the units, ``D_MAX`` 5, two engines
+   :header-rows: 1
+   :widths: 14 18 10 12 10 7 21 8
+
+   * - Unit
+     - Make target
+     - Cells
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - DRC, unrouted
+     - Run time
+     - Peak of detailed routing
+   * - engine (19 macros, routed to M6)
+     - ``make pnr-blocks``
+     - 36,916 (33,734 at synthesis)
+     - +221.7, +1,018.6
+     - +63.7, +26.7
+     - 0, 0
+     - 49 min to global routing, 46 min of detailed routing (from 11,038
+       violations after the first pass to 0 after the eighth), 5 min to the
+       abstract
+     - 16.6 GB
+   * - scheduler (6 macros, routed to M6)
+     - ``make pnr-blocks``
+     - 21,824
+     - +72.8, +635.1
+     - +64.5, +17.8
+     - 0, 0
+     - 113 min (73 min of detailed routing)
+     - 9.1 GB
+   * - checker
+     - ``make pnr-checker SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 11,020
+     - +766.5, +1,127.2
+     - +83.8, +33.8
+     - 0, 0
+     - 20 min, after a first run stopped in detailed routing
+     - 5.3 GB
+   * - release timer
+     - ``make pnr-release SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 11,579
+     - +397.9, +1,046.4
+     - +83.1, +24.6
+     - 0, 0
+     - 28 min
+     - 4.7 GB
+   * - ingest
+     - ``make pnr-ingest SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 8,865
+     - +374.4, +548.2
+     - +63.6, +26.1
+     - 0, 0
+     - 40 min
+     - 3.8 GB
+   * - round buffer
+     - ``make pnr-round_buffer SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 6,499
+     - +798.7, +1,108.6
+     - +87.9, +21.9
+     - 0, 0
+     - 20 min
+     - 3.4 GB
+   * - handoff
+     - ``make pnr-handoff SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 3,633
+     - +891.0, +1,151.8
+     - +82.4, +37.3
+     - 0, 0
+     - 19 min
+     - 2.9 GB
+   * - register file
+     - ``make pnr-regs SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 2,873
+     - +482.5, +577.8
+     - +86.6, +38.2
+     - 0, 0
+     - 16 min
+     - 2.2 GB
+   * - frame
+     - ``make pnr-frame SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 2,715
+     - +954.8, +1,182.3
+     - +81.2, +36.7
+     - 0, 0
+     - 13 min
+     - 2.2 GB
+
+The first detailed routing of the checker was stopped by the memory group that
+kept it beside the engine block, and it was run again from its global routing.
+The detailed routing of the engine and the scheduler cannot run side by side
+in 24 GB, so they ran one after the other. The scheduler's hold
+slack at the fast corner, +17.8 ps, is below the flow's 20 ps repair margin.
+``make pnr-engine`` and ``make pnr-scheduler`` with ``SBQ_DMAX=5
+SBQ_ENGINES=2``, which lay these two units out as every other unit is, have
+not been run on release 1.0 RTL.
+
+Each unit's SDC gives every port a third of the period, so a path between two
+units fits the clock when each side meets its own budget. The minimum input
+delay of the SDC (300 ps) is a requirement on the integrator, stated in the
+interface specification.
+
+Top and default engine
+----------------------
+
+The ``D_MAX`` 5 two-engine top has not been laid out whole. A flat run does
+not fit in 24 GB. The hierarchical top, with the engine and the
+scheduler as hardened blocks, was not laid out in two attempts. Its best run,
+on an RTL before release 1.0, had 134,091 cells at synthesis, of which 88,999
+were in the three blocks, and reached global placement of 49,168 instances
+with 14 macros, through the floorplan and power grid with no port warning at
+the blocks.
+
+The default engine at ``D_MAX`` 11 (``make pnr-engine``) was started on
+release 1.0 RTL and stopped in its floorplan, to leave the cores to the
+blocks. Its best run, on an RTL before release 1.0, had +25.1 ps of setup
+slack after clock tree synthesis and failed global routing with 319
+overflowing edges (GRT-0116), 114 on M4 and 192 on M6, around the read data of
+the fusion unit's link-table macros, where each link table is folded over nine
+macros.
+
+Gate-level run
+==============
+
+The gate-level run was measured by ``make gls`` (under its name
+``make gls-synth``) on the synthesized ``D_MAX`` 3 two-engine top, which the
+target synthesized again before its run. It runs in Icarus from unknown state
+with only the pins driven. Every control output (``s_axis_syn_tready``,
+``m_axis_cmt_tvalid``, ``flip_strobe_o``, ``pready_o``, ``pslverr_o``,
+``irq_o``) was known 18 cycles after the reset pins rose, and a d = 3
+experiment released 3 records, each exactly ``L`` after its close and equal to
+the model. The run took 936 s, of which 515 s were simulation. No laid-out
+netlist of the top has been simulated.
+
+The APB read word and error flops of the register file have no reset. They
+load in every cycle from driven inputs and reach the ports only through an
+access phase (``pslverr_o`` is gated by ``pready_o``), so the gate-level run
+leaves reset with both known.
+
+CI time
+=======
+
+The CI time was measured by ``.ci/run`` on a clean clone of release 1.0 RTL
+with an empty home folder, on eight cores, beside the layout of the engine and
+the scheduler and the synthesis, sanity, sweep and probe runs. The whole run
+passed in 4,303 s (72 minutes), of which the coverage suite (134 tests passed,
+17 skipped, 6 expected failures) took 2,326 s. Its longest chain was the
+``D_MAX`` 3 top-level build, on which every top-level file ran on one worker.
+
+That run preceded the final test arrangement of release 1.0, in which the
+specification, edge and meeting tests build folders of their own and run
+beside that chain, and the two longest specification cases (the largest ``L``
+and the wrap of the round index) run in ``make top-long``. ``make top-long``
+passed in 635 s on two workers, with both builds of ``test_top_spec.py`` and
+every case. The CI time of the final arrangement was not taken, and neither
+was a run pinned to two cores. A two-core run on an RTL before release 1.0
+took 2,918 s, and the CI run of another RTL before release 1.0 took 1,778 s.
