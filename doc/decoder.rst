@@ -527,3 +527,599 @@ root ``(0, 2)`` (size 2) with ``(2, 2)``. ``odd`` is 0, so peeling follows.
 is a leaf whose one edge is UL, which is corrected, so the data mask holds
 qubit ``(0, 0)``. The step count is 32 + 2 + (43 + 2) + 0 + (43 + 2) + 4 * 2
 + 3 * 4 + 48 = 192.
+
+Circuit-level graph
+===================
+
+In circuit mode each basis is decoded on the circuit-level graph of the
+syndrome-extraction circuit below, with one weight per edge. Vertices,
+positions, vertex addresses, window layers and the reference algorithm are
+those of the phenomenological graph, with the edges, direction codes, commit
+rule and weights of this section. The phenomenological mode is unchanged.
+
+Syndrome-extraction circuit
+---------------------------
+
+Every round resets the ancillas, applies four CNOT layers and measures the
+ancillas. An X ancilla is the control of its CNOTs and a Z ancilla the
+target. The ancillas of both bases run layer ``k`` at the same time, in the
+corner order below. A weight-2 plaquette keeps the layers of its two data
+qubits and idles in the other two.
+
+.. list-table:: CNOT order of a plaquette at ``(i, j)``
+   :header-rows: 1
+
+   * - Layer
+     - X plaquette
+     - Z plaquette
+   * - 1
+     - NW ``(i-1, j-1)``
+     - NW ``(i-1, j-1)``
+   * - 2
+     - NE ``(i-1, j)``
+     - SW ``(i, j-1)``
+   * - 3
+     - SW ``(i, j-1)``
+     - NE ``(i-1, j)``
+   * - 4
+     - SE ``(i, j)``
+     - SE ``(i, j)``
+
+A data qubit ``(r, c)`` is the NE corner of ``(r+1, c)`` and the SW corner of
+``(r, c+1)``, two positions of one basis, so layers 2 and 3 never put two
+CNOTs on one qubit, and in layers 1 and 4 both bases use the same corner. An
+X and a Z plaquette that share two data qubits act on both in the same order
+(the Z ancilla first when it lies right of or below the X plaquette, the X
+ancilla first otherwise), so the interleaved layers measure the stabilizers.
+
+The order avoids hooks. A fault on an ancilla after its second CNOT spreads
+to the data qubits of its last two CNOTs. For an X ancilla these are SW and
+SE, a pair in one row, and for a Z ancilla NE and SE, a pair in one column.
+The X errors of an X ancilla are seen by the Z basis, whose logical chains
+join row 0 to row ``d`` and need an error in each of ``d`` rows, and the Z
+errors of a Z ancilla are seen by the X basis, whose chains join column 0 to
+column ``d``. Every edge below therefore has its data qubits in one row (Z
+basis) or one column (X basis), and the circuit distance stays ``d``. A fault
+after the first CNOT spreads to three qubits, which equal the first qubit
+times the plaquette's stabilizer, and a fault after the third to one qubit,
+so both are ordinary data-qubit errors.
+
+Edges of the X basis
+--------------------
+
+The X plaquettes form a square lattice in ``a = (i + j) / 2`` and
+``b = (i - j) / 2``. A DR step adds 1 to ``a`` and a DL step adds 1 to ``b``.
+The single faults of the circuit give the edges below.
+
+* A data-qubit error before the first layer of round ``t`` is seen by both
+  plaquettes of the qubit in round ``t``. This is the space edge of the qubit
+  in layer ``t``, along ``a`` (DR) or ``b`` (DL).
+* A flipped measurement of round ``t - 1`` is the time edge between
+  ``(t-1, i, j)`` and ``(t, i, j)``.
+* A data-qubit error between two layers of round ``t - 1`` is seen in round
+  ``t - 1`` by the plaquette whose CNOT on the qubit comes later and in round
+  ``t`` by the other. Of the two X plaquettes of a qubit, the one with the
+  larger ``i`` acts first (layer 1 against 4 for a DR qubit, layer 2 against
+  3 for a DL qubit), so the edge joins ``(t-1, i, j)`` to
+  ``(t, i+1, j+1)`` or ``(t, i+1, j-1)``. It is a diagonal in the ``(a, t)``
+  face for a DR qubit (error after layer 1, 2 or 3) and in the ``(b, t)`` face
+  for a DL qubit (error after layer 2).
+* A fault on the Z ancilla of a weight-4 plaquette ``(i, j)`` after its
+  second CNOT puts errors on ``(i-1, j)`` in layer 3 and on ``(i, j)`` in
+  layer 4 of round ``t - 1``. The X plaquette ``(i-1, j)`` reads
+  ``(i-1, j)`` in layer 4 and sees it in round ``t - 1``. Plaquette
+  ``(i, j+1)`` reads both qubits earlier and sees both in round ``t``, which
+  cancel. Plaquette ``(i+1, j)`` reads ``(i, j)`` in layer 2 and sees it in
+  round ``t``. The hook edge joins ``(t-1, i-1, j)`` to ``(t, i+1, j)``, a
+  diagonal along ``a``, ``b`` and ``t`` together, not one in the ``(a, b)``
+  face, because the layers of the two qubits straddle the layers in which the
+  two outer plaquettes read them.
+
+A vertex owns its edges in six directions, one per pattern of nonzero
+coordinates, which are listed below. Space edges are owned by their end with
+the smaller ``i``, as in the phenomenological graph, and every edge between
+two layers by its end in the upper layer. An edge address is
+``8 * v_owner + slot``, where the slot is the code's low three bits.
+
+.. list-table:: Owned directions, X basis
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Far end of ``(t, i, j)``
+     - Step in ``(a, b, t)``
+     - Class
+     - Data qubits
+   * - 9
+     - DR
+     - ``(t, i+1, j+1)``
+     - ``+a``
+     - space
+     - ``(i, j)``
+   * - 10
+     - DL
+     - ``(t, i+1, j-1)``
+     - ``+b``
+     - space
+     - ``(i, j-1)``
+   * - 12
+     - TD
+     - ``(t-1, i, j)``
+     - ``-t``
+     - time
+     - none
+   * - 13
+     - AD
+     - ``(t-1, i-1, j-1)``
+     - ``-a -t``
+     - diagonal
+     - ``(i-1, j-1)``
+   * - 14
+     - BD
+     - ``(t-1, i-1, j+1)``
+     - ``-b -t``
+     - diagonal
+     - ``(i-1, j)``
+   * - 15
+     - HD
+     - ``(t-1, i-2, j)``
+     - ``-a -b -t``
+     - hook
+     - ``(i-2, j)``, ``(i-1, j)``
+
+DR and DL exist as in the phenomenological graph: in layers ``0 .. n-1``,
+for any position of the basis whose far end is a position, as long as one
+end is a plaquette. TD, AD, BD and HD exist when both ends are plaquettes and
+the owner's layer is ``1 .. n-1``, or 0 with the lower boundary open, or
+``n`` with the upper boundary open. The same rule applies to all four, so an
+AD, BD or HD edge owned by layer 0 ends at the boundary below, and one owned
+by the virtual layer ``n`` joins layer ``n - 1`` to the boundary above.
+
+The Z basis uses ``a = (i + j - 1) / 2`` and ``b = (i - j + 1) / 2`` and the
+table above with two rows changed. Its BD edge ends at ``(t-1, i+1, j-1)``,
+a step of ``+b -t``, and covers ``(i, j-1)``. Its HD edge ends at
+``(t-1, i, j-2)``, a step of ``-a +b -t``, and covers ``(i, j-2)`` and
+``(i, j-1)``, the hook of the X ancilla ``(i, j-1)``.
+
+Boundary edges
+--------------
+
+An edge is a boundary edge when one end is the boundary. The boundary edges
+are the following:
+
+* a space edge whose other end is a boundary position;
+* a TD, AD, BD or HD edge owned by layer 0 of a window with an open lower
+  boundary, or by the virtual layer ``n`` of one with an open upper boundary.
+
+No diagonal or hook edge lacks a plaquette in space. A data-qubit error
+between the layers of a boundary qubit is seen by its one plaquette in one
+round, which is the qubit's space boundary edge in that layer, so the two
+merge. A hook needs a weight-4 ancilla of the other basis, and both
+plaquettes across it then exist. A fault on a weight-2 ancilla after its
+second CNOT is either trivial or a single data-qubit error.
+
+At round 0 of the initialized basis the lower boundary is closed, so layer 0
+owns its space edges only. The closing layer of the readout basis is an
+ordinary top layer, closed above. Its TD, AD, BD and HD edges join it to the
+last measured round, because the data readout sees every error of that
+round's circuit, and no edge is owned above it.
+
+One layer in the bulk of a window owns the edges counted below. An open time
+boundary adds one layer's TD, AD, BD and HD edges.
+
+.. list-table:: Edges owned by one layer, per basis
+   :header-rows: 1
+
+   * - Class
+     - Count
+     - d = 3
+     - d = 5
+     - d = 11
+   * - space, both ends plaquettes
+     - ``d^2 - 2d``
+     - 3
+     - 15
+     - 99
+   * - space, boundary
+     - ``2d``
+     - 6
+     - 10
+     - 22
+   * - time
+     - ``(d^2 - 1) / 2``
+     - 4
+     - 12
+     - 60
+   * - diagonal (AD and BD)
+     - ``d^2 - 2d``
+     - 3
+     - 15
+     - 99
+   * - hook
+     - ``(d - 1)^2 / 2``
+     - 2
+     - 8
+     - 50
+   * - all, one slab
+     -
+     - 18
+     - 60
+     - 330
+   * - added by one open time boundary
+     -
+     - 9
+     - 35
+     - 209
+
+Direction codes
+---------------
+
+Every incident direction of a vertex has a four-bit code. Its low three bits
+are the pattern of nonzero coordinates (bit 0 for ``a``, bit 1 for ``b``,
+bit 2 for ``t``), and bit 3 is set for the directions that the vertex owns.
+Code ``c`` below 8 is the edge of code ``c XOR 8`` owned by the far end, so
+the code of an edge seen from its other end is its own code XOR 8. The
+incoming directions are listed below.
+
+.. list-table:: Incoming directions
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Owned as
+     - Far end, X basis
+     - Far end, Z basis
+   * - 1
+     - UL
+     - DR of the far end
+     - ``(t, i-1, j-1)``
+     - ``(t, i-1, j-1)``
+   * - 2
+     - UR
+     - DL of the far end
+     - ``(t, i-1, j+1)``
+     - ``(t, i-1, j+1)``
+   * - 4
+     - TU
+     - TD of the far end
+     - ``(t+1, i, j)``
+     - ``(t+1, i, j)``
+   * - 5
+     - AU
+     - AD of the far end
+     - ``(t+1, i+1, j+1)``
+     - ``(t+1, i+1, j+1)``
+   * - 6
+     - BU
+     - BD of the far end
+     - ``(t+1, i+1, j-1)``
+     - ``(t+1, i-1, j+1)``
+   * - 7
+     - HU
+     - HD of the far end
+     - ``(t+1, i+2, j)``
+     - ``(t+1, i, j+2)``
+
+Codes 3 and 11 stand for the ``(a, b)`` pattern, which this circuit does not
+use, and 0 and 8 are never used. A vertex has at most twelve incident
+edges, and exactly twelve when it and all its neighbors are plaquettes in
+layers ``0 .. n-1`` (the bulk).
+
+Peeling relies on three properties of the codes, which hold for every vertex
+of every window shape: every code is nonzero, the codes of one vertex's
+incident edges are distinct, and an edge seen from its two ends has codes
+``c`` and ``c XOR 8``. The degree count makes a leaf's ``dxor`` the code of
+exactly one edge, so no code needs to differ from the XOR of several others.
+
+Commit and crossing
+-------------------
+
+Edges within a layer (DR and DL, boundary edges included) are committed when
+their owner's layer is in ``space_lo .. space_hi``, and edges between two
+layers (TD, AD, BD and HD) when it is in ``time_lo .. time_hi``. The
+descriptor fields keep their meaning.
+
+A committed edge that crosses a commit boundary becomes an artificial defect
+at its end in the adjacent layer. A corrected edge owned by
+``cross_lo_layer`` inverts bit ``p`` of its lower end in ``cross_lo``, and one
+owned by ``cross_hi_layer`` inverts bit ``p`` of its owner in ``cross_hi``.
+The masks stay one bit per plaquette index, and two crossing edges with one
+far end cancel.
+
+``data_mask`` is the XOR, over corrected committed edges, of the bits of
+their data qubits. TD edges add nothing.
+
+Slab weights
+------------
+
+One slab of weights applies to every layer of a window, the closing layer
+and the virtual layer included. It holds one weight per edge that one layer
+owns, 1 to 15 in half-edge units (0 is reserved), in one word per plaquette
+index ``p``. An edge owned by a plaquette has its weight in that plaquette's
+word. A space edge owned by a boundary position has it in the word of its
+other end, the plaquette. The fields of a word, four bits each from bit 0
+up, are listed below.
+
+.. list-table:: Fields of a plaquette's weight word
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Edge
+   * - 0
+     - 3:0
+     - DR
+   * - 1
+     - 7:4
+     - DL
+   * - 2
+     - 11:8
+     - unused (the ``(a, b)`` pattern)
+   * - 3
+     - 15:12
+     - TD
+   * - 4
+     - 19:16
+     - AD
+   * - 5
+     - 23:20
+     - BD
+   * - 6
+     - 27:24
+     - HD
+   * - 7
+     - 31:28
+     - UL, when its owner ``(i-1, j-1)`` is a boundary position
+   * - 8
+     - 35:32
+     - UR, when its owner ``(i-1, j+1)`` is a boundary position
+
+A field whose edge does not exist at the run-time ``d`` is ignored. A
+plaquette uses at most seven fields (six for the X basis), and a slab uses
+exactly as many fields as one layer owns edges, 330 per basis at
+``d = 11``.
+
+Growth, fusion and peeling
+--------------------------
+
+The reference algorithm applies unchanged with these edges and weights. A
+vertex visits its incident edges in ascending code order (UL, UR, TU, AU,
+BU, HU, DR, DL, TD, AD, BD, HD), and one visit can bring up to twelve edges
+to their weight. Fusion is unchanged. Peeling XORs ``dxor[y]`` with
+``dxor[u] XOR 8`` in place of ``7 - dxor[u]``. The step costs at degree 12
+and the growth-signature word of a visit are given with the engine's
+implementation of the mode.
+
+Worked example of the circuit-level graph
+-----------------------------------------
+
+The example uses distance 3 on the default build (``HALF = 6``,
+``VPL = 72``), basis X and a window of two layers whose lower boundary is
+closed (round 0) and whose upper boundary is open. The X plaquettes are
+``(0, 2)``, ``(1, 1)``, ``(2, 2)`` and ``(3, 1)``, and the boundary positions
+are ``(0, 0)``, ``(1, 3)``, ``(2, 0)`` and ``(3, 3)``. The weight-4 Z
+plaquettes ``(1, 2)`` and ``(2, 1)`` give the two hooks. The edges owned by
+one layer ``t`` are listed below.
+
+.. list-table:: Slab of d = 3, basis X
+   :header-rows: 1
+
+   * - Owner
+     - Code
+     - Far end
+     - Class
+     - Data qubits
+     - Weight field
+   * - ``(0, 0)`` boundary
+     - DR 9
+     - ``(t, 1, 1)``
+     - space
+     - ``(0, 0)``
+     - 7 of ``(1, 1)``
+   * - ``(0, 2)``
+     - DR 9
+     - ``(t, 1, 3)`` boundary
+     - space
+     - ``(0, 2)``
+     - 0 of ``(0, 2)``
+   * - ``(0, 2)``
+     - DL 10
+     - ``(t, 1, 1)``
+     - space
+     - ``(0, 1)``
+     - 1 of ``(0, 2)``
+   * - ``(0, 2)``
+     - TD 12
+     - ``(t-1, 0, 2)``
+     - time
+     - none
+     - 3 of ``(0, 2)``
+   * - ``(1, 1)``
+     - DR 9
+     - ``(t, 2, 2)``
+     - space
+     - ``(1, 1)``
+     - 0 of ``(1, 1)``
+   * - ``(1, 1)``
+     - DL 10
+     - ``(t, 2, 0)`` boundary
+     - space
+     - ``(1, 0)``
+     - 1 of ``(1, 1)``
+   * - ``(1, 1)``
+     - TD 12
+     - ``(t-1, 1, 1)``
+     - time
+     - none
+     - 3 of ``(1, 1)``
+   * - ``(1, 1)``
+     - BD 14
+     - ``(t-1, 0, 2)``
+     - diagonal
+     - ``(0, 1)``
+     - 5 of ``(1, 1)``
+   * - ``(1, 3)`` boundary
+     - DL 10
+     - ``(t, 2, 2)``
+     - space
+     - ``(1, 2)``
+     - 8 of ``(2, 2)``
+   * - ``(2, 0)`` boundary
+     - DR 9
+     - ``(t, 3, 1)``
+     - space
+     - ``(2, 0)``
+     - 7 of ``(3, 1)``
+   * - ``(2, 2)``
+     - DR 9
+     - ``(t, 3, 3)`` boundary
+     - space
+     - ``(2, 2)``
+     - 0 of ``(2, 2)``
+   * - ``(2, 2)``
+     - DL 10
+     - ``(t, 3, 1)``
+     - space
+     - ``(2, 1)``
+     - 1 of ``(2, 2)``
+   * - ``(2, 2)``
+     - TD 12
+     - ``(t-1, 2, 2)``
+     - time
+     - none
+     - 3 of ``(2, 2)``
+   * - ``(2, 2)``
+     - AD 13
+     - ``(t-1, 1, 1)``
+     - diagonal
+     - ``(1, 1)``
+     - 4 of ``(2, 2)``
+   * - ``(2, 2)``
+     - HD 15
+     - ``(t-1, 0, 2)``
+     - hook
+     - ``(0, 2)``, ``(1, 2)``
+     - 6 of ``(2, 2)``
+   * - ``(3, 1)``
+     - TD 12
+     - ``(t-1, 3, 1)``
+     - time
+     - none
+     - 3 of ``(3, 1)``
+   * - ``(3, 1)``
+     - BD 14
+     - ``(t-1, 2, 2)``
+     - diagonal
+     - ``(2, 1)``
+     - 5 of ``(3, 1)``
+   * - ``(3, 1)``
+     - HD 15
+     - ``(t-1, 1, 1)``
+     - hook
+     - ``(1, 1)``, ``(2, 1)``
+     - 6 of ``(3, 1)``
+
+In the window, layer 0 owns the nine space edges, layer 1 all eighteen, and
+the virtual layer 2 the nine TD, AD, BD and HD edges, which join layer 1 to
+the boundary above, 36 edges in all. The incident edges of the plaquette
+``(2, 2)`` in layer 1 (``p = 13``, ``v = 85``) are listed below in growth
+order.
+
+.. list-table:: Incident edges of (1, 2, 2)
+   :header-rows: 1
+
+   * - Code
+     - Edge
+     - Far end
+     - Data qubits
+     - Edge address
+   * - UL 1
+     - DR of ``(1, 1, 1)``
+     - ``(1, 1, 1)``
+     - ``(1, 1)``
+     - 625
+   * - UR 2
+     - DL of ``(1, 1, 3)``
+     - boundary
+     - ``(1, 2)``
+     - 634
+   * - TU 4
+     - TD of ``(2, 2, 2)``
+     - boundary
+     - none
+     - 1260
+   * - BU 6
+     - BD of ``(2, 3, 1)``
+     - boundary
+     - ``(2, 1)``
+     - 1302
+   * - DR 9
+     - DR of ``(1, 2, 2)``
+     - boundary
+     - ``(2, 2)``
+     - 681
+   * - DL 10
+     - DL of ``(1, 2, 2)``
+     - ``(1, 3, 1)``
+     - ``(2, 1)``
+     - 682
+   * - TD 12
+     - TD of ``(1, 2, 2)``
+     - ``(0, 2, 2)``
+     - none
+     - 684
+   * - AD 13
+     - AD of ``(1, 2, 2)``
+     - ``(0, 1, 1)``
+     - ``(1, 1)``
+     - 685
+   * - HD 15
+     - HD of ``(1, 2, 2)``
+     - ``(0, 0, 2)``
+     - ``(0, 2)``, ``(1, 2)``
+     - 687
+
+The top-row plaquette ``(0, 2)`` in layer 1 (``v = 73``) has six incident
+edges, listed below.
+
+.. list-table:: Incident edges of (1, 0, 2)
+   :header-rows: 1
+
+   * - Code
+     - Edge
+     - Far end
+     - Data qubits
+     - Edge address
+   * - TU 4
+     - TD of ``(2, 0, 2)``
+     - boundary
+     - none
+     - 1164
+   * - BU 6
+     - BD of ``(2, 1, 1)``
+     - boundary
+     - ``(0, 1)``
+     - 1206
+   * - HU 7
+     - HD of ``(2, 2, 2)``
+     - boundary
+     - ``(0, 2)``, ``(1, 2)``
+     - 1263
+   * - DR 9
+     - DR of ``(1, 0, 2)``
+     - boundary
+     - ``(0, 2)``
+     - 585
+   * - DL 10
+     - DL of ``(1, 0, 2)``
+     - ``(1, 1, 1)``
+     - ``(0, 1)``
+     - 586
+   * - TD 12
+     - TD of ``(1, 0, 2)``
+     - ``(0, 0, 2)``
+     - none
+     - 588
+
+A BD error of layer 1 at ``(1, 1)`` gives detection events at ``(0, 0, 2)``
+and ``(1, 1, 1)`` and flips data qubit ``(0, 1)``.
