@@ -612,8 +612,8 @@ The single faults of the circuit give the edges below.
   cancel. Plaquette ``(i+1, j)`` reads ``(i, j)`` in layer 2 and sees it in
   round ``t``. The hook edge joins ``(t-1, i-1, j)`` to ``(t, i+1, j)``, a
   diagonal along ``a``, ``b`` and ``t`` together, not one in the ``(a, b)``
-  face, because the layers of the two qubits straddle the layers in which the
-  two outer plaquettes read them.
+  face, because the upper plaquette reads its qubit after the error arrives
+  and the lower one reads its qubit before.
 
 A vertex owns its edges in six directions, one per pattern of nonzero
 coordinates, which are listed below. Space edges are owned by their end with
