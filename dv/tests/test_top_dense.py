@@ -7,14 +7,12 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-import sbq_runner  # noqa: E402
 from sbq_env import Bench, base_seed, generate  # noqa: E402
-from sbq_top_build import run_top  # noqa: E402
+from sbq_top_build import TopBuilds  # noqa: E402
 from model.experiment import XCfg  # noqa: E402
 from model.noise import detection_layers  # noqa: E402
 from model.windows import decode_all, plan  # noqa: E402
@@ -96,9 +94,14 @@ async def test_dense_pool(dut):
                    f"{len(DENSE)} sent")
 
 
-@pytest.mark.xdist_group(sbq_runner.top_build(11, 4))
-def test_top_dense():
-    run_top("test_top_dense", "default", 11, 4, ["test_dense_pool"])
+# Tests that fail on the current RTL, with their known issues
+KNOWN_ISSUES = {}
+
+BUILDS = TopBuilds("test_top_dense", {
+    "default": (11, 4, ["test_dense_pool"]),
+}, known=KNOWN_ISSUES)
+
+globals().update(BUILDS.pytest_functions())
 
 
 if __name__ == "__main__":
