@@ -40,9 +40,10 @@
 # cover must reach, from the free inputs within 32 steps, the reservation of
 # epoch 1 and of a final epoch (step 8), an A dispatch and a dispatch to both
 # engines (step 21) and the decoded final result of an A window (step 30).
-# On a shared machine under a load of 10 to 25, cover took 13 minutes with
-# btormc, and bmc with smtbmc yices passed step 24 after 20 minutes (btormc
-# was slower), too long for CI. A B or F dispatch comes at step 65 at
+# On a shared machine, cover took 13 minutes with btormc under a load of
+# 15 to 25, and bmc 28 minutes with smtbmc bitwuzla under a load of about 8
+# (yices took 37 minutes to step 26 and btormc 19 minutes to step 18), too
+# long for CI. A B or F dispatch comes at step 65 at
 # the earliest and a release at step 611, far past what a run from free
 # inputs reaches, so the path tasks, which reach both, stand for them in CI.
 #
@@ -115,7 +116,7 @@ cover: timeout 3600
 path: timeout 1200
 
 [engines]
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 cover: btor btormc
 path: abc bmc3
 
