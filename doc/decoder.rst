@@ -518,9 +518,10 @@ stream without blocking the other copies, scrubs its slice and is idle again.
 An abort request in the cycle before the result pulse replaces that result
 with the aborted one. A request in the cycle of the result pulse or later, or
 while the engine is idle or scrubbing, is ignored. When the engine's cycles
-since dispatch reach its work limit before it has finished (the cycle
-backstop), it stops as on an abort, and its result carries both the backstop
-and the aborted bit.
+since dispatch reach one less than its work limit before it has finished (the
+cycle backstop), it stops as on an abort, so that its result pulse still comes
+within the limit, and its result carries both the backstop and the aborted
+bit.
 
 Step costs
 ==========

@@ -737,10 +737,11 @@ Cycle ``w`` is the cycle in which the named APB write completes.
        masks of the copy are not used
    * - an abort in the cycle of the result pulse or later
      - the engine ignores it, and the result is taken like one with no abort
-   * - a deadline abort and the cycle backstop of one copy in one cycle (a
-       copy whose work limit was cut by the deadline reaches its backstop in
-       the cycle of its deadline)
-     - the abort wins, and ``STATUS.backstop`` is not set
+   * - a deadline abort of a copy whose work limit was cut by the deadline
+       and has met the cycle backstop
+     - the backstop fires one cycle before the limit, so its result comes
+       before the deadline abort, which is ignored, and ``STATUS.backstop``
+       is set
    * - the cycle backstop in the cycle in which the copy forms its result
      - the backstop wins, the result pulse carries the aborted bit, the
        masks of the copy are not used, and ``STATUS.backstop`` is set
