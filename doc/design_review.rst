@@ -18,8 +18,14 @@ reading of the registers and resets against the interface specification,
 and R36 to R39 from independent reviews of the scheduler, the release-entry
 credit, the checker and the engine's registered reads. R40 came from a search
 for windows that overrun the step charge of a growth pass, and R41 from a
-review of the fixes of R33 to R39. The last column names the test or run that
-covers each finding, or states that none exists yet.
+review of the fixes of R33 to R39. R42 to R45 came from the work on the step
+rule, the control proof, the known-issue marks and the layout of the default
+engine. The last column names the test or run that covers each finding, or
+states that none exists yet.
+
+A second review, of the step rule, the unit-by-unit layout and the
+circuit-level graph, gave C1 to C5 in their own table, and the derivation of
+the circuit-level graph in the decoding engine reference gave C6.
 
 Findings
 ========
@@ -460,8 +466,8 @@ The findings are listed below in the order they were raised.
      - timing
      - ``CostPass`` is 43, the walk fill of a first lookup of three links
        (20 cycles) plus the drain of a full ring of finds of one link each
-       (23 cycles). Deeper finds are not excluded by the RTL, which is listed
-       as a known issue.
+       (23 cycles). Deeper finds were not excluded by the RTL. C2 and C3
+       replace this charge with counted links and split pass costs.
      - ``test_engine.py::test_engine_case`` with the cases
        ``engine_pass_walk_d5.json`` and ``engine_pass_walk_d17.json``, and
        assertion ``pass_within_cost`` of ``sbq_engine`` in every engine and
@@ -507,12 +513,11 @@ The findings are listed below in the order they were raised.
      - high
      - A backstop result carries the aborted bit, so the copy is lost like
        one aborted at its deadline and its engine takes a lone strike. The
-       charge of a fusion by the links it reads is not changed, and the
-       overrun stays a known issue.
+       overrun itself is fixed by the step rule of C2 and C3.
      - * ``test_engine.py::test_engine_case`` with
          ``engine_pass_deep_d5.json``, ``engine_pass_deep_d11.json`` and
-         ``engine_pass_deep_d17.json`` (expected failures on
-         ``pass_within_cost``)
+         ``engine_pass_deep_d17.json``, which failed on ``pass_within_cost``
+         before the step rule of C2 and pass on it
        * ``test_engine_backstop.py``, ``test_checker.py::test_backstop_copies``
          and ``test_top_stuck.py::test_top_backstop_dmax5``, which meet the
          backstop with a link-table bit held at 1. No test reaches it with a
@@ -527,8 +532,146 @@ The findings are listed below in the order they were raised.
        of a pick with no idle engine waits while another window is
        qualified. From 19 cycles of room on it was always dispatched.
      - low
-     - none. The window still leaves at ``T_close + L``, flagged not
-       decoded. Dropping the qualify term from the restart or raising
-       ``PickLatency`` to 19 would meet the specification.
-     - ``test_scheduler.py::test_restart_during_qualify``, an expected
-       failure
+     - A window within ``PickLatency`` plus 8 cycles of its latest dispatch
+       cycle is urgent, and a pick or the restart of a pick with no idle
+       engine waits for a qualify only while no candidate is urgent.
+       ``PickLatency`` stays 12.
+     - ``test_scheduler.py::test_restart_during_qualify``, which missed 11
+       of its 34 points on the old RTL and passes at all of them
+   * - R42
+     - Engine bench, a copy whose engine holds a link-table bit. The cycle
+       backstop fired in the limit cycle and its result pulse came one cycle
+       after it, later than the engine protocol allows. A backstop on a copy
+       whose limit was cut by its deadline was never tested.
+     - low
+     - The backstop fires one cycle before the limit, so its result comes
+       within it.
+     - * ``test_engine_backstop.py::test_backstop_within_limit``, an
+         expected error before the fix
+       * ``test_engine_backstop.py::test_backstop_cut_limit``
+   * - R43
+     - A known issue that was fixed went unnoticed, because every
+       known-issue test was marked as a non-strict expected failure and one
+       pytest item ran passing and failing cocotb tests of a build together.
+     - medium
+     - Each known issue runs alone in its own item as a strict expected
+       failure, so an item whose test passes fails the run until its entry
+       is removed. The build lists and known issues of the top-level files
+       are kept in one place of the shared bench code.
+     - ``sbq_top_build.py`` (``TopBuilds``), used by every top-level test
+       file, and the known-issue items of ``test_scheduler.py`` and
+       ``test_engine.py``
+   * - R44
+     - The ``control`` bmc tasks of ``make formal`` ran at ``BUDGET`` 128,
+       where no window is dispatched, so their properties on copies, results
+       and masks held only vacuously.
+     - medium
+     - ``make formal`` runs the two path tasks at ``BUDGET`` 184, which
+       reach A and B dispatches, final results, an abort and the releases of
+       epochs 0 and 1 at depth 630. The bmc from free inputs (depth 32) and a
+       cover task that must reach a dispatch to both engines and a decoded A
+       result run in ``make formal-deep``.
+     - ``control.sby`` tasks ``path_cover`` and ``path_hang_cover``
+       (``make formal``), ``bmc`` and ``cover`` (``make formal-deep``)
+   * - R45
+     - The default engine failed global routing with 319 overflowing edges
+       around the fusion unit's link tables, each folded over nine macros at
+       eight words to a macro word. The RAM wrapper chose shapes and folds by
+       area alone, and the read data of every lane of every macro crossed to
+       one multiplexer.
+     - medium
+     - The read lanes of each macro tile are merged beside the macro, and
+       the engine is placed at a lower utilization with a wider macro halo.
+     - ``make pnr-engine`` at the default build, global routing with no
+       overflow
+
+Review of the step rule and the circuit-level graph
+===================================================
+
+The step rule of the decoding engine reference, the layout of the block unit
+by unit and the circuit-level graph were reviewed by a reviewer who took no
+part in them. Rows C1 and C4 concern the circuit-level mode, which is not yet
+in the RTL. C6 was found while the circuit-level graph was derived.
+
+.. list-table:: Findings on the step rule and the circuit-level graph
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - Circuit mode at d = 11. ``A_k`` X and Z become ready in one cycle and
+       each needs a 72-word weight slab from one table read port, so Z waits
+       72 cycles beyond its charged load, and an overflow Z window reaches
+       the cycle backstop on two healthy engines.
+     - high
+     - One weight table per basis, holding both banks, read with that
+       basis's round-buffer port at dispatch.
+     - none yet, because the circuit-level mode is not in the RTL
+   * - C2
+     - A fusion pass admitted near the limit runs its fusions to the limit
+       and leaves tree edges unpeeled, so the result is late or even
+       clusters stay unpeeled. A reservation for the whole fusion queue at
+       its worst case refuses ordinary passes.
+     - high
+     - Every link that a find follows is a counted step, charged at the
+       height of the root it reaches. A fusion-queue entry is taken only
+       while its worst case, the peel of every tree edge so far and its own
+       and the finish fit, and a growth visit likewise. A failed check ends
+       growth and fusion, and peeling follows on time. The model applies the
+       same rule.
+     - * ``test_engine.py::test_engine_case`` with the three deep cases and
+         the ten ``engine_search_*`` cases
+       * ``make engine-search``, 10,200 windows at ``D_MAX`` 5, 11 and 17,
+         200 of them on the engine bench, no cycle past its step count
+       * ``test_top_dense.py``, dense d = 11 experiments on four engines
+       * ``test_model.py``, the limit checks worked by hand
+   * - C3
+     - Steps costed only at their issue interval miss the fill and drain of
+       each pass, so a window of many passes runs hundreds of cycles past its
+       count.
+     - medium
+     - The start of a growth pass (``CostGrowPass``) and of a fusion pass
+       (``CostFusePass``) are steps at their fill and drain cost, derived in
+       the decoding engine reference.
+     - * the runs of C2, with the engine's assertion that the cycles used
+         never pass the step count
+       * ``test_engine_smoke.py::test_step_costs``
+   * - C4
+     - (a) A weight bank written for d = 7 rows only is taken as loaded by a
+       d = 11 experiment. (b) An APB write to a bank completes in the cycle
+       in which round 0 latches it. (c) Two experiments of different ``L``
+       share a bank, and a one-bit in-use flag clears at the first one's
+       last release.
+     - medium
+     - A bank is loaded once every word for every row of ``D_MAX`` has been
+       written since it was last cleared. A count of live experiments per
+       bank, cleared by a core reset. Latch, loaded check and count in one
+       cycle, with a write to that bank in that cycle refused.
+     - none yet, because the circuit-level mode is not in the RTL
+   * - C5
+     - Laying the ``D_MAX`` 5 two-engine build out unit by unit routes no
+       net between units, so a path such as ``s_axis_syn_tready`` at a
+       closing beat, which depends on state in the release timer and the
+       round buffer, is timed by no layout.
+     - medium
+     - Not adopted as a whole-top layout, because a flat top does not fit
+       24 GB. Each unit's constraints give every port a third of the period,
+       and the synthesis of the top reports its worst path between two units.
+     - ``make synth`` (``syn/timing.tcl``, worst path between two units of
+       the top), and every unit's layout at both corners
+   * - C6
+     - With the CNOT order of the decoding engine reference, a hook fault of
+       a Z ancilla flips the X plaquette at ``(i - 1, j)`` in round
+       ``t - 1`` and the one at ``(i + 1, j)`` in round ``t``, so the hook
+       edge runs along a, b and t together, not in the (a, b) face as the
+       plan had it.
+     - low
+     - The specification gives the hook edge as the (a, b, t) diagonal. The
+       bulk stays degree 12 with one forward direction per pattern of
+       nonzero coordinates, so the bank rule of the engine still holds.
+     - ``test_model_circuit.py``, which traces every single fault through
+       the circuit and compares the edges with the model's
