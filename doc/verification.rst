@@ -416,13 +416,58 @@ Every window was checked per corrected edge against the model, with no
 failure.
 
 An independent review of the engine ran 15,500 windows at ``D_MAX`` 3, 5 and
-11 on other seeds with no failure, on an RTL before release 1.0. At ``D_MAX``
-17 it found the pass that ``CostPass`` did not cover (finding R37 of the
-design review). The search for deeper finds (finding R40) ran about 210
-windows on the engine bench at ``D_MAX`` 5, 11 and 17, chosen by a model
-search over about 6,000 windows, and kept the three that overrun their charge
-as cases. ``make engine-search`` runs such a model search of dense windows on
-the engine bench. It has not been run on release 1.0 RTL.
+11 on other seeds with no failure, on an RTL before release 1.0. The
+``make soak-engine`` figures above are of release 1.0 RTL, and the soak was
+not run on the RTL with the step rule.
+
+Dense windows
+-------------
+
+``make engine-search`` ran on the RTL with the step rule of the decoding
+engine reference. The model decoded 10,200 windows, 3,400 at each ``D_MAX``
+of 5, 11 and 17, with random window kinds and sizes, random weights and noise
+from moderate up to overflow (seed 1). It picked the 200 windows with the
+deepest finds and the most fusions per pass and ran them on the engine bench,
+where the engine asserts in every cycle that the cycles used never pass the
+step count. No window met the cycle backstop, no assertion fired, and every
+window matched the model per corrected edge. The figures follow.
+
+.. list-table:: Dense-window search
+   :header-rows: 1
+
+   * - ``D_MAX``
+     - Deepest find (links)
+     - Most fusions in one pass
+     - Overflow at ``BUDGET`` (model)
+     - Windows on the bench
+     - Least margin, steps less cycles
+   * - 5
+     - 4
+     - 211
+     - 668
+     - 66
+     - 1,131
+   * - 11
+     - 5
+     - 2,360
+     - 1,970
+     - 66
+     - 6,329
+   * - 17
+     - 6
+     - 3,945
+     - 2,594
+     - 68
+     - 28,033
+
+The ten windows with the most cycles per step (0.476 at most) are kept as the
+CI cases ``engine_search_5_*.json`` and ``engine_search_11_*.json`` of
+``test_engine.py::test_engine_case``, beside the three deep cases that
+overran the old pass charge and pass on the step rule.
+``test_top_dense.py`` runs two dense d = 11 experiments (seeds 37 and 29 at
+1.5 %, a find of three links, about 200 fusions in one pass) through four
+engines at the real round period. Every record left at exactly ``L`` and
+equal to the model, with no backstop and no engine retired.
 
 A growth pass stopped while its vertex is an answered lookup, a case of the
 growth signature's stop word, was reached once in a sweep of about 6,000 stop
@@ -434,15 +479,14 @@ Step rates
 ----------
 
 The step rates are measured by ``make test`` in
-``dv/tests/test_engine_smoke.py::test_step_costs`` on the ``D_MAX`` 17 build.
-The figures below were printed by
+``dv/tests/test_engine_smoke.py::test_step_costs`` on the ``D_MAX`` 17 build,
+on the RTL with the step rule. The figures below were printed by
 ``python3 -m pytest -rA -s "dv/tests/test_engine_smoke.py::test_engine_smoke[17-test_step_costs]"``.
 The targets are one frontier vertex, one fusion and one peeled edge per two
-cycles or better. The frontier figure is the slope of pass cycles over visits,
-so it includes the fill of each pass, which weighs most at d = 5 (10 passes,
-52 visits). The peeling unit first walks its tree-edge list to find the leaves
-(leaf search) and then peels. The test measures both phases and fails when the
-peel is slower than two cycles per peeled edge.
+cycles or better. The frontier figure counts the visits whose lookups
+followed no link, and the figure in parentheses includes the stalls of
+lookups that follow links, which ``CostLink`` pays for. The peeling unit
+first walks its tree-edge list to find the leaves and then peels.
 
 .. list-table:: Engine step rates in cycles
    :header-rows: 1
@@ -450,38 +494,28 @@ peel is slower than two cycles per peeled edge.
    * - d
      - Per frontier vertex
      - Per fusion
+     - Per peeled edge
      - Per tree edge (leaf search and peel)
-     - Leaf search per tree edge
-     - Peel per peeled edge
-     - Worst pass turnaround
    * - 5
-     - 2.13
-     - 0.36
-     - 2.84
-     - 1.33
+     - 2.00 (2.07)
+     - 0.86
      - 1.45
-     - 19
+     - 2.84
    * - 7
-     - 2.02
-     - 0.91
-     - 2.39
-     - 1.08
+     - 2.00 (2.02)
+     - 0.99
      - 1.27
-     - 20
+     - 2.39
    * - 11
-     - 2.00
-     - 1.16
-     - 2.24
-     - 1.05
+     - 2.00 (2.00)
+     - 1.18
      - 1.19
-     - 21
+     - 2.25
    * - 17
-     - 2.00
+     - 2.00 (2.00)
      - 1.12
-     - 2.21
-     - 1.08
-     - 1.13
-     - 19
+     - 1.15
+     - 2.02
 
 The peel meets its target at every d. The leaf search and the peel run one
 after the other and together do not.
@@ -489,40 +523,17 @@ after the other and together do not.
 Step charges
 ------------
 
-The stopped-pass cost (``CostStop``, 8 steps) rests on measurement and a
-bound of eight lookups in flight, not on a proved worst case. ``CostPass``
-(43) covers a first lookup of up to three links and a fusion drain whose finds
-follow one link each, as the decoding engine reference derives it, but the RTL
-does not bound the depth of a find. A fusion whose two ends lie in clusters of
-several vertices, one of them a link deeper after an earlier union of the same
-pass, reads five links or more and takes more than ``CostFuse`` on the two
-read ports. The overrun grows with the fusions of the pass, and no value of
-``CostPass`` covers it.
-
-Dense windows overrun their charge by 35 cycles at ``D_MAX`` 5, 47 at 11 and
-344 at 17, in the ``test_engine.py`` cases ``engine_pass_deep_d5.json``,
-``engine_pass_deep_d11.json`` and ``engine_pass_deep_d17.json`` (expected
-failures on the assertion ``pass_within_cost``). With the simulator's error limit raised,
-the ``D_MAX`` 11 case at its own limit and the ``D_MAX`` 5 and 17 cases at
-work limits that stop growth within or after the overrunning pass still
-matched the model without the cycle backstop, because earlier passes and the
-reservation left spare steps. At 17 a stopped pass ran 146 cycles over its
-charge. Nothing bounds that margin. A copy that runs out of it meets the cycle
-backstop, whose result carries the aborted bit, so the window is taken from
-another copy or released not decoded at ``T_close + L``, and
-``STATUS.backstop`` is set. Its engine takes a lone strike, so a healthy
-engine can be retired after two such windows. No run has shown a backstop on
-a healthy engine.
-
-The result of a copy stopped by the cycle backstop comes one cycle after its
-work limit, not within it as the decoding engine reference states
-(``test_engine_backstop.py::test_backstop_within_limit``, expected failure).
-A copy whose limit was cut by its deadline loses to the deadline abort in that
-cycle, so the late cycle reaches no record. Such a copy meets the backstop in
-the cycle of its deadline abort, and the abort wins, as the interface
-specification states. A fault that hangs such a copy is then counted as a
-deadline abort and not reported in ``STATUS.backstop``. This was found by
-reading the RTL and is not tested.
+The same test measured the pass overheads against their costs: a walk over
+its visits at most 16 cycles and a pass with no fusion entry at most 19
+(``CostGrowPass`` 24), a fusion tail over its entries at most 4 cycles
+(``CostFusePass`` 16), and every stopped pass at least 7 cycles under its
+charge. ``CostGrowPass``, ``CostFusePass`` and ``CostStop`` are derived in
+the decoding engine reference from the stage counts of the pipeline, which
+these measurements confirm, and not from a proof. A copy stopped by the
+cycle backstop now gives its result within its limit, and a copy whose limit
+was cut by its deadline is reported as a backstop
+(``test_engine_backstop.py::test_backstop_within_limit`` and
+``test_backstop_cut_limit``).
 
 Formal proofs
 =============
@@ -644,58 +655,57 @@ assumes and why its depth was chosen. The proofs are listed below.
      - pass (``make formal-deep``, on the fusion unit of an RTL before
        release 1.0)
      - 12 min, covers 36 min
-   * - ``control`` bmc
-     - each epoch reserved once at ``T_close + L``, B and F launches after
-       their masks, each mask written once, each result taken once, one final
-       result per launch by its deadline plus 16 cycles, 22-bit table times
-       equal to the full ones
-     - scheduler, checker, handoff and release timer with two abstract
-       engines that may hang, d = 3, L = 496, BUDGET = 128
-     - smtbmc yices
-     - 16 cycles
-     - pass, but no window is dispatched (see `Control harness`_)
-     - 49 s
-   * - ``control`` bmc_dispatch
-     - the same
-     - the same
-     - smtbmc yices
-     - 24 cycles
-     - pass, no dispatch (``make formal-deep``, on an RTL before release 1.0,
-       whose scheduler kept its window records in flops)
-     - 744 s
    * - ``control`` path_cover, path_hang_cover
      - every assertion of ``control`` on the one trace of a constant
        experiment of C = U = 1 with L = 608 and BUDGET = 184, with engines that
        finish in the cycle after dispatch or never, until ``path_reached``
        fails at the release of epoch 1 after an A dispatch (step 21), its final
-       result, a B dispatch (step 68, or 211 after the aborts of the hanging
-       copies), its final result and the release of epoch 0 (step 611)
-     - the same
+       result, a B dispatch (step 65), its final result and the release of
+       epoch 0 (step 611)
+     - scheduler, checker, handoff and release timer with two abstract
+       engines, d = 3
      - abc bmc3
      - 630 cycles
-     - pass, with the expected failure at step 626 (``make formal-deep``,
-       run one by one)
-     - 97 s and 103 s
+     - pass, with the expected failure at step 626 (``make formal``, on the
+       split scheduler)
+     - 606 s and 563 s beside other runs (301 s and 192 s of processor time)
+   * - ``control`` bmc
+     - each epoch reserved once at ``T_close + L``, B and F launches after
+       their masks, each mask written once, each result taken once, one final
+       result per launch by its deadline plus 16 cycles, 22-bit table times
+       equal to the full ones
+     - the same, from free inputs, L = 608, BUDGET = 184, where the first
+       dispatch is reachable at step 21
+     - smtbmc bitwuzla
+     - 32 cycles
+     - pass (``make formal-deep``, on the split scheduler)
+     - 1,657 s
+   * - ``control`` cover
+     - reaches epoch 1 and a final epoch (step 8), an A dispatch and a
+       dispatch to both engines (step 21) and a decoded A result (step 30)
+     - the same
+     - btormc
+     - 32 cycles
+     - every cover reached (``make formal-deep``, on the split scheduler)
+     - 774 s
 
 Control harness
 ---------------
 
 A window is dispatched only when its work limit covers the fixed dispatch need
-of 144 cycles. At the smallest legal ``BUDGET`` (128) every window of the
-``control`` bmc tasks is therefore released not decoded, as the interface
-specification allows, and their properties on copies, results, masks and
-aborts hold only vacuously.
+of 144 cycles, so the ``control`` tasks run at ``BUDGET`` 184, where every A
+window can be dispatched. From free inputs the first dispatch is reachable at
+step 21 and a release only at step 611, out of reach of a bmc. The bmc from
+free inputs (32 cycles) and the cover task therefore run in
+``make formal-deep``, and ``make formal`` runs the two path tasks.
 
-The path tasks follow one experiment with a ``BUDGET`` that dispatches every A
-window. On the path the other assertions of the harness are assumptions.
-Because the trace is unique, the expected failure of ``path_reached`` is found
-only if every one of them holds at every step up to it. A copy of the harness
-with ``epoch_at_latency`` broken made the task fail. On those traces the
-B-after-both, mask-once, result-once, final-once, epoch-once,
-epoch-at-latency and final-in-time assertions are each enabled between 2 and
-356 times, and the F-window assertion never, because the path has no F
-window. The path has no closing packet, abort of the experiment, mismatch,
-overflow, retirement or withdrawal either.
+The path tasks follow one experiment with every input constant. On the path
+the other assertions of the harness are assumptions. Because the trace is
+unique, the expected failure of ``path_reached`` is found only if every one of
+them holds at every step up to it. A copy of the harness with
+``epoch_at_latency`` broken made the task fail. The path has no F window,
+closing packet, abort of the experiment, mismatch, overflow, retirement or
+withdrawal.
 
 Assumptions
 -----------

@@ -19,8 +19,14 @@ depends on.
  APB ─> regs (configuration, status, counters, irq) <─> core        flip_strobe_o, flip_o
 ```
 
-This is release 1.0. Every feature of the requirements is in the RTL and
-tested at the top level, and no data corruption or hang is known.
+Release 1.0 is the last release. Every feature of the requirements is in the
+RTL and tested at the top level, and no data corruption or hang is known. The
+engine's step count bounds its cycles in every window: each link that a find
+follows is a counted step, and a growth visit or fusion entry is taken only
+while it, the peel of every tree edge and the finish fit within the work
+limit. The first later feature, the circuit-level graph, is specified in the
+decoding engine reference and built in the Python model, and not yet in the
+RTL.
 
 ## Features
 
@@ -28,7 +34,8 @@ tested at the top level, and no data corruption or hang is known.
   with run-time space and time weights.
 - A, B and F windows per basis with boundary handoff.
 - 2 to 8 union-find engines (growth, fusion, peeling), bit-exact with the
-  Python reference model, with a deterministic step counter for overflow.
+  Python reference model, with a deterministic step count that bounds the
+  engine's cycles and decides overflow.
 - Duplicate checker that compares two copies, votes on three and retires a
   faulty engine without changing output timing.
 - Every record and strobe released exactly `L` cycles after its closing beat.
@@ -40,7 +47,8 @@ tested at the top level, and no data corruption or hang is known.
 - Sandbag-QEC interface specification (`doc/interface.rst`): ports, formats,
   windows, release timing, registers and resets.
 - Sandbag-QEC decoding engine reference (`doc/decoder.rst`): the reference
-  union-find that the engines implement bit for bit.
+  union-find that the engines implement bit for bit, its step costs, and the
+  circuit-level graph.
 - Sandbag-QEC verification report (`doc/verification.rst`): every measured
   figure with its make target and RTL, and what was not run.
 - Sandbag-QEC design review (`doc/design_review.rst`): review findings and
@@ -87,7 +95,7 @@ run needs Icarus Verilog 13.
 | `make gls` | the synthesized `D_MAX` 3 two-engine top in Icarus from unknown state, then a d = 3 experiment |
 | `make sanity` | logical failure rates at 1 % noise, d = 5 and 7 |
 | `make top-sweep` | the engine-count builds of `dv/tests/test_top_sweep.py` |
-| `make top-long` | the two long cases of `dv/tests/test_top_spec.py` |
+| `make top-long` | the long cases of `dv/tests/test_top_spec.py` (the configuration extremes with the largest `L`, the wrap of the round index, and the abort sweep at `D_MAX` 5) |
 | `make soak-engine` | `SOAK_WINDOWS` random windows per `D_MAX` of 3, 5, 11 and 17 on the engine bench |
 | `make soak-top` | the stuck-node tests and the fault probe of `dv/tests/test_top_stuck.py` |
 | `make engine-search` | a model search of dense windows, run on the engine bench |
