@@ -1888,6 +1888,94 @@ async def test_restart_during_qualify(dut):
 
 
 @cocotb.test()
+async def test_ready_during_pick(dut):
+    """The checker sends back A_0 X of a first experiment while every
+    engine is idle, so a pick for it alone starts and takes three of the
+    four engines. A_0 of a second experiment with a short L closes a few
+    cycles before or after, so that its X window becomes ready while that
+    pick or its issue is in flight, with `room` cycles to its latest
+    dispatch cycle. A_0 X of the second experiment then has the earliest
+    deadline and an idle engine, so it must be dispatched at every room of
+    PickLatency or more, and released not decoded at every room below."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    outcome = {}
+    bench = await start(dut, 35, engine_time=lambda w, e: 40)
+    period, _, _ = scaled(3)
+    for margin in range(PICK_LATENCY - 2, PICK_LATENCY + 11):
+        for offset in range(-4, 9):
+            await reset(bench)
+            bench.engine_time = lambda w, e: 40
+            bench.counts = lambda d, heavy=False: [0, 0]
+            bench.rd_ready_prob = 1.0
+            first = bench.experiment(3)
+            need = NEED_BASE
+            budget = need + 16
+            # The qualify takes about six cycles from the close. The room
+            # is measured at the first ready cycle, so this is only a guess.
+            latency = TAIL + budget + need + margin + 6
+            second = bench.experiment(3, latency=latency, budget=budget)
+            at = bench.add_rounds(first, first.p, period)
+            bench.add_end(first, "abort", at)
+
+            def sent_back(w, first=first):
+                return (w.exp is first and w.kind == KIND_A and w.basis == 0
+                        and len(w.launches) == 1)
+
+            bench.strand = sent_back
+            bench.final_delay = lambda w: 300 if sent_back(w) else 2
+            state = dict(history=[])
+
+            def hook(bench, first=first, second=second, state=state,
+                     offset=offset):
+                if "requeue" not in state and bench.requeues:
+                    requeue = bench.requeues[0][0]
+                    state["requeue"] = requeue
+                    close = requeue + offset
+                    end = bench.add_rounds(second, second.p, 4,
+                                           start=close - 4 * (second.p - 1))
+                    bench.add_end(second, "closing", end)
+                if "requeue" in state and abs(bench.tick - state["requeue"]) < 80:
+                    mask = int(bench.dut.u_scheduler.ready_mask.value)
+                    idle = sum(eng["state"] == "idle" for eng in bench.eng)
+                    state["history"].append((bench.tick, bench.now, mask, idle))
+
+            await run_until_idle(bench, hook=hook)
+            windows, _ = first.build()
+            w1 = [w for w in windows if w.kind == KIND_A and w.basis == 0][0]
+            windows, _ = second.build()
+            w2 = [w for w in windows if w.kind == KIND_A and w.basis == 0][0]
+            history = state["history"]
+            ready1 = [t for t, _, m, _ in history
+                      if (m >> w1.win) & 1 and t > state["requeue"]]
+            ready2 = [(t, now, idle) for t, now, m, idle in history
+                      if w2.win is not None and (m >> w2.win) & 1]
+            if not ready1 or not ready2 or len(w1.launches) < 2:
+                bench.error(f"stimulus at margin {margin} offset {offset}: "
+                            f"{w1.name()} launches {w1.launches}, "
+                            f"{w2.name()} win {w2.win}")
+                break
+            tick2, now2, idle2 = ready2[0]
+            room = signed32(w2.deadline - w2.need() - now2)
+            decoded = bool(w2.launches and w2.launches[0][1])
+            outcome[(room, tick2 - ready1[0])] = (decoded, idle2)
+            if bench.errors:
+                break
+        if bench.errors:
+            break
+    dut._log.info("A_0 X of the second experiment decoded by (room, ready "
+                  "offset to the first pick), with idle engines: " +
+                  " ".join(f"{r},{o}:{int(v)}/{i}"
+                           for (r, o), (v, i) in sorted(outcome.items())))
+    wrong = [key for key, (decoded, idle) in sorted(outcome.items())
+             if idle and decoded != (key[0] >= PICK_LATENCY)]
+    if wrong:
+        bench.error(f"second A_0 X dispatched other than exactly for a room "
+                    f"of {PICK_LATENCY} or more, at (room, offset) {wrong}")
+    bench.check_all()
+
+
+@cocotb.test()
 async def test_restart_retire(dut):
     """A_0 X of an experiment waits with every engine disabled, so its
     picks start with no idle engine. Engines 0 and 1 come back 30 cycles
