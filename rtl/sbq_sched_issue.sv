@@ -59,7 +59,6 @@ module sbq_sched_issue
     output logic                                   idle_o,
     output logic                                   fire_o,
     output logic                                   cancel_o,
-    output logic                                   end_o,
     output logic       [      WinW-1:0]            win_o,
     output logic       [NumEngines-1:0]            copies_o,
     output logic       [NumEngines-1:0][      1:0] rank_o,
@@ -165,6 +164,7 @@ module sbq_sched_issue
   win_flags_t                         issue_carry_q;
   logic                               issue_ok;
   logic                               issue_cancel;
+  logic                               issue_end;
   logic                               fire;
   basis_e                             issue_basis;
   logic         [    CycleW-1:0]      slack_next;
@@ -181,7 +181,7 @@ module sbq_sched_issue
   assign idle_o = issue_state_q == IssIdle;
   assign fire_o = fire;
   assign cancel_o = issue_cancel;
-  assign end_o = fire || issue_cancel;
+  assign issue_end = fire || issue_cancel;
   assign win_o = issue_win_q;
   assign copies_o = issue_copies_q;
   assign rank_o = issue_rank_q;
@@ -213,7 +213,7 @@ module sbq_sched_issue
       unique case (issue_state_q)
         IssIdle:    if (pick_issue_i) issue_state_q <= IssCapture;
         IssCapture: issue_state_q <= IssFire;
-        default:    if (end_o) issue_state_q <= IssIdle;
+        default:    if (issue_end) issue_state_q <= IssIdle;
       endcase
     end
   end

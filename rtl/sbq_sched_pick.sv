@@ -37,7 +37,7 @@ module sbq_sched_pick
     input  logic [  PartnerW-1:0]            partners_i,
     // issue
     input  logic                             issue_idle_i,
-    input  logic                             issue_end_i,
+    input  logic                             issue_cancel_i,
     // result
     output logic                             port_o,
     output logic [      WinW-1:0]            port_win_o,
@@ -108,7 +108,21 @@ module sbq_sched_pick
   // idle. Its result could only withdraw a copy, and letting it run out
   // would cost a window up to a whole pick of its room.
   assign pick_wake    = pick_busy_q && pick_blind_q && |avail_i && |pick_cand;
-  assign pick_restart = pick_wake && !qualify_wait;
+
+  // A pick that started while the issue ran saw neither the window in issue
+  // nor its engines. It starts again when that issue is cancelled, so the
+  // returned window keeps its place in the deadline order.
+  logic cancelled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancelled_q <= 1'b0;
+    end else begin
+      cancelled_q <= issue_cancel_i;
+    end
+  end
+
+  assign pick_restart = (pick_wake && !qualify_wait) || (pick_busy_q && cancelled_q && |pick_cand);
   assign pick_go      = pick_start || pick_restart;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,12 +140,12 @@ module sbq_sched_pick
       pick_busy_q <= 1'b0;
     end else if (pick_go) begin
       pick_busy_q <= 1'b1;
-    end else if ((done_q && !issue_o) || issue_end_i) begin
+    end else if (done_q) begin
       pick_busy_q <= 1'b0;
     end
   end
 
-  assign in_pick_o = (pick_busy_q && issue_idle_i) ? pick_cand_q : '0;
+  assign in_pick_o = pick_busy_q ? pick_cand_q : '0;
 
   // ===========================================================================
   // Tree
@@ -359,7 +373,11 @@ module sbq_sched_pick
 
   assign undecoded_hold = undecoded_i ? Entries'(1) << undecoded_win_i : '0;
   assign pick_valid = done_q && found_q && |(onehot_o & ready_i & ~undecoded_hold);
-  assign issue_o = pick_valid && !no_engine_q && !hold_q;
+  // The next pick starts while the issue of this one runs, so that a window
+  // ready in that time loses no room. The issue ends within the pick unless
+  // a round-buffer port stalls it, and a result that finds it busy is
+  // dropped and picked again.
+  assign issue_o = pick_valid && !no_engine_q && !hold_q && issue_idle_i;
   assign port_o = done_q && found_q;
 
   // A withdrawal for a window that has since run out of room would free an

@@ -175,6 +175,7 @@ module sbq_scheduler
   logic [NumEngines-1:0] struck_q;
   logic [NumEngines-1:0] running;
   logic [NumEngines-1:0] avail;
+  logic [NumEngines-1:0] pick_avail;
   logic [NumEngines-1:0] soon;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -439,7 +440,6 @@ module sbq_scheduler
   logic [      EngW-1:0]            pick_primary;
   logic [NumEngines-1:0][      1:0] pick_rank;
   logic                             issue_idle;
-  logic                             issue_end;
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
@@ -467,11 +467,11 @@ module sbq_scheduler
       .deadline_i     (pick_deadline),
       .basis_z_i      (pick_basis_z),
       .first_engine_i (pick_first_engine),
-      .avail_i        (avail),
+      .avail_i        (pick_avail),
       .soon_i         (soon),
       .partners_i     (partners_i),
       .issue_idle_i   (issue_idle),
-      .issue_end_i    (issue_end),
+      .issue_cancel_i (issue_cancel),
       .port_o         (pick_port),
       .port_win_o     (pick_port_win),
       .issue_o        (pick_issue),
@@ -534,12 +534,14 @@ module sbq_scheduler
       .idle_o          (issue_idle),
       .fire_o          (fire),
       .cancel_o        (issue_cancel),
-      .end_o           (issue_end),
       .win_o           (issue_win),
       .copies_o        (issue_copies),
       .rank_o          (issue_rank),
       .deadline_o      (issue_deadline)
   );
+
+  // engines of the window in issue, taken before its dispatch marks them
+  assign pick_avail = issue_idle ? avail : avail & ~issue_copies;
 
   // ===========================================================================
   // Engine copies

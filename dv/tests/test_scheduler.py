@@ -2122,7 +2122,7 @@ def test_scheduler_e4():
     build("scheduler_e4", 4, 0xFFFFF000, ALL_TESTS)
 
 
-@pytest.mark.xfail(strict=False, reason="; ".join(
+@pytest.mark.xfail(strict=True, reason="; ".join(
     f"{name}: {text}" for name, text in KNOWN_ISSUES.items()))
 def test_scheduler_e4_known():
     build("scheduler_e4", 4, 0xFFFFF000, None, known=True)
