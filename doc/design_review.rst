@@ -20,7 +20,7 @@ credit, the checker and the engine's registered reads. R40 came from a search
 for windows that overrun the step charge of a growth pass, and R41 from a
 review of the fixes of R33 to R39. R42 to R45 came from the work on the step
 rule, the control proof, the known-issue marks and the layout of the default
-engine. The last column names the test or run that covers each finding, or
+engine, and R46 from a reading of the scheduler after the fix of R41. The last column names the test or run that covers each finding, or
 states that none exists yet.
 
 A second review, of the step rule, the unit-by-unit layout and the
@@ -584,6 +584,21 @@ The findings are listed below in the order they were raised.
        the engine is placed at a lower utilization with a wider macro halo.
      - ``make pnr-engine`` at the default build, global routing with no
        overflow
+   * - R46
+     - Scheduler bench seed 35, four engines, d = 3. The checker sends
+       A_0 X of one experiment back while every engine is idle, and its pick
+       takes three engines. A_0 of a second experiment becomes ready 7 or 8
+       cycles later, while the first window's issue runs, with 12 or 13
+       cycles of room. It was released not decoded with an engine idle,
+       against ``PickLatency`` (12), because the pick unit stayed busy until
+       the issue ended.
+     - low
+     - The pick unit is free at its result, so the next pick runs while the
+       issue does. A pick started during an issue does not see that issue's
+       engines, a result that finds the issue still busy is picked again,
+       and a cancelled issue restarts the pick in flight.
+     - ``test_scheduler.py::test_ready_during_pick``, which failed at three
+       of its points on the old RTL
 
 Review of the step rule and the circuit-level graph
 ===================================================
