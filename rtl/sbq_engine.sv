@@ -180,7 +180,11 @@ module sbq_engine #(
   logic       [        AccW-1:0] pass_base;
   logic                          pass_done;
   logic       [        OddW-1:0] pass_visits;
+  // The links of a pass are charged within the limit, so they stay below the
+  // accumulator's range and its bits above it are never set.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [       LinkW-1:0] pass_links;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [        FusW-1:0] pass_queued;
   logic                          pass_overflow;
   logic                          front_empty;
