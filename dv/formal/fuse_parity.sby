@@ -2,10 +2,12 @@
 # fuse_parity.sby : root parity of the fusion unit at D_MAX 3
 # =============================================================================
 
-# Inside: the fusion unit as built. Assumed: four vertices on two layers
-# (bmc) or two vertices (bmc_pair), scrubbed before each window, each loaded
-# at most once before the first fusion or find of the window, held requests
-# stable until taken, and clears at any time outside a scrub.
+# Inside: the fusion unit as built, with every entry decided at once and no
+# flush, because the limit check that holds or flushes entries is the
+# engine's. Assumed: four vertices on two layers (bmc) or two vertices
+# (bmc_pair), scrubbed before each window, each loaded at most once before
+# the first fusion or find of the window, held requests stable until taken,
+# and clears at any time outside a scrub.
 #
 # Bounded, depth 15 with four vertices and depth 13 with two: reset, the
 # scrub, loads and the first answers. With four vertices a find of a merged
