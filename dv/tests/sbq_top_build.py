@@ -55,14 +55,23 @@ def cocotb_outcomes(results):
     return outcomes
 
 
-def run_top(test_module, build, d_max, engines, tests):
+# Verilator 5.052 applies $assertoff to the whole model whatever scope it
+# names, so a test that holds a fault in one engine runs with a high error
+# limit instead, and only the assertions of that engine may fail.
+ERROR_LIMIT = "+verilator+error+limit+1000000"
+ASSERT_FAILED = re.compile(r"Assertion failed in (\S+)")
+
+
+def run_top(test_module, build, d_max, engines, tests, faulted=None):
     """Runs the cocotb tests of test_module named in tests on the top build
     of D_MAX d_max with engines engines. Returns the names of the tests
     that failed, and fails itself when any named test did not run.
 
     Every top-level file runs on the one compiled model of a configuration,
     each pytest item in a test folder of its own below the build folder,
-    so items of one build can run side by side on several workers."""
+    so items of one build can run side by side on several workers. With
+    faulted, the index of an engine that holds a fault, assertion failures
+    of that engine do not stop the run, and any other one fails it."""
     # pytest test that runs the build, for the rerun line of a failure
     node = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
     item = re.sub(r"[^\w.=-]+", "_", node.split("::")[-1] or test_module)
@@ -73,6 +82,7 @@ def run_top(test_module, build, d_max, engines, tests):
     if results.exists():
         results.unlink()
 
+    log = folder / "sim.log"
     stop = None
     try:
         sbq_runner.run(
@@ -80,10 +90,17 @@ def run_top(test_module, build, d_max, engines, tests):
             parameters={"DMax": d_max, "NumEngines": engines},
             testcase=tests, seed=base_seed(1), test_dir=folder,
             results_xml=str(results),
+            plusargs=[ERROR_LIMIT] if faulted is not None else [],
+            log_file=str(log) if faulted is not None else None,
             extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
                        "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build,
                        "SBQ_RERUN": node})
     except SystemExit as error:
+        stop = error
+    except RuntimeError as error:
+        # the held engine's assertions leave an error count behind
+        if faulted is None:
+            raise
         stop = error
 
     # a name that matches no test runs nothing, which must not pass
@@ -91,6 +108,10 @@ def run_top(test_module, build, d_max, engines, tests):
     missing = [t for t in tests if t not in outcomes]
     assert not missing, (f"tests {missing} did not run on build {build} "
                          f"(simulator stop: {stop}), see {results}")
+    if faulted is not None:
+        scopes = ASSERT_FAILED.findall(log.read_text(errors="replace"))
+        others = [sc for sc in scopes if f"g_engine[{faulted}]" not in sc]
+        assert not others, f"assertion outside engine {faulted}: {others[0]}"
     return [t for t in tests if not outcomes[t]]
 
 
@@ -104,6 +125,7 @@ class TopBuild:
     engines: int
     tests: list
     ci: list = None
+    faulted: dict = None
 
     def __post_init__(self):
         self.together = {}
@@ -147,8 +169,10 @@ class TopBuilds:
     def run(self, name, tests):
         build = self.builds[name]
         tests = [t for t in tests if self.in_run(build, t)]
+        engines = {(build.faulted or {}).get(t) for t in tests}
+        faulted = engines.pop() if len(engines) == 1 else None
         failed = run_top(self.module, name, build.d_max, build.engines,
-                         selected(tests))
+                         selected(tests), faulted=faulted)
         known = [t for t in failed if t in self.known]
         assert len(known) == len(failed), f"failed on build {name}: {failed}"
         if known:
