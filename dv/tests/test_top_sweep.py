@@ -829,7 +829,7 @@ async def retire_sole_copy(dut, name, lead=None, dispatch_offset=None):
 
 # A_2 Z on the seed of the sweep: its dispatch after the epoch close, its
 # engine, and its result after the dispatch, in cycles of the bench
-SOLE_DISPATCH = 36
+SOLE_DISPATCH = 34
 SOLE_ENGINE = 1
 SOLE_RESULT = 14
 
