@@ -20,7 +20,8 @@ credit, the checker and the engine's registered reads. R40 came from a search
 for windows that overrun the step charge of a growth pass, and R41 from a
 review of the fixes of R33 to R39. R42 to R45 came from the work on the step
 rule, the control proof, the known-issue marks and the layout of the default
-engine, and R46 from a reading of the scheduler after the fix of R41. The last column names the test or run that covers each finding, or
+engine, R46 from a reading of the scheduler after the fix of R41, and R47
+from the stuck-node test on the step rule. The last column names the test or run that covers each finding, or
 states that none exists yet.
 
 A second review, of the step rule, the unit-by-unit layout and the
@@ -599,6 +600,17 @@ The findings are listed below in the order they were raised.
        and a cancelled issue restarts the pick in flight.
      - ``test_scheduler.py::test_ready_during_pick``, which failed at three
        of its points on the old RTL
+   * - R47
+     - ``test_top_stuck.py::test_stuck_fuse``, root-table bit 3 of engine 3
+       held at 1, d = 11. With the step rule the root word holds each
+       root's height beside its size, so the held bit is now a height bit.
+       It changes only the step count, which no compared value holds, so
+       the engine was never mismatched and not retired in 26 windows, while
+       its own charge assertions fired.
+     - medium
+     - none yet. Folding the charged links into a compared value (the
+       growth signature or the fusion checksum) would expose the fault.
+     - ``test_top_stuck.py::test_stuck_fuse``, a strict expected failure
 
 Review of the step rule and the circuit-level graph
 ===================================================
