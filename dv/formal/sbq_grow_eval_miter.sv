@@ -36,7 +36,8 @@ module sbq_grow_eval_miter
     input logic                 halted_i,
     input logic                 pend_valid_i,
     input logic   [   VtxW-1:0] pend_vtx_i,
-    input logic                 pend_active_i
+    input logic                 pend_active_i,
+    input logic   [        3:0] pend_height_i
 );
 
   // ===========================================================================
@@ -99,6 +100,7 @@ module sbq_grow_eval_miter
   logic             gold_pend_pop;
   logic             gold_eval_valid;
   logic [      2:0] gold_full_count;
+  logic [      3:0] gold_eval_links;
   logic             gold_record_valid;
   logic [ VtxW-1:0] gold_record_x;
   logic [DirDr-1:0] gold_record_take;
@@ -111,6 +113,7 @@ module sbq_grow_eval_miter
   logic             mutant_pend_pop;
   logic             mutant_eval_valid;
   logic [      2:0] mutant_full_count;
+  logic [      3:0] mutant_eval_links;
   logic             mutant_record_valid;
   logic [ VtxW-1:0] mutant_record_x;
   logic [DirDr-1:0] mutant_record_take;
@@ -147,10 +150,12 @@ module sbq_grow_eval_miter
       .pend_valid_i     (pend_valid_i),
       .pend_vtx_i       (pend_vtx_i),
       .pend_active_i    (pend_active_i),
+      .pend_height_i    (pend_height_i),
       .pend_pop_o       (gold_pend_pop),
       .eval_valid_o     (gold_eval_valid),
       .eval_accept_i    (gold_eval_valid),
       .eval_full_count_o(gold_full_count),
+      .eval_links_o     (gold_eval_links),
       .record_valid_o   (gold_record_valid),
       .record_x_o       (gold_record_x),
       .record_take_o    (gold_record_take),
@@ -184,10 +189,12 @@ module sbq_grow_eval_miter
       .pend_valid_i     (pend_valid_i),
       .pend_vtx_i       (pend_vtx_i),
       .pend_active_i    (pend_active_i),
+      .pend_height_i    (pend_height_i),
       .pend_pop_o       (mutant_pend_pop),
       .eval_valid_o     (mutant_eval_valid),
       .eval_accept_i    (mutant_eval_valid),
       .eval_full_count_o(mutant_full_count),
+      .eval_links_o     (mutant_eval_links),
       .record_valid_o   (mutant_record_valid),
       .record_x_o       (mutant_record_x),
       .record_take_o    (mutant_record_take),
@@ -212,6 +219,7 @@ module sbq_grow_eval_miter
     gold_pend_pop,
     gold_eval_valid,
     gold_full_count,
+    gold_eval_links,
     gold_record_valid,
     gold_record_x,
     gold_record_take,
@@ -224,6 +232,7 @@ module sbq_grow_eval_miter
     mutant_pend_pop,
     mutant_eval_valid,
     mutant_full_count,
+    mutant_eval_links,
     mutant_record_valid,
     mutant_record_x,
     mutant_record_take,
