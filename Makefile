@@ -25,11 +25,10 @@ ELAB_BUILDS := 3:2 11:4
 all: ci
 
 # The coverage run is the test run of CI, so the suite runs once. On a
-# machine of CI_SIDE_CORES or more cores the other targets run one after
-# another beside it, into a log that is shown when both are done, with
-# MUTANT_JOBS lowered to leave the suite its workers. The suite's compiles
-# come first, and its last items leave cores idle, which the side run
-# fills. On fewer cores every target runs in turn.
+# machine of CI_SIDE_CORES or more cores lint, elab and formal run one after
+# another beside it, into a log that is shown when both are done, and the
+# mutants follow on every core. The suite's last items leave cores idle,
+# which the side run fills. On fewer cores every target runs in turn.
 CI_SIDE_CORES ?= 6
 CI_SIDE_LOG    = $(BUILD)/ci_side.log
 
@@ -37,15 +36,16 @@ ci:
 	@if [ "$$(nproc)" -ge $(CI_SIDE_CORES) ]; then \
 	  mkdir -p $(BUILD); \
 	  rm -f $(CI_SIDE_LOG).rc; \
-	  ( if $(MAKE) --no-print-directory lint elab formal mutants LINT_JOBS=2 \
-	      MUTANT_JOBS=4 > $(CI_SIDE_LOG) 2>&1; then echo 0; else echo 1; fi \
+	  ( if $(MAKE) --no-print-directory lint elab formal LINT_JOBS=2 \
+	      > $(CI_SIDE_LOG) 2>&1; then echo 0; else echo 1; fi \
 	      > $(CI_SIDE_LOG).rc ) & side=$$!; \
 	  status=0; \
 	  $(MAKE) --no-print-directory coverage || status=1; \
 	  wait $$side || true; \
-	  echo "=== lint, elab, formal and mutants (run beside the coverage run)"; \
+	  echo "=== lint, elab and formal (run beside the coverage run)"; \
 	  cat $(CI_SIDE_LOG); \
 	  [ "$$(cat $(CI_SIDE_LOG).rc)" = 0 ] || status=1; \
+	  $(MAKE) --no-print-directory mutants || status=1; \
 	  exit $$status; \
 	else \
 	  $(MAKE) --no-print-directory lint elab formal mutants coverage; \
