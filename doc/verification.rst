@@ -15,7 +15,10 @@ invariant on the fusion unit. The OpenROAD flow synthesizes the block and lays
 it out on ASAP7 at 2,083 ps (480 MHz) at the slow and fast corners.
 
 Every figure in this report names the make target that measured it. It was
-taken on release 1.0 RTL unless it names another RTL.
+taken on release 1.0 RTL unless it names another RTL. The current RTL is
+release 1.0 with the step rule of the decoding engine reference, the split
+scheduler with the fixes of design review R41 and R46, and the RAM wrapper
+that merges the read lanes of each macro tile.
 
 Runs
 ====
@@ -88,6 +91,53 @@ were not made on it.
    * - ``.ci/run`` pinned to two cores
      - no
      -
+
+The runs on the current RTL are listed below.
+
+.. list-table:: Runs on the current RTL
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Make target
+     - Run
+     - Outcome
+   * - ``make ci`` (``.ci/run``)
+     - on a clean clone with an empty home folder, on eight cores with
+       nothing beside it
+     - coverage suite 1,501 s, 2 failures since fixed, whole run not timed
+       (see `CI time`_)
+   * - ``make sanity``
+     - yes, before the fix of R46 and the lint waiver of the engine
+     - d = 7 lower than d = 5 (see `Decoding sanity`_)
+   * - ``make engine-search``
+     - yes
+     - no window past its step count, no backstop (see `Dense windows`_)
+   * - ``make formal``
+     - yes, by the scheduler's work on the split scheduler before the
+       engine's step rule, and again in the CI run
+     - every task ends as its file expects
+   * - ``make formal-deep``
+     - ``control`` bmc and cover only
+     - pass
+   * - ``make pnr-engine`` (default engine)
+     - yes, with the current RAM wrapper on release 1.0 RTL otherwise
+     - global routing with no overflow, detailed routing stopped by memory
+       (see `Layout`_)
+   * - ``make synth-top SBQ_DMAX=3 SBQ_ENGINES=2``
+     - yes, with the current RAM wrapper on release 1.0 RTL otherwise
+     - 119,324 cells, +363.5 ps, worst path between two units +730.8 ps
+   * - ``make synth-engine-d5``
+     - yes
+     - 36,138 cells, 21 macros, +257.9 ps
+   * - ``make synth`` (full), ``make pnr`` of the ``D_MAX`` 5 units,
+       ``make gls``, ``make top-sweep``, ``make top-long``,
+       ``make soak-engine``, ``make soak-top``, the rest of
+       ``make formal-deep``
+     - no
+     -
+   * - ``.ci/run`` pinned to two cores
+     - started twice, stopped
+     - not taken (see `CI time`_)
 
 Release timing and model agreement
 ==================================
@@ -994,7 +1044,9 @@ those of the flow steps, with synthesis, simulation and CI runs beside them on
 the eight cores. Every unit is routed with no DRC violation, no unrouted net
 and positive setup and hold slack at the WC and BC corners, as the layout
 check summaries below give. Each layout target removes the summary of an
-earlier run first, so that only its own check can pass.
+earlier run first, so that only its own check can pass. The layout targets
+now lay out the engine and the scheduler by ``make pnr-<unit>`` as well, at a
+core utilization of 30 % and 25 % and routed up to M7, which has not been run.
 
 .. list-table:: Layout of the units, ``D_MAX`` 5, two engines
    :header-rows: 1
@@ -1101,20 +1153,40 @@ Top and default engine
 ----------------------
 
 The ``D_MAX`` 5 two-engine top has not been laid out whole. A flat run does
-not fit in 24 GB. The hierarchical top, with the engine and the
-scheduler as hardened blocks, was not laid out in two attempts. Its best run,
-on an RTL before release 1.0, had 134,091 cells at synthesis, of which 88,999
-were in the three blocks, and reached global placement of 49,168 instances
-with 14 macros, through the floorplan and power grid with no port warning at
-the blocks.
+not fit in 24 GB, and the hierarchical flow was removed after two attempts
+that did not fit a session. Its best run, on an RTL before release 1.0,
+reached global placement of 49,168 instances.
 
-The default engine at ``D_MAX`` 11 (``make pnr-engine``) was started on
-release 1.0 RTL and stopped in its floorplan, to leave the cores to the
-blocks. Its best run, on an RTL before release 1.0, had +25.1 ps of setup
-slack after clock tree synthesis and failed global routing with 319
-overflowing edges (GRT-0116), 114 on M4 and 192 on M6, around the read data of
-the fusion unit's link-table macros, where each link table is folded over nine
-macros.
+The default engine at ``D_MAX`` 11 was laid out whole by ``make pnr-engine``
+on release 1.0 RTL with the current RAM wrapper, at a core utilization of
+30 % and a macro halo of 5 um by 2 um, on four cores. The figures follow.
+
+.. list-table:: Layout of the default engine
+   :header-rows: 1
+
+   * - Stage
+     - Result
+   * - synthesis
+     - 48,481 cells with 93 ``fakeregfile_128x64`` macros, 31,981 um2 of
+       which 26,123 um2 are macros
+   * - placement
+     - 64,051 instances, among them about 12,000 buffers and 3,468 tie cells
+   * - clock tree synthesis
+     - setup +24.88 ps at WC
+   * - global routing
+     - no overflow after extra passes (135 congested cells at pass 5, 0 at
+       the end), 1,251,232 um of wire, peak 2.9 GB, setup +21.85 ps at WC
+       and hold +20.66 ps at BC after it
+   * - detailed routing
+     - 9,556 violations left at 60 % of its first pass after 40 minutes,
+       peak 23.9 GB, then the machine ran out of memory and the run was
+       stopped
+
+The best run before the RAM wrapper change failed global routing with 319
+overflowing edges around the fusion unit's link tables, whose read data then
+crossed from all nine macros of a table to one multiplexer. The engine is
+past 40,000 cells, so it can be laid out as its growth, fusion and peeling
+units and the rest of the engine instead, which has not been done.
 
 Gate-level run
 ==============
@@ -1137,18 +1209,21 @@ leaves reset with both known.
 CI time
 =======
 
-The CI time was measured by ``.ci/run`` on a clean clone of release 1.0 RTL
-with an empty home folder, on eight cores, beside the layout of the engine and
-the scheduler and the synthesis, sanity, sweep and probe runs. The whole run
-passed in 4,303 s (72 minutes), of which the coverage suite (134 tests passed,
-17 skipped, 6 expected failures) took 2,326 s. Its longest chain was the
-``D_MAX`` 3 top-level build, on which every top-level file ran on one worker.
+``.ci/run`` was run on a clean clone of the current tree before its last
+four fixes (the stuck-node tolerance, the sole-copy stimulus constant, the
+``M12`` miter and the order of the mutants), with an empty home folder, on
+the eight cores of this machine with nothing beside it. Its coverage suite
+took 1,501 s (25 minutes) with lint, elab, formal and the mutants beside it,
+and ended with
+319 passed, 23 skipped, 2 expected failures and the 2 failures that those
+fixes address. In that recipe the mutants ran beside the suite after
+lint, elab and formal, four at a time, and the whole run was not timed to its
+end, because the recipe then changed so that the mutants run after the
+coverage run on every core. The time of the final recipe was not taken.
 
-That run preceded the final test arrangement of release 1.0, in which the
-specification, edge and meeting tests build folders of their own and run
-beside that chain, and the two longest specification cases (the largest ``L``
-and the wrap of the round index) run in ``make top-long``. ``make top-long``
-passed in 635 s on two workers, with both builds of ``test_top_spec.py`` and
-every case. The CI time of the final arrangement was not taken, and neither
-was a run pinned to two cores. A two-core run on an RTL before release 1.0
-took 2,918 s, and the CI run of another RTL before release 1.0 took 1,778 s.
+Two runs pinned to two cores were started and stopped. The first ran out of
+memory while the default engine's detailed routing held 23.9 GB, and the
+second failed the fusion proof that the fusion unit's new ports had broken,
+since fixed. The two-core time was not taken on the current tree. On release
+1.0 RTL the eight-core run took 4,303 s beside other runs, and a two-core run
+on an RTL before release 1.0 took 2,918 s.

@@ -68,7 +68,9 @@ make ci
 ```
 
 `make ci` runs the targets below. The coverage run is the test run, so the
-suite runs once.
+suite runs once. On six cores or more, lint, elab and formal run beside the
+coverage run and the mutants follow it; on fewer cores every target runs in
+turn.
 
 | Target | What it runs |
 |---|---|
@@ -91,7 +93,7 @@ run needs Icarus Verilog 13.
 | Target | What it runs |
 |---|---|
 | `make synth` | synthesis of the units and tops, with cells per module and slow-corner timing before placement, the worst path between two units of the full top included |
-| `make pnr` | the layout of every unit of the `D_MAX` 5 two-engine build on its own (`make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`, engine and scheduler included) and of the default engine (`make pnr-engine`, whole or as its growth, fusion and peeling units and the rest), each checked by `syn/layout_check.tcl` for unrouted nets, DRC violations and negative slack at the WC and BC corners |
+| `make pnr` | the layout of every unit of the `D_MAX` 5 two-engine build on its own (`make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`, engine and scheduler included) and of the default engine whole (`make pnr-engine`), each checked by `syn/layout_check.tcl` for unrouted nets, DRC violations and negative slack at the WC and BC corners |
 | `make gls` | the synthesized `D_MAX` 3 two-engine top in Icarus from unknown state, then a d = 3 experiment |
 | `make sanity` | logical failure rates at 1 % noise, d = 5 and 7 |
 | `make top-sweep` | the engine-count builds of `dv/tests/test_top_sweep.py` |
@@ -104,51 +106,62 @@ run needs Icarus Verilog 13.
 
 ## Measured results
 
-The figures below were taken on release 1.0 RTL unless a row says otherwise.
-The verification report gives each of them in full.
+Each figure below names the make target that measured it and the RTL it was
+taken on: "1.0" for release 1.0, "current" for the RTL of this tree. The
+verification report gives each of them in full.
 
-| Figure | Result | Make target |
-|---|---|---|
-| Release timing | every record and strobe at exactly `T_close + L`, in every top-level test | `make test`, `make coverage` |
-| Model agreement | every record of a non-overflow window equal to the model | `make test`, `make coverage` |
-| Decoding sanity, 1 % noise, 400 periods | 5 logical failures at d = 5, 1 at d = 7 | `make sanity` |
-| Duplicated windows, d = 11, 0.1 % noise | 44 of 44 | `make soak-top` |
-| Stuck node to retirement, d = 11 (target 20 windows) | fusion 6, peeling 9, growth 22 windows | `make soak-top` |
-| Engine rates, `D_MAX` 17 build (target 2 cycles) | 2.00 to 2.13 cycles per frontier vertex, 0.36 to 1.16 per fusion, 1.13 to 1.45 per peeled edge | `make test` |
-| Random engine windows | 8,000, 1,620 of them overflow, no failure | `make soak-engine` |
-| Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` |
-| Formal proofs | every task passes, release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions | `make formal` |
-| Coverage | 99.1 % of lines, 98.9 % of branches, 64 of 64 cover points | `make coverage` |
-| Mutants | 26 of 30 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` |
-| Layout of the `D_MAX` 5 two-engine units | all routed, 0 DRC violations, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`, engine and scheduler by `make pnr-blocks` |
-| Layout of the default engine, on an RTL before release 1.0 | global routing fails, 319 overflowing edges | `make pnr-engine` |
-| Gate-level run | control outputs known 18 cycles after reset, 3 records at exactly `L`, equal to the model | `make gls` (as `make gls-synth`) |
-| CI time, eight cores beside other runs | 4,303 s | `.ci/run` |
+| Figure | Result | Make target | RTL |
+|---|---|---|---|
+| Release timing | every record and strobe at exactly `T_close + L`, in every top-level test | `make coverage` | current |
+| Model agreement | every record of a non-overflow window equal to the model | `make coverage` | current |
+| Decoding sanity, 1 % noise, 400 periods | 6 logical failures at d = 5, 1 at d = 7, every record equal to the model, 40 and 52 overflow sections | `make sanity` | current |
+| Engine cycles against step count | 200 densest of 10,200 searched windows at `D_MAX` 5, 11 and 17, none past its count, no backstop | `make engine-search` | current |
+| Dense d = 11 experiments on four engines | every record at exactly `L` and equal to the model, no backstop, no retirement | `make coverage` (`test_top_dense.py`) | current |
+| Engine rates, `D_MAX` 17 build (target 2 cycles) | 2.00 cycles per frontier vertex, 0.86 to 1.18 per fusion, 1.15 to 1.45 per peeled edge | `make coverage` (`test_step_costs`) | current |
+| Duplicated windows, d = 11, 0.1 % noise | 44 of 44 | `make soak-top` | 1.0 |
+| Stuck node to retirement, d = 11 (target 20 windows) | fusion 6, peeling 9, growth 22 windows | `make soak-top` | 1.0 |
+| Random engine windows | 8,000, 1,620 of them overflow, no failure | `make soak-engine` | 1.0 |
+| Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
+| Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; the `control` path tasks reach A and B dispatches, finals and two releases) | `make formal` | current |
+| Coverage | 99.0 % of lines, 99.0 % of branches, 64 of 64 cover points; suite 319 passed, 2 expected failures, 2 failed that later commits of this tree fix | `make coverage` | current |
+| Mutants | 26 of 30 killed, 2 proved equivalent, 2 waived (M03 left the table when its line went, M34 drawn in its place) | `make mutants` | current |
+| `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | current |
+| Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
+| Layout of the `D_MAX` 5 two-engine units | all routed, 0 DRC violations, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` (engine and scheduler as blocks of the former hierarchical flow) | 1.0 |
+| Layout of the default engine, whole | 48,481 cells, 93 macros; global routing with no overflow (319 overflowing edges before the RAM wrapper change), setup +21.85 ps at WC and hold +20.66 ps at BC after it; detailed routing stopped by memory at 23.9 GB | `make pnr-engine` | 1.0 with the current RAM wrapper |
+| Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the current RAM wrapper |
+| Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records at exactly `L`, equal to the model | `make gls` | 1.0 |
+| CI time, eight cores, nothing beside it | coverage suite 1,501 s with lint, elab, formal and mutants beside it; the whole run of the final recipe not timed | `.ci/run` | current, before its last fixes |
+| CI time, pinned to two cores | not taken: one run stopped by the layout's memory, one by a proof since fixed | `.ci/run` | |
 
 ## Known issues
 
-- The `D_MAX` 5 two-engine top is laid out unit by unit only, because a flat top does not fit 24 GB and a hierarchical one did not fit a session.
-- No layout times a path between two units, because each unit is laid out on its own.
-- The default engine does not route whole (319 overflowing edges, RTL before release 1.0), because of congestion at the fusion link tables.
-- The scheduler is 21,157 cells at `D_MAX` 5, two engines, against an aim of 15,000, because its 16 entries are compared in parallel.
-- The `D_MAX` 3 top is 89 % of the `D_MAX` 5 one, because the engine and scheduler pipelines follow the rates.
-- The peel takes 2.21 to 2.84 cycles per tree edge, because the leaf search and the peel run in sequence.
-- The stuck growth node is retired after 22 windows at four engines, 21 at eight and not within 34 at three, against 20, because it changes two compared windows at most.
+- Circuit-level graph: specified in the decoding engine reference and built in the model (`dv/model/circuit.py`), not yet in the RTL, the registers or the interface specification, so the block decodes the phenomenological graph only.
+- The circuit-level noise model has single faults and measurement flips only, because correlated two-qubit faults and Y errors that join the bases are not specified.
+- The architecture placed the hook edge in the (a, b) face, but it runs along a, b and t (design review C6), so the plan's wording is wrong while its bank rule still holds.
+- The `D_MAX` 5 two-engine top is laid out unit by unit only, because a flat top does not fit 24 GB.
+- The default engine is not laid out, so `make pnr` fails there: whole, its detailed routing needs more than the 23.9 GB this machine has, and its growth, fusion and peeling units and the rest of the engine have not been laid out on their own yet.
+- The worst path between two units was taken on the `D_MAX` 3 top only, because the full top's synthesis (`make synth-full`) was not run on the current RTL, and it leaves out the top's own registers and ports.
+- The scheduler is 21,157 cells at `D_MAX` 5, two engines (release 1.0 RTL), against an aim of 15,000, because its 16 entries are compared in parallel.
+- The `D_MAX` 3 top is 89 % of the `D_MAX` 5 one (release 1.0 RTL), because the engine and scheduler pipelines follow the rates, not the distance.
+- The peel takes 2.02 to 2.84 cycles per tree edge, because the leaf search and the peel run in sequence.
+- The step rule charges every tree edge's peel at the window's largest root height and reserves the worst case of the next entry, so dense windows overflow well before the engine needs (the densest searched windows used 20 to 48 % of their count).
+- Near the limit the fusion unit decides entries one per two cycles on the exact margin, so fusion is slower there than in the rest of a pass.
+- `CostGrowPass`, `CostFusePass` and `CostStop` are derived from the pipeline's stage counts and checked by measurement, not proved.
+- The scheduler's dispatch need does not hold `CostStop`, which its dispatch slack of 64 cycles covers.
+- A pick result that finds its issue stalled by a round-buffer port for longer than the specified 4 cycles is picked again, and no test reaches that case.
+- When a window is urgent, windows still in qualify miss its pick and share only the engines left, and no test covers that share.
+- A held root-table bit of the fusion unit that lands on a root's height changes only the step count, which no compared value holds, so its engine is never retired (`test_stuck_fuse`, strict expected failure, design review R47).
+- The stuck growth node is retired after 22 windows at four engines, 21 at eight and not within 34 at three (release 1.0 RTL), against 20, because it changes two compared windows at most.
 - `make soak-top` fails its fault probe's check of retirement within 20 windows, for the same reason.
 - A B window picked when only a mismatched pair is idle runs on it again (design review R21), because it does not wait for a third engine.
-- At three engines an engine meets two partners within three epochs, not two (`test_pairing_epochs`), for the reason in the design review.
-- A waiting window needs up to 19 cycles of room, not `PickLatency` (`test_restart_during_qualify`), because a pick restart waits on qualification.
-- Dense windows overrun a pass's step charge by 35, 47 and 344 cycles at `D_MAX` 5, 11 and 17, because the RTL does not bound find depth.
-- `CostStop` rests on measurement, not on a proved worst case.
-- A backstop result comes one cycle after the work limit (`test_backstop_within_limit`), and reaches no record because the deadline abort wins.
-- A hang of a copy whose limit was cut by its deadline counts as a deadline abort, not in `STATUS.backstop`, because the abort wins (found by reading, not tested).
-- The `control` bmc tasks reach no dispatch, because the dispatch need exceeds the smallest `BUDGET`, so no proof shows that every launched window reaches a final result.
+- At three engines an engine meets two partners within three epochs, not two (`test_pairing_epochs`, strict expected failure), for the reason in the design review.
+- No proof shows that every launched window reaches a final result, because the `control` bmc from free inputs reaches a dispatch at step 21 but no release within its 32 cycles, and the path tasks follow one constant experiment.
 - One legal `L` and `BUDGET` per experiment and handoff flags falling only at a clear are assumed and not discharged, and the frame is in no proof.
-- The 22-bit scheduler times are checked by assertions and a 16-cycle bmc only, because no unbounded proof covers them.
+- The 22-bit scheduler times are checked by assertions and a bounded proof only, because no unbounded proof covers them.
 - Release spacing is compared modulo 2^22, so a record held back for three million cycles can hold a closing beat up to `2 * R_MAX` cycles longer.
-- CI takes 4,303 s against an aim of ten minutes, because of the top-level tests.
-- `rtl/sbq_scheduler.sv` has about 900 lines of logic, past the split at 600, because the formal harnesses reach into its state.
+- The CI time of the final recipe was not taken on eight cores, and the two-core time not at all, because the layout's detailed routing held the memory for most of the work; the coverage suite alone took 25 minutes on eight cores, against an aim of 30 for the whole run.
+- The configuration extremes and the wrap of the round index run only in `make top-long`, because each takes over a million cycles, and no CI test at the top reaches the largest `L` or the wrap.
 - The fault probe cannot silence the faulted engine's assertions alone, because Verilator 5.052 ignores the scope of `$assertoff`.
 - Retirement for held link and peel-state RAM bits is tested only in the fault probe, because those bits stop other tests on an engine assertion.
 - The checker can use a faulted copy on a mismatch, because the interface specification's copy choice allows it.
@@ -156,11 +169,9 @@ The verification report gives each of them in full.
 - Header holds of `s_axis_syn_tready` are counted but not judged, because the specification bounds no round unpacking.
 - Which copy `LAST_ERR` names first is not specified, so the bench checks the set of engines only.
 - Mutant M12 is equivalent only under the engine's drive rules, because a cut write-back differs at the evaluator's ports.
-- The frontier lists and feed queue repeat one landing logic, and four top-level test files one clearing helper, written twice over.
-- At `D_MAX` 11 only the three- and eight-engine builds run, because of run time.
+- At `D_MAX` 11 only the three- and eight-engine builds run a top-level test of the engine count, because of run time.
 - The sanity result rests on 100 trials per distance, so another seed has a few per cent chance of not showing d = 7 lower.
-- The scheduler's fast-corner hold slack, +17.8 ps, is positive but below the flow's 20 ps repair margin.
+- The scheduler's fast-corner hold slack, +17.8 ps (release 1.0 RTL), is positive but below the flow's 20 ps repair margin.
 - A same-word read and write of a 1R1W macro is undefined in the platform views, so the wrappers assume the old word.
 - `pslverr_o` can pulse outside an access phase when a setup phase is abandoned as `presetn_i` falls, because its flop has no reset.
-- Not run on release 1.0 RTL: the two-core CI time, the default engine's layout, and `make formal-deep` but its `control` path tasks.
-- (known issues of this session's changes are added at integration)
+- Not run on the current RTL: `make soak-engine`, `make soak-top`, `make top-sweep`, `make top-long`, `make gls`, `make synth` in full, `make pnr` of the `D_MAX` 5 units, and `make formal-deep` but its `control` tasks.
