@@ -3,6 +3,7 @@
 // =============================================================================
 
 `include "sbq_assert.svh"
+`include "sbq_typedef.svh"
 
 module sbq_engine #(
     parameter sbq_pkg::sbq_cfg_t Cfg          = sbq_pkg::SbqCfgDefault,
@@ -54,14 +55,9 @@ module sbq_engine #(
   // the larger of the limit and the largest load work bounds every sum that
   // the accumulator and the checks form.
   localparam int unsigned LinkMax = sbq_link_max(DMax);
-  localparam int unsigned HeightW = sbq_clog2(LinkMax + 2);
-  localparam int unsigned LoadMax = Cfg.LAYERS_MAX * Cfg.S_MAX + 2 * Vpl;
-  localparam int unsigned LoadWork = CostStart + CostLoad * LoadMax + CostGrowPass + CostVisit +
-      CostLink * LinkMax + CostStop + CostFinish;
+  localparam int unsigned HeightW = sbq_height_w(DMax);
   localparam int unsigned LinkW = Cfg.DEFECT_W + HeightW;
-  localparam int unsigned AccW = sbq_clog2(
-      (LoadWork >= (1 << BudgetW)) ? LoadWork + 1 : (1 << BudgetW)
-  );
+  localparam int unsigned AccW = sbq_acc_w(Cfg);
   localparam int unsigned PopW = sbq_clog2(2 * Vpl + 1);
 
   // memory scrub
@@ -70,24 +66,10 @@ module sbq_engine #(
   localparam int unsigned ChunkW = sbq_clog2(2 * ScrubChunk + 1);
   localparam int unsigned LapW = sbq_clog2(ScrubDivisor + 2);
 
-  typedef struct packed {
-    logic [RowW-1:0] i;
-    logic [ColW-1:0] jh;
-  } plaq_t;
-
-  typedef struct packed {
-    logic [LayerW-1:0] layer;
-    plaq_t             plaq;
-  } vtx_t;
-
   // field names fixed by the fusion and peeling interfaces
   // verilator lint_off SYMRSVDWORD
-  typedef struct packed {
-    vtx_t          x;
-    sbq_pkg::dir_e dir;
-    vtx_t          far;
-    logic          far_boundary;
-  } fuse_edge_t;
+  `SBQ_TYPEDEF_VTX(Cfg)
+  `SBQ_TYPEDEF_ENGINE(Cfg)
   // verilator lint_on SYMRSVDWORD
 
   typedef enum logic [3:0] {

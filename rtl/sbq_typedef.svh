@@ -5,10 +5,8 @@
 `ifndef SBQ_TYPEDEF_SVH
 `define SBQ_TYPEDEF_SVH
 
-// Declares every struct passed between units for one build configuration.
-// The top level and the unit testbench wrappers expand it once and hand the
-// types down as type parameters.
-`define SBQ_TYPEDEF_ALL(CFG)                                                   \
+// Declares the plaquette and vertex structs of the build.
+`define SBQ_TYPEDEF_VTX(CFG)                                                   \
   typedef struct packed {                                                      \
     logic [(CFG).ROW_W-1:0] i;                                                 \
     logic [(CFG).COL_W-1:0] jh;                                                \
@@ -17,7 +15,13 @@
   typedef struct packed {                                                      \
     logic [(CFG).LAYER_W-1:0] layer;                                           \
     plaq_t                    plaq;                                            \
-  } vtx_t;                                                                     \
+  } vtx_t;
+
+// Declares every struct passed between units for one build configuration.
+// The top level and the unit testbench wrappers expand it once and hand the
+// types down as type parameters.
+`define SBQ_TYPEDEF_ALL(CFG)                                                   \
+  `SBQ_TYPEDEF_VTX(CFG)                                                        \
                                                                                \
   typedef struct packed {                                                      \
     logic                      close;                                          \
@@ -139,5 +143,16 @@
     logic [sbq_pkg::EpochW-1:0]         epoch;                                 \
     logic [2:0]                         sections;                              \
   } epoch_t;
+
+// Declares the edge struct passed between the engine's growth, fusion and
+// peeling units, over the vertex struct of SBQ_TYPEDEF_VTX. The engine and the
+// unit synthesis tops expand it.
+`define SBQ_TYPEDEF_ENGINE(CFG)                                                \
+  typedef struct packed {                                                      \
+    vtx_t          x;                                                          \
+    sbq_pkg::dir_e dir;                                                        \
+    vtx_t          far;                                                        \
+    logic          far_boundary;                                               \
+  } fuse_edge_t;
 
 `endif

@@ -6,8 +6,8 @@
 # Target selection
 # -----------------------------------------------------------------------------
 
-# SBQ_UNIT names one target: engine, ingest, round_buffer, scheduler, checker,
-# release, frame, handoff, regs, top or full. The units default to the
+# SBQ_UNIT names one target: engine, grow, fuse, peel, ingest, round_buffer,
+# scheduler, checker, release, frame, handoff, regs, top or full. The units default to the
 # full-size build, top to the reduced build and full to the default build.
 SBQ_UNIT ?= engine
 
@@ -95,10 +95,10 @@ export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
 # The engine and the scheduler routed congested at 40 %, so they get more
-# room. The fakeregfile macros have every pin on one vertical edge, so the
+# room, and so do the engine's growth, fusion and peeling units. The fakeregfile macros have every pin on one vertical edge, so the
 # engine's wider halo in x leaves a channel where the pins of two facing
 # macros reach the upper layers.
-ifeq ($(SBQ_UNIT),engine)
+ifneq ($(filter engine grow fuse peel,$(SBQ_UNIT)),)
   export CORE_UTILIZATION = 30
   export MACRO_PLACE_HALO = 5 2
 else ifeq ($(SBQ_UNIT),scheduler)
