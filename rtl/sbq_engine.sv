@@ -57,7 +57,8 @@ module sbq_engine #(
   localparam int unsigned LinkMax = sbq_link_max(DMax);
   localparam int unsigned HeightW = sbq_height_w(DMax);
   localparam int unsigned LinkW = Cfg.DEFECT_W + HeightW;
-  localparam int unsigned AccW = sbq_acc_w(Cfg);
+  localparam int unsigned LoadMax = Cfg.LAYERS_MAX * Cfg.S_MAX + 2 * Vpl;
+  localparam int unsigned AccW = sbq_acc_w(DMax, LoadMax);
   localparam int unsigned PopW = sbq_clog2(2 * Vpl + 1);
 
   // memory scrub

@@ -152,13 +152,12 @@ package sbq_pkg;
   endfunction
 
   // Width of the engine's step accumulator: the budget field, or the work of
-  // a full load, one pass at its worst and the finish where that is wider.
-  function automatic int unsigned sbq_acc_w(sbq_cfg_t cfg);
-    int unsigned load_max;
+  // a full load (load_max vertices), one pass at its worst and the finish
+  // where that is wider.
+  function automatic int unsigned sbq_acc_w(int unsigned d_max, int unsigned load_max);
     int unsigned load_work;
-    load_max  = cfg.LAYERS_MAX * cfg.S_MAX + 2 * cfg.VPL;
     load_work = CostStart + CostLoad * load_max + CostGrowPass + CostVisit +
-        CostLink * sbq_link_max(cfg.D_MAX) + CostStop + CostFinish;
+        CostLink * sbq_link_max(d_max) + CostStop + CostFinish;
     return sbq_clog2((load_work >= (1 << BudgetW)) ? load_work + 1 : (1 << BudgetW));
   endfunction
 

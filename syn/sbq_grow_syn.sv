@@ -59,7 +59,7 @@ module sbq_grow_syn (
 
   localparam sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::sbq_cfg(DMax, NumEngines);
   localparam int unsigned HeightW = sbq_pkg::sbq_height_w(DMax);
-  localparam int unsigned AccW = sbq_pkg::sbq_acc_w(Cfg);
+  localparam int unsigned AccW = sbq_pkg::sbq_acc_w(DMax, Cfg.LAYERS_MAX * Cfg.S_MAX + 2 * Cfg.VPL);
 
   `SBQ_TYPEDEF_VTX(Cfg)
   `SBQ_TYPEDEF_ENGINE(Cfg)
