@@ -471,7 +471,7 @@ The findings are listed below in the order they were raised.
        replace this charge with counted links and split pass costs.
      - ``test_engine.py::test_engine_case`` with the cases
        ``engine_pass_walk_d5.json`` and ``engine_pass_walk_d17.json``, and
-       assertion ``pass_within_cost`` of ``sbq_engine`` in every engine and
+       assertion ``pass_within_cost`` of ``sbq_engine_ctrl`` in every engine and
        top-level test
    * - R38
      - Scheduler bench seed 28, four engines, engine 1 disabled and a

@@ -6,6 +6,7 @@ sbq_checker.sv
 sbq_checker_verdict.sv
 sbq_engine.sv
 sbq_engine_corr.sv
+sbq_engine_ctrl.sv
 sbq_engine_load.sv
 sbq_fifo.sv
 sbq_frame.sv

@@ -13,5 +13,6 @@ sbq_grow.sv
 sbq_fuse.sv
 sbq_peel.sv
 sbq_engine_corr.sv
+sbq_engine_ctrl.sv
 sbq_engine_load.sv
 sbq_engine.sv

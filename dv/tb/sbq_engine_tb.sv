@@ -106,9 +106,9 @@ module sbq_engine_tb #(
   int worst_fusion_tail = 0;
   int pass_overhead;
 
-  assign pass_overhead = int'(u_engine.pass_cycles_q) + 1 -
+  assign pass_overhead = int'(u_engine.u_ctrl.pass_cycles_q) + 1 -
       sbq_pkg::CostVisit * int'(u_engine.pass_visits) -
-      sbq_pkg::CostFuse * int'(u_engine.pass_fusions);
+      sbq_pkg::CostFuse * int'(u_engine.u_ctrl.pass_fusions);
 
   always @(posedge clk_i) begin
     if (u_engine.pass_start) begin
@@ -116,12 +116,12 @@ module sbq_engine_tb #(
       first_answer = 0;
       first_visit  = 0;
       last_entry   = 0;
-    end else if (u_engine.state_q inside {StPass, StFuseWait}) begin
+    end else if (u_engine.u_ctrl.state_q inside {StPass, StFuseWait}) begin
       pass_age = pass_age + 1;
       if (u_engine.u_grow.find_rsp_valid_i && first_answer == 0) first_answer = pass_age;
       if (u_engine.u_grow.eval_accept && first_visit == 0) first_visit = pass_age;
       if (u_engine.fuse_valid && u_engine.fuse_ready) last_entry = pass_age;
-      if (u_engine.state_q == StFuseWait && u_engine.fuse_idle &&
+      if (u_engine.u_ctrl.state_q == StFuseWait && u_engine.fuse_idle &&
           u_engine.pass_visits != '0 && !u_engine.pass_overflow) begin
         if (pass_overhead > worst_pass_overhead) worst_pass_overhead = pass_overhead;
         if (first_answer > worst_first_answer) worst_first_answer = first_answer;

@@ -918,12 +918,7 @@ async def test_case_batch(dut):
 
 def engine_sources():
     rtl = sbq_runner.RTL
-    if (rtl / "sbq_engine.f").exists():
-        files = sbq_runner.read_filelist("sbq_engine.f")
-    else:
-        files = [str(rtl / name) for name in (
-            "sbq_ram_1rw.sv", "sbq_ram_1r1w.sv", "sbq_grow.sv", "sbq_fuse.sv",
-            "sbq_peel.sv", "sbq_engine.sv")]
+    files = sbq_runner.read_filelist("sbq_engine.f")
     pkg = str(rtl / "sbq_pkg.sv")
     files = [pkg] + [f for f in files if f != pkg]
     return files + [str(sbq_runner.TB / "sbq_engine_tb.sv")]

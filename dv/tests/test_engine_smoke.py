@@ -24,7 +24,7 @@ import test_engine as bench_lib  # noqa: E402
 D_MAX = bench_lib.D_MAX
 CFG = bench_lib.CFG
 
-# engine states, as encoded in sbq_engine
+# engine states, as encoded in sbq_engine_ctrl
 ST_IDLE, ST_START, ST_LOAD, ST_DECIDE, ST_PASS, ST_FUSE_WAIT, ST_PEEL = (
     1, 2, 3, 4, 5, 6, 7)
 ST_FINISH = 8
@@ -83,12 +83,13 @@ class PhaseMonitor:
 
     async def run(self):
         engine = self.dut.u_engine
+        ctrl = engine.u_ctrl
         peel = engine.u_peel
         previous = ST_IDLE
         while True:
             await RisingEdge(self.dut.clk_i)
             await ReadOnly()
-            state = int(engine.state_q.value)
+            state = int(ctrl.state_q.value)
             if self.running:
                 if state in (ST_START, ST_LOAD):
                     self.load += 1
@@ -98,9 +99,9 @@ class PhaseMonitor:
                             cycles=self.pass_cycles, walk=self.walk_cycles,
                             visits=int(engine.pass_visits.value),
                             links=int(engine.pass_links.value),
-                            fusions=int(engine.pass_fusions.value),
-                            fuse_charge=int(engine.fuse_charge_q.value),
-                            stopped=int(engine.overflow_q.value),
+                            fusions=int(ctrl.pass_fusions.value),
+                            fuse_charge=int(ctrl.fuse_charge_q.value),
+                            stopped=int(ctrl.overflow_q.value),
                             accepts=self.accepts))
                     self.pass_cycles = 1
                     self.walk_cycles = 1
@@ -114,8 +115,8 @@ class PhaseMonitor:
                             engine.u_grow.eval_links.value)))
                 elif state in (ST_PEEL, ST_FINISH):
                     self.peel += 1
-                    self.trees = int(engine.tree_count_q.value)
-                    self.peel_charge = int(engine.peel_q.value)
+                    self.trees = int(ctrl.tree_count_q.value)
+                    self.peel_charge = int(ctrl.peel_q.value)
                     phase = int(peel.phase_q.value)
                     self.leaf_search += phase == PH_WALK
                     self.peel_alone += phase == PH_PEEL
@@ -304,7 +305,7 @@ async def aborted_window(bench, rng, desc, defects, phase, delay):
     window would take it, so the engine must keep taking the beats. Returns
     a list of problems."""
     dut = bench.dut
-    engine = dut.u_engine
+    ctrl = dut.u_engine.u_ctrl
     for _ in range(bench_lib.SCRUB_MAX):
         if int(dut.idle_o.value):
             break
@@ -335,7 +336,7 @@ async def aborted_window(bench, rng, desc, defects, phase, delay):
             index += 1
             if index == len(beats):
                 stream_end = bench.cycle
-        if int(engine.state_q.value) in phase:
+        if int(ctrl.state_q.value) in phase:
             in_phase += 1
         if int(dut.result_valid_o.value):
             if result_cycle is not None:
