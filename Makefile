@@ -230,21 +230,32 @@ synth-%:
 # -----------------------------------------------------------------------------
 
 # Every unit of the D_MAX 5 two-engine build, the engine and the scheduler
-# included, is laid out on its own, and then the default engine whole. make
-# pnr-<unit> with SBQ_DMAX and SBQ_ENGINES lays out one unit at any build.
-PNR_UNITS ?= engine scheduler ingest round_buffer checker handoff regs release frame
-PNR_CORES ?= 4
-PNR_CHECK  = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt
+# included, is laid out on its own. The default engine is past 40,000 cells
+# and is laid out as its growth, fusion and peeling units, its load, control
+# and correction units, each on its own. make pnr-<unit> with SBQ_DMAX and
+# SBQ_ENGINES lays out one unit at any build (make pnr-engine the engine
+# whole).
+PNR_UNITS        ?= engine scheduler ingest round_buffer checker handoff regs release frame
+PNR_ENGINE_UNITS ?= grow fuse peel engine_load engine_ctrl engine_corr
+PNR_CORES        ?= 4
+PNR_CHECK         = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt
 
-.PHONY: pnr-units
+.PHONY: pnr-units pnr-engine-units
 
 pnr:
 	@status=0; \
 	$(MAKE) pnr-units || status=1; \
-	$(MAKE) pnr-engine SBQ_DMAX=11 SBQ_ENGINES=4 || status=1; \
+	$(MAKE) pnr-engine-units || status=1; \
 	for check in $(foreach unit,$(PNR_UNITS),$(call PNR_CHECK,$(unit),5,2)) \
-	    $(call PNR_CHECK,engine,11,4); do \
+	    $(foreach unit,$(PNR_ENGINE_UNITS),$(call PNR_CHECK,$(unit),11,4)); do \
 	  cat $$check && awk 'NR == 1 && / pass$$/ {ok = 1} END {exit !ok}' $$check || status=1; \
+	done; \
+	exit $$status
+
+pnr-engine-units:
+	@status=0; \
+	for unit in $(PNR_ENGINE_UNITS); do \
+	  $(MAKE) pnr-$$unit SBQ_DMAX=11 SBQ_ENGINES=4 || status=1; \
 	done; \
 	exit $$status
 
