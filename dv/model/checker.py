@@ -4,47 +4,18 @@
 
 from collections import Counter
 
-from .constants import COST_FINISH, COST_LOAD, COST_START, SLOT_DL, SLOT_TD
-from .unionfind import Window, masks_from_corrections
+from .constants import MODE_COSTS
+from .unionfind import make_window, masks_from_corrections
 
 
 class InvariantError(AssertionError):
     pass
 
 
-def edge_ends(win, layer, p, slot):
-    """Real end vertices of the edge owned by (layer, p) in a slot."""
-    geo = win.geo
-    i, j = geo.ij(p)
-    if slot == SLOT_TD:
-        ends = [(layer, i, j), (layer - 1, i, j)]
-    elif slot == SLOT_DL:
-        ends = [(layer, i, j), (layer, i + 1, j - 1)]
-    else:
-        ends = [(layer, i, j), (layer, i + 1, j + 1)]
-    out = []
-    for t, ii, jj in ends:
-        if 0 <= t < win.n and geo.is_plaq(ii, jj):
-            out.append(t * win.vpl + geo.p(ii, jj))
-    return out
-
-
-def edge_exists(win, layer, p, slot):
-    geo = win.geo
-    i, j = geo.ij(p)
-    if not (0 <= i <= geo.d and 0 <= j <= geo.d):
-        return False
-    if slot == SLOT_TD:
-        return geo.is_plaq(i, j) and win.td_exists(layer)
-    if not (0 <= layer < win.n and i <= geo.d - 1):
-        return False
-    return j >= 1 if slot == SLOT_DL else j <= geo.d - 1
-
-
 def odd_incidence(win, corrections):
     count = Counter()
     for corr in corrections:
-        for v in edge_ends(win, corr.layer, corr.p, corr.slot):
+        for v in win.edge_ends(corr.layer, corr.p, corr.slot):
             count[v] += 1
     return {v for v, n in count.items() if n & 1}
 
@@ -54,12 +25,12 @@ def check_corrections(desc, defects, corrections, d_max, overflow):
     edge exists and appears once, committed bits follow the ranges, and the
     corrections reproduce the defects (a subset of them on overflow, where
     odd clusters stay unpeeled)."""
-    win = Window(desc, d_max)
+    win = make_window(desc, d_max)
     keys = [c.key() for c in corrections]
     if len(set(keys)) != len(keys):
         raise InvariantError("an edge is corrected twice")
     for corr in corrections:
-        if not edge_exists(win, corr.layer, corr.p, corr.slot):
+        if not win.edge_exists(corr.layer, corr.p, corr.slot):
             raise InvariantError(f"correction on a missing edge {corr}")
         if corr.committed != win.committed(corr.layer, corr.slot):
             raise InvariantError(f"committed bit wrong on {corr}")
@@ -78,7 +49,7 @@ def check_corrections(desc, defects, corrections, d_max, overflow):
 
 def check_result(desc, defects, result, d_max):
     """Every invariant of a model result."""
-    win = Window(desc, d_max)
+    win = make_window(desc, d_max)
     check_corrections(desc, defects, result.corrections, d_max,
                       result.overflow)
 
@@ -124,10 +95,12 @@ def check_result(desc, defects, result, d_max):
             result.data_mask, result.cross_lo, result.cross_hi,
             result.peel_sig):
         raise InvariantError("result masks disagree with the corrections")
-    if result.steps > desc.limit and not _load_exceeds(desc, defects):
+    if result.steps > desc.limit and not _load_exceeds(desc, defects, d_max):
         raise InvariantError(f"steps {result.steps} above limit {desc.limit}")
 
 
-def _load_exceeds(desc, defects):
-    return (COST_START + COST_LOAD * desc.entries(defects) + COST_FINISH
+def _load_exceeds(desc, defects, d_max):
+    cost = MODE_COSTS[desc.graph]
+    return (cost["CostStart"] + cost["CostSlab"] * desc.slab_words(d_max)
+            + cost["CostLoad"] * desc.entries(defects) + cost["CostFinish"]
             > desc.limit)

@@ -302,6 +302,21 @@ def graph(d, d_max, basis):
     return CircuitGraph(d, d_max, basis)
 
 
+def slab_word(weights):
+    """Weight word from {field: weight}."""
+    word = 0
+    for field, value in weights.items():
+        word |= value << (FIELD_W * field)
+    return word
+
+
+def uniform_slab(d_max, weight):
+    """Slab of one weight in every field of every plaquette index."""
+    word = slab_word({field: weight for field in set(FIELD_OF_CODE.values())})
+    vpl = ((d_max + 1) ** 2 + 1) // 2
+    return (word,) * vpl
+
+
 def class_counts(d, d_max, basis):
     """Edges of one bulk slab by class, and the inter-layer edges that one
     open time boundary adds."""

@@ -54,6 +54,25 @@ COST_LINK = STEP_COSTS["CostLink"]
 COST_TREE = STEP_COSTS["CostTree"]
 COST_FINISH = STEP_COSTS["CostFinish"]
 
+# Graph modes of the GRAPH field
+GRAPH_PHENOM, GRAPH_CIRCUIT = 0, 1
+
+# Step costs per graph mode. The circuit-level graph keeps every step cost
+# of the phenomenological one and adds the slab load, one weight word per
+# plaquette index of the run-time rows, derived in the decoding engine
+# reference.
+MODE_COSTS = {
+    GRAPH_PHENOM:  dict(STEP_COSTS, CostSlab=0),
+    GRAPH_CIRCUIT: dict(STEP_COSTS, CostSlab=1),
+}
+
+# Most edges that one visit can bring to their weight, which is also the
+# most next-frontier appends of one visit
+VISIT_FANOUT = {
+    GRAPH_PHENOM:  6,
+    GRAPH_CIRCUIT: 12,
+}
+
 # Interface field widths
 ROUND_W = PKG["RoundW"]
 STAMP_W = PKG["StampW"]

@@ -4,15 +4,16 @@
 
 from dataclasses import dataclass, field
 
+from .circuit_noise import CircuitNoise
 from .constants import (BASIS_X, COST_FINISH, COST_LOAD, COST_START,
-                        DISPATCH_SLACK, KIND_A, KIND_B, KIND_F, ROUND_W,
-                        TAIL, ceil64)
+                        DISPATCH_SLACK, GRAPH_CIRCUIT, KIND_A, KIND_B,
+                        KIND_F, MODE_COSTS, ROUND_W, TAIL, ceil64)
 from .geometry import Geometry, all_plaquettes, plaquette_support
 from .noise import detection_layers, next_round_index, pack_bits
 from .record import (FLAG_ABORT, FLAG_NOT_DECODED, FLAG_OVERFLOW, Record,
                      Section, cross_raster, data_mask_raster, logical_flip)
 from .unionfind import decode
-from .windows import plan
+from .windows import decode_all, plan
 
 ROUND_MASK = (1 << ROUND_W) - 1
 BUDGET_MIN = 128
@@ -58,9 +59,10 @@ def packet_beats(d, closing=False):
     return 1 + ceil64(d * d if closing else d * d - 1)
 
 
-def dispatch_threshold(entries):
+def dispatch_threshold(entries, slab_words=0):
     """Least work limit at which a window is dispatched."""
-    return COST_START + COST_LOAD * entries + COST_FINISH + DISPATCH_SLACK
+    return (COST_START + MODE_COSTS[GRAPH_CIRCUIT]["CostSlab"] * slab_words
+            + COST_LOAD * entries + COST_FINISH + DISPATCH_SLACK)
 
 
 # =============================================================================
@@ -459,4 +461,79 @@ class _EmptyResult:
     cross_lo = 0
     cross_hi = 0
 
+
+# =============================================================================
+# Circuit-level experiments
+# =============================================================================
+
+CIRCUIT_CLASSES = ("space", "space_boundary", "time", "time_boundary",
+                   "diagonal", "diagonal_boundary", "hook", "hook_boundary")
+
+
+@dataclass
+class CircuitTrial:
+    """One circuit-level experiment of one basis, windowed and decoded."""
+    logical: int
+    odd: list
+    overflow: int
+    defects: int
+    faults: int
+    windows: list
+
+
+class CircuitExperiments:
+    """Experiments of `rounds` syndrome rounds closed by the data-qubit
+    readout, initialized and read out in `basis`, with every edge of the
+    basis's circuit-level graph faulted independently at the probability of
+    its class. Each is decoded in A, B and F windows (C = U = d) with the
+    slab, and fails when the committed data masks leave the logical
+    flipped."""
+
+    def __init__(self, d, d_max, basis, rounds, probabilities, slab,
+                 budget=5_000, seed=1):
+        if not isinstance(probabilities, dict):
+            probabilities = {name: probabilities for name in CIRCUIT_CLASSES}
+        self.d = d
+        self.d_max = d_max
+        self.basis = basis
+        self.rounds = rounds
+        self.slab = tuple(slab)
+        self.budget = budget
+        # the closing layer is the extra top layer, closed above
+        self.noise = CircuitNoise(d, d_max, basis, rounds + 1, probabilities,
+                                  0, 0, seed)
+        self.geo = Geometry(d, d_max, basis)
+
+    def windows(self):
+        return [w for w in plan(self.d, self.d, self.d, self.rounds,
+                                self.basis, self.basis, closing=True,
+                                limit=self.budget, graph=GRAPH_CIRCUIT,
+                                slab=self.slab)
+                if w.basis == self.basis]
+
+    def decode(self, layers, flips):
+        """Windowed decoding of given detection layers and true data
+        flips (d x d)."""
+        windows = decode_all(self.windows(), {self.basis: layers},
+                             self.d_max)
+        committed = 0
+        overflow = 0
+        for win in windows:
+            committed ^= win.result.data_mask
+            overflow += win.result.overflow
+        total = {(r, c): int(flips[r, c]) ^ ((committed >> self.geo.dq_bit(
+            r, c)) & 1) for r in range(self.d) for c in range(self.d)}
+        odd = [(i, j) for i, j in self.geo.plaquettes
+               if sum(total[q] for q in self.geo.support(i, j)) & 1]
+        logical = 0
+        for q in self.geo.logical:
+            logical ^= total[q]
+        return CircuitTrial(logical, odd, overflow,
+                            sum(len(layer) for layer in layers), 0, windows)
+
+    def trial(self):
+        layers, flips, fired = self.noise.sample()
+        result = self.decode(layers, flips)
+        result.faults = len(fired)
+        return result
 

@@ -3,11 +3,12 @@
 # =============================================================================
 
 from dataclasses import dataclass, field, replace
+from functools import lru_cache
 
-from .constants import (COST_FINISH, COST_FUSE, COST_FUSE_PASS,
-                        COST_GROW_PASS, COST_LINK, COST_LOAD, COST_START,
-                        COST_STOP, COST_TREE, COST_VISIT, DIR_TD, KIND_A,
-                        SLOT_TD, link_max)
+from . import circuit
+from .constants import (DIR_TD, GRAPH_CIRCUIT, GRAPH_PHENOM, KIND_A,
+                        MODE_COSTS, SLOT_DL, SLOT_TD, VISIT_FANOUT,
+                        link_max)
 from .geometry import Geometry, incident_table
 
 MASK16 = 0xFFFF
@@ -17,6 +18,7 @@ MASK32 = 0xFFFFFFFF
 CRC_POLY = 0x04C11DB7
 SIG_PASS = 0x80000000
 SIG_VISIT = 0x40000000
+SIG_REACH = 0x60000000
 SIG_STOP = 0xC0000000
 
 
@@ -43,6 +45,9 @@ class Descriptor:
     w_time: int = 2
     kind: int = KIND_A
     win: int = 0
+    graph: int = GRAPH_PHENOM
+    # circuit mode: weight word of every plaquette index p of the slab
+    slab: tuple = ()
 
     def replace(self, **changes):
         return replace(self, **changes)
@@ -51,6 +56,13 @@ class Descriptor:
         """Defect-stream entries plus set artificial-mask bits."""
         return (len(defects) + bin(self.art_lo).count("1")
                 + bin(self.art_hi).count("1"))
+
+    def slab_words(self, d_max):
+        """Weight words loaded at dispatch, one per plaquette index of the
+        rows 0 .. d."""
+        if self.graph != GRAPH_CIRCUIT:
+            return 0
+        return (self.d + 1) * ((d_max + 1) // 2)
 
 
 @dataclass(frozen=True)
@@ -67,6 +79,7 @@ class Correction:
 @dataclass
 class Counts:
     loads: int = 0
+    slab: int = 0
     passes: int = 0
     fuse_passes: int = 0
     visits: int = 0
@@ -104,6 +117,8 @@ class Result:
     # compression, in order, and the fusion-queue entries taken per pass
     find_links: list = field(default_factory=list)
     pass_fusions: list = field(default_factory=list)
+    # fusion-queue length and visits of every completed growth pass
+    pass_queues: list = field(default_factory=list)
 
     @property
     def deepest_find(self):
@@ -150,14 +165,24 @@ def stop_word(addr):
     return SIG_STOP | addr
 
 
+# =============================================================================
+# Window graphs
+# =============================================================================
+
 class Window:
-    """Decoding graph of one window."""
+    """Phenomenological decoding graph of one window."""
+
+    mode = GRAPH_PHENOM
+    addr_stride = 4
 
     def __init__(self, desc, d_max):
         self.desc = desc
+        self.d_max = d_max
         self.geo = Geometry(desc.d, d_max, desc.basis)
         self.n = desc.layers
         self.vpl = self.geo.vpl
+        self.costs = MODE_COSTS[self.mode]
+        self.fanout = VISIT_FANOUT[self.mode]
         self._incident = {}
 
     def is_real(self, v):
@@ -177,6 +202,29 @@ class Window:
         if t == self.n:
             return bool(self.desc.upper_open)
         return False
+
+    # direction codes
+    @staticmethod
+    def reverse(code):
+        """Code of an edge seen from its other end."""
+        return 7 - code
+
+    @staticmethod
+    def code_bit(code):
+        """Bit of a code in the inc and reach masks of a visit word."""
+        return code - 1
+
+    @staticmethod
+    def visit_words(inc, reach, addr):
+        return (visit_word(inc, reach, addr),)
+
+    # edges by owner and slot
+    def edge_addr(self, layer, p, slot):
+        return self.addr_stride * (layer * self.vpl + p) + slot
+
+    @staticmethod
+    def inter_layer(slot):
+        return slot == SLOT_TD
 
     def incident(self, v):
         """Incident edges in direction order: (dir, edge_addr, weight,
@@ -217,10 +265,49 @@ class Window:
 
     def committed(self, owner_t, slot):
         desc = self.desc
-        if slot == SLOT_TD:
+        if self.inter_layer(slot):
             return int(desc.time_lo <= owner_t <= desc.time_hi)
         return int(desc.space_lo <= owner_t <= desc.space_hi)
 
+    def support(self, layer, p, slot):
+        """Data qubits (r, c) of an edge."""
+        if slot == SLOT_TD:
+            return ()
+        i, j = self.geo.ij(p)
+        return (self.geo.space_edge(i, j, slot)[0],)
+
+    def lower_plaquette(self, layer, p, slot):
+        """Plaquette index of the lower end of an edge between layers."""
+        return p
+
+    def edge_exists(self, layer, p, slot):
+        geo = self.geo
+        i, j = geo.ij(p)
+        if not (0 <= i <= geo.d and 0 <= j <= geo.d):
+            return False
+        if slot == SLOT_TD:
+            return geo.is_plaq(i, j) and self.td_exists(layer)
+        if not (0 <= layer < self.n and i <= geo.d - 1):
+            return False
+        return j >= 1 if slot == SLOT_DL else j <= geo.d - 1
+
+    def edge_ends(self, layer, p, slot):
+        """Real end vertices of an edge."""
+        geo = self.geo
+        i, j = geo.ij(p)
+        if slot == SLOT_TD:
+            ends = [(layer, i, j), (layer - 1, i, j)]
+        elif slot == SLOT_DL:
+            ends = [(layer, i, j), (layer, i + 1, j - 1)]
+        else:
+            ends = [(layer, i, j), (layer, i + 1, j + 1)]
+        out = []
+        for t, ii, jj in ends:
+            if 0 <= t < self.n and geo.is_plaq(ii, jj):
+                out.append(t * self.vpl + geo.p(ii, jj))
+        return out
+
+    # load and result
     def load(self, defects):
         """Resulting defect vertices in ascending address order."""
         desc = self.desc
@@ -237,12 +324,135 @@ class Window:
                 p += 1
         return sorted(bits)
 
+    def result_masks(self, corrections):
+        """data_mask, cross_lo, cross_hi and peel_sig of a correction list,
+        as the result fields define them."""
+        desc = self.desc
+        data_mask = cross_lo = cross_hi = 0
+        addr_sum = 0
+        for corr in corrections:
+            layer, p, slot = corr.layer, corr.p, corr.slot
+            addr_sum += self.edge_addr(layer, p, slot)
+            if self.inter_layer(slot):
+                if desc.cross_lo_en and layer == desc.cross_lo_layer:
+                    cross_lo ^= 1 << self.lower_plaquette(layer, p, slot)
+                if desc.cross_hi_en and layer == desc.cross_hi_layer:
+                    cross_hi ^= 1 << p
+            if self.committed(layer, slot):
+                for r, c in self.support(layer, p, slot):
+                    data_mask ^= 1 << self.geo.dq_bit(r, c)
+        peel_sig = ((len(corrections) & MASK16) << 16) | (addr_sum & MASK16)
+        return data_mask, cross_lo, cross_hi, peel_sig
+
+
+@lru_cache(maxsize=64)
+def _circuit_shape(d, d_max, basis, layers, lower_open, upper_open):
+    """Edges of a circuit-level window by (owner layer, p, slot), and the
+    incident codes of every real vertex: {v: ((code, key, far v), ...)}."""
+    g = circuit.graph(d, d_max, basis)
+    vpl = g.vpl
+    edges = {}
+    for edge in g.edges(layers, lower_open, upper_open):
+        t, i, j = edge.owner
+        edges[(t, g.geo.p(i, j), edge.slot)] = edge
+    incident = {}
+    for t in range(layers):
+        for i, j in g.geo.plaquettes:
+            out = []
+            for code, edge in g.incident(t, i, j, layers, lower_open,
+                                         upper_open):
+                far = g.far_end(t, i, j, code, edge)
+                owner_t, oi, oj = edge.owner
+                out.append((code, (owner_t, g.geo.p(oi, oj), edge.slot),
+                            None if far is None else g.vertex(*far)))
+            incident[t * vpl + g.geo.p(i, j)] = tuple(out)
+    return edges, incident
+
+
+class CircuitWindow(Window):
+    """Circuit-level decoding graph of one window with its slab weights."""
+
+    mode = GRAPH_CIRCUIT
+    addr_stride = circuit.SLOTS_PER_VERTEX
+
+    def __init__(self, desc, d_max):
+        super().__init__(desc, d_max)
+        self.graph = circuit.graph(desc.d, d_max, desc.basis)
+        self.edges, self._codes = _circuit_shape(
+            desc.d, d_max, desc.basis, desc.layers, int(bool(desc.lower_open)),
+            int(bool(desc.upper_open)))
+        self.words = {p: word for p, word in enumerate(desc.slab)}
+
+    @staticmethod
+    def reverse(code):
+        return code ^ circuit.SENSE
+
+    @staticmethod
+    def code_bit(code):
+        return CODE_INDEX[code]
+
+    @staticmethod
+    def visit_words(inc, reach, addr):
+        return (SIG_VISIT | inc << 16 | addr, SIG_REACH | reach << 16 | addr)
+
+    @staticmethod
+    def inter_layer(slot):
+        return slot not in (circuit.SLOT_A, circuit.SLOT_B)
+
+    def weight(self, key):
+        return self.graph.weight(self.edges[key], self.words)
+
+    def incident(self, v):
+        cached = self._incident.get(v)
+        if cached is not None:
+            return cached
+        out = []
+        for code, key, far in self._codes[v]:
+            owner_t, owner_p, slot = key
+            out.append((code, self.edge_addr(owner_t, owner_p, slot),
+                        self.weight(key), far, owner_t, owner_p, slot))
+        cached = tuple(out)
+        self._incident[v] = cached
+        return cached
+
+    def support(self, layer, p, slot):
+        return self.edges[(layer, p, slot)].support
+
+    def lower_plaquette(self, layer, p, slot):
+        _, fi, fj = self.edges[(layer, p, slot)].far
+        return self.geo.p(fi, fj)
+
+    def edge_exists(self, layer, p, slot):
+        return (layer, p, slot) in self.edges
+
+    def edge_ends(self, layer, p, slot):
+        edge = self.edges[(layer, p, slot)]
+        return [self.graph.vertex(*end)
+                for end, real in ((edge.owner, edge.owner_real),
+                                  (edge.far, edge.far_real)) if real]
+
+
+# bit of every code in the twelve-bit masks of a circuit-level visit word
+CODE_INDEX = {code: n for n, code in enumerate(circuit.ALL_CODES)}
+
+
+def make_window(desc, d_max):
+    """Decoding graph of a window in the mode of its descriptor."""
+    if desc.graph == GRAPH_CIRCUIT:
+        return CircuitWindow(desc, d_max)
+    return Window(desc, d_max)
+
+
+# =============================================================================
+# Reference algorithm
+# =============================================================================
 
 def decode(desc, defects, d_max):
     """Run the reference algorithm on one window.
 
     defects: the defect stream as (layer, p) in ascending order."""
-    win = Window(desc, d_max)
+    win = make_window(desc, d_max)
+    cost = win.costs
     counts = Counts()
 
     parent = {}
@@ -264,16 +474,20 @@ def decode(desc, defects, d_max):
         return v
 
     # worst cases and peel charge of the limit checks
-    visit_max = COST_VISIT + COST_LINK * link_max(d_max)
-    fuse_max = COST_FUSE + 2 * COST_LINK * link_max(d_max)
+    visit_max = cost["CostVisit"] + cost["CostLink"] * link_max(d_max)
+    fuse_max = cost["CostFuse"] + 2 * cost["CostLink"] * link_max(d_max)
+    cost_stop = cost["CostStop"]
+    cost_finish = cost["CostFinish"]
 
     def peel(trees, tallest):
-        return trees * (COST_TREE + COST_LINK * tallest)
+        return trees * (cost["CostTree"] + cost["CostLink"] * tallest)
 
-    # load
-    used = COST_START
+    # load, the slab ahead of the defect stream
+    used = cost["CostStart"]
+    counts.slab = desc.slab_words(d_max)
+    used += cost["CostSlab"] * counts.slab
     counts.loads = desc.entries(defects)
-    used += COST_LOAD * counts.loads
+    used += cost["CostLoad"] * counts.loads
     loaded = win.load(defects)
     for v in loaded:
         assert win.is_real(v), f"defect at a non-plaquette vertex {v}"
@@ -294,6 +508,7 @@ def decode(desc, defects, d_max):
     unions = []
     frontiers = []
     pass_fusions = []
+    pass_queues = []
     while odd > 0 and frontier:
         frontiers.append(list(frontier))
         queue = []
@@ -301,21 +516,22 @@ def decode(desc, defects, d_max):
 
         # growth pass
         for m, x in enumerate(frontier):
-            need = (used + (COST_GROW_PASS if m == 0 else 0) + visit_max
-                    + peel(len(tree), tallest) + COST_STOP + COST_FINISH)
+            need = (used + (cost["CostGrowPass"] if m == 0 else 0)
+                    + visit_max + peel(len(tree), tallest) + cost_stop
+                    + cost_finish)
             if need > desc.limit:
                 overflow = 1
-                used += COST_STOP
+                used += cost_stop
                 grow_sig = crc_fold(grow_sig, stop_word(x))
                 overflow_pass = counts.passes
                 counts.stop = "growth"
                 break
             if m == 0:
-                used += COST_GROW_PASS
+                used += cost["CostGrowPass"]
                 grow_sig = crc_fold(grow_sig, SIG_PASS)
                 counts.passes += 1
             root = find(x)
-            used += COST_VISIT + COST_LINK * height.get(root, 0)
+            used += cost["CostVisit"] + cost["CostLink"] * height.get(root, 0)
             counts.visits += 1
             counts.links += height.get(root, 0)
             active = parity.get(root, 0) == 1 and not flag.get(root, 0)
@@ -326,44 +542,46 @@ def decode(desc, defects, d_max):
                 if active and level < weight:
                     level += 1
                     support[addr] = level
-                    inc |= 1 << (direction - 1)
+                    inc |= 1 << win.code_bit(direction)
                     if level == weight:
-                        reach |= 1 << (direction - 1)
+                        reach |= 1 << win.code_bit(direction)
                         queue.append((x, direction))
                         if far is not None and far not in visited:
                             visited.add(far)
                             next_frontier.append(far)
                 if level < weight:
                     below = True
-            grow_sig = crc_fold(grow_sig, visit_word(inc, reach, x))
+            for word in win.visit_words(inc, reach, x):
+                grow_sig = crc_fold(grow_sig, word)
             if below:
                 next_frontier.append(x)
 
         # a stopped growth pass drops its fusion queue
         if overflow:
             break
+        pass_queues.append((len(queue), len(frontier)))
 
         # fusion pass
         taken = 0
         for k, (x, direction) in enumerate(queue):
-            need = (used + (COST_FUSE_PASS if k == 0 else 0) + fuse_max
-                    + peel(len(tree) + 1, tallest + 1) + COST_STOP
-                    + COST_FINISH)
+            need = (used + (cost["CostFusePass"] if k == 0 else 0) + fuse_max
+                    + peel(len(tree) + 1, tallest + 1) + cost_stop
+                    + cost_finish)
             if need > desc.limit:
                 overflow = 1
-                used += COST_STOP
+                used += cost_stop
                 overflow_pass = counts.passes
                 counts.stop = "fusion"
                 break
             if k == 0:
-                used += COST_FUSE_PASS
+                used += cost["CostFusePass"]
                 counts.fuse_passes += 1
             taken += 1
             far = win.edge_in_direction(x, direction)[3]
             a = find(x)
             b = None if far is None else find(far)
             links = height.get(a, 0) + (0 if b is None else height.get(b, 0))
-            used += COST_FUSE + COST_LINK * links
+            used += cost["CostFuse"] + cost["CostLink"] * links
             counts.fuses += 1
             counts.links += links
             if b is None:
@@ -422,7 +640,7 @@ def decode(desc, defects, d_max):
         dxor[x] = dxor.get(x, 0) ^ direction
         if far is not None:
             degree[far] = degree.get(far, 0) + 1
-            dxor[far] = dxor.get(far, 0) ^ (7 - direction)
+            dxor[far] = dxor.get(far, 0) ^ win.reverse(direction)
 
     defect = set(defect_set)
     corrections = []
@@ -445,30 +663,14 @@ def decode(desc, defects, d_max):
         counts.peeled += 1
         if far is not None:
             degree[far] -= 1
-            dxor[far] ^= 7 - direction
+            dxor[far] ^= win.reverse(direction)
             if degree[far] == 1:
                 stack.append(far)
 
-    used += COST_FINISH
+    used += cost_finish
 
     # result masks
-    geo = win.geo
-    data_mask = 0
-    cross_lo = 0
-    cross_hi = 0
-    addr_sum = 0
-    for corr in corrections:
-        addr_sum += 4 * (corr.layer * win.vpl + corr.p) + corr.slot
-        if corr.slot == SLOT_TD:
-            if desc.cross_lo_en and corr.layer == desc.cross_lo_layer:
-                cross_lo |= 1 << corr.p
-            if desc.cross_hi_en and corr.layer == desc.cross_hi_layer:
-                cross_hi |= 1 << corr.p
-        elif desc.space_lo <= corr.layer <= desc.space_hi:
-            i, j = geo.ij(corr.p)
-            (r, c), _ = geo.space_edge(i, j, corr.slot)
-            data_mask ^= 1 << geo.dq_bit(r, c)
-    peel_sig = ((len(corrections) & MASK16) << 16) | (addr_sum & MASK16)
+    data_mask, cross_lo, cross_hi, peel_sig = win.result_masks(corrections)
 
     roots = {}
     for v in visited:
@@ -494,6 +696,7 @@ def decode(desc, defects, d_max):
         frontiers=frontiers,
         find_links=searched,
         pass_fusions=pass_fusions,
+        pass_queues=pass_queues,
     )
     return result
 
@@ -501,20 +704,4 @@ def decode(desc, defects, d_max):
 def masks_from_corrections(desc, corrections, d_max):
     """data_mask, cross_lo, cross_hi and peel_sig implied by a correction
     list, as the result fields define them."""
-    geo = Geometry(desc.d, d_max, desc.basis)
-    data_mask = cross_lo = cross_hi = 0
-    addr_sum = 0
-    for corr in corrections:
-        addr_sum += 4 * (corr.layer * geo.vpl + corr.p) + corr.slot
-        if corr.slot == SLOT_TD:
-            if desc.cross_lo_en and corr.layer == desc.cross_lo_layer:
-                cross_lo |= 1 << corr.p
-            if desc.cross_hi_en and corr.layer == desc.cross_hi_layer:
-                cross_hi |= 1 << corr.p
-        elif desc.space_lo <= corr.layer <= desc.space_hi:
-            i, j = geo.ij(corr.p)
-            (r, c), _ = geo.space_edge(i, j, corr.slot)
-            data_mask ^= 1 << geo.dq_bit(r, c)
-    peel_sig = ((len(corrections) & MASK16) << 16) | (addr_sum & MASK16)
-    return data_mask, cross_lo, cross_hi, peel_sig
-
+    return make_window(desc, d_max).result_masks(corrections)

@@ -4,7 +4,8 @@
 
 from dataclasses import dataclass, field
 
-from .constants import BASIS_X, BASIS_Z, KIND_A, KIND_B, KIND_F
+from .constants import (BASIS_X, BASIS_Z, GRAPH_PHENOM, KIND_A, KIND_B,
+                        KIND_F)
 from .unionfind import Descriptor, decode
 
 
@@ -69,11 +70,13 @@ def descriptor_f(d, basis, n, alone, upper_open, init_basis, **common):
 
 
 def plan(d, c, u, rounds, init_basis=BASIS_X, readout_basis=BASIS_X,
-         closing=True, w_space=2, w_time=2, limit=5000):
+         closing=True, w_space=2, w_time=2, limit=5000, graph=GRAPH_PHENOM,
+         slab=()):
     """Windows of one experiment with `rounds` syndrome rounds, ended by the
     closing packet (closing=True) or by an abort after the last round."""
     period = c + u
-    common = dict(w_space=w_space, w_time=w_time, limit=limit)
+    common = dict(w_space=w_space, w_time=w_time, limit=limit, graph=graph,
+                  slab=tuple(slab))
     windows = []
     last_a = -1
     while True:
