@@ -1005,9 +1005,158 @@ The reference algorithm applies unchanged with these edges and weights. A
 vertex visits its incident edges in ascending code order (UL, UR, TU, AU,
 BU, HU, DR, DL, TD, AD, BD, HD), and one visit can bring up to twelve edges
 to their weight. Fusion is unchanged. Peeling XORs ``dxor[y]`` with
-``dxor[u] XOR 8`` in place of ``7 - dxor[u]``. The step costs at degree 12
-and the growth-signature word of a visit are given with the engine's
-implementation of the mode.
+``dxor[u] XOR 8`` in place of ``7 - dxor[u]``.
+
+The load begins with the slab. ``used`` grows by ``CostSlab`` for each of
+the ``(d + 1) * HALF`` weight words of rows 0 to ``d`` (24 at ``d = 3`` and
+72 at ``d = 11`` on the default build), and then by ``CostLoad`` per entry as
+in the phenomenological mode. The slab load has no check. It counts towards
+the least limit at which a window can be dispatched, as the loads do.
+
+A visit folds two words into the growth signature in place of one, because
+its masks have twelve bits. Bit ``n`` of ``inc`` and ``reach`` stands for
+the ``n``-th code of the growth order, UL in bit 0 and HD in bit 11. The
+pass word and the stop word are unchanged. The visit words are listed below
+in the order in which they are folded.
+
+.. list-table:: Growth signature words of a visit in circuit mode
+   :header-rows: 1
+
+   * - Word
+     - Value
+   * - first
+     - ``0x40000000 | inc << 16 | addr(x)``
+   * - second
+     - ``0x60000000 | reach << 16 | addr(x)``
+
+Step costs in circuit mode
+--------------------------
+
+Circuit mode keeps every step cost and every limit check of the
+phenomenological mode, including ``VisitMax``, ``FuseMax`` and ``Peel``. The
+constants that differ between the modes are listed below.
+
+.. list-table:: Constants per graph mode
+   :header-rows: 1
+
+   * - Constant
+     - Phenomenological
+     - Circuit-level
+     - Meaning
+   * - ``CostSlab``
+     - 0
+     - 1
+     - one slab word at dispatch, in cycles
+   * - ``VisitFanout``
+     - 6
+     - 12
+     - most edges that one visit brings to their weight, and most vertices
+       that it appends to the next frontier
+
+A visit that completes twelve edges puts twelve entries in the fusion queue.
+Each entry is checked and charged on its own in the fusion pass, so no limit
+check holds a term in ``VisitFanout``. The fan-out sets the sizes instead.
+The fusion queue of a pass holds at most ``VisitFanout`` entries per visit of
+that pass, and a window puts each edge in the queue at most once. A window of
+33 layers with both time boundaries open has 11,099 edges per basis at
+``d = 11``, against 6,033 in the phenomenological mode.
+
+The costs rest on the bank schedule of the engine architecture. The edge
+supports are kept in four 1R1W banks with one word per owner vertex,
+interleaved by the parities of ``(a, b)``. The slab words are kept in a
+weight store banked by the same parities. A bulk visit reads and writes the
+owner words of ``x``, of ``x`` minus ``a`` and minus ``b`` in its own layer,
+and of the vertices above ``x`` at steps 0, ``a``, ``b`` and the hook step.
+These fall in the four banks at most two to a bank. Its weights come from at
+most six slab words (``p``, ``p`` plus and minus ``a``, ``p`` plus and minus
+``b`` and the plaquette across the hook, five in the Z basis), also at most
+two to a bank. The derivation below assumes the following, which the RTL of
+the mode must meet or the costs must be taken again:
+
+* every bank of supports and weights is read twice and written twice in the
+  two cycles of a visit, with forwarding between consecutive visits that
+  costs no cycle;
+* the visited bits of the twelve far ends are read in the same two cycles,
+  which banks on the parities of ``(a, b, t)`` allow, because the far ends
+  fall two to each such bank;
+* the twelve fusion-queue entries and the twelve next-frontier appends of a
+  visit are written at the visit rate, for example as one word per visit
+  that holds the vertex and a twelve-bit mask.
+
+An engine that wrote entries or appends one per cycle would spend up to
+``VisitFanout`` cycles on a visit, and ``CostVisit`` would have to become 12.
+
+Each cost is derived below under these assumptions.
+
+* ``CostVisit`` (2) is unchanged, because two reads and two writes per bank
+  fit the two cycles of a visit.
+* ``CostGrowPass`` (24) is unchanged. The own word and the word above ``x``
+  share a bank, as they do in a phenomenological engine banked on the same
+  parities, so the fill and drain of a pass keep the figures given under
+  *Step costs*. Where the phenomenological engine reads each bank once per
+  visit, the second read adds one cycle to the fill and the second write one
+  to the drain, and a pass without entries runs at most 21 cycles over its
+  visits, which ``CostGrowPass`` still covers.
+* ``CostFuse``, ``CostLink``, ``CostFusePass`` and ``CostStop`` are
+  unchanged, because an entry, a find and a union touch one edge and two
+  roots whatever the degree.
+* ``CostTree`` (4) is unchanged. A peel updates the degree and code XOR of
+  one far end, four bits each, and a corrected hook edge sets two data-mask
+  bits in the two cycles of its peel.
+* ``CostStart`` (32) and ``CostFinish`` (48) are unchanged. The slab words
+  reach the engine one per cycle from the read port of the weight table and
+  are written to the weight store one per cycle. The model charges them
+  before the defect stream as if the two were sent one after the other, which
+  bounds a load that overlaps them.
+
+Decoding sanity in circuit mode
+-------------------------------
+
+The decoding sanity run of circuit mode faults every edge of the basis's
+circuit-level graph independently at a rate of 0.4 %, the same for every
+edge class. The slab holds weight 2 in every field, C = U = d, and a trial
+is one experiment of four commit periods closed by the data-qubit readout,
+as in the phenomenological run. The rate is about half the rate at which
+the model's failure rates at d = 5 and d = 7 meet, which lies between 0.8 %
+and 0.9 %. The failures of the model alone over 1,000 trials (4,000 commit
+periods) per distance, with a work limit of 65,535 and seed 1, are given
+below (``make sanity-circuit`` with ``CIRCUIT_RATES`` set).
+
+.. list-table:: Model failures in circuit mode over 1,000 trials
+   :header-rows: 1
+
+   * - Rate per edge
+     - d = 5
+     - d = 7
+   * - 0.3 %
+     - 15
+     - 4
+   * - 0.4 %
+     - 30
+     - 10
+   * - 0.5 %
+     - 44
+     - 27
+   * - 0.6 %
+     - 73
+     - 57
+   * - 0.7 %
+     - 109
+     - 89
+   * - 0.8 %
+     - 141
+     - 137
+   * - 0.9 %
+     - 186
+     - 196
+
+At 0.4 % a run of 400 commit periods shows d = 7 lower than d = 5 with a
+chance of about 78 %, taking the failures as Poisson counts with these
+means, and a run of 4,000 periods with a chance above 99.9 %. Over 400
+periods 0.3 % and 0.5 % do worse, about 65 % and 67 %, because the counts
+fall faster than their ratio grows at the lower rate and the ratio shrinks
+at the higher one. At the scaled ``BUDGET`` of the test rates, 79 trials at d = 5
+and 75 at d = 7 of the 1,000 hold an overflow window at 0.4 %.
 
 Worked example of the circuit-level graph
 -----------------------------------------
@@ -1241,4 +1390,14 @@ edges, listed below.
      - 588
 
 A BD error of layer 1 at ``(1, 1)`` gives detection events at ``(0, 0, 2)``
-and ``(1, 1, 1)`` and flips data qubit ``(0, 1)``.
+and ``(1, 1, 1)`` and flips data qubit ``(0, 1)``. With every weight 2 and
+limit 5000, both events are visited in the first growth pass and the second
+visit brings the BD edge of ``(1, 1, 1)`` to its weight. Its one fusion
+joins the two events, ``(0, 0, 2)`` wins with the lower address and its
+height becomes 1. Peeling corrects the BD edge (edge address 630), and the
+data mask holds qubit ``(0, 1)``. The step count is the start, 24 slab words,
+two loads, one growth pass of two visits at height 0, one fusion pass with
+one entry at no link, the peel of one tree edge at ``H = 1`` and the
+finish::
+
+    32 + 24 + 2 * 2 + (24 + 2 + 2) + (16 + 2) + (4 + 2 * 1) + 48 = 160

@@ -363,6 +363,19 @@ def single_signature():
     return sig
 
 
+def test_worked_example_decode():
+    # the BD error of the worked example, two layers closed below and open
+    # above
+    desc = circuit_desc(layers=2, upper=1, time_hi=2)
+    defects = [(0, p_of(0, 2)), (1, p_of(1, 1))]
+    result = decode(desc, defects, D_MAX)
+    assert result.unions == [(1, 78)]
+    assert result.corrections == [Correction(1, p_of(1, 1), 6, 1)]
+    assert result.peel_sig == 1 << 16 | 630
+    assert result.data_mask == bit(0, 1)
+    assert result.steps == 160
+
+
 def test_single_edge_steps_and_signature():
     defects = [(1, p_of(0, 2)), (1, p_of(1, 1))]
     result = decode(circuit_desc(), defects, D_MAX)

@@ -96,6 +96,7 @@ run needs Icarus Verilog 13.
 | `make pnr` | the layout of every unit of the `D_MAX` 5 two-engine build on its own (`make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`, engine and scheduler included) and of the default engine whole (`make pnr-engine`), each checked by `syn/layout_check.tcl` for unrouted nets, DRC violations and negative slack at the WC and BC corners |
 | `make gls` | the synthesized `D_MAX` 3 two-engine top in Icarus from unknown state, then a d = 3 experiment |
 | `make sanity` | logical failure rates at 1 % noise, d = 5 and 7 |
+| `make sanity-circuit` | the model's logical failure rates in circuit mode at a per-edge rate of 0.4 %, d = 5 and 7 |
 | `make top-sweep` | the engine-count builds of `dv/tests/test_top_sweep.py` |
 | `make top-long` | the long cases of `dv/tests/test_top_spec.py` (the configuration extremes with the largest `L`, the wrap of the round index, and the abort sweep at `D_MAX` 5) |
 | `make soak-engine` | `SOAK_WINDOWS` random windows per `D_MAX` of 3, 5, 11 and 17 on the engine bench |
