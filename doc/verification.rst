@@ -112,6 +112,11 @@ The runs on the current RTL are listed below.
    * - ``make engine-search``
      - yes
      - no window past its step count, no backstop (see `Dense windows`_)
+   * - ``make sanity-circuit``
+     - yes, the model alone
+     - d = 7 lower than d = 5 at 0.4 % per edge over 4,000 commit periods
+       (see the decoding engine reference, section *Decoding sanity in
+       circuit mode*)
    * - ``make formal``
      - yes, by the scheduler's work on the split scheduler before the
        engine's step rule, and again in the CI run

@@ -382,6 +382,8 @@ class CircuitWindow(Window):
             desc.d, d_max, desc.basis, desc.layers, int(bool(desc.lower_open)),
             int(bool(desc.upper_open)))
         self.words = {p: word for p, word in enumerate(desc.slab)}
+        missing = [p for p in self.geo.plaq_p if p not in self.words]
+        assert not missing, f"no slab word for plaquettes {missing}"
 
     @staticmethod
     def reverse(code):
@@ -400,7 +402,9 @@ class CircuitWindow(Window):
         return slot not in (circuit.SLOT_A, circuit.SLOT_B)
 
     def weight(self, key):
-        return self.graph.weight(self.edges[key], self.words)
+        value = self.graph.weight(self.edges[key], self.words)
+        assert value >= 1, f"weight 0 on the edge {key}, reserved"
+        return value
 
     def incident(self, v):
         cached = self._incident.get(v)

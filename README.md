@@ -116,6 +116,7 @@ verification report gives each of them in full.
 | Release timing | every record and strobe at exactly `T_close + L`, in every top-level test | `make coverage` | current |
 | Model agreement | every record of a non-overflow window equal to the model | `make coverage` | current |
 | Decoding sanity, 1 % noise, 400 periods | 6 logical failures at d = 5, 1 at d = 7, every record equal to the model, 40 and 52 overflow sections | `make sanity` | current |
+| Decoding sanity of the model alone, circuit mode, 0.4 % per edge, 4,000 periods | 30 logical failures at d = 5, 10 at d = 7 | `make sanity-circuit` | none |
 | Engine cycles against step count | 200 densest of 10,200 searched windows at `D_MAX` 5, 11 and 17, none past its count, no backstop | `make engine-search` | current |
 | Dense d = 11 experiments on four engines | every record at exactly `L` and equal to the model, no backstop, no retirement | `make coverage` (`test_top_dense.py`) | current |
 | Engine rates, `D_MAX` 17 build (target 2 cycles) | 2.00 cycles per frontier vertex, 0.86 to 1.18 per fusion, 1.15 to 1.45 per peeled edge | `make coverage` (`test_step_costs`) | current |
@@ -137,7 +138,10 @@ verification report gives each of them in full.
 
 ## Known issues
 
-- Circuit-level graph: specified in the decoding engine reference and built in the model (`dv/model/circuit.py`), not yet in the RTL, the registers or the interface specification, so the block decodes the phenomenological graph only.
+- Circuit-level graph: specified in the decoding engine reference and decoded by the model (`dv/model/circuit.py`, `dv/model/unionfind.py`), not yet in the RTL, the registers, the interface specification or the stream-level model, so the block decodes the phenomenological graph only.
+- The circuit-mode step costs rest on a bank schedule that no RTL shows yet: two reads and two writes per bank in a visit's two cycles, the far ends' visited bits read in the same cycles, and a visit's twelve fusion-queue entries and appends written at the visit rate. The decoding engine reference states each assumption.
+- The interface specification's dispatch need does not yet hold the slab load of circuit mode, which the model's `dispatch_threshold` adds.
+- In circuit mode at 0.4 % per edge, 400 commit periods show d = 7 lower than d = 5 with a chance of about 78 % only, and 4,000 periods are needed for a clear result. At the scaled `BUDGET` of the test rates about 8 % of those trials hold an overflow window.
 - The circuit-level noise model has single faults and measurement flips only, because correlated two-qubit faults and Y errors that join the bases are not specified.
 - The architecture placed the hook edge in the (a, b) face, but it runs along a, b and t (design review C6), so the plan's wording is wrong while its bank rule still holds.
 - The `D_MAX` 5 two-engine top is laid out unit by unit only, because a flat top does not fit 24 GB.
