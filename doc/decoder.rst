@@ -1103,11 +1103,14 @@ Each cost is derived below under these assumptions.
 * ``CostTree`` (4) is unchanged. A peel updates the degree and code XOR of
   one far end, four bits each, and a corrected hook edge sets two data-mask
   bits in the two cycles of its peel.
-* ``CostStart`` (32) and ``CostFinish`` (48) are unchanged. The slab words
-  reach the engine one per cycle from the read port of the weight table and
-  are written to the weight store one per cycle. The model charges them
-  before the defect stream as if the two were sent one after the other, which
-  bounds a load that overlaps them.
+* ``CostSlab`` (1) is one cycle per word, because the slab words reach the
+  engine one per cycle from the read port of the weight table, as the engine
+  architecture has it, and are written to the weight store one per cycle.
+  The model charges the slab before the defect stream as if the two were
+  sent one after the other, which bounds a load that overlaps them.
+* ``CostStart`` (32), ``CostLoad`` (2) and ``CostFinish`` (48) are
+  unchanged, because dispatch, a defect entry and the result do not depend
+  on the degree.
 
 Decoding sanity in circuit mode
 -------------------------------
@@ -1155,8 +1158,8 @@ chance of about 78 %, taking the failures as Poisson counts with these
 means, and a run of 4,000 periods with a chance above 99.9 %. Over 400
 periods 0.3 % and 0.5 % do worse, about 65 % and 67 %, because the counts
 fall faster than their ratio grows at the lower rate and the ratio shrinks
-at the higher one. At the scaled ``BUDGET`` of the test rates, 79 trials at d = 5
-and 75 at d = 7 of the 1,000 hold an overflow window at 0.4 %.
+at the higher one. At the scaled ``BUDGET`` of the test rates, 79 trials at
+d = 5 and 75 at d = 7 of the 1,000 hold an overflow window at 0.4 %.
 
 Worked example of the circuit-level graph
 -----------------------------------------
