@@ -25,6 +25,7 @@ from model.unionfind import (  # noqa: E402
     Correction, Descriptor, crc_fold, decode, make_window)
 from model.windows import descriptor_a, descriptor_f  # noqa: E402
 
+DOC = Path(__file__).resolve().parents[2] / "doc" / "decoder.rst"
 D_MAX = 11
 HALF = (D_MAX + 1) // 2
 BASES = (BASIS_X, BASIS_Z)
@@ -328,6 +329,46 @@ def test_random_errors_reproduce_defects(seed):
 # =============================================================================
 # Step rule and growth signature
 # =============================================================================
+
+def doc_table(title):
+    """Body rows of a titled table of the decoding engine reference."""
+    import docutils.core
+    from docutils import nodes
+
+    tree = docutils.core.publish_doctree(
+        DOC.read_text(), settings_overrides={"halt_level": 2,
+                                             "report_level": 5})
+    for table in tree.findall(nodes.table):
+        titles = list(table.findall(nodes.title))
+        if titles and titles[0].astext() == title:
+            rows = [[entry.astext() for entry in row.findall(nodes.entry)]
+                    for row in table.findall(nodes.row)]
+            return rows[1:]
+    raise KeyError(title)
+
+
+def test_mode_constants_in_specification():
+    rows = {row[0]: (int(row[1]), int(row[2]))
+            for row in doc_table("Constants per graph mode")}
+    assert rows["CostSlab"] == tuple(MODE_COSTS[mode]["CostSlab"]
+                                     for mode in (0, GRAPH_CIRCUIT))
+    assert rows["VisitFanout"] == tuple(VISIT_FANOUT[mode]
+                                        for mode in (0, GRAPH_CIRCUIT))
+
+
+def test_visit_words_in_specification():
+    rows = doc_table("Growth signature words of a visit in circuit mode")
+    win = make_window(circuit_desc(), D_MAX)
+    rng = random.Random(3)
+    for _ in range(20):
+        inc = rng.randrange(1 << 12)
+        reach = inc & rng.randrange(1 << 12)
+        addr = rng.randrange(34 * 72)
+        values = {"inc": inc, "reach": reach, "addr": addr}
+        written = tuple(eval(value.replace("addr(x)", "addr"), {}, values)
+                        for _, value in rows)
+        assert written == win.visit_words(inc, reach, addr)
+
 
 def test_circuit_costs():
     costs = MODE_COSTS[GRAPH_CIRCUIT]
