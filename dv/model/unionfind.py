@@ -534,6 +534,7 @@ def decode(desc, defects, d_max):
                 used += cost["CostGrowPass"]
                 grow_sig = crc_fold(grow_sig, SIG_PASS)
                 counts.passes += 1
+            queued, appended = len(queue), len(next_frontier)
             root = find(x)
             used += cost["CostVisit"] + cost["CostLink"] * height.get(root, 0)
             counts.visits += 1
@@ -559,6 +560,8 @@ def decode(desc, defects, d_max):
                 grow_sig = crc_fold(grow_sig, word)
             if below:
                 next_frontier.append(x)
+            assert len(queue) - queued <= win.fanout
+            assert len(next_frontier) - appended <= win.fanout
 
         # a stopped growth pass drops its fusion queue
         if overflow:
