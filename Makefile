@@ -292,10 +292,11 @@ sanity:
 
 CIRCUIT_RATES   ?= 0.004
 CIRCUIT_PERIODS ?= 4000
+CIRCUIT_BUDGET  ?= 5000
 
 sanity-circuit:
 	python3 dv/tests/circuit_sanity.py --rates $(CIRCUIT_RATES) \
-	  --periods $(CIRCUIT_PERIODS)
+	  --periods $(CIRCUIT_PERIODS) --budget $(CIRCUIT_BUDGET)
 
 # -----------------------------------------------------------------------------
 # engine-count sweep: the builds that CI leaves out

@@ -1123,7 +1123,8 @@ as in the phenomenological run. The rate is about half the rate at which
 the model's failure rates at d = 5 and d = 7 meet, which lies between 0.8 %
 and 0.9 %. The failures of the model alone over 1,000 trials (4,000 commit
 periods) per distance, with a work limit of 65,535 and seed 1, are given
-below (``make sanity-circuit`` with ``CIRCUIT_RATES`` set).
+below (``make sanity-circuit`` with ``CIRCUIT_RATES`` set and
+``CIRCUIT_BUDGET=65535``).
 
 .. list-table:: Model failures in circuit mode over 1,000 trials
    :header-rows: 1

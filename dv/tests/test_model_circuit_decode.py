@@ -483,3 +483,18 @@ def test_fusion_queue_bound(seed):
         for entries, visits in result.pass_queues:
             assert entries <= fanout * visits
         assert sum(e for e, _ in result.pass_queues) <= len(win.edges)
+
+
+# =============================================================================
+# Threshold probe
+# =============================================================================
+
+def test_threshold_probe():
+    """At the sanity rate of circuit mode, 4,000 commit periods per distance
+    of windowed decoding fail less often at d = 7 than at d = 5."""
+    from circuit_sanity import run
+
+    low = run(5, 0.004, 1000, 4, 5000, 1)
+    high = run(7, 0.004, 1000, 4, 5000, 1)
+    assert (low["odd_trials"], high["odd_trials"]) == (0, 0)
+    assert high["failures"] < low["failures"], (low, high)
