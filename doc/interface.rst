@@ -194,12 +194,13 @@ port below.
    * - ``pready_o``
      - out
      - 1
-     - APB ready, low while the register file is fenced or in reset
+     - APB ready, low while the register file is fenced or in reset, and
+       while a read of the weight table waits
    * - ``pslverr_o``
      - out
      - 1
-     - APB error, set on an unmapped address or a refused retirement,
-       driven from a flop
+     - APB error, set on an unmapped address, a refused retirement or a
+       refused table access, driven from a flop
    * - ``irq_o``
      - out
      - 1
@@ -379,8 +380,9 @@ An abort ends the experiment at the last good round. Its pending B windows
 become F windows with open upper boundaries, released ``L`` after the beat that
 revealed the abort with the abort flag. ``STATUS.abort`` is set. A configuration
 is valid when ``d`` is odd and ``3 <= d <= D_MAX``, ``1 <= C <= D_MAX``,
-``1 <= U <= D_MAX``, both weights are at least 1, ``BUDGET >= 128`` and
-``L >= 2 * BUDGET + Tail``.
+``1 <= U <= D_MAX``, both weights are at least 1, ``BUDGET >= 128``,
+``L >= 2 * BUDGET + Tail`` and ``GRAPH.circuit`` is 0 (section *Weight
+table*).
 
 Admission
 ---------
@@ -414,8 +416,8 @@ Windows and epochs
 Window scheme
 -------------
 
-The run-time configuration ``d``, ``C``, ``U``, the weights, ``L``, ``BUDGET``
-and the two bases is latched at round 0 and used by every window and record of
+The run-time configuration ``d``, ``C``, ``U``, the weights, ``L``, ``BUDGET``,
+the two bases, the graph and the weight bank is latched at round 0 and used by every window and record of
 that experiment. With ``P = C + U`` each basis is cut into the windows below.
 Rounds are layers, and the closing packet's layer belongs to the readout basis
 only.
@@ -907,16 +909,19 @@ Registers
 =========
 
 The register file is reached over APB4 with a 12-bit byte address. Every
-register is 32 bits wide. Every transfer completes in its first access-phase
-cycle, so ``pready_o`` is high in every access phase while the register file
-is neither fenced nor in reset (section *Resets*). The address
+register is 32 bits wide. Every transfer except a ``WT_DATA`` read that is
+not refused completes in its first access-phase cycle, so ``pready_o`` is high
+in every other access phase while the register file is neither fenced nor in
+reset (section *Resets*). A ``WT_DATA`` read waits for the weight table
+(section *Weight table*). The address
 is decoded in the setup phase, and the read word and the error are registered
 at its end, so ``prdata_o`` and ``pslverr_o`` never depend on an input in the
 same cycle. An address is mapped only when it is listed in the map below, so
-``0x064`` to ``0x06C``, every address above ``0x070`` and every address whose
+``0x064`` to ``0x06C``, every address above ``0x084`` and every address whose
 bits 1:0 are not 0 are unmapped. An access to an unmapped address completes
 with ``pslverr_o`` and reads 0. So does a write to ``ENG_RETIRE`` that is
-refused around a core reset (section *Resets*). ``pslverr_o`` is low in
+refused around a core reset (section *Resets*), and a refused table access
+(section *Weight table*). ``pslverr_o`` is low in
 every other cycle, except the cycle after a setup phase that the master
 abandons when ``presetn_i`` falls. Writes to read-only registers are ignored without an
 error. ``pstrb_i`` selects the bytes written to RW, W1C and WO registers, and
@@ -1008,12 +1013,27 @@ checked only when ingest latches it at round 0. The map follows.
    * - 0x070
      - ``LAST_ERR``
      - last error buffer
+   * - 0x074
+     - ``GRAPH``
+     - decoding graph of the next experiment
+   * - 0x078
+     - ``WEIGHT_BANK``
+     - weight bank of the next experiment
+   * - 0x07C
+     - ``WT_ADDR``
+     - weight table address
+   * - 0x080
+     - ``WT_DATA``
+     - weight table data
+   * - 0x084
+     - ``WT_STATE``
+     - loaded banks and live counts
 
 The fields of every register are listed below. Access is RO (read only),
 RW (read and write), W1C (a 1 written clears the bit) or WO (write only,
 reads 0). Bits that are not listed are reserved. ``D_MAX``, ``NUM_ENGINES``
-and ``R_MAX`` read as built. ``ENG_RETIRED``, ``ENG_READY`` and ``LIVE``
-show levels of the core, and their reset value is the one a core reset
+and ``R_MAX`` read as built. ``ENG_RETIRED``, ``ENG_READY``, ``LIVE`` and the
+counts of ``WT_STATE`` show levels of the core, and their reset value is the one a core reset
 gives.
 
 .. list-table:: Register fields
@@ -1254,6 +1274,66 @@ gives.
      - RO
      - 0
      - three copies were compared
+   * - ``GRAPH``
+     - 0
+     - ``circuit``
+     - RW
+     - 0
+     - 0 phenomenological graph, 1 circuit-level graph
+   * - ``WEIGHT_BANK``
+     - 0
+     - ``bank``
+     - RW
+     - 0
+     - weight bank of a circuit-level experiment
+   * - ``WT_ADDR``
+     - 0
+     - ``half``
+     - RW
+     - 0
+     - half of the table word
+   * - ``WT_ADDR``
+     - 8:1
+     - ``slot``
+     - RW
+     - 0
+     - vertex slot ``p`` of the plaquette, 0 to ``VPL - 1``
+   * - ``WT_ADDR``
+     - 9
+     - ``bank``
+     - RW
+     - 0
+     - bank
+   * - ``WT_ADDR``
+     - 10
+     - ``basis``
+     - RW
+     - 0
+     - basis (0 X, 1 Z)
+   * - ``WT_DATA``
+     - 31:0
+     - ``data``
+     - RW
+     - none
+     - the half of the table word that ``WT_ADDR`` selects
+   * - ``WT_STATE``
+     - 3:0
+     - ``loaded``
+     - RO
+     - 0
+     - bit ``2 * basis + bank`` is set while that bank is loaded
+   * - ``WT_STATE``
+     - 11:8
+     - ``count0``
+     - RO
+     - 0
+     - live experiments on bank 0
+   * - ``WT_STATE``
+     - 15:12
+     - ``count1``
+     - RO
+     - 0
+     - live experiments on bank 1
 
 The core reports the events below. Each sets its ``STATUS`` bit and adds
 one to its counter. A window's own flags are those of its verdict, before
@@ -1317,8 +1397,8 @@ read, and the next read returns it. The core reports at most one event per
 counter and one load of ``LAST_ERR`` in a cycle. Reads have no side effect,
 whatever ``pwdata_i`` holds.
 
-``ENG_RETIRED``, ``ENG_READY`` and ``LIVE`` pass one flop on their way from
-the core to the register file, so a read that completes in cycle ``a`` returns
+``ENG_RETIRED``, ``ENG_READY``, ``LIVE`` and the two counts of ``WT_STATE``
+pass one flop on their way from the core to the register file, so a read that completes in cycle ``a`` returns
 them as the core drove them in cycle ``a - 2``. The core registers ``LIVE``
 bit 2 once more, so it reads 1 exactly when ``s_axis_syn_tvalid`` was high and
 ``s_axis_syn_tready`` low in cycle ``a - 3``. A retirement written by a
@@ -1335,7 +1415,7 @@ bit 3, which then stays set until the next load or APB reset. ``ENG_EN`` may be
 written to all zeros, and every window is then released not decoded.
 
 Counters are 32 bits and wrap. Configuration registers (``DIST`` to
-``BASIS``) are latched by ingest at each round 0 and never change a running
+``BASIS``, ``GRAPH`` and ``WEIGHT_BANK``) are latched by ingest at each round 0 and never change a running
 experiment. They pass one flop on their way to the core, so the round 0
 accepted in cycle ``t`` latches the values written by transfers that completed
 in cycle ``t - 2`` or earlier. An ``ENG_EN`` write that completes in cycle
@@ -1404,12 +1484,195 @@ the cycle after the first completes.
      - the engine is retired and ``STATUS.retired`` set, then the core reset
        returns the engine to service
    * - any other write, or a read, during a core reset or in the first cycle
-       after it
+       after it, except a ``WT_DATA`` access (section *Weight table*)
      - completes at once and takes effect, the registers keep their values
    * - any transfer whose access phase falls while the register file is
        fenced or in reset
      - waits and completes in the first cycle after the fence, against the
        reset values
+
+Weight table
+------------
+
+The weight table holds the slab weights of the circuit-level graph (engine
+reference, section *Slab weights*). It has two banks per basis. A bank holds
+``VPL`` words of 36 bits, one per vertex slot ``p = i * HALF + (j >> 1)`` of
+a layer, for every row ``i`` from 0 to ``D_MAX``. A word holds the nine
+four-bit fields of the engine reference, field 0 in bits 3:0. A slot that
+holds no plaquette of the basis at a run-time ``d`` is stored like any other
+and ignored by the engine. Software writes and reads the table through
+``WT_ADDR`` and ``WT_DATA``, and the core reads the slab of a window at its
+dispatch, through one read port per basis.
+
+``GRAPH.circuit`` selects the graph of the next experiment and
+``WEIGHT_BANK.bank`` its bank. Both are latched at round 0 with the rest of
+the configuration. This release rejects a round 0 with ``GRAPH.circuit`` set
+as an invalid configuration (``STATUS.reject``), because its engines decode
+only the phenomenological graph. A rejected round 0 latches no bank and
+changes no count. The bank latch and the live counts below therefore apply to
+circuit-level experiments once the engines take them. In this release both
+counts stay 0 and the dispatch ports read nothing.
+
+Word layout and address
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A 36-bit word is carried by two ``WT_DATA`` transfers, as listed below.
+
+.. list-table:: Halves of a table word
+   :header-rows: 1
+
+   * - ``WT_ADDR.half``
+     - ``WT_DATA`` bits
+     - Word bits
+     - Fields
+   * - 0
+     - 31:0
+     - 31:0
+     - 0 to 7
+   * - 1
+     - 3:0
+     - 35:32
+     - 8
+
+Bits 31:4 of half 1 read 0 and are ignored on a write. Every ``WT_DATA``
+access that is not refused advances ``WT_ADDR`` by one half when it
+completes: half 0 goes to half 1 of the same slot, and half 1 to half 0 of
+the next slot. After slot ``VPL - 1`` the slot returns to 0 and the bank
+advances, and after bank 1 the basis advances, with the basis wrapping to X.
+A write of 0 to ``WT_ADDR`` followed by ``8 * VPL`` data writes (576 at
+``D_MAX`` = 11) therefore loads the four banks in the order X bank 0, X bank
+1, Z bank 0, Z bank 1. A refused access leaves ``WT_ADDR`` unchanged, and a
+``WT_ADDR`` write takes any value.
+
+Writes and reads
+~~~~~~~~~~~~~~~~
+
+A word is written as a pair. A write of half 0 is held by the table, and the
+write of half 1 that follows stores the whole word in the bank. A write of
+half 1 is taken only when the last completed ``WT_DATA`` or ``WT_ADDR``
+transfer before it was a write of half 0 that was taken, which with the
+auto-increment names the same slot. Every field except field 2 must hold a
+weight of 1 to 15 in every word, whether or not a run-time ``d`` uses it,
+because the table is loaded before ``d`` is known. Field 2 is stored as
+written and ignored.
+
+A read of ``WT_DATA`` returns the selected half of the word stored in the
+bank, or 0 while the word is not written (below). A half 0 held for its pair
+is never read back. The table reads the word in the first cycle ``k``, from
+the setup phase of the read on, in which the dispatch port of that basis
+reads nothing, and the read completes in cycle ``k + 2``. Without a dispatch
+read that is one wait state. A dispatch port reads at most ``VPL`` words in
+consecutive cycles, so a read has at most ``VPL + 1`` wait states (73 at
+``D_MAX`` = 11 and 163 at ``D_MAX`` = 17).
+
+Loaded state
+~~~~~~~~~~~~
+
+Each word of each bank has a written bit, and a bank is loaded while every
+written bit of it is set. The write of half 1 that stores a word sets its bit
+and a taken write of half 0 clears it, so a bank with a word half written is
+not loaded. An APB reset clears every written bit of both banks and both
+bases. A round 0 accepted in cycle ``t`` sees the written bits as the writes
+completed up to cycle ``t - 1`` left them. A circuit-level round 0 is valid
+only when its bank is loaded for both bases, so nothing reads a word that
+software has not written.
+
+Live counts
+~~~~~~~~~~~
+
+Each bank has a count of the live experiments that latched it, shared by both
+bases. A round-0 header of a valid circuit-level configuration, accepted in
+cycle ``t``, latches its bank and adds one to the count at the end of cycle
+``t``. The count loses one at the end of the release cycle of that
+experiment's final record, or at the end of the cycle in which the round-0
+packet is dropped for its length, because no experiment then starts. A latch
+and a release of one bank in one cycle leave the count unchanged. A core reset
+clears both counts. At most ``REL_ENTRIES`` ended experiments wait for their
+final record while one runs, so a count never passes 9.
+
+Refusals
+~~~~~~~~
+
+A table access is refused in the cases below. It then completes with
+``pslverr_o``, reads 0, changes nothing in the table and leaves ``WT_ADDR``
+as it was. Each case is judged in the setup phase of the transfer, or in the
+last cycle in which the APB fence held it, like the refusal of
+``ENG_RETIRE``.
+
+.. list-table:: Refused table accesses
+   :header-rows: 1
+
+   * - Access
+     - Refused when
+   * - ``WT_DATA`` read or write
+     - the core is closed
+   * - ``WT_DATA`` read or write
+     - ``WT_ADDR.slot`` is ``VPL`` or more
+   * - ``WT_DATA`` read or write
+     - its access phase was held by the APB fence or reset
+   * - ``WT_DATA`` write
+     - the count of its bank is not zero, or a round 0 latches its bank in
+       the cycle of its setup phase
+   * - ``WT_DATA`` write
+     - a bit of ``pstrb_i`` is low
+   * - ``WT_DATA`` write of half 0
+     - one of the fields 0, 1 and 3 to 7 is zero
+   * - ``WT_DATA`` write of half 1
+     - field 8 (bits 3:0) is zero, or the last table transfer was not a
+       taken write of half 0
+
+Requests that meet on the table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The outcome of requests that meet on the table or on a bank is fixed below.
+Cycle ``t`` is the cycle in which a round-0 header that latches bank ``b`` is
+accepted.
+
+.. list-table:: Table requests that meet
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - write to bank ``b`` whose setup phase is in cycle ``t`` (it completes
+       in cycle ``t + 1``)
+     - refused
+   * - write to bank ``b`` whose setup phase is in cycle ``t + 1`` or later,
+       before the experiment's release
+     - refused, because the count is not zero
+   * - write of half 0 to bank ``b`` that completes in cycle ``t``
+     - taken after the loaded check. The word's bit is cleared and the
+       write of half 1 that follows is refused while the count is not
+       zero, so the latched slab never changes
+   * - write of half 1 to bank ``b`` that completes in cycle ``t``
+     - taken, and the round 0 is rejected, because the write of half 0
+       before it left the bank not loaded at the check
+   * - write of half 1 to bank ``b`` that completes in cycle ``t - 1`` or
+       earlier
+     - its word is part of the slab that the round 0 checks and latches
+   * - latch and release of one bank in one cycle
+     - the count is unchanged
+   * - read and a dispatch read of the same basis in one cycle
+     - the dispatch read goes first and the read waits, within the bound of
+       section *Writes and reads*
+   * - dispatch read and a write of the same word
+     - cannot occur, because a dispatch reads only a bank whose count is not
+       zero, and every write to it is refused
+   * - read or write whose setup phase finds the core closed
+     - refused
+   * - read or write whose setup phase finds the core open, followed by the
+       core reset pin falling
+     - completes normally. The write is stored, and the read returns the
+       stored word, because neither the table words nor the written bits are
+       reset by the core
+   * - first table access whose setup phase finds the core open again after
+       a core reset
+     - taken, with both counts at 0
+   * - table access whose access phase falls in the APB fence or reset
+     - refused, completing in the first cycle after the fence
+   * - first table access after an APB reset
+     - ``WT_ADDR`` is 0, no half 0 is held and no bank is loaded, so a read
+       returns 0 and a write of half 1 is refused. The table words, the
+       counts and the bank of a running experiment are kept
 
 Resets
 ======
@@ -1443,7 +1706,8 @@ directly (``s_axis_syn_tready``, ``m_axis_cmt_tvalid`` and ``flip_strobe_o``
 are low while the core is closed), and ``presetn_i`` holds ``irq_o`` low,
 because at power-up a controller's own state is defined only once its pin has
 been low for ``2 + ResetFence`` cycles. While the core is closed, its levels
-(``ENG_RETIRED``, ``ENG_READY`` and ``LIVE``) are held in the register file at
+(``ENG_RETIRED``, ``ENG_READY``, ``LIVE`` and the counts of ``WT_STATE``) are
+held in the register file at
 their last value and its events are dropped, with one exception given below.
 Configuration and engine enables pass into the core in every cycle except
 those in which the register file is in its internal reset, where the core

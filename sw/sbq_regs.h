@@ -205,4 +205,73 @@
 #define SBQ_LAST_ERR_MASK             0x0001FFFFu
 #define SBQ_LAST_ERR_RESET            0x00000000u
 
+/* ===========================================================================
+ * GRAPH : read-write, latched at round 0 like DIST. A round 0 with CIRCUIT
+ *         set is rejected in this release.
+ * =========================================================================== */
+#define SBQ_GRAPH_OFFSET              0x074u
+#define SBQ_GRAPH_CIRCUIT             (1u << 0)
+#define SBQ_GRAPH_RESET               0x00000000u
+
+/* ===========================================================================
+ * WEIGHT_BANK : read-write, latched at round 0 like DIST
+ * =========================================================================== */
+#define SBQ_WEIGHT_BANK_OFFSET        0x078u
+#define SBQ_WEIGHT_BANK_BANK          (1u << 0)
+#define SBQ_WEIGHT_BANK_RESET         0x00000000u
+
+/* ===========================================================================
+ * WT_ADDR : read-write, advanced by one half at every WT_DATA access that
+ *           is not refused
+ * =========================================================================== */
+#define SBQ_WT_ADDR_OFFSET            0x07Cu
+#define SBQ_WT_ADDR_HALF              (1u << 0)
+#define SBQ_WT_ADDR_SLOT_SHIFT        1u
+#define SBQ_WT_ADDR_SLOT_MASK         0x000001FEu
+#define SBQ_WT_ADDR_BANK              (1u << 9)
+#define SBQ_WT_ADDR_BASIS             (1u << 10)
+#define SBQ_WT_ADDR_MASK              0x000007FFu
+#define SBQ_WT_ADDR_RESET             0x00000000u
+#define SBQ_WT_ADDR_VALUE(basis, bank, slot, half) \
+                                      (((basis) << 10) | ((bank) << 9) | \
+                                       ((slot) << SBQ_WT_ADDR_SLOT_SHIFT) | (half))
+
+/* Vertex slot of plaquette (i, j) and the slots of one bank */
+#define SBQ_WT_SLOT(d_max, i, j)      ((i) * (((d_max) + 1u) / 2u) + ((j) >> 1))
+#define SBQ_WT_SLOTS(d_max)           ((((d_max) + 1u) / 2u) * ((d_max) + 1u))
+
+/* ===========================================================================
+ * WT_DATA : read-write, half 0 holds word bits 31:0 (fields 0 to 7) and
+ *           half 1 word bits 35:32 (field 8) in its bits 3:0. Half 0 is
+ *           written first, then half 1 stores the word. Every field but
+ *           field 2 must be 1 to 15. Writes need all four byte strobes.
+ * =========================================================================== */
+#define SBQ_WT_DATA_OFFSET            0x080u
+#define SBQ_WT_FIELD_SHIFT(field)     (4u * ((field) & 7u))
+#define SBQ_WT_FIELD_MASK             0x0000000Fu
+#define SBQ_WT_FIELD_DR               0u
+#define SBQ_WT_FIELD_DL               1u
+#define SBQ_WT_FIELD_UNUSED           2u
+#define SBQ_WT_FIELD_TD               3u
+#define SBQ_WT_FIELD_AD               4u
+#define SBQ_WT_FIELD_BD               5u
+#define SBQ_WT_FIELD_HD               6u
+#define SBQ_WT_FIELD_UL               7u
+#define SBQ_WT_FIELD_UR               8u
+#define SBQ_WT_DATA_HALF1_MASK        0x0000000Fu
+
+/* ===========================================================================
+ * WT_STATE : read only, LOADED bit (2 * basis + bank), live counts per bank
+ * =========================================================================== */
+#define SBQ_WT_STATE_OFFSET           0x084u
+#define SBQ_WT_STATE_LOADED_SHIFT     0u
+#define SBQ_WT_STATE_LOADED_MASK      0x0000000Fu
+#define SBQ_WT_STATE_LOADED(basis, bank) \
+                                      (1u << (2u * (basis) + (bank)))
+#define SBQ_WT_STATE_COUNT0_SHIFT     8u
+#define SBQ_WT_STATE_COUNT0_MASK      0x00000F00u
+#define SBQ_WT_STATE_COUNT1_SHIFT     12u
+#define SBQ_WT_STATE_COUNT1_MASK      0x0000F000u
+#define SBQ_WT_STATE_RESET            0x00000000u
+
 #endif /* SBQ_REGS_H */
