@@ -1314,8 +1314,9 @@ gives.
      - 31:0
      - ``data``
      - RW
-     - none
-     - the half of the table word that ``WT_ADDR`` selects
+     - 0
+     - the half of the table word that ``WT_ADDR`` selects, 0 while the
+       word is not written
    * - ``WT_STATE``
      - 3:0
      - ``loaded``
@@ -1549,8 +1550,8 @@ Writes and reads
 
 A word is written as a pair. A write of half 0 is held by the table, and the
 write of half 1 that follows stores the whole word in the bank. A write of
-half 1 is taken only when the last completed ``WT_DATA`` or ``WT_ADDR``
-transfer before it was a write of half 0 that was taken, which with the
+half 1 is taken only when the last completed ``WT_DATA`` transfer or
+``WT_ADDR`` write before it was a write of half 0 that was taken, which with the
 auto-increment names the same slot. Every field except field 2 must hold a
 weight of 1 to 15 in every word, whether or not a run-time ``d`` uses it,
 because the table is loaded before ``d`` is known. Field 2 is stored as
@@ -1618,8 +1619,8 @@ last cycle in which the APB fence held it, like the refusal of
    * - ``WT_DATA`` write of half 0
      - one of the fields 0, 1 and 3 to 7 is zero
    * - ``WT_DATA`` write of half 1
-     - field 8 (bits 3:0) is zero, or the last table transfer was not a
-       taken write of half 0
+     - field 8 (bits 3:0) is zero, or the last ``WT_DATA`` transfer or
+       ``WT_ADDR`` write was not a taken write of half 0
 
 Requests that meet on the table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -36,3 +36,4 @@ sbq_sched_table.sv
 sbq_sched_windows.sv
 sbq_scheduler.sv
 sbq_top.sv
+sbq_weight_table.sv

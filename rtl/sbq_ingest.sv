@@ -19,6 +19,12 @@ module sbq_ingest #(
     input  sbq_pkg::xcfg_t                             xcfg_i,
     input  logic                                       apb_fence_i,
     input  logic                                       engines_ready_i,
+    // weight banks loaded for both bases, and the bank latch at round 0
+    input  logic                 [                1:0] bank_loaded_i,
+    output logic                                       latch_valid_o,
+    output logic                                       latch_bank_o,
+    output logic                                       unlatch_valid_o,
+    output logic                                       unlatch_bank_o,
     // admission
     input  logic                                       rb_free_i,
     input  logic                 [     Cfg.SLOT_W-1:0] rb_slot_i,
@@ -148,20 +154,25 @@ module sbq_ingest #(
   logic                          epoch_close;
   logic                          fixes_close;
   logic                          cfg_ok;
+  logic                          graph_ok;
 
   assign hdr_round = s_axis_tdata_i[RoundW-1:0];
-  assign hdr_end   = s_axis_tdata_i[RoundW];
+  assign hdr_end = s_axis_tdata_i[RoundW];
   assign hdr_stamp = s_axis_tdata_i[DataW-1-:StampW];
-  assign hdr_zero  = hdr_round == '0;
-  assign hdr_next  = hdr_round == next_round_q;
-  assign hdr_dup   = hdr_round == prev_round_q;
-  assign cfg_ok    = config_valid(xcfg_i);
+  // A circuit-level experiment needs its weight bank loaded for both bases.
+  assign graph_ok  = (xcfg_i.graph == GraphPhen) ||
+      (CircuitDecode && bank_loaded_i[xcfg_i.weight_bank]);
 
-  assign in_header    = state_q == StHeader;
-  assign in_payload   = state_q == StPayload;
+  assign hdr_zero = hdr_round == '0;
+  assign hdr_next = hdr_round == next_round_q;
+  assign hdr_dup = hdr_round == prev_round_q;
+  assign cfg_ok = config_valid(xcfg_i) && graph_ok;
+
+  assign in_header = state_q == StHeader;
+  assign in_payload = state_q == StPayload;
   assign payload_last = beat_q == beats_last_q;
   assign length_error = s_axis_tlast_i != payload_last;
-  assign epoch_close  = pkt_phase_q == period_last_q;
+  assign epoch_close = pkt_phase_q == period_last_q;
 
   // Beats that fix a T_close: an abort of the running experiment, the tlast of
   // an epoch-closing round and the tlast of the closing packet
@@ -354,6 +365,28 @@ module sbq_ingest #(
         stat_d.closing = 1'b1;
       end
     end
+  end
+
+  // ===========================================================================
+  // Weight bank latch
+  // ===========================================================================
+
+  // The bank is latched with the configuration at the round-0 header and
+  // given back when that packet fails its length check, because no
+  // experiment then starts.
+  logic latch;
+  logic pkt_latched_q;
+
+  assign latch           = hdr_fire && hdr_accept_first && (xcfg_i.graph == GraphCircuit);
+  assign latch_valid_o   = latch;
+  assign latch_bank_o    = xcfg_i.weight_bank;
+  assign unlatch_valid_o = pay_fire && pkt_first_q && length_error && pkt_latched_q;
+  assign unlatch_bank_o  = xcfg_q.weight_bank;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pkt_latched_q <= 1'b0;
+    else if (hdr_fire) pkt_latched_q <= latch;
+    else if (pay_fire && (s_axis_tlast_i || length_error)) pkt_latched_q <= 1'b0;
   end
 
   // ===========================================================================

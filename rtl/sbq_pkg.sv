@@ -121,6 +121,20 @@ package sbq_pkg;
   localparam int unsigned BudgetMin = 128;
 
   // ===========================================================================
+  // Weight table
+  // ===========================================================================
+
+  // The engines decode the phenomenological graph only, so a circuit-level
+  // round 0 is an invalid configuration until this is set.
+  localparam bit CircuitDecode = 1'b0;
+
+  localparam int unsigned WtFields = 9;
+  localparam int unsigned WtWordW = WtFields * WeightW;
+  localparam int unsigned WtSlotW = 8;
+  localparam int unsigned WtCountW = 4;
+  localparam int unsigned WtUnusedField = 2;
+
+  // ===========================================================================
   // Engine step costs, in cycles
   // ===========================================================================
 
@@ -169,6 +183,11 @@ package sbq_pkg;
     BasisX = 1'b0,
     BasisZ = 1'b1
   } basis_e;
+
+  typedef enum logic {
+    GraphPhen    = 1'b0,
+    GraphCircuit = 1'b1
+  } graph_e;
 
   typedef enum logic [1:0] {
     WinA    = 2'd0,
@@ -220,7 +239,11 @@ package sbq_pkg;
   // Per-experiment configuration, latched at round 0
   // ===========================================================================
 
+  // The two fields added for the circuit-level graph lead the struct, which
+  // keeps the bit positions of the others.
   typedef struct packed {
+    graph_e              graph;
+    logic                weight_bank;
     logic [DistW-1:0]    d;
     logic [DistW-1:0]    c;
     logic [DistW-1:0]    u;

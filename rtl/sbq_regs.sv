@@ -4,6 +4,7 @@
 
 module sbq_regs #(
     parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
+    parameter type wt_req_t = logic,
     localparam int unsigned AddrW = 12,
     localparam int unsigned WordW = 32,
     localparam int unsigned StrbW = WordW / 8,
@@ -11,7 +12,9 @@ module sbq_regs #(
     localparam int unsigned StatusW = 9,
     localparam int unsigned NumCounters = 9,
     localparam int unsigned LastErrW = 17,
-    localparam int unsigned LiveW = 3
+    localparam int unsigned LiveW = 3,
+    localparam int unsigned NumBanks = 2,
+    localparam int unsigned LoadedW = 4
 ) (
     input logic clk_i,
     // Also drives pready_o, which is a timed path from the reset flop.
@@ -57,7 +60,18 @@ module sbq_regs #(
     input logic [StatusW-1:0] status_set_i,
     input logic [NumCounters-1:0] count_i,
     input logic last_err_valid_i,
-    input logic [LastErrW-1:0] last_err_i
+    input logic [LastErrW-1:0] last_err_i,
+
+    // Weight table
+    output wt_req_t                                       wt_req_o,
+    input  logic                                          wt_refuse_i,
+    output logic                                          wt_read_start_o,
+    output logic                                          wt_take_o,
+    output logic                                          wt_end_o,
+    input  logic                                          wt_rvalid_i,
+    input  logic    [   WordW-1:0]                        wt_rdata_i,
+    input  logic    [ LoadedW-1:0]                        wt_loaded_i,
+    input  logic    [NumBanks-1:0][sbq_pkg::WtCountW-1:0] wt_count_i
 );
 
   // ===========================================================================
@@ -84,6 +98,11 @@ module sbq_regs #(
   localparam logic [AddrW-1:0] AddrCntClear = 12'h03C;
   localparam logic [AddrW-1:0] AddrCntFirst = 12'h040;
   localparam logic [AddrW-1:0] AddrLastErr = 12'h070;
+  localparam logic [AddrW-1:0] AddrGraph = 12'h074;
+  localparam logic [AddrW-1:0] AddrWeightBank = 12'h078;
+  localparam logic [AddrW-1:0] AddrWtAddr = 12'h07C;
+  localparam logic [AddrW-1:0] AddrWtData = 12'h080;
+  localparam logic [AddrW-1:0] AddrWtState = 12'h084;
 
   localparam logic [WordW-1:0] IdValue = 32'h5342_5101;
 
@@ -95,6 +114,8 @@ module sbq_regs #(
   localparam int unsigned WeightReset = 2;
 
   localparam sbq_pkg::xcfg_t XcfgReset = '{
+      graph: sbq_pkg::GraphPhen,
+      weight_bank: 1'b0,
       d: sbq_pkg::DistW'(DistReset),
       c: sbq_pkg::DistW'(DistReset),
       u: sbq_pkg::DistW'(DistReset),
@@ -139,7 +160,24 @@ module sbq_regs #(
     sbq_pkg::basis_e init_basis;
   } basis_reg_t;
 
+  typedef struct packed {
+    logic [20:0]                 reserved;
+    sbq_pkg::basis_e             basis;
+    logic                        bank;
+    logic [sbq_pkg::WtSlotW-1:0] slot;
+    logic                        half;
+  } wt_addr_reg_t;
+
+  typedef struct packed {
+    logic [15:0]                  reserved1;
+    logic [sbq_pkg::WtCountW-1:0] count1;
+    logic [sbq_pkg::WtCountW-1:0] count0;
+    logic [3:0]                   reserved0;
+    logic [LoadedW-1:0]           loaded;
+  } wt_state_reg_t;
+
   localparam int unsigned LastErrValidBit = 3;
+  localparam int unsigned Slots = Cfg.VPL;
 
   // ===========================================================================
   // Access decode
@@ -155,8 +193,11 @@ module sbq_regs #(
 
   // Ready is low through the fence and the internal reset, both driven from
   // flops of the reset controller, so a transfer waits through the whole
-  // fence and completes in the first cycle after it.
-  assign pready_o = rst_ni & ~fence_i;
+  // fence and completes in the first cycle after it. It is also low while a
+  // weight table read waits for its word.
+  logic             table_busy_q;
+
+  assign pready_o = rst_ni & ~fence_i & ~table_busy_q;
 
   assign access   = psel_i & penable_i & pready_o;
   assign write    = access & pwrite_i;
@@ -190,6 +231,8 @@ module sbq_regs #(
   window_reg_t                                 window_image;
   weight_reg_t                                 weight_image;
   basis_reg_t                                  basis_image;
+  wt_addr_reg_t                                wt_addr_q;
+  wt_state_reg_t                               wt_state_image;
 
   always_comb begin
     build_image               = '0;
@@ -208,6 +251,11 @@ module sbq_regs #(
     basis_image               = '0;
     basis_image.init_basis    = xcfg_q.init_basis;
     basis_image.readout_basis = xcfg_q.readout_basis;
+
+    wt_state_image            = '0;
+    wt_state_image.loaded     = wt_loaded_i;
+    wt_state_image.count0     = wt_count_i[0];
+    wt_state_image.count1     = wt_count_i[1];
   end
 
   // ===========================================================================
@@ -238,6 +286,11 @@ module sbq_regs #(
       AddrLive:       read_word = WordW'(live_i);
       AddrCntClear:   read_word = '0;
       AddrLastErr:    read_word = WordW'(last_err_q);
+      AddrGraph:      read_word = WordW'(xcfg_q.graph);
+      AddrWeightBank: read_word = WordW'(xcfg_q.weight_bank);
+      AddrWtAddr:     read_word = wt_addr_q;
+      AddrWtData:     read_word = '0;
+      AddrWtState:    read_word = wt_state_image;
       default: begin
         mapped = 1'b0;
         for (int unsigned n = 0; n < NumCounters; n++) begin
@@ -263,17 +316,28 @@ module sbq_regs #(
   // A retirement can act only while the core is open, and the core pin can
   // fall at any time. An ENG_RETIRE write whose last captured cycle finds the
   // core closed therefore completes with an error and requests nothing.
+  //
+  // A weight table read is judged in its setup phase and then waits for its
+  // word with capture off, so the word taken from the table is kept.
   logic             capture;
   logic             retire_refused;
+  logic             table_data;
+  logic             table_refused;
+  logic             error_now;
   logic [WordW-1:0] read_q;
   logic             error_q;
 
-  assign capture        = psel_i & ~(penable_i & pready_o);
+  assign capture        = psel_i & ~(penable_i & pready_o) & ~table_busy_q;
   assign retire_refused = pwrite_i && (paddr_i == AddrEngRetire) && !core_open_i;
+  assign table_data     = paddr_i == AddrWtData;
+  assign table_refused  = table_data && wt_refuse_i;
+  assign error_now      = ~mapped | retire_refused | table_refused;
 
   always_ff @(posedge clk_i) begin
-    read_q  <= (capture && !pwrite_i) ? read_word : '0;
-    error_q <= capture & (~mapped | retire_refused);
+    if (capture && !pwrite_i) read_q <= read_word;
+    else if (wt_rvalid_i) read_q <= wt_rdata_i;
+    else read_q <= '0;
+    error_q <= capture & error_now;
   end
 
   assign prdata_o  = read_q;
@@ -295,6 +359,8 @@ module sbq_regs #(
   logic        [WordW-1:0] budget_word;
   logic        [WordW-1:0] eng_en_word;
   logic        [WordW-1:0] irq_en_word;
+  logic        [WordW-1:0] graph_word;
+  logic        [WordW-1:0] weight_bank_word;
   window_reg_t             window_word;
   weight_reg_t             weight_word;
   basis_reg_t              basis_word;
@@ -309,6 +375,8 @@ module sbq_regs #(
     basis_word   = merge_bytes(basis_image, pwdata_i, byte_mask);
     eng_en_word  = merge_bytes(WordW'(eng_en_q), pwdata_i, byte_mask);
     irq_en_word  = merge_bytes(WordW'(irq_en_q), pwdata_i, byte_mask);
+    graph_word   = merge_bytes(WordW'(xcfg_q.graph), pwdata_i, byte_mask);
+    weight_bank_word = merge_bytes(WordW'(xcfg_q.weight_bank), pwdata_i, byte_mask);
   end
 
   // ===========================================================================
@@ -336,6 +404,8 @@ module sbq_regs #(
           xcfg_d.init_basis    = basis_word.init_basis;
           xcfg_d.readout_basis = basis_word.readout_basis;
         end
+        AddrGraph: xcfg_d.graph = sbq_pkg::graph_e'(graph_word[0]);
+        AddrWeightBank: xcfg_d.weight_bank = weight_bank_word[0];
         default: ;
       endcase
     end
@@ -439,6 +509,83 @@ module sbq_regs #(
   end
 
   // ===========================================================================
+  // Weight table access
+  // ===========================================================================
+
+  // In a capture cycle the enable is high only while the fence holds the
+  // access phase, which refuses the access.
+  always_comb begin
+    wt_req_o             = '0;
+    wt_req_o.write       = pwrite_i;
+    wt_req_o.held        = penable_i;
+    wt_req_o.strobe_full = &pstrb_i;
+    wt_req_o.basis       = wt_addr_q.basis;
+    wt_req_o.bank        = wt_addr_q.bank;
+    wt_req_o.slot        = wt_addr_q.slot;
+    wt_req_o.half        = wt_addr_q.half;
+    wt_req_o.data        = pwdata_i;
+  end
+
+  logic table_start;
+  logic table_end;
+  logic table_take;
+  logic addr_write;
+
+  assign table_start = psel_i && !penable_i && table_data && !pwrite_i && !wt_refuse_i &&
+      !table_busy_q;
+  assign table_end = access && (table_data || (pwrite_i && (paddr_i == AddrWtAddr)));
+  assign table_take = access && table_data && !error_q;
+  assign addr_write = write && (paddr_i == AddrWtAddr);
+
+  assign wt_read_start_o = table_start;
+  assign wt_end_o = table_end;
+  assign wt_take_o = table_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) table_busy_q <= 1'b0;
+    else table_busy_q <= (table_busy_q && !wt_rvalid_i) || table_start;
+  end
+
+  // Address auto-increment: half, then slot with wrap, then bank, then basis
+  // reserved bits of the written word are not stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  wt_addr_reg_t wt_addr_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wt_addr_reg_t wt_addr_next;
+  logic         slot_last;
+
+  assign wt_addr_word = merge_bytes(wt_addr_q, pwdata_i, byte_mask);
+  assign slot_last    = wt_addr_q.slot == sbq_pkg::WtSlotW'(Slots - 1);
+
+  always_comb begin
+    wt_addr_next      = wt_addr_q;
+    wt_addr_next.half = !wt_addr_q.half;
+    if (wt_addr_q.half) begin
+      wt_addr_next.slot = slot_last ? '0 : wt_addr_q.slot + 1'b1;
+      if (slot_last) begin
+        wt_addr_next.bank = !wt_addr_q.bank;
+        if (wt_addr_q.bank) begin
+          wt_addr_next.basis = sbq_pkg::basis_e'(!wt_addr_q.basis);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wt_addr_q <= '0;
+    end else if (addr_write) begin
+      wt_addr_q       <= '0;
+      wt_addr_q.basis <= wt_addr_word.basis;
+      wt_addr_q.bank  <= wt_addr_word.bank;
+      wt_addr_q.slot  <= wt_addr_word.slot;
+      wt_addr_q.half  <= wt_addr_word.half;
+    end else if (table_take) begin
+      wt_addr_q <= wt_addr_next;
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -477,10 +624,14 @@ module sbq_regs #(
       $stable(paddr_i) && $stable(pwrite_i) && $stable(pprot_i) &&
       (!pwrite_i || ($stable(pwdata_i) && $stable(pstrb_i))));
 
-  // Zero wait states outside the fence
+  // Zero wait states outside the fence, except for a weight table read
   a_ready_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni || fence_i || !checks_on)
-      psel_i && penable_i |-> pready_o);
+      psel_i && penable_i && !table_busy_q |-> pready_o);
+
+  a_busy_table_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on || !pin_rst_ni)
+      table_busy_q |-> psel_i && penable_i && !pwrite_i && table_data);
 
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) disable iff (!checks_on)
@@ -494,14 +645,25 @@ module sbq_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       psel_i && penable_i && !pwrite_i |-> !$isunknown(prdata_o));
 
-  // Read word and error of the cycle before completion
+  // Read word and error of the cycle before completion, or the word of the
+  // weight table
   a_read_data_captured :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      psel_i && penable_i && !pwrite_i |-> prdata_o == $past(read_word));
+      psel_i && penable_i && !pwrite_i && !table_data |-> prdata_o == $past(read_word));
+
+  a_table_data_captured :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      psel_i && penable_i && !pwrite_i && table_data && pready_o |->
+      prdata_o == ($past(capture) ? $past(read_word) : $past(wt_rdata_i)));
 
   a_error_captured :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      psel_i && penable_i && pready_o |-> pslverr_o == $past(!mapped || retire_refused));
+      psel_i && penable_i && pready_o |-> pslverr_o == $past(capture && error_now));
+
+  // the table word comes in the cycle before a waiting read completes
+  a_table_read_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      table_busy_q && wt_rvalid_i |=> psel_i && penable_i && pready_o);
 
   // A master drops a transfer when its reset pin falls, which can leave the
   // setup phase's word and error on the ports for one cycle.

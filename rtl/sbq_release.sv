@@ -46,7 +46,10 @@ module sbq_release #(
     // events
     output logic                         late_o,
     output logic                         incomplete_o,
-    output logic                         overlap_o
+    output logic                         overlap_o,
+    // weight bank of a circuit-level experiment whose final record is due
+    output logic                         bank_release_o,
+    output logic                         bank_release_bank_o
 );
 
   import sbq_pkg::*;
@@ -217,6 +220,14 @@ module sbq_release #(
       end
     end
   end
+
+  // ===========================================================================
+  // Weight bank release
+  // ===========================================================================
+
+  assign bank_release_o = fire_any_q && epoch_q[fire_rel].final_epoch &&
+      (epoch_q[fire_rel].graph == sbq_pkg::GraphCircuit);
+  assign bank_release_bank_o = epoch_q[fire_rel].weight_bank;
 
   // ===========================================================================
   // Spacing query

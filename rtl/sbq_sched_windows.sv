@@ -326,6 +326,8 @@ module sbq_sched_windows
     epoch_o.final_epoch   = is_end;
     epoch_o.aborted       = is_end && !is_closing;
     epoch_o.d             = xcfg_q.d;
+    epoch_o.graph         = xcfg_q.graph;
+    epoch_o.weight_bank   = xcfg_q.weight_bank;
     epoch_o.epoch         = epoch_count_q;
     epoch_o.sections      = (a_close && pending_q) ? 3'd4 : 3'd2;
   end

@@ -80,35 +80,47 @@ module sbq_top #(
   // Registers and the crossing between the two reset domains
   // ===========================================================================
 
-  xcfg_t                   xcfg_apb;
-  logic  [ NumEngines-1:0] eng_en_apb;
-  logic  [ NumEngines-1:0] retire_apb;
+  xcfg_t                                   xcfg_apb;
+  logic    [ NumEngines-1:0]               eng_en_apb;
+  logic    [ NumEngines-1:0]               retire_apb;
 
-  xcfg_t                   xcfg_core_q;
-  logic  [ NumEngines-1:0] eng_en_core_q;
-  logic  [ NumEngines-1:0] retire_core;
+  xcfg_t                                   xcfg_core_q;
+  logic    [ NumEngines-1:0]               eng_en_core_q;
+  logic    [ NumEngines-1:0]               retire_core;
 
-  logic  [ NumEngines-1:0] eng_retired;
-  logic  [   PartnerW-1:0] eng_partners;
-  logic  [ NumEngines-1:0] eng_ready;
-  logic  [      LiveW-1:0] live_core;
-  logic  [    StatusW-1:0] status_core;
-  logic  [NumCounters-1:0] count_core;
-  logic                    last_err_valid_core;
-  logic  [   LastErrW-1:0] last_err_core;
+  logic    [ NumEngines-1:0]               eng_retired;
+  logic    [   PartnerW-1:0]               eng_partners;
+  logic    [ NumEngines-1:0]               eng_ready;
+  logic    [      LiveW-1:0]               live_core;
+  logic    [    StatusW-1:0]               status_core;
+  logic    [NumCounters-1:0]               count_core;
+  logic                                    last_err_valid_core;
+  logic    [   LastErrW-1:0]               last_err_core;
 
-  logic  [ NumEngines-1:0] eng_retired_apb_q;
-  logic  [ NumEngines-1:0] eng_ready_apb_q;
-  logic  [      LiveW-1:0] live_apb_q;
-  logic  [    StatusW-1:0] status_apb;
-  logic  [NumCounters-1:0] count_apb;
-  logic                    last_err_valid_apb;
+  logic    [ NumEngines-1:0]               eng_retired_apb_q;
+  logic    [ NumEngines-1:0]               eng_ready_apb_q;
+  logic    [      LiveW-1:0]               live_apb_q;
+  logic    [    StatusW-1:0]               status_apb;
+  logic    [NumCounters-1:0]               count_apb;
+  logic                                    last_err_valid_apb;
 
-  logic                    apb_irq;
+  logic                                    apb_irq;
 
+  // weight table, register file side
+  wt_req_t                                 wt_req;
+  logic                                    wt_refuse;
+  logic                                    wt_read_start;
+  logic                                    wt_take;
+  logic                                    wt_end;
+  logic                                    wt_rvalid;
+  logic    [           31:0]               wt_rdata;
+  logic    [            3:0]               wt_loaded;
+  logic    [            1:0][WtCountW-1:0] wt_count_core;
+  logic    [            1:0][WtCountW-1:0] wt_count_apb_q;
 
   sbq_regs #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .wt_req_t(wt_req_t)
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (apb_rst_n),
@@ -135,7 +147,16 @@ module sbq_top #(
       .status_set_i    (status_apb),
       .count_i         (count_apb),
       .last_err_valid_i(last_err_valid_apb),
-      .last_err_i      (last_err_core)
+      .last_err_i      (last_err_core),
+      .wt_req_o        (wt_req),
+      .wt_refuse_i     (wt_refuse),
+      .wt_read_start_o (wt_read_start),
+      .wt_take_o       (wt_take),
+      .wt_end_o        (wt_end),
+      .wt_rvalid_i     (wt_rvalid),
+      .wt_rdata_i      (wt_rdata),
+      .wt_loaded_i     (wt_loaded),
+      .wt_count_i      (wt_count_apb_q)
   );
 
   // Configuration into the core is held while the register file is in its
@@ -166,10 +187,12 @@ module sbq_top #(
       eng_retired_apb_q <= '0;
       eng_ready_apb_q   <= '0;
       live_apb_q        <= '0;
+      wt_count_apb_q    <= '0;
     end else if (!core_fence) begin
       eng_retired_apb_q <= eng_retired;
       eng_ready_apb_q   <= eng_ready;
       live_apb_q        <= live_core;
+      wt_count_apb_q    <= wt_count_core;
     end
   end
 
@@ -227,6 +250,16 @@ module sbq_top #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         ingest_active;
   logic                         ingest_holding;
+  logic        [           1:0] bank_loaded;
+  logic                         wt_latch_valid;
+  logic                         wt_latch_bank;
+  logic                         wt_unlatch_valid;
+  logic                         wt_unlatch_bank;
+  logic                         wt_release_valid;
+  logic                         wt_release_bank;
+
+  // loaded for both bases, bit 2 * basis + bank of the table
+  assign bank_loaded       = wt_loaded[1:0] & wt_loaded[3:2];
 
   // The ports are closed while the core is. Ingest still sees the master's
   // own tvalid, so a held beat never vanishes for it, and it holds tready
@@ -250,6 +283,11 @@ module sbq_top #(
       .xcfg_i         (xcfg_core_q),
       .apb_fence_i    (apb_fence),
       .engines_ready_i(engines_ready),
+      .bank_loaded_i  (bank_loaded),
+      .latch_valid_o  (wt_latch_valid),
+      .latch_bank_o   (wt_latch_bank),
+      .unlatch_valid_o(wt_unlatch_valid),
+      .unlatch_bank_o (wt_unlatch_bank),
       .rb_free_i      (rb_free),
       .rb_slot_i      (rb_slot),
       .win_free_i     (win_free),
@@ -650,34 +688,80 @@ module sbq_top #(
       .Cfg    (Cfg),
       .epoch_t(epoch_t)
   ) u_release (
-      .clk_i          (clk_i),
-      .rst_ni         (core_rst_n),
-      .cycle_o        (cycle),
-      .query_valid_i  (spacing_query),
-      .query_time_i   (spacing_time),
-      .query_ok_o     (spacing_ok),
-      .free_o         (rel_free),
-      .free_id_o      (rel_free_id),
-      .freed_o        (rel_freed),
-      .reserve_valid_i(epoch_valid),
-      .reserve_i      (epoch),
-      .body_valid_i   (body_valid),
-      .body_rel_i     (body_rel),
-      .body_beat_i    (body_beat),
-      .body_data_i    (body_data),
-      .done_valid_i   (done_valid),
-      .done_rel_i     (done_rel),
-      .done_flip_i    (done_flip),
-      .m_axis_tvalid_o(cmt_tvalid),
-      .m_axis_tready_i(cmt_tready),
-      .m_axis_tdata_o (m_axis_cmt_tdata),
-      .m_axis_tlast_o (m_axis_cmt_tlast),
-      .m_axis_tuser_o (m_axis_cmt_tuser),
-      .flip_strobe_o  (strobe),
-      .flip_o         (flip_o),
-      .late_o         (rel_late),
-      .incomplete_o   (rel_incomplete),
-      .overlap_o      (rel_overlap)
+      .clk_i              (clk_i),
+      .rst_ni             (core_rst_n),
+      .cycle_o            (cycle),
+      .query_valid_i      (spacing_query),
+      .query_time_i       (spacing_time),
+      .query_ok_o         (spacing_ok),
+      .free_o             (rel_free),
+      .free_id_o          (rel_free_id),
+      .freed_o            (rel_freed),
+      .reserve_valid_i    (epoch_valid),
+      .reserve_i          (epoch),
+      .body_valid_i       (body_valid),
+      .body_rel_i         (body_rel),
+      .body_beat_i        (body_beat),
+      .body_data_i        (body_data),
+      .done_valid_i       (done_valid),
+      .done_rel_i         (done_rel),
+      .done_flip_i        (done_flip),
+      .m_axis_tvalid_o    (cmt_tvalid),
+      .m_axis_tready_i    (cmt_tready),
+      .m_axis_tdata_o     (m_axis_cmt_tdata),
+      .m_axis_tlast_o     (m_axis_cmt_tlast),
+      .m_axis_tuser_o     (m_axis_cmt_tuser),
+      .flip_strobe_o      (strobe),
+      .flip_o             (flip_o),
+      .late_o             (rel_late),
+      .incomplete_o       (rel_incomplete),
+      .overlap_o          (rel_overlap),
+      .bank_release_o     (wt_release_valid),
+      .bank_release_bank_o(wt_release_bank)
+  );
+
+  // ===========================================================================
+  // Weight table
+  // ===========================================================================
+
+  logic     [1:0]              wt_disp_re;
+  wt_disp_t [1:0]              wt_disp_addr;
+  // The engines decode the phenomenological graph only, so nothing reads the
+  // slab at dispatch yet and the dispatch ports are idle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [1:0][WtWordW-1:0] wt_disp_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wt_disp_re   = '0;
+  assign wt_disp_addr = '0;
+
+  sbq_weight_table #(
+      .Cfg      (Cfg),
+      .wt_req_t (wt_req_t),
+      .wt_disp_t(wt_disp_t)
+  ) u_weight_table (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .apb_rst_ni      (apb_rst_n),
+      .core_open_i     (core_open),
+      .apb_req_i       (wt_req),
+      .apb_refuse_o    (wt_refuse),
+      .apb_read_start_i(wt_read_start),
+      .apb_take_i      (wt_take),
+      .apb_end_i       (wt_end),
+      .apb_rvalid_o    (wt_rvalid),
+      .apb_rdata_o     (wt_rdata),
+      .loaded_o        (wt_loaded),
+      .latch_valid_i   (wt_latch_valid),
+      .latch_bank_i    (wt_latch_bank),
+      .unlatch_valid_i (wt_unlatch_valid),
+      .unlatch_bank_i  (wt_unlatch_bank),
+      .release_valid_i (wt_release_valid),
+      .release_bank_i  (wt_release_bank),
+      .count_o         (wt_count_core),
+      .disp_re_i       (wt_disp_re),
+      .disp_addr_i     (wt_disp_addr),
+      .disp_rdata_o    (wt_disp_rdata)
   );
 
   // a record in progress is cut by a core reset

@@ -133,6 +133,8 @@
   } final_t;                                                                   \
                                                                                \
   typedef struct packed {                                                      \
+    sbq_pkg::graph_e                    graph;                                 \
+    logic                               weight_bank;                           \
     logic [(CFG).REL_W-1:0]             rel;                                   \
     logic [sbq_pkg::CycleW-1:0]         release_cycle;                         \
     logic [sbq_pkg::StampW-1:0]         stamp;                                 \
@@ -142,7 +144,23 @@
     logic [sbq_pkg::DistW-1:0]          d;                                     \
     logic [sbq_pkg::EpochW-1:0]         epoch;                                 \
     logic [2:0]                         sections;                              \
-  } epoch_t;
+  } epoch_t;                                                                   \
+                                                                               \
+  typedef struct packed {                                                      \
+    logic                               write;                                 \
+    logic                               held;                                  \
+    logic                               strobe_full;                           \
+    sbq_pkg::basis_e                    basis;                                 \
+    logic                               bank;                                  \
+    logic [sbq_pkg::WtSlotW-1:0]        slot;                                  \
+    logic                               half;                                  \
+    logic [31:0]                        data;                                  \
+  } wt_req_t;                                                                  \
+                                                                               \
+  typedef struct packed {                                                      \
+    logic                               bank;                                  \
+    logic [(CFG).PLAQ_W-1:0]            slot;                                  \
+  } wt_disp_t;
 
 // Declares the edge struct passed between the engine's growth, fusion and
 // peeling units, over the vertex struct of SBQ_TYPEDEF_VTX. The engine and the

@@ -247,6 +247,7 @@
  *           field 2 must be 1 to 15. Writes need all four byte strobes.
  * =========================================================================== */
 #define SBQ_WT_DATA_OFFSET            0x080u
+#define SBQ_WT_DATA_RESET             0x00000000u
 #define SBQ_WT_FIELD_SHIFT(field)     (4u * ((field) & 7u))
 #define SBQ_WT_FIELD_MASK             0x0000000Fu
 #define SBQ_WT_FIELD_DR               0u

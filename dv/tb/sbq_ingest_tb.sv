@@ -90,6 +90,8 @@ module sbq_ingest_tb #(
 
   assign query_o            = query_q[1];
 
+  assign xcfg.graph         = sbq_pkg::GraphPhen;
+  assign xcfg.weight_bank   = 1'b0;
   assign xcfg.d             = cfg_d_i;
   assign xcfg.c             = cfg_c_i;
   assign xcfg.u             = cfg_u_i;
@@ -115,6 +117,11 @@ module sbq_ingest_tb #(
       .xcfg_i         (xcfg),
       .apb_fence_i    (ctrl_i[0]),
       .engines_ready_i(ctrl_i[1]),
+      .bank_loaded_i  (2'b00),
+      .latch_valid_o  (),
+      .latch_bank_o   (),
+      .unlatch_valid_o(),
+      .unlatch_bank_o (),
       .rb_free_i      (ctrl_i[2]),
       .rb_slot_i      (rb_slot_i[Cfg.SLOT_W-1:0]),
       .win_free_i     (ctrl_i[3]),

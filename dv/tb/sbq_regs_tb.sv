@@ -36,6 +36,8 @@ module sbq_regs_tb #(
     output logic [ sbq_pkg::BudgetW-1:0] cfg_budget_o,
     output logic                         cfg_init_basis_o,
     output logic                         cfg_readout_basis_o,
+    output logic                         cfg_graph_o,
+    output logic                         cfg_weight_bank_o,
 
     output logic [NumEngines-1:0] eng_en_o,
     output logic [NumEngines-1:0] retire_o,
@@ -53,10 +55,23 @@ module sbq_regs_tb #(
 
   `SBQ_TYPEDEF_ALL(Cfg)
 
-  sbq_pkg::xcfg_t xcfg;
+  sbq_pkg::xcfg_t                               xcfg;
+
+  wt_req_t                                      wt_req;
+  logic                                         wt_refuse;
+  logic                                         wt_read_start;
+  logic                                         wt_take;
+  logic                                         wt_end;
+  logic                                         wt_rvalid;
+  logic           [31:0]                        wt_rdata;
+  logic           [ 3:0]                        wt_loaded;
+  logic           [ 1:0][sbq_pkg::WtCountW-1:0] wt_count;
+  wt_disp_t       [ 1:0]                        wt_disp_addr;
+  logic           [ 1:0][ sbq_pkg::WtWordW-1:0] wt_disp_rdata;
 
   sbq_regs #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .wt_req_t(wt_req_t)
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -83,7 +98,49 @@ module sbq_regs_tb #(
       .status_set_i    (status_set_i),
       .count_i         (count_i),
       .last_err_valid_i(last_err_valid_i),
-      .last_err_i      (last_err_i)
+      .last_err_i      (last_err_i),
+      .wt_req_o        (wt_req),
+      .wt_refuse_i     (wt_refuse),
+      .wt_read_start_o (wt_read_start),
+      .wt_take_o       (wt_take),
+      .wt_end_o        (wt_end),
+      .wt_rvalid_i     (wt_rvalid),
+      .wt_rdata_i      (wt_rdata),
+      .wt_loaded_i     (wt_loaded),
+      .wt_count_i      (wt_count)
+  );
+
+  // The weight table with its core side idle: no latch, no release and no
+  // dispatch read, so its counts stay 0.
+  assign wt_disp_addr = '0;
+
+  sbq_weight_table #(
+      .Cfg      (Cfg),
+      .wt_req_t (wt_req_t),
+      .wt_disp_t(wt_disp_t)
+  ) u_weight_table (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .apb_rst_ni      (rst_ni),
+      .core_open_i     (core_open_i),
+      .apb_req_i       (wt_req),
+      .apb_refuse_o    (wt_refuse),
+      .apb_read_start_i(wt_read_start),
+      .apb_take_i      (wt_take),
+      .apb_end_i       (wt_end),
+      .apb_rvalid_o    (wt_rvalid),
+      .apb_rdata_o     (wt_rdata),
+      .loaded_o        (wt_loaded),
+      .latch_valid_i   (1'b0),
+      .latch_bank_i    (1'b0),
+      .unlatch_valid_i (1'b0),
+      .unlatch_bank_i  (1'b0),
+      .release_valid_i (1'b0),
+      .release_bank_i  (1'b0),
+      .count_o         (wt_count),
+      .disp_re_i       (2'b00),
+      .disp_addr_i     (wt_disp_addr),
+      .disp_rdata_o    (wt_disp_rdata)
   );
 
   assign cfg_d_o             = xcfg.d;
@@ -95,5 +152,7 @@ module sbq_regs_tb #(
   assign cfg_budget_o        = xcfg.budget;
   assign cfg_init_basis_o    = xcfg.init_basis;
   assign cfg_readout_basis_o = xcfg.readout_basis;
+  assign cfg_graph_o         = xcfg.graph;
+  assign cfg_weight_bank_o   = xcfg.weight_bank;
 
 endmodule

@@ -63,8 +63,25 @@ OFFSETS = {
     "CNT_CLEAR": 0x03C,
     **{name: CNT_FIRST + 4 * n for n, name in enumerate(COUNTERS)},
     "LAST_ERR": 0x070,
+    "GRAPH": 0x074,
+    "WEIGHT_BANK": 0x078,
+    "WT_ADDR": 0x07C,
+    "WT_DATA": 0x080,
+    "WT_STATE": 0x084,
 }
 NAMES = {offset: name for name, offset in OFFSETS.items()}
+
+# WT_DATA reaches the weight table, whose reads wait and whose writes can be
+# refused, so the lock-step model leaves it to the weight table bench.
+TABLE_REGS = {"WT_DATA"}
+
+
+def lockstep(offsets):
+    return {name: offset for name, offset in offsets.items()
+            if name not in TABLE_REGS}
+
+
+LOCKSTEP = lockstep(OFFSETS)
 
 ACCESS = {
     "ID": "RO", "BUILD": "RO", "DIST": "RW", "WINDOW": "RW", "LATENCY": "RW",
@@ -72,11 +89,12 @@ ACCESS = {
     "ENG_RETIRE": "WO", "ENG_RETIRED": "RO", "ENG_READY": "RO",
     "STATUS": "W1C", "IRQ_EN": "RW", "LIVE": "RO", "CNT_CLEAR": "WO",
     **{name: "RO" for name in COUNTERS},
-    "LAST_ERR": "RO",
+    "LAST_ERR": "RO", "GRAPH": "RW", "WEIGHT_BANK": "RW", "WT_ADDR": "RW",
+    "WT_DATA": "RW", "WT_STATE": "RO",
 }
 
 RW_REGS = ["DIST", "WINDOW", "LATENCY", "BUDGET", "WEIGHT", "BASIS", "ENG_EN",
-           "IRQ_EN"]
+           "IRQ_EN", "GRAPH", "WEIGHT_BANK", "WT_ADDR"]
 
 
 def record_beats(d):
@@ -106,12 +124,13 @@ class RegModel:
             "DIST": 0x1F, "WINDOW": 0x1F1F, "LATENCY": 0xF_FFFF,
             "BUDGET": 0xFFFF, "WEIGHT": 0x0F0F, "BASIS": 0x3,
             "ENG_EN": self.eng_mask, "IRQ_EN": STATUS_MASK,
+            "GRAPH": 0x1, "WEIGHT_BANK": 0x1, "WT_ADDR": 0x7FF,
         }
         self.rw_reset = {
             "DIST": dist, "WINDOW": (dist << 8) | dist,
             "LATENCY": LATENCY_RESET, "BUDGET": BUDGET_RESET,
             "WEIGHT": WEIGHT_RESET, "BASIS": 0, "ENG_EN": self.eng_mask,
-            "IRQ_EN": 0,
+            "IRQ_EN": 0, "GRAPH": 0, "WEIGHT_BANK": 0, "WT_ADDR": 0,
         }
         self.build = d_max | (engines << 8) | (record_beats(d_max) << 16)
         self.reset()
@@ -206,6 +225,8 @@ class RegModel:
             "cfg_w_time_o": (weight >> 8) & 0xF,
             "cfg_init_basis_o": basis & 1,
             "cfg_readout_basis_o": (basis >> 1) & 1,
+            "cfg_graph_o": self.rw["GRAPH"],
+            "cfg_weight_bank_o": self.rw["WEIGHT_BANK"],
         }
 
 
@@ -509,7 +530,7 @@ async def test_reset_values(dut):
     """Every register reads its reset value, outputs are at reset."""
     bench = await new_bench(dut)
     model = bench.model
-    for name, offset in OFFSETS.items():
+    for name, offset in LOCKSTEP.items():
         transfer = await bench.read(offset)
         assert not transfer.err, name
         assert transfer.rdata == model.reset_value(name), (
@@ -525,7 +546,7 @@ async def test_access_types(dut):
     """All ones and all zeros with every pstrb pattern, read back."""
     bench = await new_bench(dut, seed=2)
     model = bench.model
-    for name, offset in OFFSETS.items():
+    for name, offset in LOCKSTEP.items():
         for strb in range(16):
             for pattern in (WORD_MASK, 0):
                 if name == "STATUS":
@@ -562,17 +583,17 @@ async def test_unmapped(dut):
     model = bench.model
     for name in RW_REGS:
         await bench.write(OFFSETS[name], 0x5A5A_5A5A)
-    snapshot = {name: model.read(OFFSETS[name], QUIET_HW)[0] for name in OFFSETS}
+    snapshot = {name: model.read(OFFSETS[name], QUIET_HW)[0] for name in LOCKSTEP}
 
-    unmapped = [0x064, 0x068, 0x06C, 0x074, 0x078, 0x0FC, 0x100, 0x400, 0x800,
-                0xFFC, 0x001, 0x002, 0x003, 0x009, 0x00A, 0x033, 0x071]
-    unmapped += [bench.rng.randrange(0x074, 0x1000) for _ in range(40)]
+    unmapped = [0x064, 0x068, 0x06C, 0x088, 0x08C, 0x0FC, 0x100, 0x400, 0x800,
+                0xFFC, 0x001, 0x002, 0x003, 0x009, 0x00A, 0x033, 0x071, 0x081]
+    unmapped += [bench.rng.randrange(0x088, 0x1000) for _ in range(40)]
     for addr in unmapped:
         read = await bench.read(addr)
         assert read.err and read.rdata == 0, f"0x{addr:03x}"
         write = await bench.write(addr, WORD_MASK, bench.rng.randrange(16))
         assert write.err, f"0x{addr:03x}"
-    for name, offset in OFFSETS.items():
+    for name, offset in LOCKSTEP.items():
         read = await bench.read(offset)
         assert not read.err
         assert read.rdata == snapshot[name], name
@@ -1001,7 +1022,7 @@ async def test_last_err_meets_access(dut):
         assert again.rdata == previous, (
             f"LAST_ERR 0x{again.rdata:05x} after a load in the {phase} phase")
 
-    for n, (name, offset) in enumerate(OFFSETS.items()):
+    for n, (name, offset) in enumerate(LOCKSTEP.items()):
         value = (0x0_1357 * (n + 3)) & LAST_ERR_MASK & ~LAST_ERR_VALID
         write = bench.submit(offset, True, WORD_MASK)
         bench.hw_fn = load_in(write, "access", value)
@@ -1075,7 +1096,7 @@ async def test_spec_fields(dut):
                          f"0x{want:08x}")
 
     # reset values, with the core's levels at 0
-    for reg, offset in spec.offsets.items():
+    for reg, offset in lockstep(spec.offsets).items():
         read = await bench.read(offset)
         assert not read.err, reg
         expect(f"{reg} after reset", read.rdata, spec.reset(reg))
@@ -1111,7 +1132,7 @@ async def test_spec_fields(dut):
         expect(f"{reg} loaded with all ones", read.rdata, spec.mask(reg))
 
     # each field by its access type
-    for field in spec.fields:
+    for field in [f for f in spec.fields if f.register not in TABLE_REGS]:
         reg = field.register
         offset = spec.offsets[reg]
         where = f"{reg}.{field.name} ({field.access})"
@@ -1186,7 +1207,7 @@ async def test_spec_reads_and_reset(dut):
     wrong = []
 
     # every field away from its reset value
-    for reg, offset in spec.offsets.items():
+    for reg, offset in lockstep(spec.offsets).items():
         if spec.access(reg) == "RW":
             await bench.write(offset, ~spec.reset(reg) & spec.mask(reg))
     levels = {"eng_retired": (1 << bench.engines) - 1,
@@ -1211,18 +1232,21 @@ async def test_spec_reads_and_reset(dut):
     pulses = list(bench.retire_pulses)
     for _ in range(2):
         words = {}
-        for reg, offset in spec.offsets.items():
+        for reg, offset in lockstep(spec.offsets).items():
             read = bench.submit(offset, False, WORD_MASK, 0)
             await bench.drain()
             if read.err:
                 wrong.append(f"read of {reg} answered pslverr")
             words[reg] = read.rdata
         passes.append(words)
-    for reg in spec.offsets:
+    for reg in lockstep(spec.offsets):
         if passes[0][reg] != passes[1][reg]:
             wrong.append(f"{reg} read 0x{passes[0][reg]:08x}, then "
                          f"0x{passes[1][reg]:08x} with no event between")
-        if spec.reset(reg) == passes[0][reg] and reg not in ("ID", "BUILD") \
+        # WT_STATE moves only with table writes and the core's latches,
+        # which the weight table bench drives
+        if spec.reset(reg) == passes[0][reg] \
+                and reg not in ("ID", "BUILD", "WT_STATE") \
                 and spec.access(reg) not in ("WO",):
             wrong.append(f"stimulus: {reg} still at its reset value")
     if bench.retire_pulses != pulses:
@@ -1231,7 +1255,7 @@ async def test_spec_reads_and_reset(dut):
     # register file reset, with the core levels at their own reset values
     bench.hw_fn = None
     await bench.reset(10)
-    for reg, offset in spec.offsets.items():
+    for reg, offset in lockstep(spec.offsets).items():
         read = await bench.read(offset)
         if read.rdata != spec.reset(reg):
             wrong.append(f"{reg} read 0x{read.rdata:08x} after a reset, "
@@ -1247,10 +1271,10 @@ def random_transfer(bench):
     rng = bench.rng
     roll = rng.random()
     if roll < 0.06:
-        addr = rng.choice([0x064, 0x068, 0x06C, rng.randrange(0x074, 0x1000),
+        addr = rng.choice([0x064, 0x068, 0x06C, rng.randrange(0x088, 0x1000),
                            rng.randrange(0x1000)])
     else:
-        name = rng.choice(list(OFFSETS))
+        name = rng.choice(list(LOCKSTEP))
         if name in ("STATUS", "CNT_CLEAR", "IRQ_EN") or name in RW_REGS:
             name = rng.choice([name, name, "STATUS", "CNT_CLEAR"])
         addr = OFFSETS[name]
@@ -1300,6 +1324,8 @@ async def test_random_traffic(dut):
 
 SOURCES = [str(sbq_runner.RTL / "sbq_pkg.sv"),
            str(sbq_runner.RTL / "sbq_regs.sv"),
+           str(sbq_runner.RTL / "sbq_ram_1r1w.sv"),
+           str(sbq_runner.RTL / "sbq_weight_table.sv"),
            str(sbq_runner.TB / "sbq_regs_tb.sv")]
 
 
@@ -1446,7 +1472,7 @@ def test_regs_header_fields(tmp_path, d_max, engines):
     spec = RegisterMap(d_max, engines)
     macros, text = header_macros()
     checks = []
-    for reg, offset in spec.offsets.items():
+    for reg, offset in lockstep(spec.offsets).items():
         checks.append((f"SBQ_{reg}_OFFSET", offset))
         checks.append((reset_macro(reg, d_max, engines, spec.r_max),
                        spec.reset(reg)))
