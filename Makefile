@@ -194,7 +194,8 @@ MUTANT_UNITS ?= sbq_checker=dv/tests/test_checker.py::test_checker_engines4,$\
                 sbq_regs=dv/tests/test_regs.py::test_regs_engines4,$\
                 sbq_release=dv/tests/test_record.py::test_record_d11,$\
                 sbq_round_buffer=dv/tests/test_round_buffer.py::test_round_buffer[11],$\
-                sbq_sched=dv/tests/test_scheduler.py::test_scheduler_e4
+                sbq_sched=dv/tests/test_scheduler.py::test_scheduler_e4,$\
+                sbq_weight_table=dv/tests/test_weight_table.py::test_weight_table_d11
 MUTANT_COUNT ?= 2
 MUTANT_SEED  ?= 2
 

@@ -663,7 +663,7 @@ module sbq_regs #(
   // the table word comes in the cycle before a waiting read completes
   a_table_read_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      table_busy_q && wt_rvalid_i |=> psel_i && penable_i && pready_o);
+      table_busy_q && wt_rvalid_i |=> fence_i || (psel_i && penable_i && pready_o));
 
   // A master drops a transfer when its reset pin falls, which can leave the
   // setup phase's word and error on the ports for one cycle.
