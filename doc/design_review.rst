@@ -617,8 +617,10 @@ Review of the step rule and the circuit-level graph
 
 The step rule of the decoding engine reference, the layout of the block unit
 by unit and the circuit-level graph were reviewed by a reviewer who took no
-part in them. Rows C1 and C4 concern the circuit-level mode, which is not yet
-in the RTL. C6 was found while the circuit-level graph was derived.
+part in them. Row C1 concerns the circuit-level mode, which the engines do
+not decode yet. The registers and weight table of row C4 are in the RTL, and
+a round 0 in circuit mode is rejected until the engines take it. C6 was found
+while the circuit-level graph was derived.
 
 .. list-table:: Findings on the step rule and the circuit-level graph
    :header-rows: 1
@@ -678,7 +680,11 @@ in the RTL. C6 was found while the circuit-level graph was derived.
        written since it was last cleared. A count of live experiments per
        bank, cleared by a core reset. Latch, loaded check and count in one
        cycle, with a write to that bank in that cycle refused.
-     - none yet, because the circuit-level mode is not in the RTL
+     - weight table bench (``test_weight_table.py``): a partial load then a
+       round 0, a write of each half set up from 4 cycles before to 3 after
+       a round 0, two experiments on one bank released out of order, counts
+       cleared by a core reset, loaded state cleared by an APB reset. The
+       top-level tests wait for the engines' circuit mode
    * - C5
      - Laying the ``D_MAX`` 5 two-engine build out unit by unit routes no
        net between units, so a path such as ``s_axis_syn_tready`` at a
