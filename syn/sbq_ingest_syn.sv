@@ -17,6 +17,11 @@ module sbq_ingest_syn (
     xcfg_i,
     apb_fence_i,
     engines_ready_i,
+    bank_loaded_i,
+    latch_valid_o,
+    latch_bank_o,
+    unlatch_valid_o,
+    unlatch_bank_o,
     rb_free_i,
     rb_slot_i,
     win_free_i,
@@ -50,6 +55,11 @@ module sbq_ingest_syn (
   input sbq_pkg::xcfg_t xcfg_i;
   input logic apb_fence_i;
   input logic engines_ready_i;
+  input logic [1:0] bank_loaded_i;
+  output logic latch_valid_o;
+  output logic latch_bank_o;
+  output logic unlatch_valid_o;
+  output logic unlatch_bank_o;
   input logic rb_free_i;
   input logic [Cfg.SLOT_W-1:0] rb_slot_i;
   input logic win_free_i;
@@ -80,6 +90,11 @@ module sbq_ingest_syn (
       .xcfg_i         (xcfg_i),
       .apb_fence_i    (apb_fence_i),
       .engines_ready_i(engines_ready_i),
+      .bank_loaded_i  (bank_loaded_i),
+      .latch_valid_o  (latch_valid_o),
+      .latch_bank_o   (latch_bank_o),
+      .unlatch_valid_o(unlatch_valid_o),
+      .unlatch_bank_o (unlatch_bank_o),
       .rb_free_i      (rb_free_i),
       .rb_slot_i      (rb_slot_i),
       .win_free_i     (win_free_i),

@@ -32,7 +32,16 @@ module sbq_regs_syn (
     status_set_i,
     count_i,
     last_err_valid_i,
-    last_err_i
+    last_err_i,
+    wt_req_o,
+    wt_refuse_i,
+    wt_read_start_o,
+    wt_take_o,
+    wt_end_o,
+    wt_rvalid_i,
+    wt_rdata_i,
+    wt_loaded_i,
+    wt_count_i
 );
 
   parameter int unsigned DMax = 11;
@@ -72,9 +81,19 @@ module sbq_regs_syn (
   input logic [sbq_pkg::NumCounters-1:0] count_i;
   input logic last_err_valid_i;
   input logic [sbq_pkg::LastErrW-1:0] last_err_i;
+  output wt_req_t wt_req_o;
+  input logic wt_refuse_i;
+  output logic wt_read_start_o;
+  output logic wt_take_o;
+  output logic wt_end_o;
+  input logic wt_rvalid_i;
+  input logic [WordW-1:0] wt_rdata_i;
+  input logic [3:0] wt_loaded_i;
+  input logic [1:0][sbq_pkg::WtCountW-1:0] wt_count_i;
 
   sbq_regs #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .wt_req_t(wt_req_t)
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -101,7 +120,16 @@ module sbq_regs_syn (
       .status_set_i    (status_set_i),
       .count_i         (count_i),
       .last_err_valid_i(last_err_valid_i),
-      .last_err_i      (last_err_i)
+      .last_err_i      (last_err_i),
+      .wt_req_o        (wt_req_o),
+      .wt_refuse_i     (wt_refuse_i),
+      .wt_read_start_o (wt_read_start_o),
+      .wt_take_o       (wt_take_o),
+      .wt_end_o        (wt_end_o),
+      .wt_rvalid_i     (wt_rvalid_i),
+      .wt_rdata_i      (wt_rdata_i),
+      .wt_loaded_i     (wt_loaded_i),
+      .wt_count_i      (wt_count_i)
   );
 
 endmodule

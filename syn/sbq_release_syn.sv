@@ -34,7 +34,9 @@ module sbq_release_syn (
     flip_o,
     late_o,
     incomplete_o,
-    overlap_o
+    overlap_o,
+    bank_release_o,
+    bank_release_bank_o
 );
 
   parameter int unsigned DMax = 11;
@@ -73,40 +75,44 @@ module sbq_release_syn (
   output logic late_o;
   output logic incomplete_o;
   output logic overlap_o;
+  output logic bank_release_o;
+  output logic bank_release_bank_o;
 
   sbq_release #(
       .Cfg    (Cfg),
       .epoch_t(epoch_t),
       .BeatW  (BeatW)
   ) u_release (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cycle_o        (cycle_o),
-      .query_valid_i  (query_valid_i),
-      .query_time_i   (query_time_i),
-      .query_ok_o     (query_ok_o),
-      .free_o         (free_o),
-      .free_id_o      (free_id_o),
-      .freed_o        (freed_o),
-      .reserve_valid_i(reserve_valid_i),
-      .reserve_i      (reserve_i),
-      .body_valid_i   (body_valid_i),
-      .body_rel_i     (body_rel_i),
-      .body_beat_i    (body_beat_i),
-      .body_data_i    (body_data_i),
-      .done_valid_i   (done_valid_i),
-      .done_rel_i     (done_rel_i),
-      .done_flip_i    (done_flip_i),
-      .m_axis_tvalid_o(m_axis_tvalid_o),
-      .m_axis_tready_i(m_axis_tready_i),
-      .m_axis_tdata_o (m_axis_tdata_o),
-      .m_axis_tlast_o (m_axis_tlast_o),
-      .m_axis_tuser_o (m_axis_tuser_o),
-      .flip_strobe_o  (flip_strobe_o),
-      .flip_o         (flip_o),
-      .late_o         (late_o),
-      .incomplete_o   (incomplete_o),
-      .overlap_o      (overlap_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cycle_o            (cycle_o),
+      .query_valid_i      (query_valid_i),
+      .query_time_i       (query_time_i),
+      .query_ok_o         (query_ok_o),
+      .free_o             (free_o),
+      .free_id_o          (free_id_o),
+      .freed_o            (freed_o),
+      .reserve_valid_i    (reserve_valid_i),
+      .reserve_i          (reserve_i),
+      .body_valid_i       (body_valid_i),
+      .body_rel_i         (body_rel_i),
+      .body_beat_i        (body_beat_i),
+      .body_data_i        (body_data_i),
+      .done_valid_i       (done_valid_i),
+      .done_rel_i         (done_rel_i),
+      .done_flip_i        (done_flip_i),
+      .m_axis_tvalid_o    (m_axis_tvalid_o),
+      .m_axis_tready_i    (m_axis_tready_i),
+      .m_axis_tdata_o     (m_axis_tdata_o),
+      .m_axis_tlast_o     (m_axis_tlast_o),
+      .m_axis_tuser_o     (m_axis_tuser_o),
+      .flip_strobe_o      (flip_strobe_o),
+      .flip_o             (flip_o),
+      .late_o             (late_o),
+      .incomplete_o       (incomplete_o),
+      .overlap_o          (overlap_o),
+      .bank_release_o     (bank_release_o),
+      .bank_release_bank_o(bank_release_bank_o)
   );
 
 endmodule

@@ -32,6 +32,11 @@ WORD = 0xFFFF_FFFF
 ENGINE_MASK = (1 << ENGINES) - 1
 NAMES = {offset: name for name, offset in REG.items()}
 
+# A WT_DATA read waits for the weight table and moves WT_ADDR, and a write
+# can be refused, so the map tests here leave it to the weight table bench.
+TABLE = {"WT_DATA"}
+MAPPED = {name: offset for name, offset in REG.items() if name not in TABLE}
+
 # Access types and field masks of the register map
 ACCESS = {
     "ID": "RO", "BUILD": "RO", "DIST": "RW", "WINDOW": "RW",
@@ -39,13 +44,15 @@ ACCESS = {
     "ENG_EN": "RW", "ENG_RETIRE": "WO", "ENG_RETIRED": "RO",
     "ENG_READY": "RO", "STATUS": "W1C", "IRQ_EN": "RW", "LIVE": "RO",
     "CNT_CLEAR": "WO", **{name: "RO" for name in COUNTERS},
-    "LAST_ERR": "RO",
+    "LAST_ERR": "RO", "GRAPH": "RW", "WEIGHT_BANK": "RW", "WT_ADDR": "RW",
+    "WT_DATA": "RW", "WT_STATE": "RO",
 }
 FIELDS = {
     "DIST": 0x1F, "WINDOW": 0x1F1F, "LATENCY": 0xF_FFFF, "BUDGET": 0xFFFF,
     "WEIGHT": 0x0F0F, "BASIS": 0x3, "ENG_EN": ENGINE_MASK,
-    "IRQ_EN": STATUS_ALL,
+    "IRQ_EN": STATUS_ALL, "GRAPH": 0x1, "WEIGHT_BANK": 0x1, "WT_ADDR": 0x7FF,
 }
+TABLE_FIELDS = {"WT_DATA": WORD}
 CONFIG = ["DIST", "WINDOW", "LATENCY", "BUDGET", "WEIGHT", "BASIS"]
 
 # LIVE fields
@@ -314,7 +321,7 @@ async def new_bench(dut, name, salt):
 async def read_all(bench):
     """Every mapped register, read without an error."""
     out = {}
-    for name, addr in REG.items():
+    for name, addr in MAPPED.items():
         op = await bench.access(addr)
         if op.err:
             bench.fail(f"read of {name} answered pslverr")
@@ -324,7 +331,7 @@ async def read_all(bench):
 
 def compare(bench, what, got, expected, names=None):
     wrong = [f"{n} 0x{got[n]:x} (expected 0x{expected[n]:x})"
-             for n in (names or expected) if got[n] != expected[n]]
+             for n in (names or got) if got[n] != expected[n]]
     if wrong:
         bench.fail(f"{what}: " + ", ".join(wrong))
 
@@ -377,8 +384,9 @@ async def test_reg_map(dut):
     tables = {
         "offsets": (REG, spec.offsets),
         "access": (ACCESS, {n: spec.access(n) for n in spec.offsets}),
-        "read-write fields": (FIELDS, {n: spec.mask(n) for n in spec.offsets
-                                       if spec.access(n) == "RW"}),
+        "read-write fields": ({**FIELDS, **TABLE_FIELDS},
+                              {n: spec.mask(n) for n in spec.offsets
+                               if spec.access(n) == "RW"}),
         "reset values": ({n: v for n, v in reset.items()
                           if n not in ("ENG_READY", "LIVE")},
                          {n: spec.reset(n) for n in spec.offsets
@@ -444,7 +452,7 @@ async def test_reg_map(dut):
     counts = {name: 0 for name in COUNTERS}
     accesses = 0
     while not packets[-1].accepted:
-        name = rng.choice(list(REG))
+        name = rng.choice(list(MAPPED))
         op = await bench.access(REG[name])
         accesses += 1
         if op.err:
@@ -1384,7 +1392,7 @@ async def test_core_reset_regs(dut):
         await bench.access(REG["LIVE"])
     busy = await bench.scrub_watch()
     after = await read_all(bench)
-    kept = [n for n in REG if n not in ("ENG_READY", "ENG_RETIRED", "LIVE")]
+    kept = [n for n in MAPPED if n not in ("ENG_READY", "ENG_RETIRED", "LIVE")]
     compare(bench, "after a core reset", after, snapshot, kept)
     await bench.drain()
     accepted = sent[0].accepted[0]
@@ -1498,7 +1506,7 @@ async def test_apb_reset_regs(dut):
     expect["ENG_RETIRED"] = 0b10
     skip = {"CNT_WINDOWS", "CNT_DUPLICATED", "LIVE"}
     compare(bench, "after an APB reset in traffic", got, expect,
-            [n for n in REG if n not in skip])
+            [n for n in MAPPED if n not in skip])
     if not got["LIVE"] & LIVE_ACTIVE:
         bench.fail(f"LIVE 0x{got['LIVE']:x}: the experiment ended at an "
                    "APB reset")
