@@ -1595,8 +1595,9 @@ Refusals
 ~~~~~~~~
 
 A table access is refused in the cases below. It then completes with
-``pslverr_o``, reads 0, changes nothing in the table and leaves ``WT_ADDR``
-as it was. Each case is judged in the setup phase of the transfer, or in the
+``pslverr_o``, reads 0, changes no word, written bit or count, and leaves
+``WT_ADDR`` as it was. Like any completed ``WT_DATA`` transfer it ends a pair,
+so a half 0 held before it is dropped. Each case is judged in the setup phase of the transfer, or in the
 last cycle in which the APB fence held it, like the refusal of
 ``ENG_RETIRE``.
 
