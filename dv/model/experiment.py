@@ -17,6 +17,12 @@ from .windows import plan
 ROUND_MASK = (1 << ROUND_W) - 1
 BUDGET_MIN = 128
 
+# GRAPH register values. This release rejects a round 0 of the circuit-level
+# graph as an invalid configuration (interface specification, section Weight
+# table).
+GRAPH_PHENOMENOLOGICAL = 0
+GRAPH_CIRCUIT = 1
+
 
 # =============================================================================
 # Per-experiment configuration
@@ -34,6 +40,8 @@ class XCfg:
     budget: int = 5_000
     init_basis: int = BASIS_X
     readout_basis: int = BASIS_X
+    graph: int = GRAPH_PHENOMENOLOGICAL
+    weight_bank: int = 0
 
     @property
     def period(self):
@@ -44,7 +52,8 @@ class XCfg:
                 and 1 <= self.c <= d_max and 1 <= self.u <= d_max
                 and self.w_space >= 1 and self.w_time >= 1
                 and self.budget >= BUDGET_MIN
-                and self.latency >= 2 * self.budget + TAIL)
+                and self.latency >= 2 * self.budget + TAIL
+                and self.graph == GRAPH_PHENOMENOLOGICAL)
 
 
 def scaled_rates(d):

@@ -79,12 +79,14 @@ class RegShadow:
         self.defaults = {
             "DIST": dist, "WINDOW": (dist << 8) | dist, "LATENCY": 10_560,
             "BUDGET": 5_000, "WEIGHT": 0x0202, "BASIS": 0,
-            "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0,
+            "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0, "GRAPH": 0,
+            "WEIGHT_BANK": 0,
         }
         self.masks = {
             "DIST": 0x1F, "WINDOW": 0x1F1F, "LATENCY": 0xF_FFFF,
             "BUDGET": 0xFFFF, "WEIGHT": 0x0F0F, "BASIS": 0x3,
-            "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0x1FF,
+            "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0x1FF, "GRAPH": 0x1,
+            "WEIGHT_BANK": 0x1,
         }
         self.names = {REG[n]: n for n in self.defaults}
         self.history = []
@@ -122,7 +124,8 @@ class RegShadow:
                     u=(v["WINDOW"] >> 8) & 0x1F, w_space=v["WEIGHT"] & 0xF,
                     w_time=(v["WEIGHT"] >> 8) & 0xF, latency=v["LATENCY"],
                     budget=v["BUDGET"], init_basis=v["BASIS"] & 1,
-                    readout_basis=(v["BASIS"] >> 1) & 1)
+                    readout_basis=(v["BASIS"] >> 1) & 1, graph=v["GRAPH"],
+                    weight_bank=v["WEIGHT_BANK"])
 
 
 def config_writes(xcfg):

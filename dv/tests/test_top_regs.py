@@ -1732,6 +1732,51 @@ async def test_config_latch_previous_cycle(dut):
 
 
 # =============================================================================
+# Decoding graph
+# =============================================================================
+
+@cocotb.test()
+async def test_graph_circuit_rejected(dut):
+    """A round 0 with GRAPH.circuit set is rejected as an invalid
+    configuration in this release: STATUS.reject, the packets after it
+    dropped, no record, and no weight bank latched (WT_STATE counts 0). The
+    phenomenological experiment that follows runs and matches the model."""
+    from test_top import retag
+    bench = await new_bench(dut, "test_graph_circuit_rejected", 12)
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await clear_sticky(bench, irq_en=0)
+    bit = {name: 1 << n for name, n in STATUS_BIT.items()}
+
+    await bench.write("WEIGHT_BANK", 1)
+    await bench.write("GRAPH", 1)
+    records = bench.sb.tally["records"]
+    exp = generate(d, 2 * xcfg.period + 1, 0.02, seed=bench.seed)
+    bench.send(retag(packets_of(exp, period, label="circuit")))
+    await bench.drain()
+    await expect_status(bench, bit["reject"] | bit["drop"],
+                        "after a circuit-level round 0")
+    state = await bench.read("WT_STATE")
+    if state != 0:
+        bench.fail(f"WT_STATE 0x{state:x} after a rejected circuit-level "
+                   "round 0, expected 0")
+    if bench.sb.tally["records"] != records:
+        bench.fail("a record left for a rejected experiment")
+
+    await bench.write("GRAPH", 0)
+    await bench.write("STATUS", STATUS_ALL)
+    bench.send_experiment(generate(d, 2 * xcfg.period + 1, 0.02,
+                                   seed=bench.seed + 1), xcfg)
+    await bench.drain()
+    if bench.sb.tally["records"] == records:
+        bench.fail("no record of the phenomenological experiment")
+    await expect_status(bench, 0, "after a phenomenological experiment")
+    await bench.check_counters()
+
+
+# =============================================================================
 # Build
 # =============================================================================
 
@@ -1749,7 +1794,8 @@ BUILDS = TopBuilds("test_top_regs", {
                         "test_core_levels_apb_reset",
                         "test_retire_core_reset",
                         "test_retire_apb_reset",
-                        "test_core_levels_core_reset"]),
+                        "test_core_levels_core_reset",
+                        "test_graph_circuit_rejected"]),
 }, known=KNOWN_ISSUES)
 
 globals().update(BUILDS.pytest_functions())
