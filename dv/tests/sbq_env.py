@@ -52,7 +52,9 @@ REG = {
     "CNT_CLEAR": 0x03C, "CNT_WINDOWS": 0x040, "CNT_DUPLICATED": 0x044,
     "CNT_VOTED": 0x048, "CNT_OVERFLOW": 0x04C, "CNT_NOT_DECODED": 0x050,
     "CNT_MISMATCH": 0x054, "CNT_LATE": 0x058, "CNT_ABORT": 0x05C,
-    "CNT_DROP": 0x060, "LAST_ERR": 0x070,
+    "CNT_DROP": 0x060, "LAST_ERR": 0x070, "GRAPH": 0x074,
+    "WEIGHT_BANK": 0x078, "WT_ADDR": 0x07C, "WT_DATA": 0x080,
+    "WT_STATE": 0x084,
 }
 ID_VALUE = 0x5342_5101
 STATUS_BIT = {"abort": 0, "drop": 1, "reject": 2, "overflow": 3,
@@ -77,12 +79,14 @@ class RegShadow:
         self.defaults = {
             "DIST": dist, "WINDOW": (dist << 8) | dist, "LATENCY": 10_560,
             "BUDGET": 5_000, "WEIGHT": 0x0202, "BASIS": 0,
-            "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0,
+            "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0, "GRAPH": 0,
+            "WEIGHT_BANK": 0,
         }
         self.masks = {
             "DIST": 0x1F, "WINDOW": 0x1F1F, "LATENCY": 0xF_FFFF,
             "BUDGET": 0xFFFF, "WEIGHT": 0x0F0F, "BASIS": 0x3,
-            "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0x1FF,
+            "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0x1FF, "GRAPH": 0x1,
+            "WEIGHT_BANK": 0x1,
         }
         self.names = {REG[n]: n for n in self.defaults}
         self.history = []
@@ -120,7 +124,8 @@ class RegShadow:
                     u=(v["WINDOW"] >> 8) & 0x1F, w_space=v["WEIGHT"] & 0xF,
                     w_time=(v["WEIGHT"] >> 8) & 0xF, latency=v["LATENCY"],
                     budget=v["BUDGET"], init_basis=v["BASIS"] & 1,
-                    readout_basis=(v["BASIS"] >> 1) & 1)
+                    readout_basis=(v["BASIS"] >> 1) & 1, graph=v["GRAPH"],
+                    weight_bank=v["WEIGHT_BANK"])
 
 
 def config_writes(xcfg):
