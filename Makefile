@@ -294,11 +294,16 @@ top-sweep:
 	SBQ_LONG=1 python3 -m pytest $(PYTEST_ARGS) -rA dv/tests/test_top_sweep.py
 
 # -----------------------------------------------------------------------------
-# long top-level cases of the specification tests, outside CI
+# long top-level cases, outside CI
 # -----------------------------------------------------------------------------
 
+# Every top-level file on the builds of CI, with the cases that CI leaves out.
+# The builds that only top-sweep and soak-top run are left out.
+TOP_LONG_FILES = $(filter-out dv/tests/test_top_sweep.py,$(wildcard dv/tests/test_top*.py))
+
 top-long:
-	SBQ_LONG=1 python3 -m pytest $(PYTEST_ARGS) -rA dv/tests/test_top_spec.py
+	SBQ_LONG=1 SBQ_TOP_LONG=1 python3 -m pytest $(PYTEST_ARGS) -rA \
+	  $(TOP_LONG_FILES)
 
 # -----------------------------------------------------------------------------
 # long runs: engine windows per D_MAX of 3, 5, 11 and 17, dense-window search,

@@ -15,6 +15,10 @@ from sbq_env import base_seed
 FORCE_VLT = sbq_runner.TB / "sbq_top_force.vlt"
 LONG = bool(os.environ.get("SBQ_LONG"))
 
+# make top-long leaves out the builds that only make top-sweep and make
+# soak-top run (an empty ci list)
+TOP_LONG = bool(os.environ.get("SBQ_TOP_LONG"))
+
 
 def top_sources():
     """Sources of the top. The control file goes first, because the runner
@@ -119,7 +123,7 @@ def run_top(test_module, build, d_max, engines, tests, faulted=None):
 class TopBuild:
     """One top build of a test file: its configuration, its cocotb tests,
     and the tests that run without SBQ_LONG (all of them when ci is None,
-    none when it is empty). A tuple in tests names tests that must run in
+    none when it is empty, and then none in make top-long either). A tuple in tests names tests that must run in
     one simulation, because a later one reads what an earlier one saw."""
     d_max: int
     engines: int
@@ -161,6 +165,8 @@ class TopBuilds:
 
     def in_run(self, build, test):
         """Whether test runs in this run (CI, or SBQ_LONG)."""
+        if LONG and TOP_LONG:
+            return build.ci != []
         if LONG:
             return True
         ci = build.tests if build.ci is None else build.ci
