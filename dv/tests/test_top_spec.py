@@ -1244,7 +1244,9 @@ async def test_round_index_wrap(dut):
 # Random mix
 # =============================================================================
 
-MIX_EXPERIMENTS = 40
+# CI runs the first twenty of the forty experiments, the same draws, and make
+# top-long runs all forty.
+MIX_EXPERIMENTS = 40 if os.environ.get("SBQ_LONG") else 20
 
 
 def mix_config(rng):
@@ -1264,12 +1266,12 @@ def mix_config(rng):
 
 @cocotb.test()
 async def test_random_mix(dut):
-    """Forty experiments drawn at random: distance, C, U, weights, bases,
-    BUDGET from the smallest legal value to twice the scaled one, L from
-    its smallest legal value up, length, noise up to 5 %, idle cycles
-    inside packets, a random sink, an abort of any kind at a random round
-    and cycle in a third of them and a core reset at a random cycle in
-    one in eight. Every record agrees with the model and leaves exactly L
+    """Forty experiments drawn at random, the first twenty of them in CI:
+    distance, C, U, weights, bases, BUDGET from the smallest legal value to
+    twice the scaled one, L from its smallest legal value up, length,
+    noise up to 5 %, idle cycles inside packets, a random sink, an abort of
+    any kind at a random round and cycle in a third of them and a core
+    reset at a random cycle in one in eight. Every record agrees with the model and leaves exactly L
     after its close, the closed core drives no stream output, holds are
     explained, and the counters equal the records after every
     experiment that no reset cut."""
