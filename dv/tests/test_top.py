@@ -331,6 +331,12 @@ async def test_commit_backpressure(dut):
 # Offsets of the closing packet after the tlast beat that fills the release
 # table, and the cycles the sink stays stalled after the packet is offered
 TABLE_OFFSETS = list(range(1, 17))
+
+# Headers offered at offsets 1 to 8 are all taken in the cycle after that of
+# offset 8, and from offset 9 on a header is taken one cycle after its offer.
+# CI keeps both sides of that edge and a few offsets further out, and
+# make top-long runs the other eight.
+TABLE_OFFSETS_CI = [1, 4, 7, 8, 9, 10, 13, 16]
 TABLE_HOLD = 120
 
 
@@ -341,7 +347,8 @@ async def test_release_table_full(dut, offset):
     release, so that one record per epoch piles up in the release table
     until the epoch that takes its last free entry closes. The closing
     packet is offered `offset` cycles after that epoch's tlast beat, which
-    sweeps its header over the cycles around the reservation. The closing
+    sweeps its header over the cycles around the reservation (eight of the
+    sixteen offsets in CI). The closing
     packet's tlast beat, which fixes its T_close, must wait until the sink
     has let a record go. Once the sink
     resumes, every record must leave intact, in order and equal to the
@@ -1686,6 +1693,8 @@ BUILDS = TopBuilds("test_top", {
     "dmax7": (7, 4, ["test_scaled_d5_d7", "test_back_to_back",
                      "test_commit_backpressure"]),
     "dmax17": (17, 4, ["test_reset_first_cycle"]),
-}, known=KNOWN_ISSUES)
+}, known=KNOWN_ISSUES,
+   long=[f"test_release_table_full/offset={offset}"
+         for offset in TABLE_OFFSETS if offset not in TABLE_OFFSETS_CI])
 
 globals().update(BUILDS.pytest_functions())
