@@ -597,6 +597,12 @@ ABORT_KINDS = ["gap", "duplicate", "restart", "early", "missing",
                "restart_end", "restart_short"]
 ABORT_OFFSETS = [1, 12, 30, 60, 100, 150, 200, 260, 330, 420]
 
+# CI leaves out offsets 12, 100 and 330, and make top-long runs them. Every
+# kind still meets A_1 waiting, A_1 running, B_0 running and both finished
+# (offset 12 is revealed in the same cycle as offset 1). Each offset keeps
+# its experiments of the whole sweep.
+ABORT_OFFSETS_CI = [1, 30, 60, 150, 200, 260, 420]
+
 
 def abort_packets(exp, xcfg, kind, offset, period):
     """Packets up to the close of epoch 1, then the packet that aborts."""
@@ -632,8 +638,8 @@ async def test_abort_every_state(dut):
     """d = 3 experiments at 3 % noise aborted by a round gap, a duplicate
     index, a round 0, an early tlast, a missing tlast, a round 0 with the
     end flag or a round 0 cut to its header, revealed by a beat offered
-    from 1 to 420 cycles after the tlast that closes epoch 1,
-    so that the abort meets A_1 waiting, loading or running, B_0 waiting
+    from 1 to 420 cycles after the tlast that closes epoch 1 (seven of the
+    ten offsets in CI), so that the abort meets A_1 waiting, loading or running, B_0 waiting
     for it or running, and both finished. The engine handshakes are
     watched to name the state met. Every epoch and F record agrees with
     the model and leaves exactly L after its beat. The two round-0 cases
@@ -648,7 +654,10 @@ async def test_abort_every_state(dut):
     faults = EngineFaults(bench, dut)
     faults.start()
     states = []
-    for n, offset in enumerate(ABORT_OFFSETS):
+    offsets = ABORT_OFFSETS if os.environ.get("SBQ_LONG") else \
+        ABORT_OFFSETS_CI
+    for offset in offsets:
+        n = ABORT_OFFSETS.index(offset)
         for m, kind in enumerate(ABORT_KINDS):
             exp = generate(d, 2 * xcfg.period + 2, 0.03,
                            seed=bench.seed + 10 * n + m)
@@ -686,15 +695,15 @@ async def test_abort_every_state(dut):
                    "windows running): %s", states)
     faults.stop()
     aborts = [ec for ec, _, _ in bench.sb.checked if ec.abort]
-    if len(aborts) != len(ABORT_OFFSETS) * len(ABORT_KINDS):
+    if len(aborts) != len(offsets) * len(ABORT_KINDS):
         bench.fail(f"{len(aborts)} abort records for "
-                   f"{len(ABORT_OFFSETS) * len(ABORT_KINDS)} aborts")
+                   f"{len(offsets) * len(ABORT_KINDS)} aborts")
     if not any(state[3] for state in states):
         bench.fail("stimulus: no abort met a running window")
     drops = sum(1 for e in bench.events if e.kind in ("drop", "length"))
-    if drops != 2 * len(ABORT_OFFSETS):
+    if drops != 2 * len(offsets):
         bench.fail(f"{drops} dropped packets seen by the stream model, "
-                   f"expected {2 * len(ABORT_OFFSETS)}")
+                   f"expected {2 * len(offsets)}")
     await exact_counters(bench, exact_drop=drops)
     finish(bench)
 
