@@ -74,7 +74,7 @@ were not made on it.
      - yes
      - 7 passed, 2 expected failures
    * - ``make top-long``
-     - yes, on two workers
+     - yes, on two workers, when it ran the specification tests only
      - pass, 635 s
    * - ``make soak-engine``
      - yes
@@ -1227,3 +1227,51 @@ second failed the fusion proof that the fusion unit's new ports had broken,
 since fixed. The two-core time was not taken on the current tree. On release
 1.0 RTL the eight-core run took 4,303 s beside other runs, and a two-core run
 on an RTL before release 1.0 took 2,918 s.
+
+Cases outside CI
+----------------
+
+``make ci`` runs ``make lint``, ``make elab``, ``make formal``,
+``make mutants`` and ``make coverage``. On fewer than ``CI_SIDE_CORES`` (six)
+cores they run in turn, each on every core. The formal tasks start longest
+first (``epoch`` ``spacing_e``, ``spacing_c``, ``release_timing`` prove and
+``epoch`` ``spacing_d``), so that the two jobs finish close together.
+
+A few random runs and sweeps of the top-level tests run fewer cases in CI
+than in ``make top-long``. Every case that CI runs is the same case as in the
+longer run, with the same stimulus and the same checks. The reduced tests are
+listed below.
+
+.. list-table:: Top-level tests reduced in CI
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test
+     - In CI
+     - In ``make top-long``
+   * - ``test_random_mix`` (specification tests, ``D_MAX`` 3 and 5)
+     - the first 20 experiments
+     - all 40 experiments
+   * - ``test_abort_every_state`` (specification tests, ``D_MAX`` 3)
+     - offsets 1, 30, 60, 150, 200, 260 and 420
+     - also offsets 12, 100 and 330
+   * - ``test_release_table_full`` (``test_top.py``, ``D_MAX`` 3)
+     - offsets 1, 4, 7, 8, 9, 10, 13 and 16
+     - all sixteen offsets
+
+The abort offsets left out meet no window state that CI misses. Offset 12
+is revealed in the same cycle as offset 1, and with the seven offsets kept
+every abort kind still meets A_1 waiting, A_1 running, B_0 running and both
+finished, as the test's log of the states met shows. In the release-table
+sweep, headers offered at offsets 1 to 8 are all taken in one cycle, and
+from offset 9 on a header is taken one cycle after its offer, so CI keeps
+both sides of that edge. The first twenty experiments of the random mix
+hold four of the seven abort kinds and three core resets, and the abort
+sweep runs all seven kinds in CI.
+
+``make top-long`` runs every top-level test file except the engine-count
+sweep with ``SBQ_LONG`` and ``SBQ_TOP_LONG`` set. It runs every case of the
+CI builds, the long tests of each file (``test_config_extremes`` and
+``test_round_index_wrap`` of the specification tests, and the abort sweep at
+``D_MAX`` 5) and the cases in the table above. The builds that only
+``make top-sweep`` and ``make soak-top`` run are left out.
