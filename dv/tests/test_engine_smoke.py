@@ -408,7 +408,8 @@ async def test_abort_phases(dut):
 @pytest.mark.parametrize("testcase", ["test_step_costs", "test_abort_phases"])
 @pytest.mark.parametrize("d_max", [17])
 def test_engine_smoke(d_max, testcase):
-    build = f"engine_smoke_d{d_max}"
+    # the engine bench's own model of this D_MAX, compiled once for both
+    build = f"engine_d{d_max}"
     dump = sbq_runner.build_dir(build) / f"engine_failures_{testcase}.jsonl"
     if dump.exists():
         dump.unlink()
