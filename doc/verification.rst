@@ -1235,7 +1235,9 @@ Cases outside CI
 ``make mutants`` and ``make coverage``. On fewer than ``CI_SIDE_CORES`` (six)
 cores they run in turn, each on every core. The formal tasks start longest
 first (``epoch`` ``spacing_e``, ``spacing_c``, ``release_timing`` prove and
-``epoch`` ``spacing_d``), so that the two jobs finish close together.
+``epoch`` ``spacing_d``), so that the two jobs finish close together. The
+engine smoke tests run on the engine bench's ``D_MAX`` 17 model, which is
+therefore compiled once.
 
 A few random runs and sweeps of the top-level tests run fewer cases in CI
 than in ``make top-long``. Every case that CI runs is the same case as in the
@@ -1265,9 +1267,10 @@ every abort kind still meets A_1 waiting, A_1 running, B_0 running and both
 finished, as the test's log of the states met shows. In the release-table
 sweep, headers offered at offsets 1 to 8 are all taken in one cycle, and
 from offset 9 on a header is taken one cycle after its offer, so CI keeps
-both sides of that edge. The first twenty experiments of the random mix
-hold four of the seven abort kinds and three core resets, and the abort
-sweep runs all seven kinds in CI.
+both sides of that edge. In the random mix the first twenty experiments
+hold four of the seven abort kinds and three core resets at ``D_MAX`` 3,
+and four kinds and one core reset at ``D_MAX`` 5. The abort sweep runs all
+seven kinds in CI.
 
 ``make top-long`` runs every top-level test file except the engine-count
 sweep with ``SBQ_LONG`` and ``SBQ_TOP_LONG`` set. It runs every case of the
