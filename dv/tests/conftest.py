@@ -7,18 +7,19 @@ import pytest
 # Cocotb tests that run for a minute or more on a coverage build, with
 # their seconds at the largest build that runs them, measured with pytest
 # --durations on two workers of a shared machine. They start before the
-# unit benches so that the run does not end on one of them.
+# unit benches so that the run does not end on one of them. The abort and
+# release-table sweeps are scaled by the share of their cases that CI
+# keeps, and the random mix, at half its length, runs for under a minute.
 SLOW_TESTS = {
     "test_latency_extremes":       600,
-    "test_abort_every_state":      320,
-    "test_release_table_full":     130,
+    "test_abort_every_state":      220,
     "test_stuck_grow":              95,
-    "test_random_mix":              90,
     "test_duplicated_share":        90,
     "test_stuck_grow_rare":         90,
     "test_stuck_peel":              85,
     "test_stuck_fuse":              85,
     "test_retire_sweep":            80,
+    "test_release_table_full":      75,
     "test_retire_meets_deadline":   60,
 }
 

@@ -123,8 +123,9 @@ def run_top(test_module, build, d_max, engines, tests, faulted=None):
 class TopBuild:
     """One top build of a test file: its configuration, its cocotb tests,
     and the tests that run without SBQ_LONG (all of them when ci is None,
-    none when it is empty, and then none in make top-long either). A tuple in tests names tests that must run in
-    one simulation, because a later one reads what an earlier one saw."""
+    none when it is empty, and then none in make top-long either). A tuple
+    in tests names tests that must run in one simulation, because a later
+    one reads what an earlier one saw."""
     d_max: int
     engines: int
     tests: list

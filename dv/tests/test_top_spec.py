@@ -639,11 +639,11 @@ async def test_abort_every_state(dut):
     index, a round 0, an early tlast, a missing tlast, a round 0 with the
     end flag or a round 0 cut to its header, revealed by a beat offered
     from 1 to 420 cycles after the tlast that closes epoch 1 (seven of the
-    ten offsets in CI), so that the abort meets A_1 waiting, loading or running, B_0 waiting
-    for it or running, and both finished. The engine handshakes are
-    watched to name the state met. Every epoch and F record agrees with
-    the model and leaves exactly L after its beat. The two round-0 cases
-    also count a dropped packet and start no experiment."""
+    ten offsets in CI), so that the abort meets A_1 waiting, loading or
+    running, B_0 waiting for it or running, and both finished. The engine
+    handshakes are watched to name the state met. Every epoch and F record
+    agrees with the model and leaves exactly L after its beat. The two
+    round-0 cases also count a dropped packet and start no experiment."""
     bench = await new_bench(dut, "test_abort_every_state", 5)
     bench.sb.allow_not_decoded = True
     d = 3
@@ -1280,10 +1280,10 @@ async def test_random_mix(dut):
     twice the scaled one, L from its smallest legal value up, length,
     noise up to 5 %, idle cycles inside packets, a random sink, an abort of
     any kind at a random round and cycle in a third of them and a core
-    reset at a random cycle in one in eight. Every record agrees with the model and leaves exactly L
-    after its close, the closed core drives no stream output, holds are
-    explained, and the counters equal the records after every
-    experiment that no reset cut."""
+    reset at a random cycle in one in eight. Every record agrees with the
+    model and leaves exactly L after its close, the closed core drives no
+    stream output, holds are explained, and the counters equal the records
+    after every experiment that no reset cut."""
     bench = await new_bench(dut, "test_random_mix", 12)
     bench.sb.allow_not_decoded = True
     rng = bench.rng
