@@ -1235,12 +1235,17 @@ class Bench:
             op = self.apb.sample(k, pready, prdata, pslverr)
             if op is not None and op.write and not op.err:
                 self.regs.write(op.addr, op.data, op.strb, k)
-            if op is None and not self.in_reset_window("apb", k,
-                                                       RESET_GRACE):
+            if op is None and not self.apb_may_wait(self.apb.op, k) and \
+                    not self.in_reset_window("apb", k, RESET_GRACE):
                 self.fail(f"pready_o low in an access phase "
                           f"(address 0x{self.apb.op.addr:03x})")
         return not (tvalid or strobe or self.sink.active()
                     or self.syn.valid or self.apb.phase)
+
+    def apb_may_wait(self, op, k):
+        """Whether the access phase of op may wait in cycle k outside an
+        APB reset. Benches of registers with wait states override it."""
+        return False
 
     def _reset_fall(self, which, k):
         self.log.info("%s reset pin low in cycle %d", which, k)
