@@ -238,8 +238,8 @@ class WeightTable:
         if op.addr == WT_DATA:
             return self._data(op)
         if op.addr == WT_ADDR:
-            self.paired = False
             if op.write:
+                self.paired = False
                 keep = self.addr & ~byte_mask(op.strb)
                 self.addr = (keep | (op.data & byte_mask(op.strb))) \
                     & ADDR_MASK

@@ -425,8 +425,9 @@ async def test_table_refusals(dut):
     """A zero weight in each of fields 0, 1 and 3 to 7 refuses a half 0,
     field 2 at zero is taken, a zero field 8 refuses a half 1, a pstrb with
     a low bit refuses either half, and a half 1 is refused unless the last
-    WT_DATA or WT_ADDR transfer was a taken half 0 (after a WT_ADDR write,
-    a WT_ADDR read and a refused write). Every refusal
+    WT_DATA transfer or WT_ADDR write was a taken half 0 (after a WT_ADDR
+    write and a refused write, but not after a WT_ADDR read or transfers to
+    other registers). Every refusal
     completes with pslverr, reads 0, leaves WT_ADDR and the stored word as
     they were and leaves a bank that was loaded loaded, except that a taken
     half 0 always clears its word."""
@@ -488,7 +489,6 @@ async def test_table_refusals(dut):
     # a half 1 must follow its taken half 0 at once
     breakers = [("WT_ADDR write", ("WT_ADDR", True,
                                    addr_value(basis, bank, slot, 1))),
-                ("WT_ADDR read", ("WT_ADDR", False, 0)),
                 ("refused half 1", ("WT_DATA", True, 0))]
     for what, (name, write, data) in breakers:
         await set_addr(bench, basis, bank, slot)
@@ -496,6 +496,18 @@ async def test_table_refusals(dut):
         await access(bench, name, write, data)
         op = await access(bench, "WT_DATA", True, halves(fresh)[1])
         refused(bench, op, f"half 1 after a {what}")
+    # a WT_ADDR read and transfers to other registers keep the pair
+    await set_addr(bench, basis, bank, slot)
+    await access(bench, "WT_DATA", True, halves(fresh)[0])
+    await access(bench, "WT_ADDR")
+    await access(bench, "GRAPH", True, 0)
+    await access(bench, "WT_STATE")
+    await bench.read("STATUS")
+    op = await access(bench, "WT_DATA", True, halves(fresh)[1])
+    taken(bench, op, "half 1 after WT_ADDR, GRAPH, WT_STATE and STATUS "
+          "transfers")
+    await set_addr(bench, basis, bank, slot)
+    await access(bench, "WT_DATA", True, halves(fresh)[0])
     expect(bench, "WT_STATE with the word's half 0 taken last",
            await state(bench), 0)
     await set_addr(bench, basis, bank, slot)
@@ -612,8 +624,9 @@ async def test_table_core_reset(dut):
     write is stored, the read returns the stored word and has its wait
     state), every one set up while the core is closed is refused at once,
     and the first one set up in the first open cycle is taken with both
-    counts at 0. WT_ADDR and WT_STATE accesses complete at once during the
-    reset, and the loaded bits and the words survive it."""
+    counts at 0. WT_ADDR and WT_STATE accesses complete at once
+    during the reset, and the loaded bits, the words and a half 0 held for
+    its pair survive it."""
     bench = await new_bench(dut, "test_table_core_reset", 5)
     words = {bank: bank_words(bench) for bank in range(BANKS)}
     for bank in range(BANKS):
@@ -649,8 +662,12 @@ async def test_table_core_reset(dut):
                    "from the core pin falling", op.err, int(closed))
             await bench.wait_cycle(rise + RESET_GRACE)
             await bench.wait_core_ready()
-            if write:
-                # a taken half 0 cleared the word, so it is written again
+            if write and not closed:
+                # the held half 0 survives the core reset
+                top = await access(bench, "WT_DATA", True,
+                                   halves(words[1][slot])[1])
+                taken(bench, top, "half 1 after a core reset")
+            elif write:
                 await set_addr(bench, 0, 1, slot)
                 await write_word(bench, words[1][slot])
             expect(bench, "WT_STATE after the core reset",
