@@ -98,9 +98,9 @@ def run_top(test_module, build, d_max, engines, tests, faulted=None):
     except SystemExit as error:
         stop = error
     except RuntimeError as error:
-        # the held engine's assertions leave an error count behind
-        if faulted is None:
-            raise
+        # the held engine's assertions leave an error count behind, and an
+        # assertion of the design stops the simulation in the test that
+        # hit it, which the results file then shows as failed
         stop = error
 
     # a name that matches no test runs nothing, which must not pass
@@ -112,7 +112,11 @@ def run_top(test_module, build, d_max, engines, tests, faulted=None):
         scopes = ASSERT_FAILED.findall(log.read_text(errors="replace"))
         others = [sc for sc in scopes if f"g_engine[{faulted}]" not in sc]
         assert not others, f"assertion outside engine {faulted}: {others[0]}"
-    return [t for t in tests if not outcomes[t]]
+    failed = [t for t in tests if not outcomes[t]]
+    if stop is not None and faulted is None and not failed:
+        raise RuntimeError(f"simulator stop with every test passed on build "
+                           f"{build}: {stop}")
+    return failed
 
 
 @dataclass

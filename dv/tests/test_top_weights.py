@@ -529,10 +529,10 @@ async def test_table_loaded_state(dut):
     """A bank's loaded bit rises only with the half 1 of its last word,
     after VPL words for the D_MAX + 1 rows, falls with a further half 0 to
     any of its words and rises again with its half 1, and leaves the other
-    banks' bits alone. An APB reset clears every loaded bit and WT_ADDR: a
-    table access caught by the reset is refused after the fence, the first
-    access after it reads 0 (no word is written) and a half 1 is refused,
-    and every bank must be loaded again."""
+    banks' bits alone. An APB reset clears every loaded bit and WT_ADDR:
+    the first access after it, in the first cycle out of the reset, reads 0
+    like every word (none is written), a half 1 is refused, and a bank is
+    loaded again only by all its words."""
     bench = await new_bench(dut, "test_table_loaded_state", 4)
     rng = bench.rng
     loaded = 0
@@ -561,39 +561,23 @@ async def test_table_loaded_state(dut):
         expect(bench, "WT_STATE after its half 1", await state(bench),
                loaded)
 
-    # a table access caught by an APB reset, then the first one after it
-    for name, write in (("WT_DATA", False), ("WT_DATA", True),
-                        ("WT_ADDR", False)):
-        await set_addr(bench, 0, 1, 3)
-        if write:
-            await access(bench, "WT_DATA", True, 0x1111_1111)
-        fall = bench.cycle + 16
-        bench.pulse_reset("apb", fall, RESET_LENGTH)
-        rise = fall + RESET_LENGTH
-        bench.apb.max_gap = 0
-        await bench.wait_cycle(fall - 1)
-        caught = None
-        while caught is None:
-            op = await access(bench, name, write, 0x1111_1111)
-            if op.done_cycle > fall + FENCE_RISE:
-                caught = op
-        first = bench.apb_submit(WT_DATA, False, at=rise + FENCE_DROP)
-        await first.event.wait()
-        bench.sync()
-        bench.log.info("%s %s caught: set up %d, done %d, pslverr %d", name,
-                       "write" if write else "read", caught.setup_cycle,
-                       caught.done_cycle, caught.err)
-        if caught.done_cycle != rise + FENCE_DROP:
-            bench.fail(f"caught transfer done in {caught.done_cycle}, the "
-                       f"fence drops in {rise + FENCE_DROP}")
-        expect(bench, "first WT_DATA read after an APB reset",
-               (first.rdata, first.err), (0, 0))
-        expect(bench, "WT_ADDR after the first read",
-               (await access(bench, "WT_ADDR")).rdata, addr_value(0, 0, 0, 1))
-        expect(bench, "WT_STATE after an APB reset", await state(bench), 0)
-        expect(bench, "GRAPH after an APB reset",
-               (await access(bench, "GRAPH")).rdata, 0)
-        bench.apb.max_gap = 1
+    # an APB reset with no transfer in flight, then an access in the first
+    # cycle out of it
+    fall = bench.cycle + 16
+    bench.pulse_reset("apb", fall, RESET_LENGTH)
+    rise = fall + RESET_LENGTH
+    first = bench.apb_submit(WT_DATA, False, at=rise + FENCE_DROP)
+    await first.event.wait()
+    bench.sync()
+    expect(bench, "first WT_DATA read after an APB reset (setup, data, "
+           "pslverr)", (first.setup_cycle, first.rdata, first.err),
+           (rise + FENCE_DROP, 0, 0))
+    expect(bench, "WT_ADDR after the first read",
+           (await access(bench, "WT_ADDR")).rdata, addr_value(0, 0, 0, 1))
+    expect(bench, "WT_STATE after an APB reset", await state(bench), 0)
+    for slot in range(VPL):
+        seen, _ = await read_word(bench, 1, 1, slot)
+        expect(bench, f"Z bank 1 slot {slot} after an APB reset", seen, 0)
     await set_addr(bench, 0, 0, 0, 1)
     op = await access(bench, "WT_DATA", True, 0x5)
     refused(bench, op, "half 1 as the first write after an APB reset")
@@ -605,6 +589,57 @@ async def test_table_loaded_state(dut):
            1 << 3)
     seen, _ = await read_word(bench, 1, 1, VPL - 1)
     expect(bench, "last word of Z bank 1", seen, words[-1])
+    bench.sync()
+
+
+# Table transfers caught by an APB reset: (register, write, setup cycle
+# relative to the pin falling). The access phase of each falls in the fence.
+CAUGHT = {
+    "read_wait": ("WT_DATA", False, FENCE_RISE - 2),
+    "read": ("WT_DATA", False, FENCE_RISE - 1),
+    "write": ("WT_DATA", True, FENCE_RISE - 1),
+    "addr_read": ("WT_ADDR", False, FENCE_RISE - 1),
+    "addr_write": ("WT_ADDR", True, FENCE_RISE - 1),
+}
+
+
+@cocotb.test()
+@cocotb.parametrize(kind=list(CAUGHT))
+async def test_table_apb_caught(dut, kind):
+    """A table transfer whose access phase falls in the fence of an APB
+    reset alone (a WT_DATA read whose wait state precedes the fence, or one
+    set up in the cycle before it, a WT_DATA write, a WT_ADDR read and
+    write). Each waits with pready_o low and completes in the first cycle
+    after the fence. A WT_DATA transfer is refused, and a WT_ADDR transfer
+    lands on the reset values. The access after it finds WT_ADDR as the
+    caught transfer left it and no bank loaded."""
+    bench = await new_bench(dut, f"test_table_apb_caught/kind={kind}", 8)
+    name, write, offset = CAUGHT[kind]
+    words = bank_words(bench)
+    await load_bank(bench, 0, 1, words)
+    await set_addr(bench, 0, 1, 3)
+    fall = bench.cycle + 16
+    rise = fall + RESET_LENGTH
+    bench.pulse_reset("apb", fall, RESET_LENGTH)
+    data = halves(words[3])[0] if name == "WT_DATA" else \
+        addr_value(1, 0, 5, 0)
+    op = bench.apb_submit(TABLE_REGS[name], write, data, at=fall + offset)
+    await op.event.wait()
+    after = bench.apb_submit(WT_ADDR)
+    await after.event.wait()
+    bench.sync()
+    bench.log.info("%s caught: set up %d, done %d, pslverr %d, data 0x%x",
+                   kind, op.setup_cycle, op.done_cycle, op.err, op.rdata)
+    if op.setup_cycle != fall + offset:
+        bench.fail(f"stimulus: set up in {op.setup_cycle}, wanted "
+                   f"{fall + offset}")
+    expect(bench, "done cycle of the caught transfer", op.done_cycle,
+           rise + FENCE_DROP)
+    expect(bench, "pslverr of the caught transfer", op.err,
+           int(name == "WT_DATA"))
+    expect(bench, "WT_ADDR after it", after.rdata,
+           data if write and name == "WT_ADDR" else 0)
+    expect(bench, "WT_STATE after the reset", await state(bench), 0)
     bench.sync()
 
 
@@ -891,10 +926,20 @@ def test_model_refusals():
 WEIGHT_TESTS = ["test_table_registers", "test_table_full_load",
                 "test_table_refusals", "test_table_loaded_state",
                 "test_table_core_reset", "test_circuit_round0",
-                "test_experiment_after_table"]
+                "test_experiment_after_table"] + \
+    [f"test_table_apb_caught/kind={kind}" for kind in CAUGHT]
 
 # Tests that fail on the current RTL, with their known issues
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_table_apb_caught/kind=read_wait":
+        "a WT_DATA read whose completion falls in the APB fence stops the "
+        "simulation at the register file's assertion a_table_read_done "
+        "instead of waiting and completing refused after the fence",
+    "test_table_apb_caught/kind=read":
+        "a WT_DATA read set up in the cycle before the APB fence stops the "
+        "simulation at the register file's assertion a_table_read_done "
+        "instead of waiting and completing refused after the fence",
+}
 
 BUILDS = TopBuilds("test_top_weights", {
     "dmax5": (5, 4, WEIGHT_TESTS),
