@@ -829,6 +829,59 @@ async def test_circuit_round0(dut):
 
 
 @cocotb.test()
+async def test_circuit_restart(dut):
+    """GRAPH.circuit written while a phenomenological experiment runs does
+    not change it, and its records stay exact. A round 0 that then arrives
+    in mid-experiment aborts it (its F windows leave with the abort flag at
+    L after that header) and is itself rejected, so no experiment runs and
+    the next rounds are dropped. After GRAPH is cleared a new experiment is
+    decoded exactly, and the counts stay 0 throughout."""
+    bench = await new_bench(dut, "test_circuit_restart", 9)
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await clear_sticky(bench)
+    for basis in range(BASES):
+        await load_bank(bench, basis, 0, bank_words(bench))
+    exp = generate(d, 3 * xcfg.period + 1, 0.02, seed=bench.seed)
+    packets = packets_of(exp, period, closing=False, label="running")
+    restart = 2 * xcfg.period + 2
+    bench.send(packets[:restart])
+    while len(packets[xcfg.period].accepted) == 0:
+        await bench.run_cycles(16)
+    await access(bench, "GRAPH", True, 1)
+
+    # a round 0 in mid-experiment, with two rounds after it
+    fresh = generate(d, 3, 0.0, seed=bench.seed + 1)
+    tail = packets_of(fresh, period, closing=False, label="restart")
+    bench.send(tail, start=packets[restart - 1].at + period)
+    while bench.syn.busy() or not bench.sb.idle():
+        await state(bench)
+        await bench.run_cycles(32)
+    await bench.drain()
+    kinds = [e.kind for e in bench.events if e.kind != "epoch"]
+    bench.log.info("stream events: %s", kinds)
+    expect(bench, "stream events", kinds,
+           ["start", "abort", "reject", "drop", "drop"])
+    aborts = [ec for ec, _, _ in bench.sb.checked if ec.abort]
+    expect(bench, "abort records", len(aborts), 1)
+    status = await bench.read("STATUS")
+    expect(bench, "STATUS.abort, reject and drop",
+           tuple(status >> STATUS_BIT[n] & 1
+                 for n in ("abort", "reject", "drop")), (1, 1, 1))
+
+    await access(bench, "GRAPH", True, 0)
+    again = generate(d, 2 * xcfg.period + 1, 0.02, seed=bench.seed + 2)
+    bench.send_experiment(again, xcfg)
+    await bench.drain()
+    expect(bench, "experiments with records", bench.sb.tally["experiments"],
+           2)
+    expect(bench, "WT_STATE at the end", await state(bench), 0b0101)
+    bench.sync()
+
+
+@cocotb.test()
 async def test_experiment_after_table(dut):
     """A phenomenological experiment at d = 5 right after a full table load,
     with WT_DATA reads and writes and WT_STATE reads running through it, is
@@ -926,7 +979,7 @@ def test_model_refusals():
 WEIGHT_TESTS = ["test_table_registers", "test_table_full_load",
                 "test_table_refusals", "test_table_loaded_state",
                 "test_table_core_reset", "test_circuit_round0",
-                "test_experiment_after_table"] + \
+                "test_circuit_restart", "test_experiment_after_table"] + \
     [f"test_table_apb_caught/kind={kind}" for kind in CAUGHT]
 
 # Tests that fail on the current RTL, with their known issues
