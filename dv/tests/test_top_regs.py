@@ -22,6 +22,7 @@ from model.constants import RESET_FENCE  # noqa: E402
 from sbq_regmap import RegisterMap  # noqa: E402
 from sbq_top_build import TopBuilds  # noqa: E402
 from model.experiment import scaled_rates  # noqa: E402
+from model.weight_table import ADDR_MASK, TABLE_REGS  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
 
@@ -30,7 +31,9 @@ ENGINES = int(os.environ.get("SBQ_ENGINES", "2"))
 
 WORD = 0xFFFF_FFFF
 ENGINE_MASK = (1 << ENGINES) - 1
-NAMES = {offset: name for name, offset in REG.items()}
+# The weight table registers are mapped, and their own tests cover them
+MAP = {**REG, **TABLE_REGS}
+NAMES = {offset: name for name, offset in MAP.items()}
 
 # Access types and field masks of the register map
 ACCESS = {
@@ -39,13 +42,16 @@ ACCESS = {
     "ENG_EN": "RW", "ENG_RETIRE": "WO", "ENG_RETIRED": "RO",
     "ENG_READY": "RO", "STATUS": "W1C", "IRQ_EN": "RW", "LIVE": "RO",
     "CNT_CLEAR": "WO", **{name: "RO" for name in COUNTERS},
-    "LAST_ERR": "RO",
+    "LAST_ERR": "RO", "GRAPH": "RW", "WEIGHT_BANK": "RW", "WT_ADDR": "RW",
+    "WT_DATA": "RW", "WT_STATE": "RO",
 }
 FIELDS = {
     "DIST": 0x1F, "WINDOW": 0x1F1F, "LATENCY": 0xF_FFFF, "BUDGET": 0xFFFF,
     "WEIGHT": 0x0F0F, "BASIS": 0x3, "ENG_EN": ENGINE_MASK,
-    "IRQ_EN": STATUS_ALL,
+    "IRQ_EN": STATUS_ALL, "GRAPH": 0x1, "WEIGHT_BANK": 0x1,
+    "WT_ADDR": ADDR_MASK, "WT_DATA": 0xFFFF_FFFF,
 }
+TABLE_RESET = {name: 0 for name in TABLE_REGS}
 CONFIG = ["DIST", "WINDOW", "LATENCY", "BUDGET", "WEIGHT", "BASIS"]
 
 # LIVE fields
@@ -375,11 +381,11 @@ async def test_reg_map(dut):
     # the tables of this test are those of the specification
     spec = RegisterMap(D_MAX, ENGINES)
     tables = {
-        "offsets": (REG, spec.offsets),
+        "offsets": (MAP, spec.offsets),
         "access": (ACCESS, {n: spec.access(n) for n in spec.offsets}),
         "read-write fields": (FIELDS, {n: spec.mask(n) for n in spec.offsets
                                        if spec.access(n) == "RW"}),
-        "reset values": ({n: v for n, v in reset.items()
+        "reset values": ({n: v for n, v in {**reset, **TABLE_RESET}.items()
                           if n not in ("ENG_READY", "LIVE")},
                          {n: spec.reset(n) for n in spec.offsets
                           if n not in ("ENG_READY", "LIVE")}),
@@ -396,14 +402,17 @@ async def test_reg_map(dut):
     compare(bench, "reset values", got, reset)
 
     # field masks and byte strobes of the read-write registers, each write
-    # read back by the transfer that follows it at once
+    # read back by the transfer that follows it at once; WT_DATA reaches the
+    # weight table, whose reads wait and whose writes can be refused
     bench.apb.max_gap = 0
     for name, mask in FIELDS.items():
-        value = reset[name]
+        if name == "WT_DATA":
+            continue
+        value = {**reset, **TABLE_RESET}[name]
         for strb in range(16):
             for pattern in (WORD, 0, rng.getrandbits(32)):
-                write = bench.apb_submit(REG[name], True, pattern, strb)
-                read = bench.apb_submit(REG[name])
+                write = bench.apb_submit(MAP[name], True, pattern, strb)
+                read = bench.apb_submit(MAP[name])
                 await read.event.wait()
                 value = ((value & ~byte_mask(strb))
                          | (pattern & byte_mask(strb))) & mask
@@ -417,12 +426,12 @@ async def test_reg_map(dut):
                     bench.fail(f"{name} reads 0x{read.rdata:x} after "
                                f"writing 0x{pattern:08x} with pstrb "
                                f"{strb:x}, expected 0x{value:x}")
-        await bench.write(name, reset[name])
+        await bench.access(MAP[name], True, {**reset, **TABLE_RESET}[name])
     bench.apb.max_gap = 2
 
     # read-only registers ignore writes without an error
     for name, access in ACCESS.items():
-        if access != "RO":
+        if access != "RO" or name not in REG:
             continue
         await bench.write(name, WORD)
         await bench.write(name, rng.getrandbits(32), rng.randrange(16))
@@ -464,7 +473,8 @@ async def test_reg_map(dut):
             await bench.write(target, data, strb)
             shadow[target] = bench.regs.values[target]
         elif roll < 0.5:
-            target = rng.choice([n for n, a in ACCESS.items() if a == "RO"])
+            target = rng.choice([n for n, a in ACCESS.items()
+                                 if a == "RO" and n in REG])
             await bench.write(target, rng.getrandbits(32))
     await bench.drain()
     bench.log.info("%d reads in traffic", accesses)
@@ -478,7 +488,7 @@ async def test_reg_map(dut):
     if not before["CNT_WINDOWS"] or not before["STATUS"]:
         bench.fail("stimulus: counters or STATUS still 0")
     addresses = [a for a in range(0x000, 0x1000, 4) if unmapped(a)]
-    addresses += [REG[n] + b for n in REG for b in (1, 2, 3)]
+    addresses += [MAP[n] + b for n in MAP for b in (1, 2, 3)]
     addresses += [rng.randrange(0x1000) | 1 for _ in range(16)]
     for addr in addresses:
         op = await bench.access(addr)
