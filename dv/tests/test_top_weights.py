@@ -229,11 +229,10 @@ async def set_addr(bench, basis, bank, slot, half=0):
     await access(bench, "WT_ADDR", True, addr_value(basis, bank, slot, half))
 
 
-def random_word(rng, unused_zero=None):
+def random_word(rng):
     """A word of weights 1 to 15, field 2 free (0 to 15)."""
     fields = [rng.randint(1, 15) for _ in range(FIELDS)]
-    fields[FIELD_UNUSED] = rng.randint(0, 15) if unused_zero is None else \
-        (0 if unused_zero else rng.randint(1, 15))
+    fields[FIELD_UNUSED] = rng.randint(0, 15)
     return word_of(fields)
 
 
@@ -333,10 +332,14 @@ async def test_table_registers(dut):
 
     # auto-increment across every boundary, reads and writes alike
     word = random_word(rng)
-    starts = [addr_value(0, 0, 0, 0), addr_value(0, 0, HALF - 1, 1),
-              addr_value(0, 0, VPL - 1, 1), addr_value(0, 1, VPL - 1, 1),
-              addr_value(1, 0, 2 * HALF - 1, 1), addr_value(1, 1, VPL - 1, 1)]
-    for start in starts:
+    steps = [((0, 0, 0, 0), (0, 0, 0, 1)),
+             ((0, 0, HALF - 1, 1), (0, 0, HALF, 0)),
+             ((0, 0, VPL - 1, 1), (0, 1, 0, 0)),
+             ((0, 1, VPL - 1, 1), (1, 0, 0, 0)),
+             ((1, 0, 2 * HALF - 1, 1), (1, 0, 2 * HALF, 0)),
+             ((1, 1, VPL - 1, 1), (0, 0, 0, 0))]
+    for start, following in steps:
+        start, following = addr_value(*start), addr_value(*following)
         for write in (False, True):
             await access(bench, "WT_ADDR", True, start)
             if write and start & 1:
@@ -352,13 +355,7 @@ async def test_table_registers(dut):
             taken(bench, op, f"WT_DATA at 0x{start:03x}")
             after = await access(bench, "WT_ADDR")
             expect(bench, f"WT_ADDR after 0x{start:03x}", after.rdata,
-                   bench.table.advance(start))
-
-    # the wrap from Z bank 1 to X bank 0
-    await access(bench, "WT_ADDR", True, addr_value(1, 1, VPL - 1, 1))
-    await access(bench, "WT_DATA")
-    expect(bench, "WT_ADDR after the last half of Z bank 1",
-           (await access(bench, "WT_ADDR")).rdata, 0)
+                   following)
 
     # slots of VPL or more are refused and leave WT_ADDR unchanged
     for slot in (VPL, VPL + 1, 0xFF):
@@ -393,9 +390,8 @@ async def test_table_full_load(dut):
         for slot in range(VPL):
             await write_word(bench, words[(basis, bank)][slot],
                              rng.getrandbits(28) | 1)
-        loaded = await state(bench)
-        bench.log.info("after %s bank %d: WT_STATE 0x%x", "XZ"[basis], bank,
-                       loaded)
+        expect(bench, f"WT_STATE after {'XZ'[basis]} bank {bank}",
+               await state(bench), (1 << (2 * basis + bank + 1)) - 1)
     expect(bench, "WT_ADDR after 8 * VPL writes",
            (await access(bench, "WT_ADDR")).rdata, 0)
     expect(bench, "WT_STATE after the full load", await state(bench), 0xF)
