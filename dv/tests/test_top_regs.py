@@ -22,7 +22,6 @@ from model.constants import RESET_FENCE  # noqa: E402
 from sbq_regmap import RegisterMap  # noqa: E402
 from sbq_top_build import TopBuilds  # noqa: E402
 from model.experiment import scaled_rates  # noqa: E402
-from model.weight_table import ADDR_MASK, TABLE_REGS  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_VOTED)
 
@@ -31,9 +30,12 @@ ENGINES = int(os.environ.get("SBQ_ENGINES", "2"))
 
 WORD = 0xFFFF_FFFF
 ENGINE_MASK = (1 << ENGINES) - 1
-# The weight table registers are mapped, and their own tests cover them
-MAP = {**REG, **TABLE_REGS}
-NAMES = {offset: name for name, offset in MAP.items()}
+NAMES = {offset: name for name, offset in REG.items()}
+
+# A WT_DATA read waits for the weight table and moves WT_ADDR, and a write
+# can be refused, so the map tests here leave it to the weight table bench.
+TABLE = {"WT_DATA"}
+MAPPED = {name: offset for name, offset in REG.items() if name not in TABLE}
 
 # Access types and field masks of the register map
 ACCESS = {
@@ -48,10 +50,9 @@ ACCESS = {
 FIELDS = {
     "DIST": 0x1F, "WINDOW": 0x1F1F, "LATENCY": 0xF_FFFF, "BUDGET": 0xFFFF,
     "WEIGHT": 0x0F0F, "BASIS": 0x3, "ENG_EN": ENGINE_MASK,
-    "IRQ_EN": STATUS_ALL, "GRAPH": 0x1, "WEIGHT_BANK": 0x1,
-    "WT_ADDR": ADDR_MASK, "WT_DATA": 0xFFFF_FFFF,
+    "IRQ_EN": STATUS_ALL, "GRAPH": 0x1, "WEIGHT_BANK": 0x1, "WT_ADDR": 0x7FF,
 }
-TABLE_RESET = {name: 0 for name in TABLE_REGS}
+TABLE_FIELDS = {"WT_DATA": WORD}
 CONFIG = ["DIST", "WINDOW", "LATENCY", "BUDGET", "WEIGHT", "BASIS"]
 
 # LIVE fields
@@ -320,7 +321,7 @@ async def new_bench(dut, name, salt):
 async def read_all(bench):
     """Every mapped register, read without an error."""
     out = {}
-    for name, addr in REG.items():
+    for name, addr in MAPPED.items():
         op = await bench.access(addr)
         if op.err:
             bench.fail(f"read of {name} answered pslverr")
@@ -330,7 +331,7 @@ async def read_all(bench):
 
 def compare(bench, what, got, expected, names=None):
     wrong = [f"{n} 0x{got[n]:x} (expected 0x{expected[n]:x})"
-             for n in (names or expected) if got[n] != expected[n]]
+             for n in (names or got) if got[n] != expected[n]]
     if wrong:
         bench.fail(f"{what}: " + ", ".join(wrong))
 
@@ -381,11 +382,12 @@ async def test_reg_map(dut):
     # the tables of this test are those of the specification
     spec = RegisterMap(D_MAX, ENGINES)
     tables = {
-        "offsets": (MAP, spec.offsets),
+        "offsets": (REG, spec.offsets),
         "access": (ACCESS, {n: spec.access(n) for n in spec.offsets}),
-        "read-write fields": (FIELDS, {n: spec.mask(n) for n in spec.offsets
-                                       if spec.access(n) == "RW"}),
-        "reset values": ({n: v for n, v in {**reset, **TABLE_RESET}.items()
+        "read-write fields": ({**FIELDS, **TABLE_FIELDS},
+                              {n: spec.mask(n) for n in spec.offsets
+                               if spec.access(n) == "RW"}),
+        "reset values": ({n: v for n, v in reset.items()
                           if n not in ("ENG_READY", "LIVE")},
                          {n: spec.reset(n) for n in spec.offsets
                           if n not in ("ENG_READY", "LIVE")}),
@@ -402,17 +404,14 @@ async def test_reg_map(dut):
     compare(bench, "reset values", got, reset)
 
     # field masks and byte strobes of the read-write registers, each write
-    # read back by the transfer that follows it at once; WT_DATA reaches the
-    # weight table, whose reads wait and whose writes can be refused
+    # read back by the transfer that follows it at once
     bench.apb.max_gap = 0
     for name, mask in FIELDS.items():
-        if name == "WT_DATA":
-            continue
-        value = {**reset, **TABLE_RESET}[name]
+        value = reset[name]
         for strb in range(16):
             for pattern in (WORD, 0, rng.getrandbits(32)):
-                write = bench.apb_submit(MAP[name], True, pattern, strb)
-                read = bench.apb_submit(MAP[name])
+                write = bench.apb_submit(REG[name], True, pattern, strb)
+                read = bench.apb_submit(REG[name])
                 await read.event.wait()
                 value = ((value & ~byte_mask(strb))
                          | (pattern & byte_mask(strb))) & mask
@@ -426,12 +425,12 @@ async def test_reg_map(dut):
                     bench.fail(f"{name} reads 0x{read.rdata:x} after "
                                f"writing 0x{pattern:08x} with pstrb "
                                f"{strb:x}, expected 0x{value:x}")
-        await bench.access(MAP[name], True, {**reset, **TABLE_RESET}[name])
+        await bench.write(name, reset[name])
     bench.apb.max_gap = 2
 
     # read-only registers ignore writes without an error
     for name, access in ACCESS.items():
-        if access != "RO" or name not in REG:
+        if access != "RO":
             continue
         await bench.write(name, WORD)
         await bench.write(name, rng.getrandbits(32), rng.randrange(16))
@@ -453,7 +452,7 @@ async def test_reg_map(dut):
     counts = {name: 0 for name in COUNTERS}
     accesses = 0
     while not packets[-1].accepted:
-        name = rng.choice(list(REG))
+        name = rng.choice(list(MAPPED))
         op = await bench.access(REG[name])
         accesses += 1
         if op.err:
@@ -473,8 +472,7 @@ async def test_reg_map(dut):
             await bench.write(target, data, strb)
             shadow[target] = bench.regs.values[target]
         elif roll < 0.5:
-            target = rng.choice([n for n, a in ACCESS.items()
-                                 if a == "RO" and n in REG])
+            target = rng.choice([n for n, a in ACCESS.items() if a == "RO"])
             await bench.write(target, rng.getrandbits(32))
     await bench.drain()
     bench.log.info("%d reads in traffic", accesses)
@@ -488,7 +486,7 @@ async def test_reg_map(dut):
     if not before["CNT_WINDOWS"] or not before["STATUS"]:
         bench.fail("stimulus: counters or STATUS still 0")
     addresses = [a for a in range(0x000, 0x1000, 4) if unmapped(a)]
-    addresses += [MAP[n] + b for n in MAP for b in (1, 2, 3)]
+    addresses += [REG[n] + b for n in REG for b in (1, 2, 3)]
     addresses += [rng.randrange(0x1000) | 1 for _ in range(16)]
     for addr in addresses:
         op = await bench.access(addr)
@@ -1394,7 +1392,7 @@ async def test_core_reset_regs(dut):
         await bench.access(REG["LIVE"])
     busy = await bench.scrub_watch()
     after = await read_all(bench)
-    kept = [n for n in REG if n not in ("ENG_READY", "ENG_RETIRED", "LIVE")]
+    kept = [n for n in MAPPED if n not in ("ENG_READY", "ENG_RETIRED", "LIVE")]
     compare(bench, "after a core reset", after, snapshot, kept)
     await bench.drain()
     accepted = sent[0].accepted[0]
@@ -1508,7 +1506,7 @@ async def test_apb_reset_regs(dut):
     expect["ENG_RETIRED"] = 0b10
     skip = {"CNT_WINDOWS", "CNT_DUPLICATED", "LIVE"}
     compare(bench, "after an APB reset in traffic", got, expect,
-            [n for n in REG if n not in skip])
+            [n for n in MAPPED if n not in skip])
     if not got["LIVE"] & LIVE_ACTIVE:
         bench.fail(f"LIVE 0x{got['LIVE']:x}: the experiment ended at an "
                    "APB reset")
@@ -1734,6 +1732,51 @@ async def test_config_latch_previous_cycle(dut):
 
 
 # =============================================================================
+# Decoding graph
+# =============================================================================
+
+@cocotb.test()
+async def test_graph_circuit_rejected(dut):
+    """A round 0 with GRAPH.circuit set is rejected as an invalid
+    configuration in this release: STATUS.reject, the packets after it
+    dropped, no record, and no weight bank latched (WT_STATE counts 0). The
+    phenomenological experiment that follows runs and matches the model."""
+    from test_top import retag
+    bench = await new_bench(dut, "test_graph_circuit_rejected", 12)
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await clear_sticky(bench, irq_en=0)
+    bit = {name: 1 << n for name, n in STATUS_BIT.items()}
+
+    await bench.write("WEIGHT_BANK", 1)
+    await bench.write("GRAPH", 1)
+    records = bench.sb.tally["records"]
+    exp = generate(d, 2 * xcfg.period + 1, 0.02, seed=bench.seed)
+    bench.send(retag(packets_of(exp, period, label="circuit")))
+    await bench.drain()
+    await expect_status(bench, bit["reject"] | bit["drop"],
+                        "after a circuit-level round 0")
+    state = await bench.read("WT_STATE")
+    if state != 0:
+        bench.fail(f"WT_STATE 0x{state:x} after a rejected circuit-level "
+                   "round 0, expected 0")
+    if bench.sb.tally["records"] != records:
+        bench.fail("a record left for a rejected experiment")
+
+    await bench.write("GRAPH", 0)
+    await bench.write("STATUS", STATUS_ALL)
+    bench.send_experiment(generate(d, 2 * xcfg.period + 1, 0.02,
+                                   seed=bench.seed + 1), xcfg)
+    await bench.drain()
+    if bench.sb.tally["records"] == records:
+        bench.fail("no record of the phenomenological experiment")
+    await expect_status(bench, 0, "after a phenomenological experiment")
+    await bench.check_counters()
+
+
+# =============================================================================
 # Build
 # =============================================================================
 
@@ -1751,7 +1794,8 @@ BUILDS = TopBuilds("test_top_regs", {
                         "test_core_levels_apb_reset",
                         "test_retire_core_reset",
                         "test_retire_apb_reset",
-                        "test_core_levels_core_reset"]),
+                        "test_core_levels_core_reset",
+                        "test_graph_circuit_rejected"]),
 }, known=KNOWN_ISSUES)
 
 globals().update(BUILDS.pytest_functions())
