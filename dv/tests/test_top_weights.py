@@ -21,7 +21,7 @@ from model.constants import Cfg  # noqa: E402
 from model.experiment import XCfg, scaled_rates  # noqa: E402
 from model.weight_table import (  # noqa: E402
     ADDR_MASK, BANKS, BASES, FIELD_UNUSED, FIELDS, GRAPH, HALF1_MASK,
-    ROUND0_REJECT, TABLE_REGS, WEIGHT_BANK, WT_ADDR, WT_DATA, WT_STATE,
+    ROUND0_REJECT, TABLE_REGS, WT_ADDR, WT_DATA, WT_STATE,
     Access, WeightTable, addr_fields, addr_value, field_of, halves,
     word_of)
 
@@ -47,10 +47,8 @@ SHORT_PERIOD = 64
 
 @dataclass(frozen=True)
 class ModeCfg(XCfg):
-    """Latched configuration with GRAPH and WEIGHT_BANK. table_ok is the
-    weight table model's verdict on the round 0 that latched it."""
-    graph: int = 0
-    bank: int = 0
+    """Latched configuration with the weight table model's verdict on the
+    round 0 that latched it."""
     table_ok: bool = True
 
     def valid(self, d_max):
@@ -58,25 +56,17 @@ class ModeCfg(XCfg):
 
 
 class TableShadow(RegShadow):
-    """Configuration registers with GRAPH and WEIGHT_BANK."""
+    """Configuration registers whose latched view carries the verdict."""
 
     def __init__(self, d_max, engines):
         super().__init__(d_max, engines)
-        for name, offset in (("GRAPH", GRAPH), ("WEIGHT_BANK", WEIGHT_BANK)):
-            self.defaults[name] = 0
-            self.masks[name] = 1
-            self.names[offset] = name
         self.verdict = True
-        self.history = []
-        self.reset()
 
     def xcfg(self, k=None):
         plain = super().xcfg(k)
         if k is None:
             return plain
-        view = self.core_view(k)
-        return ModeCfg(**plain.__dict__, graph=view["GRAPH"],
-                       bank=view["WEIGHT_BANK"], table_ok=self.verdict)
+        return ModeCfg(**plain.__dict__, table_ok=self.verdict)
 
 
 # =============================================================================
@@ -201,8 +191,8 @@ class TableBench(Bench):
         for event in self.events[first:]:
             run = event.close.run if event.close is not None else None
             if event.kind == "epoch" and event.close.final and \
-                    getattr(run.xcfg, "graph", 0):
-                self.table.release(event.close.release, run.xcfg.bank)
+                    run.xcfg.graph:
+                self.table.release(event.close.release, run.xcfg.weight_bank)
 
 
 async def new_bench(dut, name, salt):
@@ -979,16 +969,7 @@ WEIGHT_TESTS = ["test_table_registers", "test_table_full_load",
     [f"test_table_apb_caught/kind={kind}" for kind in CAUGHT]
 
 # Tests that fail on the current RTL, with their known issues
-KNOWN_ISSUES = {
-    "test_table_apb_caught/kind=read_wait":
-        "a WT_DATA read whose completion falls in the APB fence stops the "
-        "simulation at the register file's assertion a_table_read_done "
-        "instead of waiting and completing refused after the fence",
-    "test_table_apb_caught/kind=read":
-        "a WT_DATA read set up in the cycle before the APB fence stops the "
-        "simulation at the register file's assertion a_table_read_done "
-        "instead of waiting and completing refused after the fence",
-}
+KNOWN_ISSUES = {}
 
 BUILDS = TopBuilds("test_top_weights", {
     "dmax5": (5, 4, WEIGHT_TESTS),
