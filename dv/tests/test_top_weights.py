@@ -913,6 +913,105 @@ async def test_experiment_after_table(dut):
 
 
 # =============================================================================
+# Random table traffic with resets
+# =============================================================================
+
+# transfers of the random test, and the resets it places among them
+RANDOM_OPS = 2400
+RANDOM_RESETS = (("core", 500), ("apb", 1100), ("core", 1500), ("apb", 1900))
+
+
+def random_transfers(bench, rng):
+    """(register, write, data, pstrb) of random transfers: now and then a
+    whole bank loaded in one burst, otherwise one transfer biased toward
+    valid pairs, so that banks get loaded and refusals stay frequent."""
+    roll = rng.random()
+    if roll < 0.02:
+        basis, bank = rng.getrandbits(1), rng.getrandbits(1)
+        burst = [("WT_ADDR", True, addr_value(basis, bank, 0, 0), 0xF)]
+        for _ in range(VPL):
+            low, top = halves(random_word(rng))
+            burst += [("WT_DATA", True, low, 0xF), ("WT_DATA", True, top, 0xF)]
+        return burst
+    if roll < 0.08:
+        slot = rng.randrange(VPL) if rng.random() < 0.8 else \
+            rng.choice((VPL, 0xFF))
+        return [("WT_ADDR", True, addr_value(rng.getrandbits(1),
+                                             rng.getrandbits(1), slot,
+                                             rng.getrandbits(1)), 0xF)]
+    if roll < 0.09:
+        return [("WT_ADDR", True, rng.getrandbits(32), rng.randrange(16))]
+    if roll < 0.18:
+        return [(rng.choice(("WT_ADDR", "WT_STATE", "GRAPH", "WEIGHT_BANK",
+                             "STATUS")), False, 0, 0)]
+    if roll < 0.22:
+        return [(rng.choice(("GRAPH", "WEIGHT_BANK", "WT_STATE")), True,
+                 rng.getrandbits(32), rng.randrange(16))]
+    if roll < 0.42:
+        return [("WT_DATA", False, 0, 0)]
+    half = bench.table.addr & 1
+    data = halves(random_word(rng))[half]
+    if half:
+        data |= rng.getrandbits(28) << 4
+    if rng.random() < 0.1:
+        # one weight field at zero
+        field = rng.choice((0,) if half else (0, 1, 2, 3, 4, 5, 6, 7))
+        data &= ~(0xF << (4 * field))
+    strb = 0xF if rng.random() < 0.95 else rng.randrange(15)
+    return [("WT_DATA", True, data, strb)]
+
+
+@cocotb.test()
+async def test_table_random(dut):
+    """Random table transfers back to back or with gaps: WT_ADDR writes to
+    valid and invalid slots and with any pstrb, pairs of WT_DATA writes
+    with zero fields and partial pstrb now and then, reads of every table
+    register, GRAPH and WEIGHT_BANK writes, with two core resets and two APB
+    resets placed among them. Every transfer is checked against the model
+    (read data, pslverr and completion cycle), and the banks are read back
+    whole at the end."""
+    bench = await new_bench(dut, "test_table_random", 10)
+    rng = bench.rng
+    bench.apb.max_gap = 2
+    resets = dict((n, which) for which, n in RANDOM_RESETS)
+    refusals = {}
+    loaded = set()
+    n = 0
+    while n < RANDOM_OPS:
+        transfers = random_transfers(bench, rng)
+        if any(k in resets for k in range(n, n + len(transfers))):
+            which = resets[min(k for k in range(n, n + len(transfers))
+                               if k in resets)]
+            fall = bench.cycle + rng.randrange(2, 6)
+            bench.pulse_reset(which, fall, RESET_LENGTH + rng.randrange(4))
+            bench.apb.max_gap = rng.randrange(3)
+        for name, write, data, strb in transfers:
+            op = await access(bench, name, write, data, strb)
+            reason = getattr(op, "model", None)
+            if reason is not None and reason.refusal:
+                key = reason.refusal.split(" ")[0]
+                refusals[key] = refusals.get(key, 0) + 1
+            if name == "WT_STATE" and not write:
+                loaded.add(op.rdata & 0xF)
+        n += len(transfers)
+    await bench.wait_cycle(bench.cycle + 64)
+    await bench.wait_core_ready()
+    bench.log.info("refusals by kind: %s, loaded bits read %s", refusals,
+                   sorted(loaded))
+    for basis in range(BASES):
+        for bank in range(BANKS):
+            for slot in range(VPL):
+                seen, _ = await read_word(bench, basis, bank, slot)
+                want = bench.table.stored(basis, bank, slot)
+                expect(bench, f"{'XZ'[basis]} bank {bank} slot {slot}", seen,
+                       want)
+    if len(refusals) < 4 or max(loaded) == 0:
+        bench.fail(f"stimulus: refusals of only {sorted(refusals)} kinds, "
+                   f"loaded bits read {sorted(loaded)}")
+    bench.sync()
+
+
+# =============================================================================
 # Model checks
 # =============================================================================
 
@@ -965,7 +1064,8 @@ def test_model_refusals():
 WEIGHT_TESTS = ["test_table_registers", "test_table_full_load",
                 "test_table_refusals", "test_table_loaded_state",
                 "test_table_core_reset", "test_circuit_round0",
-                "test_circuit_restart", "test_experiment_after_table"] + \
+                "test_circuit_restart", "test_experiment_after_table",
+                "test_table_random"] + \
     [f"test_table_apb_caught/kind={kind}" for kind in CAUGHT]
 
 # Tests that fail on the current RTL, with their known issues
