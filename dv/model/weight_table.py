@@ -19,8 +19,8 @@ TABLE_REGS = {"GRAPH": GRAPH, "WEIGHT_BANK": WEIGHT_BANK, "WT_ADDR": WT_ADDR,
 ADDR_HALF = 1 << 0
 ADDR_SLOT_SHIFT = 1
 ADDR_SLOT_MASK = 0xFF << ADDR_SLOT_SHIFT
-ADDR_BANK = 1 << 9
-ADDR_BASIS = 1 << 10
+ADDR_BANK_SHIFT = 9
+ADDR_BASIS_SHIFT = 10
 ADDR_MASK = 0x7FF
 
 # WT_STATE fields
@@ -31,7 +31,6 @@ COUNT_MASK = 0xF
 FIELDS = 9
 FIELD_W = 4
 FIELD_UNUSED = 2
-WORD_BITS = FIELDS * FIELD_W
 HALF0_MASK = 0xFFFF_FFFF
 HALF1_MASK = 0xF
 BANKS = 2
@@ -48,12 +47,13 @@ def byte_mask(strb):
 
 
 def addr_value(basis, bank, slot, half):
-    return (basis << 10) | (bank << 9) | (slot << ADDR_SLOT_SHIFT) | half
+    return (basis << ADDR_BASIS_SHIFT) | (bank << ADDR_BANK_SHIFT) \
+        | (slot << ADDR_SLOT_SHIFT) | half
 
 
 def addr_fields(value):
     """(basis, bank, slot, half) of a WT_ADDR value."""
-    return ((value >> 10) & 1, (value >> 9) & 1,
+    return ((value >> ADDR_BASIS_SHIFT) & 1, (value >> ADDR_BANK_SHIFT) & 1,
             (value & ADDR_SLOT_MASK) >> ADDR_SLOT_SHIFT, value & ADDR_HALF)
 
 
@@ -133,7 +133,6 @@ class WeightTable:
 
     def __post_init__(self):
         self.vpl = Cfg(self.d_max).VPL
-        self.half_count = Cfg(self.d_max).HALF
 
     # ------------------------------------------------------------- geometry
 
@@ -155,9 +154,6 @@ class WeightTable:
 
     def advance(self, value):
         return self.from_linear(self.linear(value) + 1)
-
-    def slot(self, i, j):
-        return i * self.half_count + (j >> 1)
 
     # ---------------------------------------------------------------- state
 
