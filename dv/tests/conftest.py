@@ -12,6 +12,7 @@ import pytest
 # keeps, and the random mix, at half its length, runs for under a minute.
 SLOW_TESTS = {
     "test_latency_extremes":       600,
+    "test_budget_extremes":        100,
     "test_abort_every_state":      220,
     "test_stuck_grow":              95,
     "test_duplicated_share":        90,

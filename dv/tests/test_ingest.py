@@ -431,10 +431,14 @@ class Env:
             await FallingEdge(self.dut.clk_i)
 
     async def drain(self, extra=40, limit=200000):
+        # a mismatch already seen ends the test at once, not at the limit
         for _ in range(limit):
             await FallingEdge(self.dut.clk_i)
+            if self.errors:
+                break
             if not self.queue and self.offer is None and not self.model.pending_event:
                 break
+        assert not self.errors, "\n".join(self.errors[:20])
         await self.cycles(extra)
         assert not self.queue and self.offer is None, "stream did not drain"
 

@@ -868,20 +868,13 @@ BUDGET_MAX = (1 << 16) - 1
 BUDGET_GAP = 560
 
 
-@cocotb.test()
-async def test_latency_extremes(dut):
-    """Three d = 3 experiments back to back at the scaled round period:
-    the largest L of the LATENCY field, then the smallest L that BUDGET
-    200 allows, then the largest BUDGET with L as far above twice it as
-    at the scaled rates. The records of the second and third experiments
-    leave long before those of the first. Every record leaves exactly L
-    after its close and agrees with the model, and the windows of the
-    first and third experiments run with their full BUDGET."""
-    bench = await new_bench(dut, "test_latency_extremes", 10)
+async def latency_shapes(bench, shapes):
+    """d = 3 experiments back to back at the scaled round period, one per
+    (L, BUDGET, rounds) shape. The records of every later experiment leave
+    long before those of the first. Every record leaves exactly L after its
+    close and agrees with the model, and the windows of every experiment
+    but the second run with their full BUDGET."""
     d = 3
-    shapes = [(LATENCY_MAX, scaled_rates(d)[2], 7),
-              (2 * 200 + TAIL, 200, 13),
-              (2 * BUDGET_MAX + BUDGET_GAP, BUDGET_MAX, 7)]
     items = []
     for n, (latency, budget, rounds) in enumerate(shapes):
         xcfg = scaled_cfg(d, latency=latency, budget=budget)
@@ -889,7 +882,7 @@ async def test_latency_extremes(dut):
             bench.fail(f"stimulus: configuration {xcfg} not valid")
         items.append((xcfg, generate(d, rounds, 0.02, seed=bench.seed + n)))
     await run_experiments(bench, items, drain=False)
-    await bench.drain(limit=LATENCY_MAX + 20_000)
+    await bench.drain(limit=max(s[0] for s in shapes) + 20_000)
     runs = bench.stream.runs
     if [run.xcfg for run in runs] != [xcfg for xcfg, _ in items]:
         bench.fail(f"experiments latched {[run.xcfg for run in runs]}")
@@ -907,6 +900,29 @@ async def test_latency_extremes(dut):
     await bench.check_counters()
 
 
+@cocotb.test()
+async def test_latency_extremes(dut):
+    """The largest L of the LATENCY field, then the smallest L that BUDGET
+    200 allows, then the largest BUDGET with L as far above twice it as at
+    the scaled rates."""
+    bench = await new_bench(dut, "test_latency_extremes", 10)
+    await latency_shapes(bench, [
+        (LATENCY_MAX, scaled_rates(3)[2], 7),
+        (2 * 200 + TAIL, 200, 13),
+        (2 * BUDGET_MAX + BUDGET_GAP, BUDGET_MAX, 7)])
+
+
+@cocotb.test()
+async def test_budget_extremes(dut):
+    """The largest BUDGET with L as far above twice it as at the scaled
+    rates, then the smallest L that BUDGET 200 allows. The first
+    experiment's L is an eighth of the largest, so that the test fits CI."""
+    bench = await new_bench(dut, "test_budget_extremes", 11)
+    await latency_shapes(bench, [
+        (2 * BUDGET_MAX + BUDGET_GAP, BUDGET_MAX, 7),
+        (2 * 200 + TAIL, 200, 13)])
+
+
 # =============================================================================
 # Builds
 # =============================================================================
@@ -914,15 +930,20 @@ async def test_latency_extremes(dut):
 # Tests that fail on the current RTL, with their known issues
 KNOWN_ISSUES = {}
 
+# The largest L drains for over a million cycles, so it runs in make
+# top-long. In CI test_budget_extremes releases a second experiment's records
+# ahead of a first one with the largest BUDGET.
+LONG_TESTS = {"test_latency_extremes"}
+
 BUILDS = TopBuilds("test_top_release", {
     "dmax3_e2": (3, 2, ["test_chain_across_ba", "test_empty_beside_busy",
                         "test_overflow_then_light_pair",
                         "test_core_reset_table_full", "test_holds_explained",
                         "test_reset_minimum_pulse", "test_apb_release_sweep",
-                        "test_latency_extremes"]),
+                        "test_latency_extremes", "test_budget_extremes"]),
     "dmax5": (5, 4, ["test_chain_across_ba", "test_empty_beside_busy",
                      "test_back_to_back_tight", "test_holds_explained",
                      "test_restart_other_distance"]),
-}, known=KNOWN_ISSUES)
+}, known=KNOWN_ISSUES, long=LONG_TESTS)
 
 globals().update(BUILDS.pytest_functions())
