@@ -1396,7 +1396,8 @@ counter or loads ``LAST_ERR`` at the end of the cycle in which it is reported,
 so an event reported in the setup or access phase of a read is not in the word
 read, and the next read returns it. The core reports at most one event per
 counter and one load of ``LAST_ERR`` in a cycle. Reads have no side effect,
-whatever ``pwdata_i`` holds.
+whatever ``pwdata_i`` holds, except a ``WT_DATA`` read, which advances
+``WT_ADDR`` and ends a pair of halves as the weight table section states.
 
 ``ENG_RETIRED``, ``ENG_READY``, ``LIVE`` and the two counts of ``WT_STATE``
 pass one flop on their way from the core to the register file, so a read that completes in cycle ``a`` returns
