@@ -21,7 +21,8 @@ for windows that overrun the step charge of a growth pass, and R41 from a
 review of the fixes of R33 to R39. R42 to R45 came from the work on the step
 rule, the control proof, the known-issue marks and the layout of the default
 engine, R46 from a reading of the scheduler after the fix of R41, and R47
-from the stuck-node test on the step rule. The last column names the test or run that covers each finding, or
+from the stuck-node test on the step rule. R48 came from the work on the
+weight table. The last column names the test or run that covers each finding, or
 states that none exists yet.
 
 A second review, of the step rule, the unit-by-unit layout and the
@@ -611,6 +612,21 @@ The findings are listed below in the order they were raised.
      - none yet. Folding the charged links into a compared value (the
        growth signature or the fusion checksum) would expose the fault.
      - ``test_top_stuck.py::test_stuck_fuse``, a strict expected failure
+   * - R48
+     - A weight-table write whose setup phase falls in the cycle in which a
+       round 0 latches its bank must be refused. The refusal is decided from
+       the round-0 header in that cycle, so a combinational path runs from
+       ``s_axis_syn_tdata`` through ingest and the weight table into the
+       register file's error flop, across three units whose layouts give
+       each port a third of the period.
+     - medium
+     - none yet. In this release a round 0 in circuit mode is rejected, so
+       the latch is constant and synthesis removes the path. Before the
+       engines take circuit mode, the latch must be registered and the
+       refusal decided one cycle later, with the interface specification's
+       table of outcomes moved by that cycle.
+     - ``test_weight_table.py`` checks the outcome at every offset at the
+       unit. No timing run covers the path.
 
 Review of the step rule and the circuit-level graph
 ===================================================
