@@ -1265,6 +1265,10 @@ listed below.
    * - ``test_release_table_full`` (``test_top.py``, ``D_MAX`` 3)
      - offsets 1, 4, 7, 8, 9, 10, 13 and 16
      - all sixteen offsets
+   * - ``test_latency_extremes`` (release tests, ``D_MAX`` 3)
+     - ``test_budget_extremes``: the largest ``BUDGET``, then the smallest
+       ``L`` that ``BUDGET`` 200 allows
+     - also the largest ``L`` of the ``LATENCY`` field ahead of both
 
 The abort offsets left out meet no window state that CI misses. Offset 12
 is revealed in the same cycle as offset 1, and with the seven offsets kept
@@ -1272,7 +1276,11 @@ every abort kind still meets A_1 waiting, A_1 running, B_0 running and both
 finished, as the test's log of the states met shows. In the release-table
 sweep, headers offered at offsets 1 to 8 are all taken in one cycle, and
 from offset 9 on a header is taken one cycle after its offer, so CI keeps
-both sides of that edge. In the random mix the first twenty experiments
+both sides of that edge. The largest ``L`` drains for over a million
+cycles, about ten minutes of a coverage build. In CI the experiment with the
+largest ``BUDGET`` (``L`` = 131,630) is released after the one that follows
+it, so the out-of-order release of two experiments' records is still run.
+In the random mix the first twenty experiments
 hold four of the seven abort kinds and three core resets at ``D_MAX`` 3,
 and four kinds and one core reset at ``D_MAX`` 5. The abort sweep runs all
 seven kinds in CI.
