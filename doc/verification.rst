@@ -17,8 +17,10 @@ it out on ASAP7 at 2,083 ps (480 MHz) at the slow and fast corners.
 Every figure in this report names the make target that measured it. It was
 taken on release 1.0 RTL unless it names another RTL. The current RTL is
 release 1.0 with the step rule of the decoding engine reference, the split
-scheduler with the fixes of design review R41 and R46, and the RAM wrapper
-that merges the read lanes of each macro tile.
+scheduler with the fixes of design review R41 and R46, the RAM wrapper that
+merges the read lanes of each macro tile, the engine's control in a unit of
+its own, and the weight table with its registers, which reject a round 0 in
+circuit mode.
 
 Runs
 ====
@@ -124,7 +126,10 @@ The runs on the current RTL are listed below.
    * - ``make formal-deep``
      - ``control`` bmc and cover only
      - pass
-   * - ``make pnr-engine`` (default engine)
+   * - ``make pnr-engine-units`` (default engine unit by unit)
+     - yes
+     - @@PNRUNITS@@ (see `Layout`_)
+   * - ``make pnr-engine`` (default engine whole)
      - yes, with the current RAM wrapper on release 1.0 RTL otherwise
      - global routing with no overflow, detailed routing stopped by memory
        (see `Layout`_)
@@ -1162,11 +1167,89 @@ not fit in 24 GB, and the hierarchical flow was removed after two attempts
 that did not fit a session. Its best run, on an RTL before release 1.0,
 reached global placement of 49,168 instances.
 
-The default engine at ``D_MAX`` 11 was laid out whole by ``make pnr-engine``
-on release 1.0 RTL with the current RAM wrapper, at a core utilization of
-30 % and a macro halo of 5 um by 2 um, on four cores. The figures follow.
+The default engine at ``D_MAX`` 11 is past 40,000 cells, so it is laid out
+unit by unit, as the requirements allow. ``make pnr-engine-units`` lays out
+its growth, fusion and peeling units and its load, control and correction
+units, each on its own from ``syn/config.mk`` and ``syn/constraint.sdc``
+(``make pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4``), and each run ends with
+``syn/layout_check.tcl``. The growth, fusion and peeling units are placed at
+a core utilization of 30 % with a macro halo of 5 um by 2 um, as the engine
+whole was, and the other three at 40 %. The engine's own module holds these
+six instances and the multiplexer of the fusion unit's lookup port, a few
+gates that no unit's layout holds. Each unit's SDC gives every port a third
+of the period, so a path between two units fits the clock when each side
+meets its own budget, and ``make synth-engine`` times the engine whole
+before placement. The runs were made on the current RTL, four cores each
+for the growth, fusion and peeling units and two for the others, with other
+layouts, helper builds and a pinned CI run beside them. The results are
+given below.
 
-.. list-table:: Layout of the default engine
+.. list-table:: Layout of the default engine's units, ``D_MAX`` 11
+   :header-rows: 1
+   :widths: 16 9 8 13 13 8 17 16
+
+   * - Unit
+     - Cells
+     - Macros
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - DRC, unrouted
+     - Detailed routing
+     - Make target
+   * - fusion
+     - 23,136
+     - 36
+     - +115.4, +555.8
+     - +58.9, +23.4
+     - 0, 0
+     - 1 h 39 min, peak 15.3 GB
+     - ``make pnr-fuse``
+   * - growth
+     - 16,892
+     - 35
+     - +112.2, +423.0
+     - +76.3, +36.8
+     - 0, 0
+     - 42 min, peak 14.6 GB
+     - ``make pnr-grow``
+@@PEEL@@
+   * - load
+     - 2,572
+     - 0
+     - +83.2, +416.7
+     - +82.6, +37.4
+     - 0, 0
+     - 8 min, peak 1.8 GB
+     - ``make pnr-engine_load``
+   * - control
+     - 5,476
+     - 0
+     - +288.7, +513.5
+     - +80.9, +36.0
+     - 0, 0
+     - 19 min, peak 3.7 GB
+     - ``make pnr-engine_ctrl``
+   * - correction
+     - 2,845
+     - 0
+     - +872.0, +1,157.8
+     - +101.6, +47.5
+     - 0, 0
+     - 5 min, peak 1.7 GB
+     - ``make pnr-engine_corr``
+
+The make targets are given with ``SBQ_DMAX=11 SBQ_ENGINES=4``. The fusion
+unit's detailed routing left 8,749 violations after its first pass, mostly
+end-of-line keep-outs and shorts on M2 beside the link-table macros, and
+cleared them in its later passes. Detailed routing of two of these units at
+once does not fit 24 GB beside other work, so they were routed one at a
+time.
+
+The engine was laid out whole once, by ``make pnr-engine`` on release 1.0
+RTL with the current RAM wrapper, at a core utilization of 30 % and a macro
+halo of 5 um by 2 um, on four cores. The figures follow.
+
+.. list-table:: Layout of the default engine whole
    :header-rows: 1
 
    * - Stage
@@ -1189,9 +1272,7 @@ on release 1.0 RTL with the current RAM wrapper, at a core utilization of
 
 The best run before the RAM wrapper change failed global routing with 319
 overflowing edges around the fusion unit's link tables, whose read data then
-crossed from all nine macros of a table to one multiplexer. The engine is
-past 40,000 cells, so it can be laid out as its growth, fusion and peeling
-units and the rest of the engine instead, which has not been done.
+crossed from all nine macros of a table to one multiplexer.
 
 Gate-level run
 ==============
@@ -1214,24 +1295,27 @@ leaves reset with both known.
 CI time
 =======
 
-``.ci/run`` was run on a clean clone of the current tree before its last
-four fixes (the stuck-node tolerance, the sole-copy stimulus constant, the
-``M12`` miter and the order of the mutants), with an empty home folder, on
-the eight cores of this machine with nothing beside it. Its coverage suite
-took 1,501 s (25 minutes) with lint, elab, formal and the mutants beside it,
-and ended with
-319 passed, 23 skipped, 2 expected failures and the 2 failures that those
-fixes address. In that recipe the mutants ran beside the suite after
-lint, elab and formal, four at a time, and the whole run was not timed to its
-end, because the recipe then changed so that the mutants run after the
-coverage run on every core. The time of the final recipe was not taken.
+``.ci/run`` was timed on a clean clone with an empty home folder, pinned to
+two cores (``taskset -c 0,1``), on the tree before its last fix (the
+line-buffered log of a faulted run) and its documents. Every other process
+of the machine was kept off those two cores, while layouts ran on the other
+six. The run took 5,131 s (86 minutes): lint and elab 2 minutes, formal 11,
+the 32 mutants 18 and the coverage suite 54 (3,249 s, 383 passed, 24
+skipped, 2 expected failures). It failed on one item, the stuck-node test of
+the fusion unit, whose log had an assertion message cut by a flush of the
+simulator's output buffer, so that the check of which engine an assertion
+came from read a scope outside the faulted engine. The last fix line-buffers
+that output.
 
-Two runs pinned to two cores were started and stopped. The first ran out of
-memory while the default engine's detailed routing held 23.9 GB, and the
-second failed the fusion proof that the fusion unit's new ports had broken,
-since fixed. The two-core time was not taken on the current tree. On release
-1.0 RTL the eight-core run took 4,303 s beside other runs, and a two-core run
-on an RTL before release 1.0 took 2,918 s.
+@@CI8@@
+
+On the two cores the ten top-level builds of the coverage suite take 3 to 5
+minutes each and the directed top-level tests most of the rest. The
+eight-core aim of 30 minutes and the two-core limit of 120 minutes set the
+cuts that the next section lists. An earlier eight-core run of the coverage
+suite alone, before those cuts and with lint, elab, formal and the mutants
+beside it, took 1,501 s. On release 1.0 RTL the eight-core run took 4,303 s
+beside other runs.
 
 Cases outside CI
 ----------------

@@ -6,6 +6,7 @@ import os
 import re
 import xml.etree.ElementTree as ElementTree
 from dataclasses import dataclass
+from pathlib import Path
 
 import pytest
 
@@ -65,6 +66,22 @@ def cocotb_outcomes(results):
 ERROR_LIMIT = "+verilator+error+limit+1000000"
 ASSERT_FAILED = re.compile(r"Assertion failed in (\S+)")
 
+# The simulator's C output is block-buffered into the log, where a flush can
+# cut an assertion message that the test's own log lines then split. A
+# faulted run therefore line-buffers it through coreutils' stdbuf library.
+STDBUF_LIBS = ("/usr/libexec/coreutils/libstdbuf.so",
+               "/usr/lib/coreutils/libstdbuf.so",
+               "/usr/local/libexec/coreutils/libstdbuf.so")
+
+
+def line_buffered_env():
+    """Environment that line-buffers the simulator's C output."""
+    for path in STDBUF_LIBS:
+        if Path(path).exists():
+            return {"LD_PRELOAD": path, "_STDBUF_O": "L", "_STDBUF_E": "L"}
+    raise RuntimeError("coreutils' libstdbuf.so not found, so the log of a "
+                       "faulted run cannot be parsed reliably")
+
 
 def run_top(test_module, build, d_max, engines, tests, faulted=None):
     """Runs the cocotb tests of test_module named in tests on the top build
@@ -98,7 +115,9 @@ def run_top(test_module, build, d_max, engines, tests, faulted=None):
             log_file=str(log) if faulted is not None else None,
             extra_env={"SBQ_DMAX": str(d_max), "SBQ_ENGINES": str(engines),
                        "SBQ_SEED": str(base_seed(1)), "SBQ_BUILD": build,
-                       "SBQ_RERUN": node})
+                       "SBQ_RERUN": node,
+                       **(line_buffered_env() if faulted is not None
+                          else {})})
     except SystemExit as error:
         stop = error
     except RuntimeError as error:

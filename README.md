@@ -25,8 +25,9 @@ engine's step count bounds its cycles in every window: each link that a find
 follows is a counted step, and a growth visit or fusion entry is taken only
 while it, the peel of every tree edge and the finish fit within the work
 limit. The first later feature, the circuit-level graph, is specified in the
-decoding engine reference and built in the Python model, and not yet in the
-RTL.
+decoding engine reference and the interface specification and decoded by the
+Python model. Its registers and weight table are in the RTL, but the engines
+do not decode it yet, so a round 0 in circuit mode is rejected.
 
 ## Features
 
@@ -41,6 +42,9 @@ RTL.
 - Every record and strobe released exactly `L` cycles after its closing beat.
 - APB4 registers with status, interrupt, counters and a C header
   (`sw/sbq_regs.h`), and separate core and register resets.
+- Weight table for the circuit-level graph, two banks per basis loaded over
+  APB, with loaded state, per-bank counts of live experiments and refusals
+  (`GRAPH`, `WEIGHT_BANK`, `WT_ADDR`, `WT_DATA`, `WT_STATE`).
 
 ## Documents
 
@@ -93,12 +97,12 @@ run needs Icarus Verilog 13.
 | Target | What it runs |
 |---|---|
 | `make synth` | synthesis of the units and tops, with cells per module and slow-corner timing before placement, the worst path between two units of the full top included |
-| `make pnr` | the layout of every unit of the `D_MAX` 5 two-engine build on its own (`make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`, engine and scheduler included) and of the default engine whole (`make pnr-engine`), each checked by `syn/layout_check.tcl` for unrouted nets, DRC violations and negative slack at the WC and BC corners |
+| `make pnr` | the layout of every unit of the `D_MAX` 5 two-engine build on its own (`make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`, engine and scheduler included) and of the default engine unit by unit (`make pnr-engine-units`: growth, fusion, peeling, load, control and correction), each checked by `syn/layout_check.tcl` for unrouted nets, DRC violations and negative slack at the WC and BC corners |
 | `make gls` | the synthesized `D_MAX` 3 two-engine top in Icarus from unknown state, then a d = 3 experiment |
 | `make sanity` | logical failure rates at 1 % noise, d = 5 and 7 |
 | `make sanity-circuit` | the model's logical failure rates in circuit mode at a per-edge rate of 0.4 %, d = 5 and 7 |
 | `make top-sweep` | the engine-count builds of `dv/tests/test_top_sweep.py` |
-| `make top-long` | the long cases of `dv/tests/test_top_spec.py` (the configuration extremes with the largest `L`, the wrap of the round index, and the abort sweep at `D_MAX` 5) |
+| `make top-long` | every case of the top-level files but the engine-count sweep, with the long ones: the largest `L`, the configuration extremes, the wrap of the round index, the abort sweep at `D_MAX` 5 and the full sweeps and random mixes that CI thins |
 | `make soak-engine` | `SOAK_WINDOWS` random windows per `D_MAX` of 3, 5, 11 and 17 on the engine bench |
 | `make soak-top` | the stuck-node tests and the fault probe of `dv/tests/test_top_stuck.py` |
 | `make engine-search` | a model search of dense windows, run on the engine bench |
@@ -116,6 +120,7 @@ verification report gives each of them in full.
 | Release timing | every record and strobe at exactly `T_close + L`, in every top-level test | `make coverage` | current |
 | Model agreement | every record of a non-overflow window equal to the model | `make coverage` | current |
 | Decoding sanity, 1 % noise, 400 periods | 6 logical failures at d = 5, 1 at d = 7, every record equal to the model, 40 and 52 overflow sections | `make sanity` | current |
+| Weight table and its registers | every APB transfer equal to the model in data, `pslverr` and wait states, with core and APB resets, the write in the round-0 cycle at every offset on the unit bench | `make coverage` (`test_top_weights.py`, `test_weight_table.py`) | current |
 | Decoding sanity of the model alone, circuit mode, 0.4 % per edge, 4,000 periods | 30 logical failures at d = 5, 10 at d = 7 | `make sanity-circuit` | none |
 | Engine cycles against step count | 200 densest of 10,200 searched windows at `D_MAX` 5, 11 and 17, none past its count, no backstop | `make engine-search` | current |
 | Dense d = 11 experiments on four engines | every record at exactly `L` and equal to the model, no backstop, no retirement | `make coverage` (`test_top_dense.py`) | current |
@@ -126,26 +131,32 @@ verification report gives each of them in full.
 | Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
 | Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; the `control` path tasks reach A and B dispatches, finals and two releases) | `make formal` | current |
 | Coverage | 99.0 % of lines, 99.0 % of branches, 64 of 64 cover points; suite 319 passed, 2 expected failures, 2 failed that later commits of this tree fix | `make coverage` | current |
-| Mutants | 26 of 30 killed, 2 proved equivalent, 2 waived (M03 left the table when its line went, M34 drawn in its place) | `make mutants` | current |
+| Mutants | 28 of 32 killed, 2 proved equivalent, 2 waived (M35 and M36 drawn for the weight table) | `make mutants` (two-core CI run) | current |
 | `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | current |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
 | Layout of the `D_MAX` 5 two-engine units | all routed, 0 DRC violations, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` (engine and scheduler as blocks of the former hierarchical flow) | 1.0 |
-| Layout of the default engine, whole | 48,481 cells, 93 macros; global routing with no overflow (319 overflowing edges before the RAM wrapper change), setup +21.85 ps at WC and hold +20.66 ps at BC after it; detailed routing stopped by memory at 23.9 GB | `make pnr-engine` | 1.0 with the current RAM wrapper |
+| Layout of the default engine, unit by unit | @@PNRROW@@ | `make pnr-engine-units` | current |
+| Layout of the default engine, whole | 48,481 cells, 93 macros; global routing with no overflow (319 overflowing edges before the RAM wrapper change); detailed routing stopped by memory at 23.9 GB | `make pnr-engine` | 1.0 with the current RAM wrapper |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the current RAM wrapper |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records at exactly `L`, equal to the model | `make gls` | 1.0 |
-| CI time, eight cores, nothing beside it | coverage suite 1,501 s with lint, elab, formal and mutants beside it; the whole run of the final recipe not timed | `.ci/run` | current, before its last fixes |
-| CI time, pinned to two cores | not taken: one run stopped by the layout's memory, one by a proof since fixed | `.ci/run` | |
+| CI time, eight cores, nothing beside it | @@CI8ROW@@ | `.ci/run` | current |
+| CI time, pinned to two cores | 5,131 s (86 minutes): lint and elab 2 minutes, formal 11, mutants 18, coverage suite 54; one flaky item since fixed | `.ci/run` | current, before its last fix |
 
 ## Known issues
 
-- Circuit-level graph: specified in the decoding engine reference and decoded by the model (`dv/model/circuit.py`, `dv/model/unionfind.py`), not yet in the RTL, the registers, the interface specification or the stream-level model, so the block decodes the phenomenological graph only.
+- Circuit-level graph: specified, decoded by the model (`dv/model/circuit.py`, `dv/model/unionfind.py`) and given registers and a weight table in the RTL, but the engines, the scheduler's slab load and the handoff's diagonal crossings are not built, so a round 0 in circuit mode is rejected as an invalid configuration.
+- The weight table's bank latch, live counts and release are tested on the unit bench only, because no circuit-mode experiment is taken at the top yet.
+- A weight-table write in the cycle in which a round 0 latches its bank is refused through a path from the syndrome stream across ingest and the table into the register file (design review R48), which synthesis removes only while circuit mode is rejected.
+- A weight word needs every field but field 2 nonzero, even fields that no edge uses at the run-time `d`, because the table is loaded before `d` is known.
+- The weight table has no synthesis top or layout of its own, so its RAM mapping has not been through the flow.
 - The circuit-mode step costs rest on a bank schedule that no RTL shows yet: two reads and two writes per bank in a visit's two cycles, the far ends' visited bits read in the same cycles, and a visit's twelve fusion-queue entries and appends written at the visit rate. The decoding engine reference states each assumption.
 - The interface specification's dispatch need does not yet hold the slab load of circuit mode, which the model's `dispatch_threshold` adds.
 - In circuit mode at 0.4 % per edge, 400 commit periods show d = 7 lower than d = 5 with a chance of about 78 % only, and 4,000 periods are needed for a clear result. At the scaled `BUDGET` of the test rates about 8 % of those trials hold an overflow window.
 - The circuit-level noise model has single faults and measurement flips only, because correlated two-qubit faults and Y errors that join the bases are not specified.
 - The architecture placed the hook edge in the (a, b) face, but it runs along a, b and t (design review C6), so the plan's wording is wrong while its bank rule still holds.
 - The `D_MAX` 5 two-engine top is laid out unit by unit only, because a flat top does not fit 24 GB.
-- The default engine is not laid out, so `make pnr` fails there: whole, its detailed routing needs more than the 23.9 GB this machine has, and its growth, fusion and peeling units and the rest of the engine have not been laid out on their own yet.
+- The default engine is laid out unit by unit only, because whole its detailed routing needs more than the 23.9 GB this machine has, so the paths between its units and the engine's lookup multiplexer are timed before placement only (`make synth-engine`).
+- `make pnr` has not run whole on the current RTL: the default engine's units were laid out on it, and the `D_MAX` 5 units on release 1.0 RTL (engine and scheduler as blocks of the former hierarchical flow).
 - The worst path between two units was taken on the `D_MAX` 3 top only, because the full top's synthesis (`make synth-full`) was not run on the current RTL, and it leaves out the top's own registers and ports.
 - The scheduler is 21,157 cells at `D_MAX` 5, two engines (release 1.0 RTL), against an aim of 15,000, because its 16 entries are compared in parallel.
 - The `D_MAX` 3 top is 89 % of the `D_MAX` 5 one (release 1.0 RTL), because the engine and scheduler pipelines follow the rates, not the distance.
@@ -165,8 +176,8 @@ verification report gives each of them in full.
 - One legal `L` and `BUDGET` per experiment and handoff flags falling only at a clear are assumed and not discharged, and the frame is in no proof.
 - The 22-bit scheduler times are checked by assertions and a bounded proof only, because no unbounded proof covers them.
 - Release spacing is compared modulo 2^22, so a record held back for three million cycles can hold a closing beat up to `2 * R_MAX` cycles longer.
-- The CI time of the final recipe was not taken on eight cores, and the two-core time not at all, because the layout's detailed routing held the memory for most of the work; the coverage suite alone took 25 minutes on eight cores, against an aim of 30 for the whole run.
-- The configuration extremes and the wrap of the round index run only in `make top-long`, because each takes over a million cycles, and no CI test at the top reaches the largest `L` or the wrap.
+@@CI8KNOWN@@
+- The largest `L`, the configuration extremes and the wrap of the round index run only in `make top-long`, because each takes over a million cycles, so no CI test at the top reaches the largest `L` or the wrap.
 - The fault probe cannot silence the faulted engine's assertions alone, because Verilator 5.052 ignores the scope of `$assertoff`.
 - Retirement for held link and peel-state RAM bits is tested only in the fault probe, because those bits stop other tests on an engine assertion.
 - The checker can use a faulted copy on a mismatch, because the interface specification's copy choice allows it.
