@@ -22,7 +22,7 @@ review of the fixes of R33 to R39. R42 to R45 came from the work on the step
 rule, the control proof, the known-issue marks and the layout of the default
 engine, R46 from a reading of the scheduler after the fix of R41, and R47
 from the stuck-node test on the step rule. R48 came from the work on the
-weight table. The last column names the test or run that covers each finding, or
+weight table, and R49 from the two-core CI run. The last column names the test or run that covers each finding, or
 states that none exists yet.
 
 A second review, of the step rule, the unit-by-unit layout and the
@@ -627,6 +627,18 @@ The findings are listed below in the order they were raised.
        table of outcomes moved by that cycle.
      - ``test_weight_table.py`` checks the outcome at every offset at the
        unit. No timing run covers the path.
+   * - R49
+     - ``test_top_stuck.py::test_stuck_fuse`` in the coverage run on two
+       cores. The simulator's output is block-buffered into the log, and a
+       flush cut an assertion message of the faulted engine after
+       ``sbq_top``, where a line of the test's own log followed. The check
+       that only the faulted engine's assertions fire read that scope as
+       outside the engine, and the strict expected failure failed.
+     - low
+     - A faulted run line-buffers the simulator's output through coreutils'
+       ``libstdbuf``, and fails when that library is missing.
+     - ``test_stuck_fuse``, an expected failure again with its log's 42,605
+       assertion messages whole
 
 Review of the step rule and the circuit-level graph
 ===================================================

@@ -104,10 +104,13 @@ The runs on the current RTL are listed below.
      - Run
      - Outcome
    * - ``make ci`` (``.ci/run``)
+     - on a clean clone with an empty home folder, pinned to two cores,
+       before the last fix
+     - 5,131 s, fail on one item since fixed (see `CI time`_)
+   * - ``make ci`` (``.ci/run``)
      - on a clean clone with an empty home folder, on eight cores with
        nothing beside it
-     - coverage suite 1,501 s, 2 failures since fixed, whole run not timed
-       (see `CI time`_)
+     - @@CI8RUN@@
    * - ``make sanity``
      - yes, before the fix of R46 and the lint waiver of the engine
      - d = 7 lower than d = 5 (see `Decoding sanity`_)
@@ -120,8 +123,7 @@ The runs on the current RTL are listed below.
        (see the decoding engine reference, section *Decoding sanity in
        circuit mode*)
    * - ``make formal``
-     - yes, by the scheduler's work on the split scheduler before the
-       engine's step rule, and again in the CI run
+     - yes, in the two-core CI run
      - every task ends as its file expects
    * - ``make formal-deep``
      - ``control`` bmc and cover only
@@ -129,6 +131,10 @@ The runs on the current RTL are listed below.
    * - ``make pnr-engine-units`` (default engine unit by unit)
      - yes
      - @@PNRUNITS@@ (see `Layout`_)
+   * - ``make pnr-frame SBQ_DMAX=5 SBQ_ENGINES=2``
+     - yes
+     - pass, 2,714 cells, setup +955.5 ps and hold +36.7 ps at worst, as
+       on release 1.0 RTL
    * - ``make pnr-engine`` (default engine whole)
      - yes, with the current RAM wrapper on release 1.0 RTL otherwise
      - global routing with no overflow, detailed routing stopped by memory
@@ -139,7 +145,8 @@ The runs on the current RTL are listed below.
    * - ``make synth-engine-d5``
      - yes
      - 36,138 cells, 21 macros, +257.9 ps
-   * - ``make synth`` (full), ``make pnr`` of the ``D_MAX`` 5 units,
+   * - ``make synth`` (full), ``make pnr`` of the ``D_MAX`` 5 units but
+       the frame,
        ``make gls``, ``make top-sweep``, ``make top-long``,
        ``make soak-engine``, ``make soak-top``, the rest of
        ``make formal-deep``
@@ -864,14 +871,17 @@ The exclusions and their reasons are in ``dv/coverage/exclusions.tsv``.
 Mutants
 =======
 
-The mutants were measured by ``make mutants`` in the CI run described under `CI time`_. Of
-the 30 rows of ``dv/mutants/mutants.tsv``, 26 are killed by their tests and
-two are proved equivalent, M27 by ``dv/mutants/eqy/M27.eqy`` and M12 by the
+The mutants were measured by ``make mutants`` in the two-core CI run
+described under `CI time`_. Of the 32 rows of ``dv/mutants/mutants.tsv``, 28
+are killed by their tests and two are proved equivalent, M27 by ``dv/mutants/eqy/M27.eqy`` and M12 by the
 SymbiYosys miter ``dv/formal/mutant_M12.sby``. Two rows (M17 and M30) are
 waived as equivalent, with their reasons in ``dv/mutants/waived.tsv``. Rows
 M08, M20 and M21 left the table because their lines are gone. Row M33 was
 drawn in place of M08 by ``make mutants-draw`` with ``MUTANT_UNITS`` set to
-the scheduler unit, ``MUTANT_COUNT=1`` and ``MUTANT_SEED=3``.
+the scheduler unit, ``MUTANT_COUNT=1`` and ``MUTANT_SEED=3``. Rows M35
+and M36 were drawn for the weight table with ``MUTANT_COUNT=2`` and
+``MUTANT_SEED=3``, one in control logic and one in data logic, and both are
+killed by ``test_weight_table.py::test_weight_table_d11``.
 
 Row M12 (``rtl/sbq_grow_eval.sv``, the write phase of the visited bits) is
 proved equivalent by k-induction at depth 8 on the ``D_MAX`` 3 build, under
