@@ -130,7 +130,8 @@ The runs on the current RTL are listed below.
      - pass
    * - ``make pnr-engine-units`` (default engine unit by unit)
      - yes
-     - @@PNRUNITS@@ (see `Layout`_)
+     - every unit routed with no DRC violation and positive slack at both
+       corners (see `Layout`_)
    * - ``make pnr-frame SBQ_DMAX=5 SBQ_ENGINES=2``
      - yes
      - pass, 2,714 cells, setup +955.5 ps and hold +36.7 ps at worst, as
@@ -1222,7 +1223,14 @@ given below.
      - 0, 0
      - 42 min, peak 14.6 GB
      - ``make pnr-grow``
-@@PEEL@@
+   * - peeling
+     - 11,100
+     - 22
+     - +343.9, +924.5
+     - +63.5, +27.3
+     - 0, 0
+     - 28 min, peak 9.3 GB
+     - ``make pnr-peel``
    * - load
      - 2,572
      - 0
@@ -1250,10 +1258,10 @@ given below.
 
 The make targets are given with ``SBQ_DMAX=11 SBQ_ENGINES=4``. The fusion
 unit's detailed routing left 8,749 violations after its first pass, mostly
-end-of-line keep-outs and shorts on M2 beside the link-table macros, and
-cleared them in its later passes. Detailed routing of two of these units at
-once does not fit 24 GB beside other work, so they were routed one at a
-time.
+end-of-line keep-outs, shorts and end-of-line spacing on M2, and cleared
+them in its later passes. The growth unit left 4,610 and the peeling unit
+3,020 after their first passes. The fusion and growth units peak at 15.3 and
+14.6 GB in detailed routing, so those two were routed one after the other.
 
 The engine was laid out whole once, by ``make pnr-engine`` on release 1.0
 RTL with the current RAM wrapper, at a core utilization of 30 % and a macro

@@ -135,7 +135,7 @@ verification report gives each of them in full.
 | `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | current |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
 | Layout of the `D_MAX` 5 two-engine units | all routed, 0 DRC violations, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` (engine and scheduler as blocks of the former hierarchical flow) | 1.0 |
-| Layout of the default engine, unit by unit | @@PNRROW@@ | `make pnr-engine-units` | current |
+| Layout of the default engine, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | current |
 | Layout of the default engine, whole | 48,481 cells, 93 macros; global routing with no overflow (319 overflowing edges before the RAM wrapper change); detailed routing stopped by memory at 23.9 GB | `make pnr-engine` | 1.0 with the current RAM wrapper |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the current RAM wrapper |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records at exactly `L`, equal to the model | `make gls` | 1.0 |
