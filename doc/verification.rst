@@ -112,10 +112,11 @@ The runs on the current RTL are listed below.
        nothing beside it
      - @@CI8RUN@@
    * - ``make sanity``
-     - yes, before the fix of R46 and the lint waiver of the engine
+     - on the RTL of the previous landing, before the fix of R46 and the
+       lint waiver of the engine
      - d = 7 lower than d = 5 (see `Decoding sanity`_)
    * - ``make engine-search``
-     - yes
+     - on the RTL of the previous landing
      - no window past its step count, no backstop (see `Dense windows`_)
    * - ``make sanity-circuit``
      - yes, the model alone
@@ -126,7 +127,7 @@ The runs on the current RTL are listed below.
      - yes, in the two-core CI run
      - every task ends as its file expects
    * - ``make formal-deep``
-     - ``control`` bmc and cover only
+     - ``control`` bmc and cover only, on the RTL of the previous landing
      - pass
    * - ``make pnr-engine-units`` (default engine unit by unit)
      - yes
@@ -144,7 +145,7 @@ The runs on the current RTL are listed below.
      - yes, with the current RAM wrapper on release 1.0 RTL otherwise
      - 119,324 cells, +363.5 ps, worst path between two units +730.8 ps
    * - ``make synth-engine-d5``
-     - yes
+     - on the RTL of the previous landing
      - 36,138 cells, 21 macros, +257.9 ps
    * - ``make synth`` (full), ``make pnr`` of the ``D_MAX`` 5 units but
        the frame,
@@ -1190,7 +1191,7 @@ six instances and the multiplexer of the fusion unit's lookup port, a few
 gates that no unit's layout holds. Each unit's SDC gives every port a third
 of the period, so a path between two units fits the clock when each side
 meets its own budget, and ``make synth-engine`` times the engine whole
-before placement. The runs were made on the current RTL, four cores each
+before placement, which has not been run on the current RTL. The runs were made on the current RTL, four cores each
 for the growth, fusion and peeling units and two for the others, with other
 layouts, helper builds and a pinned CI run beside them. The results are
 given below.

@@ -112,17 +112,19 @@ run needs Icarus Verilog 13.
 ## Measured results
 
 Each figure below names the make target that measured it and the RTL it was
-taken on: "1.0" for release 1.0, "current" for the RTL of this tree. The
+taken on: "1.0" for release 1.0, "previous" for the RTL of the previous
+landing (the engine before its control became a unit of its own, with no
+weight table) and "current" for the RTL of this tree. The
 verification report gives each of them in full.
 
 | Figure | Result | Make target | RTL |
 |---|---|---|---|
 | Release timing | every record and strobe at exactly `T_close + L`, in every top-level test | `make coverage` | current |
 | Model agreement | every record of a non-overflow window equal to the model | `make coverage` | current |
-| Decoding sanity, 1 % noise, 400 periods | 6 logical failures at d = 5, 1 at d = 7, every record equal to the model, 40 and 52 overflow sections | `make sanity` | current |
+| Decoding sanity, 1 % noise, 400 periods | 6 logical failures at d = 5, 1 at d = 7, every record equal to the model, 40 and 52 overflow sections | `make sanity` | previous |
 | Weight table and its registers | every APB transfer equal to the model in data, `pslverr` and wait states, with core and APB resets, the write in the round-0 cycle at every offset on the unit bench | `make coverage` (`test_top_weights.py`, `test_weight_table.py`) | current |
 | Decoding sanity of the model alone, circuit mode, 0.4 % per edge, 4,000 periods | 30 logical failures at d = 5, 10 at d = 7 | `make sanity-circuit` | none |
-| Engine cycles against step count | 200 densest of 10,200 searched windows at `D_MAX` 5, 11 and 17, none past its count, no backstop | `make engine-search` | current |
+| Engine cycles against step count | 200 densest of 10,200 searched windows at `D_MAX` 5, 11 and 17, none past its count, no backstop | `make engine-search` | previous |
 | Dense d = 11 experiments on four engines | every record at exactly `L` and equal to the model, no backstop, no retirement | `make coverage` (`test_top_dense.py`) | current |
 | Engine rates, `D_MAX` 17 build (target 2 cycles) | 2.00 cycles per frontier vertex, 0.86 to 1.18 per fusion, 1.15 to 1.45 per peeled edge | `make coverage` (`test_step_costs`) | current |
 | Duplicated windows, d = 11, 0.1 % noise | 44 of 44 | `make soak-top` | 1.0 |
@@ -132,7 +134,7 @@ verification report gives each of them in full.
 | Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; the `control` path tasks reach A and B dispatches, finals and two releases) | `make formal` | current |
 | Coverage | 99.0 % of lines, 99.0 % of branches, 64 of 64 cover points; suite 319 passed, 2 expected failures, 2 failed that later commits of this tree fix | `make coverage` | current |
 | Mutants | 28 of 32 killed, 2 proved equivalent, 2 waived (M35 and M36 drawn for the weight table) | `make mutants` (two-core CI run) | current |
-| `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | current |
+| `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | previous |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
 | Layout of the `D_MAX` 5 two-engine units | all routed, 0 DRC violations, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` (engine and scheduler as blocks of the former hierarchical flow) | 1.0 |
 | Layout of the default engine, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | current |
@@ -149,6 +151,9 @@ verification report gives each of them in full.
 - A weight-table write in the cycle in which a round 0 latches its bank is refused through a path from the syndrome stream across ingest and the table into the register file (design review R48), which synthesis removes only while circuit mode is rejected.
 - A weight word needs every field but field 2 nonzero, even fields that no edge uses at the run-time `d`, because the table is loaded before `d` is known.
 - The weight table has no synthesis top or layout of its own, so its RAM mapping has not been through the flow.
+- A first half written in the round-0 cycle is taken, so its bank reads as not loaded while the experiment that latched it runs, though no stored word changes.
+- That a `WT_DATA` read ends a pair of halves, and that a second half is refused as the first write after an APB reset, are seen at the top only together with a `WT_ADDR` write, which ends a pair too.
+- The architecture names a visit's weight words as those of p, p - a, p - b and the plaquette across the hook, but they are those of p, p ± a, p ± b and p + a + b, still at most two per bank.
 - The circuit-mode step costs rest on a bank schedule that no RTL shows yet: two reads and two writes per bank in a visit's two cycles, the far ends' visited bits read in the same cycles, and a visit's twelve fusion-queue entries and appends written at the visit rate. The decoding engine reference states each assumption.
 - The interface specification's dispatch need does not yet hold the slab load of circuit mode, which the model's `dispatch_threshold` adds.
 - In circuit mode at 0.4 % per edge, 400 commit periods show d = 7 lower than d = 5 with a chance of about 78 % only, and 4,000 periods are needed for a clear result. At the scaled `BUDGET` of the test rates about 8 % of those trials hold an overflow window.
@@ -156,7 +161,7 @@ verification report gives each of them in full.
 - The architecture placed the hook edge in the (a, b) face, but it runs along a, b and t (design review C6), so the plan's wording is wrong while its bank rule still holds.
 - The `D_MAX` 5 two-engine top is laid out unit by unit only, because a flat top does not fit 24 GB.
 - The default engine is laid out unit by unit only, because whole its detailed routing needs more than the 23.9 GB this machine has, so the paths between its units and the engine's lookup multiplexer are timed before placement only (`make synth-engine`).
-- `make pnr` has not run whole on the current RTL: the default engine's units were laid out on it, and the `D_MAX` 5 units on release 1.0 RTL (engine and scheduler as blocks of the former hierarchical flow).
+- `make pnr` has not run whole on the current RTL: the default engine's units and the `D_MAX` 5 frame were laid out on it, and the other `D_MAX` 5 units on release 1.0 RTL (engine and scheduler as blocks of the former hierarchical flow), because the engine's units took this session's layout time.
 - The worst path between two units was taken on the `D_MAX` 3 top only, because the full top's synthesis (`make synth-full`) was not run on the current RTL, and it leaves out the top's own registers and ports.
 - The scheduler is 21,157 cells at `D_MAX` 5, two engines (release 1.0 RTL), against an aim of 15,000, because its 16 entries are compared in parallel.
 - The `D_MAX` 3 top is 89 % of the `D_MAX` 5 one (release 1.0 RTL), because the engine and scheduler pipelines follow the rates, not the distance.
@@ -178,6 +183,7 @@ verification report gives each of them in full.
 - Release spacing is compared modulo 2^22, so a record held back for three million cycles can hold a closing beat up to `2 * R_MAX` cycles longer.
 @@CI8KNOWN@@
 - The largest `L`, the configuration extremes and the wrap of the round index run only in `make top-long`, because each takes over a million cycles, so no CI test at the top reaches the largest `L` or the wrap.
+- Tests that force the engine's result or idle outputs act on the wire out of the engine's control unit, so its assertions on those outputs see the values it drives, not the forced ones.
 - The fault probe cannot silence the faulted engine's assertions alone, because Verilator 5.052 ignores the scope of `$assertoff`.
 - Retirement for held link and peel-state RAM bits is tested only in the fault probe, because those bits stop other tests on an engine assertion.
 - The checker can use a faulted copy on a mismatch, because the interface specification's copy choice allows it.
@@ -190,4 +196,4 @@ verification report gives each of them in full.
 - The scheduler's fast-corner hold slack, +17.8 ps (release 1.0 RTL), is positive but below the flow's 20 ps repair margin.
 - A same-word read and write of a 1R1W macro is undefined in the platform views, so the wrappers assume the old word.
 - `pslverr_o` can pulse outside an access phase when a setup phase is abandoned as `presetn_i` falls, because its flop has no reset.
-- Not run on the current RTL: `make soak-engine`, `make soak-top`, `make top-sweep`, `make top-long`, `make gls`, `make synth` in full, `make pnr` of the `D_MAX` 5 units, and `make formal-deep` but its `control` tasks.
+- Not run on the current RTL: `make sanity`, `make engine-search`, `make soak-engine`, `make soak-top`, `make top-sweep`, `make top-long`, `make gls`, `make synth`, `make pnr` of the `D_MAX` 5 units but the frame, and `make formal-deep`.
