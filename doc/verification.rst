@@ -110,7 +110,8 @@ The runs on the current RTL are listed below.
    * - ``make ci`` (``.ci/run``)
      - on a clean clone with an empty home folder, on eight cores with
        nothing beside it
-     - @@CI8RUN@@
+     - 3,466 s, fail on two formal time-outs since given more time (see
+       `CI time`_)
    * - ``make sanity``
      - on the RTL of the previous landing, before the fix of R46 and the
        lint waiver of the engine
@@ -1326,7 +1327,18 @@ simulator's output buffer, so that the check of which engine an assertion
 came from read a scope outside the faulted engine. The last fix line-buffers
 that output.
 
-@@CI8@@
+The same tree with that fix, on a clean clone with an empty home folder on
+the eight cores of this machine with nothing beside it, took 3,466 s (58
+minutes). Its coverage suite took 1,927 s and ended with 383 passed, 24
+skipped and 3 expected failures, at 98.8 % of lines, 99.0 % of branches and
+64 of 64 cover points. Lint, elab and formal ran beside it, where the formal
+tasks ``epoch`` ``spacing_c`` and ``spacing_e`` passed no induction step
+within their 15-minute limit and failed the run, and the mutants followed
+(28 killed, 2 proved equivalent). Alone on two cores the same tasks took
+about 3.5 minutes each. Their limit is now 40 minutes, and on the final tree
+both passed in 385 s and 369 s beside the mutants of that run
+(``make formal FORMAL_TASKS="epoch:spacing_c epoch:spacing_e"``). The
+eight-core run was not repeated after that change.
 
 On the two cores the ten top-level builds of the coverage suite take 3 to 5
 minutes each and the directed top-level tests most of the rest. The

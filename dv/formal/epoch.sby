@@ -50,7 +50,9 @@
 #
 # Times with two solver runs at a time on a loaded machine: lemma 5 s,
 # prove_count 13 s, prove_pipe 46 s, spacing_a..e 23 s to 4.5 minutes each
-# (bitwuzla). Yices stayed undecided on prove_pipe's answer invariants. The
+# (bitwuzla). Beside an eight-worker coverage run on eight cores spacing_c
+# and spacing_e passed no induction step within 15 minutes, so the split
+# tasks have 40. Yices stayed undecided on prove_pipe's answer invariants. The
 # one-call prove_spacing was undecided after 20 and 50 minutes before these
 # invariants, was not run again with them, and stays outside make formal.
 #
@@ -91,7 +93,7 @@ lemma: timeout 300
 prove_count: timeout 600
 prove_pipe: timeout 600
 prove_spacing: timeout 3600
-split: timeout 900
+split: timeout 2400
 bmc: timeout 2400
 cover: timeout 1200
 

@@ -132,7 +132,7 @@ verification report gives each of them in full.
 | Random engine windows | 8,000, 1,620 of them overflow, no failure | `make soak-engine` | 1.0 |
 | Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
 | Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; the `control` path tasks reach A and B dispatches, finals and two releases) | `make formal` | current |
-| Coverage | 99.0 % of lines, 99.0 % of branches, 64 of 64 cover points; suite 319 passed, 2 expected failures, 2 failed that later commits of this tree fix | `make coverage` | current |
+| Coverage | 98.8 % of lines, 99.0 % of branches, 64 of 64 cover points; suite 383 passed, 24 skipped, 3 expected failures | `make coverage` (eight-core CI run) | current |
 | Mutants | 28 of 32 killed, 2 proved equivalent, 2 waived (M35 and M36 drawn for the weight table) | `make mutants` (two-core CI run) | current |
 | `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | previous |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
@@ -141,7 +141,7 @@ verification report gives each of them in full.
 | Layout of the default engine, whole | 48,481 cells, 93 macros; global routing with no overflow (319 overflowing edges before the RAM wrapper change); detailed routing stopped by memory at 23.9 GB | `make pnr-engine` | 1.0 with the current RAM wrapper |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the current RAM wrapper |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records at exactly `L`, equal to the model | `make gls` | 1.0 |
-| CI time, eight cores, nothing beside it | @@CI8ROW@@ | `.ci/run` | current |
+| CI time, eight cores, nothing beside it | 3,466 s (58 minutes): coverage suite 1,927 s with lint, elab and formal beside it, mutants after it; two formal tasks timed out at 15 minutes beside the suite, since given 40 (both then passed in 6.5 minutes) | `.ci/run` | current |
 | CI time, pinned to two cores | 5,131 s (86 minutes): lint and elab 2 minutes, formal 11, mutants 18, coverage suite 54; one flaky item since fixed | `.ci/run` | current, before its last fix |
 
 ## Known issues
@@ -181,7 +181,7 @@ verification report gives each of them in full.
 - One legal `L` and `BUDGET` per experiment and handoff flags falling only at a clear are assumed and not discharged, and the frame is in no proof.
 - The 22-bit scheduler times are checked by assertions and a bounded proof only, because no unbounded proof covers them.
 - Release spacing is compared modulo 2^22, so a record held back for three million cycles can hold a closing beat up to `2 * R_MAX` cycles longer.
-@@CI8KNOWN@@
+- The eight-core CI run takes 58 minutes, against an aim of 30, because the formal tasks run beside the eight-worker coverage suite are starved (two spacing tasks needed over 15 minutes there, against 3.5 alone), and the mutants follow both.
 - The largest `L`, the configuration extremes and the wrap of the round index run only in `make top-long`, because each takes over a million cycles, so no CI test at the top reaches the largest `L` or the wrap.
 - Tests that force the engine's result or idle outputs act on the wire out of the engine's control unit, so its assertions on those outputs see the values it drives, not the forced ones.
 - The fault probe cannot silence the faulted engine's assertions alone, because Verilator 5.052 ignores the scope of `$assertoff`.
