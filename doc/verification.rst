@@ -850,8 +850,8 @@ The gaps of the proofs are listed below.
 Coverage
 ========
 
-Coverage was measured by ``make coverage`` in the CI run described under `CI time`_. The
-figures are given below.
+Coverage was measured by ``make coverage`` in the eight-core CI run
+described under `CI time`_. The figures are given below.
 
 .. list-table:: Coverage
    :header-rows: 1
@@ -860,10 +860,10 @@ figures are given below.
      - Covered
      - Excluded
    * - RTL lines
-     - 3,901 of 3,938 (99.1 %)
+     - 4,093 of 4,142 (98.8 %)
      - 64 lines, functions that run only at elaboration
    * - RTL branches
-     - 1,226 of 1,240 (98.9 %)
+     - 1,303 of 1,316 (99.0 %)
      - 4 branches, functions that run only at elaboration
    * - cover points of ``dv/tb/sbq_*_cover.sv``
      - 64 of 64
