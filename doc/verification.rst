@@ -1194,7 +1194,7 @@ of the period, so a path between two units fits the clock when each side
 meets its own budget, and ``make synth-engine`` times the engine whole
 before placement, which has not been run on the current RTL. The runs were made on the current RTL, four cores each
 for the growth, fusion and peeling units and two for the others, with other
-layouts, helper builds and a pinned CI run beside them. The results are
+layouts, other builds and a pinned CI run beside them. The results are
 given below.
 
 .. list-table:: Layout of the default engine's units, ``D_MAX`` 11

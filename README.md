@@ -161,7 +161,7 @@ verification report gives each of them in full.
 - The architecture placed the hook edge in the (a, b) face, but it runs along a, b and t (design review C6), so the plan's wording is wrong while its bank rule still holds.
 - The `D_MAX` 5 two-engine top is laid out unit by unit only, because a flat top does not fit 24 GB.
 - The default engine is laid out unit by unit only, because whole its detailed routing needs more than the 23.9 GB this machine has, so the paths between its units and the engine's lookup multiplexer are timed before placement only (`make synth-engine`).
-- `make pnr` has not run whole on the current RTL: the default engine's units and the `D_MAX` 5 frame were laid out on it, and the other `D_MAX` 5 units on release 1.0 RTL (engine and scheduler as blocks of the former hierarchical flow), because the engine's units took this session's layout time.
+- `make pnr` has not run whole on the current RTL: the default engine's units and the `D_MAX` 5 frame were laid out on it, and the other `D_MAX` 5 units on release 1.0 RTL (engine and scheduler as blocks of the former hierarchical flow), because the engine's units took the layout time.
 - The worst path between two units was taken on the `D_MAX` 3 top only, because the full top's synthesis (`make synth-full`) was not run on the current RTL, and it leaves out the top's own registers and ports.
 - The scheduler is 21,157 cells at `D_MAX` 5, two engines (release 1.0 RTL), against an aim of 15,000, because its 16 entries are compared in parallel.
 - The `D_MAX` 3 top is 89 % of the `D_MAX` 5 one (release 1.0 RTL), because the engine and scheduler pipelines follow the rates, not the distance.
