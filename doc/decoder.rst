@@ -1242,3 +1242,330 @@ edges, listed below.
 
 A BD error of layer 1 at ``(1, 1)`` gives detection events at ``(0, 0, 2)``
 and ``(1, 1, 1)`` and flips data qubit ``(0, 1)``.
+
+Engine implementation of the circuit-level graph
+------------------------------------------------
+
+One engine structure decodes both graphs. The phenomenological edges are the
+DR, DL and TD edges of the circuit-level graph, stored in the same slots and
+visited through the same banks, so a phenomenological window takes the same
+memory traffic as a circuit-level window with the other edges absent. The
+descriptor carries one more field, ``graph``, latched with the experiment
+configuration, which selects the weights, the growth order and the edge
+numbering of the result. The algorithm and every result of a
+phenomenological window are unchanged.
+
+Parity banks
+~~~~~~~~~~~~
+
+Every edge memory of growth is split into banks by the parities of ``a`` and
+``b``. The bank of a position ``(i, jh)`` is ``2 * (a mod 2) + (b mod 2)``,
+with the parities below. Each bank holds one class, so a step along ``a``
+changes the bank by XOR 2, a step along ``b`` by XOR 1, and a step along both
+by XOR 3, in either basis.
+
+.. list-table:: Parities of a position
+   :header-rows: 1
+
+   * - Basis
+     - ``a mod 2``
+     - ``b mod 2``
+   * - X
+     - ``(jh + ceil(i / 2)) mod 2``
+     - ``(jh + floor(i / 2)) mod 2``
+   * - Z
+     - ``(jh + floor(i / 2)) mod 2``
+     - ``(jh + ceil(i / 2)) mod 2``
+
+Within a bank a position has the row index ``i >> 1`` and the column index
+``jh >> 1``, because the bank fixes ``i mod 2`` and ``jh mod 2`` for a given
+row. With ``QH = ceil(HALF / 2)`` a bank holds ``HALF * QH`` positions per
+layer, and the word of vertex ``(t, i, jh)`` in its bank is
+``t * HALF * QH + (i >> 1) * QH + (jh >> 1)``.
+
+Weight store
+~~~~~~~~~~~~
+
+Each engine keeps the slab of its window in a weight store of four banks,
+one plaquette word of 36 bits per position, banked by the parities of the
+plaquette's own ``(a, b)``. A bank holds ``HALF * QH`` words. The store is
+2,592 bits at ``D_MAX`` 11 (four banks of 18 words) and 6,480 bits at
+``D_MAX`` 17 (four banks of 45 words), small enough for flops behind the RAM
+wrapper.
+
+The slab arrives on its own port beside the defect stream. Each beat carries
+the plaquette index ``(i, jh)`` and its word, for the rows ``0 .. d`` and
+``jh`` below ``(d + 1) / 2``, in ascending ``p``, which is
+``(d + 1)^2 / 2`` words (72 at ``d = 11``). Every copy of a window takes the
+same beats in the same cycles. The port has no ready signal, because the
+store's write port serves nothing else during the load. The first word comes
+no later than the first beat of the defect stream could, and the words follow
+one per cycle without a gap. The load ends when the closing beat of the
+defect stream has been taken and the last slab word has been written. The
+slab is charged ``CostSlab`` per word at the end of the load. The two
+streams run side by side, so the charge of both bounds the longer one.
+
+A phenomenological window has no slab and takes ``W_SPACE`` and ``W_TIME``
+for its edges, as in release 1.0.
+
+Edge state
+~~~~~~~~~~
+
+The supports are kept in four 1R1W banks of owner words, one word per
+position of every layer ``0 .. LAYERS_MAX``, banked by the vertex's
+``(a, b)`` parities. A word holds the window tag and the supports of the six
+edges its position owns, in slot order. Its fields are listed below.
+
+.. list-table:: Owner word
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - ``sup_a``
+     - 3:0
+     - support of DR (slot 1)
+   * - ``sup_b``
+     - 7:4
+     - support of DL (slot 2)
+   * - ``sup_t``
+     - 11:8
+     - support of TD (slot 4)
+   * - ``sup_at``
+     - 15:12
+     - support of AD (slot 5)
+   * - ``sup_bt``
+     - 19:16
+     - support of BD (slot 6)
+   * - ``sup_abt``
+     - 23:20
+     - support of HD (slot 7)
+   * - ``tag``
+     - 28:24
+     - window tag, a stale tag reads as all supports 0
+
+A phenomenological window uses ``sup_a``, ``sup_b`` and ``sup_t`` only. The
+visited bits are kept apart, in eight banks by the parities of ``a``, ``b``
+and ``t``, one bit and a tag per vertex, with the word of vertex
+``(t, i, jh)`` at ``(t >> 1) * HALF * QH + (i >> 1) * QH + (jh >> 1)``.
+
+Visit schedule
+~~~~~~~~~~~~~~
+
+The incident edges of vertex ``v`` lie in the word of ``v`` and in the words
+of ``v`` minus each forward direction, which are seven words. Their positions
+fall in four parity classes, two in a class at most, and the weights come
+from six plaquette words with the same property. A visit therefore reads
+every bank twice at most, in two read cycles, as listed below for the X
+basis. In the Z basis the BU owner is ``v - b + t`` with its weight in
+``p - b`` and the HU owner is ``v + a - b + t`` with its weight in
+``p + a - b``, in the same banks.
+
+.. list-table:: Reads of one visit, X basis
+   :header-rows: 1
+
+   * - Bank
+     - Cycle 0 word
+     - Cycle 1 word
+     - Cycle 0 weights
+     - Cycle 1 weights
+   * - own
+     - ``v`` (DR, DL, TD, AD, BD, HD)
+     - ``v + t`` (TU)
+     - ``p`` (fields 0 to 8)
+     - none
+   * - XOR 2
+     - ``v - a`` (UL)
+     - ``v + a + t`` (AU)
+     - ``p - a`` (field 0)
+     - ``p + a`` (field 4)
+   * - XOR 1
+     - ``v - b`` (UR)
+     - ``v + b + t`` (BU)
+     - ``p - b`` (field 1)
+     - ``p + b`` (field 5)
+   * - XOR 3
+     - ``v + a + b + t`` (HU)
+     - none
+     - ``p + a + b`` (field 6)
+     - none
+
+The weight of UL comes from field 7 of ``p`` and that of UR from field 8 when
+the owner is a boundary position. The twelve far ends are ``v`` plus and
+minus each of the six direction patterns, so they fall two in each of six
+visited banks, and their visited bits are read one per bank in each cycle.
+
+A visit is read in two cycles, its words pass the read data register in the
+data stage, and it is evaluated in the next cycle. Its changed words are
+written back whole in the two cycles after the evaluation, cycle 0 words
+first, so each bank is written twice at most. A word read by a vertex can
+miss the write-back of either of the two vertices evaluated before it, so
+the evaluation takes such a word, and the visited bits of their taken far
+ends, from a history of those two vertices, the newer first. Two vertices
+use the same word exactly when their offset equals the difference of the
+word's two offsets, so the matches are decided from per-axis offsets in the
+data stage, a cycle ahead of the evaluation, which then only selects. The
+rate stays at one frontier vertex per two cycles.
+
+Growth order and codes
+~~~~~~~~~~~~~~~~~~~~~~
+
+The evaluation has twelve lanes, one per incident direction in growth order.
+In circuit mode lane ``k`` is the ``k``-th code of the ascending order (UL,
+UR, TU, AU, BU, HU, DR, DL, TD, AD, BD, HD). In phenomenological mode lanes
+0 to 5 are UL, UR, TD, TU, DL and DR and the rest are absent, so the fusion
+queue and the next frontier keep the order of release 1.0. Inside the engine
+every direction travels as its four-bit code of the circuit-level graph. The
+phenomenological codes map onto it as listed below, and the opposite of every
+code is its XOR with 8 in both modes.
+
+.. list-table:: Phenomenological codes inside the engine
+   :header-rows: 1
+
+   * - Direction
+     - Code of section *Incident edges and growth order*
+     - Code inside the engine
+   * - UL
+     - 1
+     - 1
+   * - UR
+     - 2
+     - 2
+   * - TD
+     - 3
+     - 12
+   * - TU
+     - 4
+     - 4
+   * - DL
+     - 5
+     - 10
+   * - DR
+     - 6
+     - 9
+
+Peeling
+~~~~~~~
+
+The peel state of a vertex holds the tag, a four-bit degree (at most twelve
+tree edges), a four-bit ``dxor`` and the defect bit, 14 bits. No split of the
+vertices into two classes by parities puts the ends of every edge apart,
+because a step along ``a``, one along ``t`` and one along both would all
+have to change the class. The state is therefore kept in four banks by
+``t mod 2`` and ``i mod 2``, which every edge changes, so the two ends of an
+edge are read and written in one cycle as before. The word of
+``(t, i, jh)`` is ``(t >> 1) * HALF * HALF + (i >> 1) * HALF + jh``. The
+remaining edge of a new leaf is chosen from the twelve neighbours of the far
+end, formed while its state is read, by the code left in ``dxor``.
+
+Corrections
+~~~~~~~~~~~
+
+A corrected edge leaves the peeling unit as its end ``x`` and code. Its owner
+and slot follow from the code, and a committed edge toggles the bits of its
+data-qubit support in ``data_mask``: one bit for a space or diagonal edge,
+two for a hook edge and none for a time edge, so the mask takes two toggles
+per cycle. The crossing masks are XORed, not set, because two crossing edges
+can share a far end. On the correction stream the slot is three bits wide and
+numbered by the window's mode: DL 0, DR 1 and TD 2 for a phenomenological
+window, and the code's low three bits for a circuit-level one.
+
+Check values
+~~~~~~~~~~~~
+
+In circuit mode a visit folds two words into ``grow_sig``, in this order::
+
+    0x40000000 | inc << 16 | addr(x)
+    0x50000000 | reach << 16 | addr(x)
+
+where ``inc`` and ``reach`` are 12-bit masks in which bit ``k`` stands for
+lane ``k``. The pass and stop words are those of the phenomenological mode,
+and a phenomenological visit folds its one word as before. The engine folds
+both words in one cycle. ``fuse_check`` is unchanged. ``peel_sig`` sums the
+edge address ``8 * v_owner + slot`` of every corrected edge in circuit mode
+and ``4 * v_owner + slot`` in phenomenological mode.
+
+Step costs at degree 12
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The schedule keeps every pipeline of the engine at its phenomenological rate
+and depth, so every step cost of section *Step costs* holds in circuit mode,
+and the load adds ``CostSlab``. Each cost is derived below.
+
+.. list-table:: Step costs in circuit mode
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Derivation
+   * - ``CostVisit``
+     - 2
+     - two read cycles per bank and two write cycles per bank per visit
+   * - ``CostGrowPass``
+     - 24
+     - the twelve neighbours are formed side by side in the geometry stage,
+       so the fill stays at 17 cycles and the drain at 4
+   * - ``CostFuse``
+     - 2
+     - the fusion unit is unchanged, and the queue expands a record of up to
+       twelve entries at one entry per cycle, which is its decision rate
+   * - ``CostFusePass``
+     - 16
+     - unchanged fusion unit
+   * - ``CostLink``
+     - 2
+     - unchanged link table
+   * - ``CostTree``
+     - 4
+     - one lookup per tree edge and one peel per two cycles, with the twelve
+       candidates formed while the far end's state is read
+   * - ``CostSlab``
+     - 1
+     - one slab word per cycle
+
+``VisitMax`` and ``FuseMax`` are unchanged, because a visit is charged
+whatever its number of completed edges, and each completed edge is a
+fusion-queue entry with its own check. A visit can append twelve entries to
+the fusion queue, so the entry count of a pass is four bits wider than the
+vertex count.
+
+Memory per engine
+~~~~~~~~~~~~~~~~~
+
+The RAM bits of one engine at ``D_MAX`` 11 are compared below with those of
+release 1.0. The frontier and fusion-queue records carry twelve take and
+completion bits, and the tree-edge list and leaf queue carry four-bit codes.
+
+.. list-table:: RAM bits per engine at D_MAX 11
+   :header-rows: 1
+
+   * - Memory
+     - Release 1.0
+     - Both graphs
+   * - supports
+     - 66,096
+     - 70,992
+   * - visited bits
+     - 14,688
+     - 14,688
+   * - weight store
+     - 0
+     - 2,592
+   * - frontier lists
+     - 79,200
+     - 102,960
+   * - fusion queue
+     - 37,620
+     - 49,500
+   * - link and root tables
+     - 195,840
+     - 195,840
+   * - tree-edge list and leaf queue
+     - 118,800
+     - 122,760
+   * - peel state
+     - 29,376
+     - 34,272
+   * - total
+     - 541,620
+     - 593,604
