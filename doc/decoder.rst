@@ -1259,10 +1259,11 @@ Parity banks
 ~~~~~~~~~~~~
 
 Every edge memory of growth is split into banks by the parities of ``a`` and
-``b``. The bank of a position ``(i, jh)`` is ``2 * (a mod 2) + (b mod 2)``,
-with the parities below. Each bank holds one class, so a step along ``a``
-changes the bank by XOR 2, a step along ``b`` by XOR 1, and a step along both
-by XOR 3, in either basis.
+``b``. The parities of a position ``(i, jh)`` are listed below. The bank of
+the position is ``2 * (i mod 2) + ((i >> 1) + jh) mod 2``, which takes one
+value on each parity class in both bases. The bank number is the same for
+both bases, so a pointer that walks positions reaches every word of a bank
+once per lap, whatever the bases of the windows in between.
 
 .. list-table:: Parities of a position
    :header-rows: 1
@@ -1277,6 +1278,10 @@ by XOR 3, in either basis.
      - ``(jh + floor(i / 2)) mod 2``
      - ``(jh + ceil(i / 2)) mod 2``
 
+A step along ``a``, along ``b`` or along both therefore leads from the bank
+of a position to each of the other three. They are called its ``a``, ``b``
+and ``ab`` banks below, and the bank does not depend on ``t``.
+
 Within a bank a position has the row index ``i >> 1`` and the column index
 ``jh >> 1``, because the bank fixes ``i mod 2`` and ``jh mod 2`` for a given
 row. With ``QH = ceil(HALF / 2)`` a bank holds ``HALF * QH`` positions per
@@ -1287,8 +1292,8 @@ Weight store
 ~~~~~~~~~~~~
 
 Each engine keeps the slab of its window in a weight store of four banks,
-one plaquette word of 36 bits per position, banked by the parities of the
-plaquette's own ``(a, b)``. A bank holds ``HALF * QH`` words. The store is
+one plaquette word of 36 bits per position, in the bank of the plaquette's
+position. A bank holds ``HALF * QH`` words. The store is
 2,592 bits at ``D_MAX`` 11 (four banks of 18 words) and 6,480 bits at
 ``D_MAX`` 17 (four banks of 45 words), small enough for flops behind the RAM
 wrapper.
@@ -1345,8 +1350,8 @@ edges its position owns, in slot order. Its fields are listed below.
      - window tag, a stale tag reads as all supports 0
 
 A phenomenological window uses ``sup_a``, ``sup_b`` and ``sup_t`` only. The
-visited bits are kept apart, in eight banks by the parities of ``a``, ``b``
-and ``t``, one bit and a tag per vertex, with the word of vertex
+visited bits are kept apart, in eight banks by the bank of the position and
+``t mod 2``, one bit and a tag per vertex, with the word of vertex
 ``(t, i, jh)`` at ``(t >> 1) * HALF * QH + (i >> 1) * QH + (jh >> 1)``.
 
 Visit schedule
@@ -1374,17 +1379,17 @@ basis. In the Z basis the BU owner is ``v - b + t`` with its weight in
      - ``v + t`` (TU)
      - ``p`` (fields 0 to 8)
      - none
-   * - XOR 2
+   * - ``a``
      - ``v - a`` (UL)
      - ``v + a + t`` (AU)
      - ``p - a`` (field 0)
      - ``p + a`` (field 4)
-   * - XOR 1
+   * - ``b``
      - ``v - b`` (UR)
      - ``v + b + t`` (BU)
      - ``p - b`` (field 1)
      - ``p + b`` (field 5)
-   * - XOR 3
+   * - ``ab``
      - ``v + a + b + t`` (HU)
      - none
      - ``p + a + b`` (field 6)
@@ -1401,11 +1406,11 @@ written back whole in the two cycles after the evaluation, cycle 0 words
 first, so each bank is written twice at most. A word read by a vertex can
 miss the write-back of either of the two vertices evaluated before it, so
 the evaluation takes such a word, and the visited bits of their taken far
-ends, from a history of those two vertices, the newer first. Two vertices
-use the same word exactly when their offset equals the difference of the
-word's two offsets, so the matches are decided from per-axis offsets in the
-data stage, a cycle ahead of the evaluation, which then only selects. The
-rate stays at one frontier vertex per two cycles.
+ends, from a history of those two vertices, the newer first. Both history
+entries are in place when a vertex reaches the data stage, so its word
+matches are decided there by address, a cycle ahead of the evaluation, which
+then only selects. Far ends are matched by their per-axis offsets, as in
+release 1.0. The rate stays at one frontier vertex per two cycles.
 
 Growth order and codes
 ~~~~~~~~~~~~~~~~~~~~~~

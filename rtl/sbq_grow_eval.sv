@@ -71,20 +71,24 @@ module sbq_grow_eval #(
   localparam int unsigned RowW = Cfg.ROW_W;
   localparam int unsigned ColW = Cfg.COL_W;
   localparam int unsigned Half = Cfg.HALF;
-  localparam int unsigned Vpl = Cfg.VPL;
   localparam int unsigned Dirs = int'(DirDr);
 
-  localparam int unsigned SupDepth = (Cfg.LAYERS_MAX + 1) * Vpl;
-  localparam int unsigned TdDepth = (Cfg.LAYERS_MAX + 1) / 2 * Vpl;
+  // owner words in four banks by the parities of (a, b)
+  localparam int unsigned Qh = (Half + 1) / 2;
+  localparam int unsigned BankLayer = Half * Qh;
+  localparam int unsigned SupDepth = (Cfg.LAYERS_MAX + 1) * BankLayer;
   localparam int unsigned RowsBank = 2 * ((Cfg.D_MAX + 4) / 4);
   localparam int unsigned VisDepth = (Cfg.LAYERS_MAX + 1) / 2 * RowsBank * Half;
 
   localparam int unsigned SupAW = sbq_clog2(SupDepth);
-  localparam int unsigned TdAW = sbq_clog2(TdDepth);
   localparam int unsigned VisAW = sbq_clog2(VisDepth);
-  localparam int unsigned SupW = TagW + WeightW;
+  localparam int unsigned Slots = 6;
+  localparam int unsigned SupW = Slots * WeightW;
+  localparam int unsigned WordW = TagW + SupW;
   localparam int unsigned VisW = TagW + 1;
   localparam int unsigned KeyW = SupAW + 2;
+  localparam int unsigned Words = 4;
+  localparam int unsigned WordSelW = sbq_clog2(Words);
   localparam int unsigned OffW = ((LayerW > RowW) ? LayerW : RowW) + 1;
 
   // step of each direction slot along layer, row and column
@@ -100,10 +104,30 @@ module sbq_grow_eval #(
   localparam int unsigned Dl = 4;
   localparam int unsigned Dr = 5;
 
-  // support banks
-  localparam int unsigned BankDl = 0;
-  localparam int unsigned BankDr = 1;
-  localparam int unsigned BankTdEven = 2;
+  // Owner words of a visit: its own, those of the UL and UR owners in its
+  // layer, and that of the TU owner in the layer above, read in the second
+  // cycle
+  localparam int unsigned WordOwn = 0;
+  localparam int unsigned WordUpLeft = 1;
+  localparam int unsigned WordUpRight = 2;
+  localparam int unsigned WordNext = 3;
+  localparam bit WordLate[Words] = '{1'b0, 1'b0, 1'b0, 1'b1};
+
+  // support fields of an owner word, by slot
+  localparam int unsigned FieldA = 0;
+  localparam int unsigned FieldB = 1;
+  localparam int unsigned FieldT = 2;
+
+  // word and field of each direction slot
+  localparam int unsigned LaneWord[Dirs] = '{
+      WordUpLeft,
+      WordUpRight,
+      WordOwn,
+      WordNext,
+      WordOwn,
+      WordOwn
+  };
+  localparam int unsigned LaneField[Dirs] = '{FieldA, FieldB, FieldT, FieldT, FieldB, FieldA};
 
   typedef struct packed {
     logic [LayerW-1:0] layer;
@@ -118,7 +142,8 @@ module sbq_grow_eval #(
     logic [HeightW-1:0]         links;
     logic [Dirs-1:0]            exists;
     logic [Dirs-1:0]            far_real;
-    logic [Dirs-1:0][KeyW-1:0]  key;
+    logic [Words-1:0]           word_used;
+    logic [Words-1:0][KeyW-1:0] word_key;
     logic [Dirs-1:0]            time_edge;
     logic [Dirs-1:0][1:0]       vis_bank;
     logic [Dirs-1:0][VisAW-1:0] vis_index;
@@ -131,22 +156,36 @@ module sbq_grow_eval #(
     logic [Dirs-1:0]              write;
     logic [Dirs-1:0][WeightW-1:0] support;
     logic [Dirs-1:0]              take;
+    logic [Words-1:0]             word_write;
+    logic [Words-1:0][SupW-1:0]   word;
   } eval_t;
+
+  // history entries holding the newest value of one owner word
+  typedef struct packed {
+    logic                new_hit;
+    logic [WordSelW-1:0] new_sel;
+    logic                old_hit;
+    logic [WordSelW-1:0] old_sel;
+  } forward_t;
 
   // ===========================================================================
   // Address helpers
   // ===========================================================================
 
-  function automatic logic [SupAW-1:0] plaq_index(logic [RowW-1:0] i, logic [ColW-1:0] jh);
-    return SupAW'(i) * SupAW'(Half) + SupAW'(jh);
+  // Bank of an owner word, one parity class of (a, b). The classes are
+  // numbered the same in both bases, so that the scrub pointer, which walks
+  // positions while the basis changes from window to window, still visits
+  // every word of a bank once per lap.
+  function automatic logic [1:0] word_bank(logic [1:0] row_low, logic col_low);
+    return {row_low[0], row_low[1] ^ col_low};
   endfunction
 
-  function automatic logic [SupAW-1:0] space_index(vertex_t v);
-    return SupAW'(v.layer) * SupAW'(Vpl) + plaq_index(v.i, v.jh);
+  function automatic logic [SupAW-1:0] word_index(vertex_t v);
+    return SupAW'(v.layer) * SupAW'(BankLayer) + SupAW'(v.i >> 1) * SupAW'(Qh) + SupAW'(v.jh >> 1);
   endfunction
 
-  function automatic logic [SupAW-1:0] time_index(vertex_t v);
-    return SupAW'(v.layer >> 1) * SupAW'(Vpl) + plaq_index(v.i, v.jh);
+  function automatic logic [KeyW-1:0] word_key(vertex_t v);
+    return {word_bank(v.i[1:0], v.jh[0]), word_index(v)};
   endfunction
 
   // visited banks by layer parity and row bit 1, so the six far ends of a
@@ -169,8 +208,12 @@ module sbq_grow_eval #(
     return total;
   endfunction
 
-  function automatic logic [WeightW-1:0] sup_value(logic [SupW-1:0] word, logic [TagW-1:0] tag);
-    return (word[SupW-1-:TagW] == tag) ? word[WeightW-1:0] : '0;
+  function automatic logic [SupW-1:0] word_value(logic [WordW-1:0] word, logic [TagW-1:0] tag);
+    return (word[WordW-1-:TagW] == tag) ? word[SupW-1:0] : '0;
+  endfunction
+
+  function automatic logic [WeightW-1:0] field_of(logic [SupW-1:0] word, int unsigned field);
+    return word[field*WeightW+:WeightW];
   endfunction
 
   // offset of one coordinate as a one-hot over -2 to +2
@@ -201,10 +244,10 @@ module sbq_grow_eval #(
 
   logic [3:0]            sup_re;
   logic [3:0][SupAW-1:0] sup_raddr;
-  logic [3:0][ SupW-1:0] sup_rdata;
+  logic [3:0][WordW-1:0] sup_rdata;
   logic [3:0]            sup_we;
   logic [3:0][SupAW-1:0] sup_waddr;
-  logic [3:0][ SupW-1:0] sup_wdata;
+  logic [3:0][WordW-1:0] sup_wdata;
 
   logic [3:0]            vis_re;
   logic [3:0][VisAW-1:0] vis_raddr;
@@ -213,10 +256,10 @@ module sbq_grow_eval #(
   logic [3:0][VisAW-1:0] vis_waddr;
   logic [3:0][ VisW-1:0] vis_wdata;
 
-  for (genvar b = 0; b < 2; b++) begin : g_space_bank
+  for (genvar b = 0; b < 4; b++) begin : g_sup_bank
     sbq_ram_1r1w #(
         .Depth(SupDepth),
-        .Width(SupW)
+        .Width(WordW)
     ) u_ram (
         .clk_i  (clk_i),
         .re_i   (sup_re[b]),
@@ -226,23 +269,6 @@ module sbq_grow_eval #(
         .waddr_i(sup_waddr[b]),
         .wdata_i(sup_wdata[b])
     );
-  end
-
-  for (genvar b = 2; b < 4; b++) begin : g_time_bank
-    sbq_ram_1r1w #(
-        .Depth(TdDepth),
-        .Width(SupW)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .re_i   (sup_re[b]),
-        .raddr_i(sup_raddr[b][TdAW-1:0]),
-        .rdata_o(sup_rdata[b]),
-        .we_i   (sup_we[b]),
-        .waddr_i(sup_waddr[b][TdAW-1:0]),
-        .wdata_i(sup_wdata[b])
-    );
-    logic unused_high;
-    assign unused_high = ^{sup_raddr[b][SupAW-1:TdAW], sup_waddr[b][SupAW-1:TdAW]};
   end
 
   for (genvar b = 0; b < 4; b++) begin : g_visit_bank
@@ -270,6 +296,7 @@ module sbq_grow_eval #(
   vtx_t    [Dirs-1:0] geo_far;
   logic    [Dirs-1:0] geo_far_boundary;
   logic    [Dirs-1:0] geo_time;
+  vtx_t    [Dirs-1:0] geo_owner;
 
   assign geo_vtx = vertex_t'(pend_vtx_i);
 
@@ -289,9 +316,9 @@ module sbq_grow_eval #(
         .far_o         (geo_far[k]),
         .far_boundary_o(geo_far_boundary[k]),
         .time_o        (geo_time[k]),
-        // edge owner, slot and data-qubit outputs are not needed in growth
+        .owner_o       (geo_owner[k]),
+        // slot and data-qubit outputs are not needed in growth
         // verilator lint_off PINCONNECTEMPTY
-        .owner_o       (),
         .slot_o        (),
         .data_r_o      (),
         .data_c_o      ()
@@ -299,61 +326,37 @@ module sbq_grow_eval #(
     );
   end
 
-  // Support keys are offsets from the two indices of the vertex itself. An
-  // upper space edge is owned by the row above, one column step to the side.
-  logic [SupAW-1:0] space_base;
-  logic [SupAW-1:0] time_base;
-  logic             col_odd;
+  // The word above is in the same bank, one layer of the bank further on.
+  logic [KeyW-1:0] own_key;
 
-  assign space_base = space_index(geo_vtx);
-  assign time_base  = time_index(geo_vtx);
-  assign col_odd    = (basis_i == BasisX) ? geo_vtx.i[0] : !geo_vtx.i[0];
+  assign own_key = word_key(geo_vtx);
 
   always_comb begin
-    vertex_t             far_vtx;
-    logic    [      1:0] bank;
-    logic    [SupAW-1:0] index;
+    vertex_t far_vtx;
     far_vtx         = '0;
-    bank            = '0;
-    index           = '0;
     geo_info        = '0;
     geo_info.x      = geo_vtx;
     geo_info.active = pend_active_i;
     geo_info.links  = pend_height_i;
+
+    // owner words
+    for (int unsigned k = 0; k < Dirs; k++) begin
+      if (geo_exists[k]) geo_info.word_used[LaneWord[k]] = 1'b1;
+    end
+    geo_info.word_key[WordOwn] = own_key;
+    geo_info.word_key[WordUpLeft] = word_key(vertex_t'(geo_owner[Ul]));
+    geo_info.word_key[WordUpRight] = word_key(vertex_t'(geo_owner[Ur]));
+    geo_info.word_key[WordNext] = own_key + KeyW'(BankLayer);
+    for (int unsigned w = 0; w < Words; w++) begin
+      if (!geo_info.word_used[w]) geo_info.word_key[w] = '0;
+    end
+
     for (int unsigned k = 0; k < Dirs; k++) begin
       far_vtx = vertex_t'(geo_far[k]);
       geo_info.exists[k] = geo_exists[k];
       geo_info.far_real[k] = geo_exists[k] && !geo_far_boundary[k];
       geo_info.time_edge[k] = geo_time[k];
-      unique case (k)
-        Ul: begin
-          bank  = 2'(BankDr);
-          index = space_base - SupAW'(Half) - SupAW'(!col_odd);
-        end
-        Ur: begin
-          bank  = 2'(BankDl);
-          index = space_base - SupAW'(Half) + SupAW'(col_odd);
-        end
-        Td: begin
-          bank  = 2'(BankTdEven) | {1'b0, geo_vtx.layer[0]};
-          index = time_base;
-        end
-        Tu: begin
-          bank  = 2'(BankTdEven) | {1'b0, !geo_vtx.layer[0]};
-          index = time_base + (geo_vtx.layer[0] ? SupAW'(Vpl) : '0);
-        end
-        Dl: begin
-          bank  = 2'(BankDl);
-          index = space_base;
-        end
-        default: begin
-          bank  = 2'(BankDr);
-          index = space_base;
-        end
-      endcase
-      if (!geo_exists[k]) index = '0;
-      geo_info.key[k]       = {bank, index};
-      geo_info.vis_bank[k]  = vis_bank(far_vtx.layer[0], far_vtx.i[1]);
+      geo_info.vis_bank[k] = vis_bank(far_vtx.layer[0], far_vtx.i[1]);
       geo_info.vis_index[k] = geo_info.far_real[k] ? vis_index(far_vtx) : '0;
     end
   end
@@ -365,18 +368,18 @@ module sbq_grow_eval #(
   // Read data is registered at the wrapper output before any compare, because
   // the banks span several macros. The data stage holds a vertex while its
   // first-cycle words pass the register.
-  logic                       read_valid_q;
-  logic                       read_phase_q;
-  info_t                      read_q;
-  logic                       read_take;
-  logic                       data_valid_q;
-  info_t                      data_q;
-  logic                       eval_valid_q;
-  info_t                      eval_q;
-  logic  [     3:0][SupW-1:0] sup_rdata_q;
-  logic  [     3:0][VisW-1:0] vis_rdata_q;
-  logic  [Dirs-1:0][SupW-1:0] early_sup_q;
-  logic  [Dirs-1:0][VisW-1:0] early_vis_q;
+  logic                         read_valid_q;
+  logic                         read_phase_q;
+  info_t                        read_q;
+  logic                         read_take;
+  logic                         data_valid_q;
+  info_t                        data_q;
+  logic                         eval_valid_q;
+  info_t                        eval_q;
+  logic  [      3:0][WordW-1:0] sup_rdata_q;
+  logic  [      3:0][ VisW-1:0] vis_rdata_q;
+  logic  [Words-1:0][WordW-1:0] early_sup_q;
+  logic  [ Dirs-1:0][ VisW-1:0] early_vis_q;
 
   assign read_take  = pend_valid_i && !halted_i && (!read_valid_q || read_phase_q);
   assign pend_pop_o = read_take;
@@ -421,10 +424,9 @@ module sbq_grow_eval #(
   // first-cycle words, captured while the second ones pass the register
   always_ff @(posedge clk_i) begin
     if (data_valid_q) begin
-      early_sup_q[Ul] <= sup_rdata_q[BankDr];
-      early_sup_q[Ur] <= sup_rdata_q[BankDl];
-      early_sup_q[Td] <= sup_rdata_q[data_q.key[Td][KeyW-1-:2]];
-      early_sup_q[Tu] <= sup_rdata_q[data_q.key[Tu][KeyW-1-:2]];
+      for (int unsigned w = 0; w < Words; w++) begin
+        if (!WordLate[w]) early_sup_q[w] <= sup_rdata_q[data_q.word_key[w][KeyW-1-:2]];
+      end
       early_vis_q[Ul] <= vis_rdata_q[data_q.vis_bank[Ul]];
       early_vis_q[Dl] <= vis_rdata_q[data_q.vis_bank[Dl]];
       early_vis_q[Td] <= vis_rdata_q[data_q.vis_bank[Td]];
@@ -435,19 +437,45 @@ module sbq_grow_eval #(
   // Evaluation
   // ===========================================================================
 
-  eval_t                         hist_q;
-  eval_t                         hist_old_q;
-  eval_t                         eval_result;
-  logic  [Dirs-1:0][WeightW-1:0] cur_sup;
-  logic  [Dirs-1:0]              cur_vis;
-  logic  [Dirs-1:0]              inc;
-  logic  [Dirs-1:0]              full;
-  logic  [Dirs-1:0]              take;
+  eval_t                             hist_q;
+  eval_t                             hist_old_q;
+  eval_t                             eval_result;
+  logic     [ Dirs-1:0][WeightW-1:0] cur_sup;
+  logic     [ Dirs-1:0]              cur_vis;
+  logic     [ Dirs-1:0]              inc;
+  logic     [ Dirs-1:0]              full;
+  logic     [ Dirs-1:0]              take;
 
   // offsets of the older and the newer history vertex
-  logic  [     1:0][        4:0] near_layer;
-  logic  [     1:0][        4:0] near_row;
-  logic  [     1:0][        4:0] near_col;
+  logic     [      1:0][        4:0] near_layer;
+  logic     [      1:0][        4:0] near_row;
+  logic     [      1:0][        4:0] near_col;
+
+  // Words are read three and two cycles ahead of the evaluation, so the
+  // write-backs of the two vertices before can be missed and those of the
+  // third one back have landed. Their words are matched in the data stage,
+  // when both are already in the history, and the newer one wins.
+  forward_t [Words-1:0]              forward_q;
+
+  always_ff @(posedge clk_i) begin
+    if (data_valid_q) begin
+      for (int unsigned w = 0; w < Words; w++) begin
+        forward_q[w] <= '0;
+        for (int unsigned m = 0; m < Words; m++) begin
+          if (data_q.word_used[w] && data_q.word_key[w] == hist_old_q.info.word_key[m] &&
+              hist_old_q.valid && hist_old_q.word_write[m]) begin
+            forward_q[w].old_hit <= 1'b1;
+            forward_q[w].old_sel <= WordSelW'(m);
+          end
+          if (data_q.word_used[w] && data_q.word_key[w] == hist_q.info.word_key[m] &&
+              hist_q.valid && hist_q.word_write[m]) begin
+            forward_q[w].new_hit <= 1'b1;
+            forward_q[w].new_sel <= WordSelW'(m);
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     vertex_t cur;
@@ -464,33 +492,29 @@ module sbq_grow_eval #(
   // The forwarding compares read only some fields of each history entry.
   // verilator lint_off UNUSEDSIGNAL
   always_comb begin
-    logic [Dirs-1:0][SupW-1:0] sup_word;
-    logic [Dirs-1:0][VisW-1:0] vis_word;
-    sup_word     = early_sup_q;
+    logic [Words-1:0][SupW-1:0] word;
+    logic [ Dirs-1:0][VisW-1:0] vis_word;
     vis_word     = early_vis_q;
-    sup_word[Dl] = sup_rdata_q[BankDl];
-    sup_word[Dr] = sup_rdata_q[BankDr];
     vis_word[Ur] = vis_rdata_q[eval_q.vis_bank[Ur]];
     vis_word[Dr] = vis_rdata_q[eval_q.vis_bank[Dr]];
     vis_word[Tu] = vis_rdata_q[eval_q.vis_bank[Tu]];
 
+    // owner words, newest first
+    for (int unsigned w = 0; w < Words; w++) begin
+      word[w] = word_value(
+          WordLate[w] ? sup_rdata_q[eval_q.word_key[w][KeyW-1-:2]] : early_sup_q[w], tag_i);
+      if (forward_q[w].old_hit) word[w] = hist_old_q.word[forward_q[w].old_sel];
+      if (forward_q[w].new_hit) word[w] = hist_q.word[forward_q[w].new_sel];
+    end
+
     for (int unsigned k = 0; k < Dirs; k++) begin
-      cur_sup[k] = sup_value(sup_word[k], tag_i);
+      cur_sup[k] = field_of(word[LaneWord[k]], LaneField[k]);
       cur_vis[k] = vis_value(vis_word[k], tag_i);
-      // Older history first, so the newer one wins. Two vertices share at
-      // most one edge, seen from opposite directions, and a frontier holds a
-      // vertex once, so a support key is compared with the opposite slot only.
-      // Words are read three and two cycles ahead of the evaluation, so the
-      // write-backs of the two vertices before can be missed and those of
-      // the third one back have landed.
+      // Older history first, so the newer one wins.
       for (int unsigned h = 0; h < 2; h++) begin
         eval_t src;
         src = (h == 0) ? hist_old_q : hist_q;
         if (src.valid) begin
-          if (src.info.exists[Dirs-1-k] && eval_q.exists[k] &&
-              src.info.key[Dirs-1-k] == eval_q.key[k]) begin
-            cur_sup[k] = src.support[Dirs-1-k];
-          end
           // Far ends meet when the history vertex sits at the offset of the
           // two directions, so one offset per axis replaces the address compares.
           for (int unsigned m = 0; m < Dirs; m++) begin
@@ -511,10 +535,16 @@ module sbq_grow_eval #(
     end
 
     eval_result.valid = 1'b1;
-    eval_result.info  = eval_q;
+    eval_result.info = eval_q;
     eval_result.write = inc;
+    eval_result.word_write = '0;
+    eval_result.word = word;
     for (int unsigned k = 0; k < Dirs; k++) begin
       eval_result.support[k] = cur_sup[k] + WeightW'(inc[k]);
+      if (inc[k]) begin
+        eval_result.word_write[LaneWord[k]] = 1'b1;
+        eval_result.word[LaneWord[k]][LaneField[k]*WeightW+:WeightW] = eval_result.support[k];
+      end
     end
     eval_result.take = take;
   end
@@ -607,8 +637,10 @@ module sbq_grow_eval #(
   always_comb begin
     logic       group;
     logic [1:0] bank;
+    logic       late;
     group     = 1'b0;
     bank      = '0;
+    late      = 1'b0;
     sup_re    = '0;
     sup_raddr = '0;
     vis_re    = '0;
@@ -620,14 +652,17 @@ module sbq_grow_eval #(
     vis_waddr = '0;
     vis_wdata = '0;
 
-    // reads
-    if (read_valid_q && !read_phase_q) begin
-      for (int unsigned k = Ul; k <= Tu; k++) begin
-        if (read_q.exists[k]) begin
-          sup_re[read_q.key[k][KeyW-1-:2]]    = 1'b1;
-          sup_raddr[read_q.key[k][KeyW-1-:2]] = read_q.key[k][SupAW-1:0];
+    // reads, the words of each cycle in distinct banks
+    if (read_valid_q) begin
+      for (int unsigned w = 0; w < Words; w++) begin
+        bank = read_q.word_key[w][KeyW-1-:2];
+        if (WordLate[w] == read_phase_q && read_q.word_used[w]) begin
+          sup_re[bank]    = 1'b1;
+          sup_raddr[bank] = read_q.word_key[w][SupAW-1:0];
         end
       end
+    end
+    if (read_valid_q && !read_phase_q) begin
       for (int unsigned k = Ul; k <= Dl; k += 2) begin
         if (read_q.far_real[k]) begin
           vis_re[read_q.vis_bank[k]]    = 1'b1;
@@ -635,12 +670,6 @@ module sbq_grow_eval #(
         end
       end
     end else if (read_valid_q) begin
-      for (int unsigned k = Dl; k <= Dr; k++) begin
-        if (read_q.exists[k]) begin
-          sup_re[read_q.key[k][KeyW-1-:2]]    = 1'b1;
-          sup_raddr[read_q.key[k][KeyW-1-:2]] = read_q.key[k][SupAW-1:0];
-        end
-      end
       for (int unsigned k = Ur; k <= Dr; k += 2) begin
         if (read_q.far_real[k]) begin
           vis_re[read_q.vis_bank[k]]    = 1'b1;
@@ -651,14 +680,9 @@ module sbq_grow_eval #(
 
     // writes
     if (scrub_valid_i) begin
-      for (int unsigned b = 0; b < 2; b++) begin
-        sup_we[b]    = 1'b1;
-        sup_waddr[b] = space_index(scrub_vtx);
-        sup_wdata[b] = {tag_i, WeightW'(0)};
-      end
-      sup_we[BankTdEven+32'(scrub_vtx.layer[0])]              = 1'b1;
-      sup_waddr[BankTdEven+32'(scrub_vtx.layer[0])]           = time_index(scrub_vtx);
-      sup_wdata[BankTdEven+32'(scrub_vtx.layer[0])]           = {tag_i, WeightW'(0)};
+      sup_we[word_bank(scrub_vtx.i[1:0], scrub_vtx.jh[0])]    = 1'b1;
+      sup_waddr[word_bank(scrub_vtx.i[1:0], scrub_vtx.jh[0])] = word_index(scrub_vtx);
+      sup_wdata[word_bank(scrub_vtx.i[1:0], scrub_vtx.jh[0])] = {tag_i, SupW'(0)};
       vis_we[vis_bank(scrub_vtx.layer[0], scrub_vtx.i[1])]    = 1'b1;
       vis_waddr[vis_bank(scrub_vtx.layer[0], scrub_vtx.i[1])] = vis_index(scrub_vtx);
       vis_wdata[vis_bank(scrub_vtx.layer[0], scrub_vtx.i[1])] = {tag_i, 1'b0};
@@ -667,13 +691,13 @@ module sbq_grow_eval #(
       vis_waddr[vis_bank(load_vtx.layer[0], load_vtx.i[1])] = vis_index(load_vtx);
       vis_wdata[vis_bank(load_vtx.layer[0], load_vtx.i[1])] = {tag_i, 1'b1};
     end else if (write_valid_q) begin
-      for (int unsigned k = 0; k < Dirs; k++) begin
-        group = (k == Dl || k == Dr);
-        bank  = hist_q.info.key[k][KeyW-1-:2];
-        if (group == write_phase_q && hist_q.write[k]) begin
+      for (int unsigned w = 0; w < Words; w++) begin
+        late = WordLate[w];
+        bank = hist_q.info.word_key[w][KeyW-1-:2];
+        if (late == write_phase_q && hist_q.word_write[w]) begin
           sup_we[bank]    = 1'b1;
-          sup_waddr[bank] = hist_q.info.key[k][SupAW-1:0];
-          sup_wdata[bank] = {tag_i, hist_q.support[k]};
+          sup_waddr[bank] = hist_q.info.word_key[w][SupAW-1:0];
+          sup_wdata[bank] = {tag_i, hist_q.word[w]};
         end
       end
       for (int unsigned k = 0; k < Dirs; k++) begin
@@ -713,6 +737,27 @@ module sbq_grow_eval #(
 
   accept_evaluated :
   assert property (@(posedge clk_i) eval_accept_i |-> eval_valid_q);
+
+  // the words of one read or write cycle sit in distinct banks
+  owner_banks_apart :
+  assert property (@(posedge clk_i) read_valid_q |->
+      !(read_q.word_used[WordOwn] && read_q.word_used[WordUpLeft] &&
+        read_q.word_key[WordOwn][KeyW-1-:2] == read_q.word_key[WordUpLeft][KeyW-1-:2]) &&
+      !(read_q.word_used[WordOwn] && read_q.word_used[WordUpRight] &&
+        read_q.word_key[WordOwn][KeyW-1-:2] == read_q.word_key[WordUpRight][KeyW-1-:2]) &&
+      !(read_q.word_used[WordUpLeft] && read_q.word_used[WordUpRight] &&
+        read_q.word_key[WordUpLeft][KeyW-1-:2] == read_q.word_key[WordUpRight][KeyW-1-:2]));
+
+  owner_word_in_range :
+  assert property (@(posedge clk_i) read_valid_q |->
+      32'(read_q.word_key[WordOwn][SupAW-1:0]) < SupDepth &&
+      32'(read_q.word_key[WordUpLeft][SupAW-1:0]) < SupDepth &&
+      32'(read_q.word_key[WordUpRight][SupAW-1:0]) < SupDepth &&
+      32'(read_q.word_key[WordNext][SupAW-1:0]) < SupDepth);
+
+  // the history is complete when a vertex reaches the data stage
+  data_after_evaluation :
+  assert property (@(posedge clk_i) data_valid_q |-> !eval_valid_q);
 `endif
 
 endmodule

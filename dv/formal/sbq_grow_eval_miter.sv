@@ -45,8 +45,7 @@ module sbq_grow_eval_miter
   // ===========================================================================
 
   localparam int unsigned Half = Cfg.HALF;
-  localparam int unsigned SupDepth = (Cfg.LAYERS_MAX + 1) * Cfg.VPL;
-  localparam int unsigned TdDepth = (Cfg.LAYERS_MAX + 1) / 2 * Cfg.VPL;
+  localparam int unsigned SupDepth = (Cfg.LAYERS_MAX + 1) * Half * ((Half + 1) / 2);
   localparam int unsigned RowsBank = 2 * ((Cfg.D_MAX + 4) / 4);
   localparam int unsigned VisDepth = (Cfg.LAYERS_MAX + 1) / 2 * RowsBank * Half;
 
@@ -248,27 +247,19 @@ module sbq_grow_eval_miter
       u_gold.eval_valid_q == u_mutant.eval_valid_q && u_gold.read_q == u_mutant.read_q &&
       u_gold.eval_q == u_mutant.eval_q && u_gold.early_sup_q == u_mutant.early_sup_q &&
       u_gold.hist_q == u_mutant.hist_q && u_gold.hist_old_q == u_mutant.hist_old_q &&
+      u_gold.forward_q == u_mutant.forward_q &&
       u_gold.write_valid_q == u_mutant.write_valid_q &&
       u_gold.write_phase_q == u_mutant.write_phase_q;
 
-  logic [1:0][SupDepth-1:0] space_word_same;
-  logic [1:0][ TdDepth-1:0] time_word_same;
+  logic [3:0][SupDepth-1:0] owner_word_same;
   logic [3:0][VisDepth-1:0] visit_word_same;
   logic [3:0]               support_rdata_same;
   logic [3:0]               visit_rdata_same;
 
-  for (genvar b = 0; b < 2; b++) begin : g_space_same
+  for (genvar b = 0; b < 4; b++) begin : g_owner_same
     for (genvar w = 0; w < SupDepth; w++) begin : g_word
-      assign space_word_same[b][w] = u_gold.g_space_bank[b].u_ram.g_flops.mem_q[w] ==
-          u_mutant.g_space_bank[b].u_ram.g_flops.mem_q[w];
-    end
-    assign support_rdata_same[b] = u_gold.sup_rdata[b] == u_mutant.sup_rdata[b];
-  end
-
-  for (genvar b = 2; b < 4; b++) begin : g_time_same
-    for (genvar w = 0; w < TdDepth; w++) begin : g_word
-      assign time_word_same[b-2][w] = u_gold.g_time_bank[b].u_ram.g_flops.mem_q[w] ==
-          u_mutant.g_time_bank[b].u_ram.g_flops.mem_q[w];
+      assign owner_word_same[b][w] = u_gold.g_sup_bank[b].u_ram.g_flops.mem_q[w] ==
+          u_mutant.g_sup_bank[b].u_ram.g_flops.mem_q[w];
     end
     assign support_rdata_same[b] = u_gold.sup_rdata[b] == u_mutant.sup_rdata[b];
   end
@@ -281,7 +272,7 @@ module sbq_grow_eval_miter
     assign visit_rdata_same[b] = u_gold.vis_rdata[b] == u_mutant.vis_rdata[b];
   end
 
-  assign support_same = (&space_word_same) && (&time_word_same) && (&support_rdata_same);
+  assign support_same = (&owner_word_same) && (&support_rdata_same);
   assign visited_same = &visit_word_same;
   assign all_same = regs_same && support_same && visited_same && (&visit_rdata_same) &&
       u_gold.vis_rdata_q == u_mutant.vis_rdata_q && u_gold.early_vis_q == u_mutant.early_vis_q;
@@ -466,8 +457,8 @@ module sbq_grow_eval_miter
   always_comb begin
     if (!first_q) begin
       for (int b = 0; b < 4; b++) begin
-        if (u_gold.sup_re[b]) assert (32'(u_gold.sup_raddr[b]) < ((b < 2) ? SupDepth : TdDepth));
-        if (u_gold.sup_we[b]) assert (32'(u_gold.sup_waddr[b]) < ((b < 2) ? SupDepth : TdDepth));
+        if (u_gold.sup_re[b]) assert (32'(u_gold.sup_raddr[b]) < SupDepth);
+        if (u_gold.sup_we[b]) assert (32'(u_gold.sup_waddr[b]) < SupDepth);
         if (u_gold.vis_re[b]) assert (32'(u_gold.vis_raddr[b]) < VisDepth);
         if (u_gold.vis_we[b]) assert (32'(u_gold.vis_waddr[b]) < VisDepth);
         if (u_mutant.vis_we[b]) assert (32'(u_mutant.vis_waddr[b]) < VisDepth);

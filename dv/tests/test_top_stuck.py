@@ -276,8 +276,8 @@ def describe_error(value):
 
 # RAMs below u_engine whose read data the stuck-node runs may hold
 PROBE_RAMS = {
-    "grow": ["u_grow.u_eval.g_space_bank[0].u_ram",
-             "u_grow.u_eval.g_space_bank[1].u_ram",
+    "grow": ["u_grow.u_eval.g_sup_bank[0].u_ram",
+             "u_grow.u_eval.g_sup_bank[1].u_ram",
              "u_grow.u_eval.g_visit_bank[0].u_ram",
              "u_grow.u_eval.g_visit_bank[1].u_ram"],
     "fuse": ["u_fuse.g_port[0].u_root", "u_fuse.g_port[0].u_link"],
@@ -363,8 +363,8 @@ async def probe_stuck_bits(dut):
 # from the probe among the bits that change results without tripping an
 # assertion; the fusion bit changes the root checksum alone
 STUCK_NODES = {
-    "grow": ("u_grow.u_eval.g_space_bank[0].u_ram", 2, 1),
-    "grow_rare": ("u_grow.u_eval.g_space_bank[0].u_ram", 0, 0),
+    "grow": ("u_grow.u_eval.g_sup_bank[0].u_ram", 6, 1),
+    "grow_rare": ("u_grow.u_eval.g_sup_bank[0].u_ram", 4, 0),
     "fuse": ("u_fuse.g_port[0].u_root", 3, 1),
     "peel": ("u_peel.g_bank[0].u_state", 4, 1),
 }
@@ -1029,11 +1029,11 @@ def test_stuck_bit_probe():
 # nodes of the stuck-node tests: (label, RAM instance below u_engine,
 # read-data bit, held value)
 PROBE_NODES = [
-    ("space support", "u_grow.u_eval.g_space_bank[0].u_ram", 2, 1),
-    ("space support", "u_grow.u_eval.g_space_bank[0].u_ram", 0, 0),
-    ("space support", "u_grow.u_eval.g_space_bank[1].u_ram", 1, 1),
-    ("time support", "u_grow.u_eval.g_time_bank[2].u_ram", 0, 0),
-    ("time support", "u_grow.u_eval.g_time_bank[3].u_ram", 1, 1),
+    ("space support", "u_grow.u_eval.g_sup_bank[0].u_ram", 6, 1),
+    ("space support", "u_grow.u_eval.g_sup_bank[0].u_ram", 4, 0),
+    ("space support", "u_grow.u_eval.g_sup_bank[1].u_ram", 1, 1),
+    ("time support", "u_grow.u_eval.g_sup_bank[2].u_ram", 8, 0),
+    ("time support", "u_grow.u_eval.g_sup_bank[3].u_ram", 9, 1),
     ("visited", "u_grow.u_eval.g_visit_bank[0].u_ram", 0, 0),
     ("visited", "u_grow.u_eval.g_visit_bank[2].u_ram", 0, 0),
     ("visited", "u_grow.u_eval.g_visit_bank[1].u_ram", 0, 1),
