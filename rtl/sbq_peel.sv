@@ -57,7 +57,8 @@ module sbq_peel #(
   // ===========================================================================
 
   localparam int unsigned Half = Cfg.HALF;
-  localparam int unsigned BankDepth = (Cfg.LAYERS_MAX + 1) * Half * Half;
+  localparam int unsigned Banks = 4;
+  localparam int unsigned BankDepth = (Cfg.LAYERS_MAX + 2) / 2 * Half * Half;
   localparam int unsigned IdxW = sbq_pkg::sbq_clog2(BankDepth);
   localparam int unsigned ListDepth = Cfg.LAYERS_MAX * Cfg.S_MAX;
   localparam int unsigned ListW = Cfg.DEFECT_W;
@@ -70,18 +71,23 @@ module sbq_peel #(
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [ListW-1:0] list_ptr_t;
 
+  // Directions travel as the four-bit codes of the circuit-level graph,
+  // whose opposite is the code XOR 8.
+  typedef logic [3:0] code_t;
+  typedef logic [3:0] degree_t;
+
   // peel state of one vertex
   typedef struct packed {
     logic [sbq_pkg::TagW-1:0] tag;
-    logic [2:0]               degree;
-    logic [2:0]               dxor;
+    degree_t                  degree;
+    code_t                    dxor;
     logic                     defect;
   } state_word_t;
 
   typedef struct packed {
-    logic [2:0] degree;
-    logic [2:0] dxor;
-    logic       defect;
+    degree_t degree;
+    code_t   dxor;
+    logic    defect;
   } state_t;
 
   typedef struct packed {
@@ -98,10 +104,11 @@ module sbq_peel #(
 
   // neighbour of a far end in one direction, for the next edge of a chain
   typedef struct packed {
-    logic exists;
-    vtx_t vtx;
-    logic boundary;
-    idx_t index;
+    logic       exists;
+    vtx_t       vtx;
+    logic       boundary;
+    logic [1:0] bank;
+    idx_t       index;
   } cand_t;
 
   typedef enum logic [1:0] {
@@ -113,19 +120,45 @@ module sbq_peel #(
   localparam int unsigned StateW = $bits(state_word_t);
   localparam int unsigned Dirs = 6;
 
-  // Vertices alternate between two banks by the parity of layer + row, so
-  // the two ends of every edge sit in different banks.
-  function automatic logic bank_of(vtx_t vtx);
-    return vtx.layer[0] ^ vtx.plaq.i[0];
+  // Vertices are banked by the parities of layer and row, which every edge
+  // changes, so the two ends of an edge sit in different banks. Two banks
+  // cannot do this for the diagonal edges of the circuit-level graph.
+  function automatic logic [1:0] bank_of(vtx_t vtx);
+    return {vtx.layer[0], vtx.plaq.i[0]};
   endfunction
 
   function automatic idx_t index_of(vtx_t vtx);
-    return idx_t'(vtx.layer) * idx_t'(Half * Half) +
+    return idx_t'(vtx.layer[Cfg.LAYER_W-1:1]) * idx_t'(Half * Half) +
         idx_t'(vtx.plaq.i[Cfg.ROW_W-1:1]) * idx_t'(Half) + idx_t'(vtx.plaq.jh);
   endfunction
 
   function automatic logic [2:0] opposite(logic [2:0] dir);
     return 3'd7 - dir;
+  endfunction
+
+  // code of a phenomenological direction
+  function automatic code_t code_of(sbq_pkg::dir_e dir);
+    unique case (dir)
+      sbq_pkg::DirUl: return 4'd1;
+      sbq_pkg::DirUr: return 4'd2;
+      sbq_pkg::DirTd: return 4'd12;
+      sbq_pkg::DirTu: return 4'd4;
+      sbq_pkg::DirDl: return 4'd10;
+      sbq_pkg::DirDr: return 4'd9;
+      default:        return 4'd0;
+    endcase
+  endfunction
+
+  function automatic sbq_pkg::dir_e dir_of(code_t code);
+    unique case (code)
+      4'd1:    return sbq_pkg::DirUl;
+      4'd2:    return sbq_pkg::DirUr;
+      4'd12:   return sbq_pkg::DirTd;
+      4'd4:    return sbq_pkg::DirTu;
+      4'd10:   return sbq_pkg::DirDl;
+      4'd9:    return sbq_pkg::DirDr;
+      default: return sbq_pkg::DirNone;
+    endcase
   endfunction
 
   // ===========================================================================
@@ -135,19 +168,19 @@ module sbq_peel #(
   phase_e                  phase_q;
 
   // state banks
-  logic        [      1:0] bank_re;
-  idx_t                    bank_raddr         [   2];
-  state_word_t             bank_rdata         [   2];
-  logic        [      1:0] bank_we;
-  idx_t                    bank_waddr         [   2];
-  state_word_t             bank_wdata         [   2];
-  state_word_t             bank_rdata_q       [   2];
-  bank_write_t             last_write_q       [   2];
-  bank_write_t             older_write_q      [   2];
-  idx_t                    fetch_index_q      [   2];
-  logic        [      1:0] hit_last_q;
-  logic        [      1:0] hit_older_q;
-  state_t                  bank_state         [   2];
+  logic        [Banks-1:0] bank_re;
+  idx_t                    bank_raddr         [Banks];
+  state_word_t             bank_rdata         [Banks];
+  logic        [Banks-1:0] bank_we;
+  idx_t                    bank_waddr         [Banks];
+  state_word_t             bank_wdata         [Banks];
+  state_word_t             bank_rdata_q       [Banks];
+  bank_write_t             last_write_q       [Banks];
+  bank_write_t             older_write_q      [Banks];
+  idx_t                    fetch_index_q      [Banks];
+  logic        [Banks-1:0] hit_last_q;
+  logic        [Banks-1:0] hit_older_q;
+  state_t                  bank_state         [Banks];
 
   // build
   logic                    build_fetch_q;
@@ -201,8 +234,8 @@ module sbq_peel #(
   fuse_edge_t              issue_edge;
   logic                    fetch_q;
   fuse_edge_t              fetch_edge_q;
-  cand_t                   cand               [Dirs];
-  cand_t                   cand_q             [Dirs];
+  cand_t                   cand               [ Dirs];
+  cand_t                   cand_q             [ Dirs];
   cand_t                   chain;
   fuse_edge_t              chain_edge;
   logic                    decide_q;
@@ -254,7 +287,7 @@ module sbq_peel #(
   // State banks
   // ===========================================================================
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
     sbq_ram_1r1w #(
         .Depth(BankDepth),
         .Width(StateW)
@@ -295,13 +328,13 @@ module sbq_peel #(
     if (!rst_ni) begin
       hit_last_q  <= '0;
       hit_older_q <= '0;
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < Banks; b++) begin
         fetch_index_q[b] <= '0;
         last_write_q[b]  <= '0;
         older_write_q[b] <= '0;
       end
     end else begin
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < Banks; b++) begin
         if (bank_re[b]) fetch_index_q[b] <= bank_raddr[b];
         hit_older_q[b] <= last_write_q[b].valid && last_write_q[b].index == fetch_index_q[b];
         hit_last_q[b] <= bank_we[b] && !scrub_valid_i && bank_waddr[b] == fetch_index_q[b];
@@ -321,15 +354,17 @@ module sbq_peel #(
   // in different banks. A chain edge takes its far index from the
   // neighbours found a stage ahead.
   always_comb begin
-    logic x_bank;
-    idx_t x_index;
-    idx_t far_index;
-    logic use_far;
-    logic active;
+    logic [1:0] x_bank;
+    logic [1:0] far_bank;
+    idx_t       x_index;
+    idx_t       far_index;
+    logic       use_far;
+    logic       active;
     unique case (phase_q)
       PhBuild: begin
         active    = tree_valid_i && !clear_i;
         x_bank    = bank_of(tree_edge_i.x);
+        far_bank  = bank_of(tree_edge_i.far);
         x_index   = index_of(tree_edge_i.x);
         far_index = index_of(tree_edge_i.far);
         use_far   = !tree_edge_i.far_boundary;
@@ -337,6 +372,7 @@ module sbq_peel #(
       PhWalk: begin
         active    = walk_fire;
         x_bank    = bank_of(walk_edge.x);
+        far_bank  = bank_of(walk_edge.far);
         x_index   = index_of(walk_edge.x);
         far_index = index_of(walk_edge.far);
         use_far   = !walk_edge.far_boundary;
@@ -344,19 +380,19 @@ module sbq_peel #(
       default: begin
         active    = issue;
         x_bank    = bank_of(issue_edge.x);
+        far_bank  = new_leaf ? chain.bank : bank_of(skid_edge.far);
         x_index   = new_leaf ? index_of(decide_edge_q.far) : index_of(skid_edge.x);
         far_index = new_leaf ? chain.index : index_of(skid_edge.far);
-        use_far  = !issue_edge.far_boundary;
+        use_far   = !issue_edge.far_boundary;
       end
     endcase
-    bank_re       = '0;
-    bank_raddr[0] = x_index;
-    bank_raddr[1] = x_index;
+    bank_re = '0;
+    for (int b = 0; b < Banks; b++) bank_raddr[b] = x_index;
     if (active) begin
       bank_re[x_bank] = 1'b1;
       if (use_far) begin
-        bank_re[!x_bank]    = 1'b1;
-        bank_raddr[!x_bank] = far_index;
+        bank_re[far_bank]    = 1'b1;
+        bank_raddr[far_bank] = far_index;
       end
     end
   end
@@ -464,13 +500,13 @@ module sbq_peel #(
   // earliest, and any other find five cycles on.
   assign pend_entry = '{
           tree: walk_land_edge_q,
-          x_leaf: bank_state[bank_of(walk_land_edge_q.x)].degree == 3'd1,
+          x_leaf: bank_state[bank_of(walk_land_edge_q.x)].degree == 4'd1,
           far_leaf:
           !
           walk_land_edge_q.far_boundary
           &&
           bank_state[bank_of(walk_land_edge_q.far)].degree
-          == 3'd1
+          == 4'd1
       };
 
   sbq_fifo #(
@@ -604,32 +640,33 @@ module sbq_peel #(
             exists: cand_exists,
             vtx: cand_vtx,
             boundary: cand_boundary,
+            bank: bank_of(cand_vtx),
             index: index_of(cand_vtx)
         };
   end
 
   assign leaf_state = bank_state[bank_of(decide_edge_q.x)];
   assign far_state  = bank_state[bank_of(decide_edge_q.far)];
-  assign remove     = decide_q && leaf_state.degree == 3'd1;
+  assign remove     = decide_q && leaf_state.degree == 4'd1;
 
   always_comb begin
     far_next        = far_state;
-    far_next.degree = far_state.degree - 3'd1;
-    far_next.dxor   = far_state.dxor ^ opposite(decide_edge_q.dir);
+    far_next.degree = far_state.degree - 4'd1;
+    far_next.dxor   = far_state.dxor ^ code_of(decide_edge_q.dir) ^ 4'd8;
     far_next.defect = far_state.defect ^ leaf_state.defect;
   end
 
-  assign new_leaf = remove && !decide_edge_q.far_boundary && far_next.degree == 3'd1;
+  assign new_leaf = remove && !decide_edge_q.far_boundary && far_next.degree == 4'd1;
 
   // the far end's remaining edge
   always_comb begin
     chain = cand_q[0];
     for (int k = 0; k < Dirs; k++) begin
-      if (far_next.dxor == 3'(k + 1)) chain = cand_q[k];
+      if (far_next.dxor == code_of(sbq_pkg::dir_e'(k + 1))) chain = cand_q[k];
     end
     chain_edge              = decide_edge_q;
     chain_edge.x            = decide_edge_q.far;
-    chain_edge.dir          = sbq_pkg::dir_e'(far_next.dxor);
+    chain_edge.dir          = dir_of(far_next.dxor);
     chain_edge.far          = chain.vtx;
     chain_edge.far_boundary = chain.boundary;
   end
@@ -668,22 +705,22 @@ module sbq_peel #(
   // ===========================================================================
 
   // The written vertex is chosen per bank before its index is formed, so
-  // that two index adders serve every writer. The ends of the decided edge
+  // that one index adder per bank serves every writer. The ends of the decided edge
   // are the default, which keeps the leaf test off the address path.
   always_comb begin
-    vtx_t write_vtx[2];
-    for (int b = 0; b < 2; b++) begin
-      write_vtx[b] = (1'(b) == bank_of(decide_edge_q.x)) ? decide_edge_q.x : decide_edge_q.far;
+    vtx_t write_vtx[Banks];
+    for (int b = 0; b < Banks; b++) begin
+      write_vtx[b] = (2'(b) == bank_of(decide_edge_q.x)) ? decide_edge_q.x : decide_edge_q.far;
     end
-    bank_we       = '0;
-    bank_waddr[0] = '0;
-    bank_waddr[1] = '0;
-    bank_wdata[0] = '0;
-    bank_wdata[1] = '0;
+    bank_we = '0;
+    for (int b = 0; b < Banks; b++) begin
+      bank_waddr[b] = '0;
+      bank_wdata[b] = '0;
+    end
     if (scrub_valid_i) begin
-      bank_we[scrub_addr_i[0]]    = 1'b1;
-      bank_waddr[scrub_addr_i[0]] = idx_t'(scrub_addr_i >> 1);
-      bank_wdata[scrub_addr_i[0]] = '{tag: tag_i, default: '0};
+      bank_we[scrub_addr_i[1:0]]    = 1'b1;
+      bank_waddr[scrub_addr_i[1:0]] = idx_t'(scrub_addr_i >> 2);
+      bank_wdata[scrub_addr_i[1:0]] = '{tag: tag_i, default: '0};
     end else if (init_valid_i) begin
       bank_we[bank_of(init_vtx_i)]    = 1'b1;
       write_vtx[bank_of(init_vtx_i)] = init_vtx_i;
@@ -697,8 +734,8 @@ module sbq_peel #(
       )] =
       '{
           tag: tag_i,
-          degree: bank_state[bank_of(build_edge_q.x)].degree + 3'd1,
-          dxor: bank_state[bank_of(build_edge_q.x)].dxor ^ build_edge_q.dir,
+          degree: bank_state[bank_of(build_edge_q.x)].degree + 4'd1,
+          dxor: bank_state[bank_of(build_edge_q.x)].dxor ^ code_of(build_edge_q.dir),
           defect: bank_state[bank_of(build_edge_q.x)].defect
       };
       if (!build_edge_q.far_boundary) begin
@@ -709,8 +746,8 @@ module sbq_peel #(
         )] =
         '{
             tag: tag_i,
-            degree: bank_state[bank_of(build_edge_q.far)].degree + 3'd1,
-            dxor: bank_state[bank_of(build_edge_q.far)].dxor ^ opposite(build_edge_q.dir),
+            degree: bank_state[bank_of(build_edge_q.far)].degree + 4'd1,
+            dxor: bank_state[bank_of(build_edge_q.far)].dxor ^ code_of(build_edge_q.dir) ^ 4'd8,
             defect: bank_state[bank_of(build_edge_q.far)].defect
         };
       end
@@ -726,8 +763,7 @@ module sbq_peel #(
     end
 
     if (!scrub_valid_i) begin
-      bank_waddr[0] = index_of(write_vtx[0]);
-      bank_waddr[1] = index_of(write_vtx[1]);
+      for (int b = 0; b < Banks; b++) bank_waddr[b] = index_of(write_vtx[b]);
     end
   end
 
@@ -769,15 +805,15 @@ module sbq_peel #(
   assert property (@(posedge clk_i) leaf_read_q |-> skid_push_ready);
 
   degree_at_most_one :
-  assert property (@(posedge clk_i) decide_q |-> leaf_state.degree <= 3'd1);
+  assert property (@(posedge clk_i) decide_q |-> leaf_state.degree <= 4'd1);
 
   // the remaining edge of a leaf is the one it was queued with
   leaf_edge_matches :
-  assert property (@(posedge clk_i) remove |-> leaf_state.dxor == decide_edge_q.dir);
+  assert property (@(posedge clk_i) remove |-> leaf_state.dxor == code_of(decide_edge_q.dir));
 
   far_end_has_edge :
   assert property (@(posedge clk_i)
-      remove && !decide_edge_q.far_boundary |-> far_state.degree != 3'd0);
+      remove && !decide_edge_q.far_boundary |-> far_state.degree != 4'd0);
 
   new_leaf_edge_exists :
   assert property (@(posedge clk_i) new_leaf |-> chain.exists);
@@ -786,10 +822,10 @@ module sbq_peel #(
   // a boundary edge ends bare, and so does a queued leaf found bare.
   peeled_tree_clean :
   assert property (@(posedge clk_i)
-      remove && !decide_edge_q.far_boundary && far_next.degree == 3'd0 |-> !far_next.defect);
+      remove && !decide_edge_q.far_boundary && far_next.degree == 4'd0 |-> !far_next.defect);
 
   bare_leaf_clean :
-  assert property (@(posedge clk_i) decide_q && leaf_state.degree == 3'd0 |-> !leaf_state.defect);
+  assert property (@(posedge clk_i) decide_q && leaf_state.degree == 4'd0 |-> !leaf_state.defect);
 
   scrub_when_idle :
   assert property (@(posedge clk_i)

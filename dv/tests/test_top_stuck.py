@@ -366,7 +366,7 @@ STUCK_NODES = {
     "grow": ("u_grow.u_eval.g_sup_bank[0].u_ram", 6, 1),
     "grow_rare": ("u_grow.u_eval.g_sup_bank[0].u_ram", 4, 0),
     "fuse": ("u_fuse.g_port[0].u_root", 3, 1),
-    "peel": ("u_peel.g_bank[0].u_state", 4, 1),
+    "peel": ("u_peel.g_bank[0].u_state", 5, 1),
 }
 
 
