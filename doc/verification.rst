@@ -235,17 +235,25 @@ of ``make test``. The outcomes are listed below.
      - retired 9 windows after the fault
    * - ``test_top_stuck.py::test_stuck_grow``
      - growth support read bit of engine 1 at 1
-     - retired 22 windows after the fault (expected failure)
+     - not retired within 34 windows after the fault (expected failure)
 
 No healthy engine was retired and every record left on time in each run.
 ``test_top_stuck.py::test_duplicated_share`` found 44 of 44 windows run on two
 or more copies, and the three tests above ran 31 of 36, 19 of 28 and 20 of 28
-windows on two or more copies. The same growth node held in engine 5 of eight
-was retired 21 windows after the fault, and in engine 1 of three it was not
-retired within 34 windows (``test_stuck_grow_rare``, expected failure). The
-held bit changes the growth of 2 of the 12 windows that the faulted engine
-shares with another, and retirement needs mismatches with two different
-engines.
+windows on two or more copies.
+
+The growth and peeling rows were taken again after the supports moved into
+the owner-word banks and the peel state into four banks, with
+``python3 -m pytest -n 2`` on the three items of
+``test_top_stuck_default``. The held growth bit (support bit 2 of the DL slot
+in owner-word bank 0, ``test_stuck_grow``, and bit 0 of that slot held at 0,
+``test_stuck_grow_rare``) changes 1 of the 17 windows that engine 1 shares with
+another copy, so no second partner mismatches it and nothing is retired. The
+held peel bit (degree bit 0 in bank 0) retires engine 2 nine windows after
+the fault. On the earlier banks the growth bit changed 2 of 12 windows and
+retired engine 1 after 22. The runs with the growth node held in engine 5 of
+eight (retired after 21 windows) and in engine 1 of three (not retired within
+34) were made on the earlier banks and not repeated.
 
 ``test_top.py::test_stuck_engine`` holds a data-mask bit of engine 2's result
 at 1 and passes in the CI run. On an RTL before release 1.0 it retired engine

@@ -628,15 +628,14 @@ def brief_failure(text):
     return " / ".join(lines[:3])[:600]
 
 
-# The growth bits below change the result of few windows at 0.1 % noise. On
-# seed 1001 the one of test_stuck_grow changed 2 of the 12 windows that
-# engine 1 shared with another copy (4 engines), so the second partner
-# mismatch and the retirement came 22 windows after the fault. With three
-# engines it changed 1 of 15 and nothing was retired, and with eight engine
-# 5 was retired 21 windows after the fault. With the growth signature
-# compared in place of the growth-step count the figures stay the same: the
-# fusion checksum also differs in every window that the bit changes, so the
-# checker sees the same mismatches.
+# The growth bits below change the result of few windows at 0.1 % noise,
+# because one owner-word bank holds a quarter of the vertices. On seed 1001
+# the one of test_stuck_grow changed 1 of the 17 windows that engine 1 shared
+# with another copy (4 engines), so no second partner mismatch came and
+# nothing was retired in the 34 windows after the fault. The fusion checksum
+# also differs in every window that the bit changes, so comparing the growth
+# signature in place of the step count gives the checker no more
+# mismatches.
 GROW_LATE = ENGINES in (3, 4, 8)
 
 
@@ -651,7 +650,7 @@ async def test_stuck_grow(dut):
 @cocotb.test(expect_error=LateRetirement)
 async def test_stuck_grow_rare(dut):
     """Another support bit of the growth unit held in engine 1, which also
-    changes few windows (2 of 12 on seed 1001, retired after 22)."""
+    changes few windows (1 of 17 on seed 1001, not retired)."""
     await stuck_node_run(dut, "test_stuck_grow_rare", 1, "grow_rare", 1, 9,
                          late_known=True)
 
