@@ -77,8 +77,9 @@ module sbq_grow_eval #(
   localparam int unsigned Qh = (Half + 1) / 2;
   localparam int unsigned BankLayer = Half * Qh;
   localparam int unsigned SupDepth = (Cfg.LAYERS_MAX + 1) * BankLayer;
-  localparam int unsigned RowsBank = 2 * ((Cfg.D_MAX + 4) / 4);
-  localparam int unsigned VisDepth = (Cfg.LAYERS_MAX + 1) / 2 * RowsBank * Half;
+  // visited bits in eight banks, the owner-word bank and the layer parity
+  localparam int unsigned VisBanks = 8;
+  localparam int unsigned VisDepth = (Cfg.LAYERS_MAX + 2) / 2 * BankLayer;
 
   localparam int unsigned SupAW = sbq_clog2(SupDepth);
   localparam int unsigned VisAW = sbq_clog2(VisDepth);
@@ -145,7 +146,7 @@ module sbq_grow_eval #(
     logic [Words-1:0]           word_used;
     logic [Words-1:0][KeyW-1:0] word_key;
     logic [Dirs-1:0]            time_edge;
-    logic [Dirs-1:0][1:0]       vis_bank;
+    logic [Dirs-1:0][2:0]       vis_bank;
     logic [Dirs-1:0][VisAW-1:0] vis_index;
   } info_t;
 
@@ -188,17 +189,15 @@ module sbq_grow_eval #(
     return {word_bank(v.i[1:0], v.jh[0]), word_index(v)};
   endfunction
 
-  // visited banks by layer parity and row bit 1, so the six far ends of a
-  // vertex fall two to a bank
-  function automatic logic [1:0] vis_bank(logic layer_odd, logic row_bit);
-    return {layer_odd, row_bit};
+  // The twelve far ends of a circuit-level vertex fall two to a visited bank,
+  // and the six of a phenomenological one two to each of three banks.
+  function automatic logic [2:0] vis_bank(vertex_t v);
+    return {v.layer[0], word_bank(v.i[1:0], v.jh[0])};
   endfunction
 
   function automatic logic [VisAW-1:0] vis_index(vertex_t v);
-    logic [RowW-1:0] row_in_bank;
-    row_in_bank = RowW'((32'(v.i) >> 2) * 2 + 32'(v.i[0]));
-    return VisAW'(v.layer >> 1) * VisAW'(RowsBank * Half) + VisAW'(row_in_bank) * VisAW'(Half) +
-        VisAW'(v.jh);
+    return VisAW'(v.layer >> 1) * VisAW'(BankLayer) + VisAW'(v.i >> 1) * VisAW'(Qh) +
+        VisAW'(v.jh >> 1);
   endfunction
 
   function automatic logic [2:0] count_ones(logic [Dirs-1:0] bits);
@@ -242,19 +241,19 @@ module sbq_grow_eval #(
   // Memories
   // ===========================================================================
 
-  logic [3:0]            sup_re;
-  logic [3:0][SupAW-1:0] sup_raddr;
-  logic [3:0][WordW-1:0] sup_rdata;
-  logic [3:0]            sup_we;
-  logic [3:0][SupAW-1:0] sup_waddr;
-  logic [3:0][WordW-1:0] sup_wdata;
+  logic [         3:0]            sup_re;
+  logic [         3:0][SupAW-1:0] sup_raddr;
+  logic [         3:0][WordW-1:0] sup_rdata;
+  logic [         3:0]            sup_we;
+  logic [         3:0][SupAW-1:0] sup_waddr;
+  logic [         3:0][WordW-1:0] sup_wdata;
 
-  logic [3:0]            vis_re;
-  logic [3:0][VisAW-1:0] vis_raddr;
-  logic [3:0][ VisW-1:0] vis_rdata;
-  logic [3:0]            vis_we;
-  logic [3:0][VisAW-1:0] vis_waddr;
-  logic [3:0][ VisW-1:0] vis_wdata;
+  logic [VisBanks-1:0]            vis_re;
+  logic [VisBanks-1:0][VisAW-1:0] vis_raddr;
+  logic [VisBanks-1:0][ VisW-1:0] vis_rdata;
+  logic [VisBanks-1:0]            vis_we;
+  logic [VisBanks-1:0][VisAW-1:0] vis_waddr;
+  logic [VisBanks-1:0][ VisW-1:0] vis_wdata;
 
   for (genvar b = 0; b < 4; b++) begin : g_sup_bank
     sbq_ram_1r1w #(
@@ -271,7 +270,7 @@ module sbq_grow_eval #(
     );
   end
 
-  for (genvar b = 0; b < 4; b++) begin : g_visit_bank
+  for (genvar b = 0; b < VisBanks; b++) begin : g_visit_bank
     sbq_ram_1r1w #(
         .Depth(VisDepth),
         .Width(VisW)
@@ -356,7 +355,7 @@ module sbq_grow_eval #(
       geo_info.exists[k] = geo_exists[k];
       geo_info.far_real[k] = geo_exists[k] && !geo_far_boundary[k];
       geo_info.time_edge[k] = geo_time[k];
-      geo_info.vis_bank[k] = vis_bank(far_vtx.layer[0], far_vtx.i[1]);
+      geo_info.vis_bank[k] = vis_bank(far_vtx);
       geo_info.vis_index[k] = geo_info.far_real[k] ? vis_index(far_vtx) : '0;
     end
   end
@@ -368,18 +367,18 @@ module sbq_grow_eval #(
   // Read data is registered at the wrapper output before any compare, because
   // the banks span several macros. The data stage holds a vertex while its
   // first-cycle words pass the register.
-  logic                         read_valid_q;
-  logic                         read_phase_q;
-  info_t                        read_q;
-  logic                         read_take;
-  logic                         data_valid_q;
-  info_t                        data_q;
-  logic                         eval_valid_q;
-  info_t                        eval_q;
-  logic  [      3:0][WordW-1:0] sup_rdata_q;
-  logic  [      3:0][ VisW-1:0] vis_rdata_q;
-  logic  [Words-1:0][WordW-1:0] early_sup_q;
-  logic  [ Dirs-1:0][ VisW-1:0] early_vis_q;
+  logic                            read_valid_q;
+  logic                            read_phase_q;
+  info_t                           read_q;
+  logic                            read_take;
+  logic                            data_valid_q;
+  info_t                           data_q;
+  logic                            eval_valid_q;
+  info_t                           eval_q;
+  logic  [         3:0][WordW-1:0] sup_rdata_q;
+  logic  [VisBanks-1:0][ VisW-1:0] vis_rdata_q;
+  logic  [   Words-1:0][WordW-1:0] early_sup_q;
+  logic  [    Dirs-1:0][ VisW-1:0] early_vis_q;
 
   assign read_take  = pend_valid_i && !halted_i && (!read_valid_q || read_phase_q);
   assign pend_pop_o = read_take;
@@ -683,13 +682,13 @@ module sbq_grow_eval #(
       sup_we[word_bank(scrub_vtx.i[1:0], scrub_vtx.jh[0])]    = 1'b1;
       sup_waddr[word_bank(scrub_vtx.i[1:0], scrub_vtx.jh[0])] = word_index(scrub_vtx);
       sup_wdata[word_bank(scrub_vtx.i[1:0], scrub_vtx.jh[0])] = {tag_i, SupW'(0)};
-      vis_we[vis_bank(scrub_vtx.layer[0], scrub_vtx.i[1])]    = 1'b1;
-      vis_waddr[vis_bank(scrub_vtx.layer[0], scrub_vtx.i[1])] = vis_index(scrub_vtx);
-      vis_wdata[vis_bank(scrub_vtx.layer[0], scrub_vtx.i[1])] = {tag_i, 1'b0};
+      vis_we[vis_bank(scrub_vtx)]                             = 1'b1;
+      vis_waddr[vis_bank(scrub_vtx)]                          = vis_index(scrub_vtx);
+      vis_wdata[vis_bank(scrub_vtx)]                          = {tag_i, 1'b0};
     end else if (load_valid_i) begin
-      vis_we[vis_bank(load_vtx.layer[0], load_vtx.i[1])]    = 1'b1;
-      vis_waddr[vis_bank(load_vtx.layer[0], load_vtx.i[1])] = vis_index(load_vtx);
-      vis_wdata[vis_bank(load_vtx.layer[0], load_vtx.i[1])] = {tag_i, 1'b1};
+      vis_we[vis_bank(load_vtx)]    = 1'b1;
+      vis_waddr[vis_bank(load_vtx)] = vis_index(load_vtx);
+      vis_wdata[vis_bank(load_vtx)] = {tag_i, 1'b1};
     end else if (write_valid_q) begin
       for (int unsigned w = 0; w < Words; w++) begin
         late = WordLate[w];
@@ -719,11 +718,14 @@ module sbq_grow_eval #(
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
   default disable iff (!sbq_checking);
 
-  // the six far ends of a vertex use two words of three visited banks
+  // the six far ends of a vertex use two words of three visited banks, one
+  // word of each in a read cycle
   visited_banks_apart :
   assert property (@(posedge clk_i) read_valid_q |->
       read_q.vis_bank[Ul] != read_q.vis_bank[Dl] &&
-      read_q.vis_bank[Ul] != read_q.vis_bank[Td] && read_q.vis_bank[Dl] != read_q.vis_bank[Td]);
+      read_q.vis_bank[Ul] != read_q.vis_bank[Td] && read_q.vis_bank[Dl] != read_q.vis_bank[Td] &&
+      read_q.vis_bank[Ur] != read_q.vis_bank[Dr] &&
+      read_q.vis_bank[Ur] != read_q.vis_bank[Tu] && read_q.vis_bank[Dr] != read_q.vis_bank[Tu]);
 
   // a scrub, a load and a growth write never meet
   writers_exclusive :

@@ -46,8 +46,9 @@ module sbq_grow_eval_miter
 
   localparam int unsigned Half = Cfg.HALF;
   localparam int unsigned SupDepth = (Cfg.LAYERS_MAX + 1) * Half * ((Half + 1) / 2);
-  localparam int unsigned RowsBank = 2 * ((Cfg.D_MAX + 4) / 4);
-  localparam int unsigned VisDepth = (Cfg.LAYERS_MAX + 1) / 2 * RowsBank * Half;
+  localparam int unsigned Qh = (Half + 1) / 2;
+  localparam int unsigned VisBanks = 8;
+  localparam int unsigned VisDepth = (Cfg.LAYERS_MAX + 2) / 2 * Half * Qh;
 
   typedef struct packed {
     logic [LayerW-1:0] layer;
@@ -251,10 +252,10 @@ module sbq_grow_eval_miter
       u_gold.write_valid_q == u_mutant.write_valid_q &&
       u_gold.write_phase_q == u_mutant.write_phase_q;
 
-  logic [3:0][SupDepth-1:0] owner_word_same;
-  logic [3:0][VisDepth-1:0] visit_word_same;
-  logic [3:0]               support_rdata_same;
-  logic [3:0]               visit_rdata_same;
+  logic [         3:0][SupDepth-1:0] owner_word_same;
+  logic [VisBanks-1:0][VisDepth-1:0] visit_word_same;
+  logic [         3:0]               support_rdata_same;
+  logic [VisBanks-1:0]               visit_rdata_same;
 
   for (genvar b = 0; b < 4; b++) begin : g_owner_same
     for (genvar w = 0; w < SupDepth; w++) begin : g_word
@@ -264,7 +265,7 @@ module sbq_grow_eval_miter
     assign support_rdata_same[b] = u_gold.sup_rdata[b] == u_mutant.sup_rdata[b];
   end
 
-  for (genvar b = 0; b < 4; b++) begin : g_visit_same
+  for (genvar b = 0; b < VisBanks; b++) begin : g_visit_same
     for (genvar w = 0; w < VisDepth; w++) begin : g_word
       assign visit_word_same[b][w] = u_gold.g_visit_bank[b].u_ram.g_flops.mem_q[w] ==
           u_mutant.g_visit_bank[b].u_ram.g_flops.mem_q[w];
@@ -293,7 +294,7 @@ module sbq_grow_eval_miter
   logic [Stores-1:0][VtxW-1:0]            store_x;
   logic [Stores-1:0][Dirs-1:0]            store_exists;
   logic [Stores-1:0][Dirs-1:0]            store_far_real;
-  logic [Stores-1:0][Dirs-1:0][      1:0] store_vis_bank;
+  logic [Stores-1:0][Dirs-1:0][      2:0] store_vis_bank;
   logic [Stores-1:0][Dirs-1:0][VisAW-1:0] store_vis_index;
   logic [Stores-1:0]                      store_geometry_same;
 
@@ -341,12 +342,10 @@ module sbq_grow_eval_miter
   };
 
   function automatic logic [VisAW-1:0] far_vis_index(logic [VtxW-1:0] vtx);
-    vertex_t            v;
-    logic    [RowW-1:0] row_in_bank;
-    v           = vertex_t'(vtx);
-    row_in_bank = RowW'((32'(v.i) >> 2) * 2 + 32'(v.i[0]));
-    return VisAW'(v.layer >> 1) * VisAW'(RowsBank * Half) + VisAW'(row_in_bank) * VisAW'(Half) +
-        VisAW'(v.jh);
+    vertex_t v;
+    v = vertex_t'(vtx);
+    return VisAW'(v.layer >> 1) * VisAW'(Half * Qh) + VisAW'(v.i >> 1) * VisAW'(Qh) +
+        VisAW'(v.jh >> 1);
   endfunction
 
   for (genvar s = 0; s < Stores; s++) begin : g_store
@@ -386,7 +385,7 @@ module sbq_grow_eval_miter
       assign far_index = far_vis_index(far[k]);
       assign same[k] = store_exists[s][k] == exists[k] &&
           store_far_real[s][k] == (exists[k] && !far_boundary[k]) &&
-          store_vis_bank[s][k] == {far_vtx.layer[0], far_vtx.i[1]} &&
+          store_vis_bank[s][k] == {far_vtx.layer[0], far_vtx.i[0], far_vtx.i[1] ^ far_vtx.jh[0]} &&
           store_vis_index[s][k] == (store_far_real[s][k] ? far_index : '0);
     end
 
@@ -459,6 +458,8 @@ module sbq_grow_eval_miter
       for (int b = 0; b < 4; b++) begin
         if (u_gold.sup_re[b]) assert (32'(u_gold.sup_raddr[b]) < SupDepth);
         if (u_gold.sup_we[b]) assert (32'(u_gold.sup_waddr[b]) < SupDepth);
+      end
+      for (int b = 0; b < VisBanks; b++) begin
         if (u_gold.vis_re[b]) assert (32'(u_gold.vis_raddr[b]) < VisDepth);
         if (u_gold.vis_we[b]) assert (32'(u_gold.vis_waddr[b]) < VisDepth);
         if (u_mutant.vis_we[b]) assert (32'(u_mutant.vis_waddr[b]) < VisDepth);
