@@ -1299,16 +1299,16 @@ position. A bank holds ``HALF * QH`` words. The store is
 wrapper.
 
 The slab arrives on its own port beside the defect stream. Each beat carries
-the plaquette index ``(i, jh)`` and its word, for the rows ``0 .. d`` and
-``jh`` below ``(d + 1) / 2``, in ascending ``p``, which is
-``(d + 1)^2 / 2`` words (72 at ``d = 11``). Every copy of a window takes the
-same beats in the same cycles. The port has no ready signal, because the
-store's write port serves nothing else during the load. The first word comes
-no later than the first beat of the defect stream could, and the words follow
+the plaquette index ``(i, jh)`` and its word, for every ``jh`` of the rows
+``0 .. d`` in ascending ``p``, which is ``(d + 1) * HALF`` words (72 at
+``d = 11`` on the default build). Every copy of a window takes the same
+beats in the same cycles. The port has no ready signal, because the store's
+write port serves nothing else during the load. The first word comes no
+later than the first beat of the defect stream could, and the words follow
 one per cycle without a gap. The load ends when the closing beat of the
 defect stream has been taken and the last slab word has been written. The
-slab is charged ``CostSlab`` per word at the end of the load. The two
-streams run side by side, so the charge of both bounds the longer one.
+slab is charged ``CostSlab`` per word with the load. The two streams run side
+by side, so the charge of both bounds the longer one.
 
 A phenomenological window has no slab and takes ``W_SPACE`` and ``W_TIME``
 for its edges, as in release 1.0.
@@ -1478,61 +1478,48 @@ window, and the code's low three bits for a circuit-level one.
 Check values
 ~~~~~~~~~~~~
 
-In circuit mode a visit folds two words into ``grow_sig``, in this order::
+A circuit-level visit folds the two growth-signature words of the reference
+algorithm of the mode, with bit ``k`` of ``inc`` and ``reach`` taken from
+lane ``k``. The engine forms both words in the record of the visit and folds
+them in one cycle, so the signature keeps pace with one visit per two
+cycles. ``fuse_check`` is unchanged. ``peel_sig`` sums the edge address
+``8 * v_owner + slot`` of every corrected edge in circuit mode and
+``4 * v_owner + slot`` in phenomenological mode.
 
-    0x40000000 | inc << 16 | addr(x)
-    0x50000000 | reach << 16 | addr(x)
-
-where ``inc`` and ``reach`` are 12-bit masks in which bit ``k`` stands for
-lane ``k``. The pass and stop words are those of the phenomenological mode,
-and a phenomenological visit folds its one word as before. The engine folds
-both words in one cycle. ``fuse_check`` is unchanged. ``peel_sig`` sums the
-edge address ``8 * v_owner + slot`` of every corrected edge in circuit mode
-and ``4 * v_owner + slot`` in phenomenological mode.
-
-Step costs at degree 12
+Schedule and step costs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The schedule keeps every pipeline of the engine at its phenomenological rate
-and depth, so every step cost of section *Step costs* holds in circuit mode,
-and the load adds ``CostSlab``. Each cost is derived below.
+The step costs of circuit mode are those of the phenomenological mode, with
+``CostSlab`` added, on the condition that the engine keeps its rates at
+degree 12. The schedule above meets that condition as listed below.
 
-.. list-table:: Step costs in circuit mode
+.. list-table:: Engine schedule against the step costs
    :header-rows: 1
 
-   * - Constant
-     - Value
-     - Derivation
+   * - Cost
+     - How the schedule meets it
    * - ``CostVisit``
-     - 2
-     - two read cycles per bank and two write cycles per bank per visit
+     - every bank of owner words, weights and visited bits is read twice and
+       written twice at most in the two cycles of a visit, and the word
+       forwarding is decided in the data stage, so it costs no cycle
    * - ``CostGrowPass``
-     - 24
-     - the twelve neighbours are formed side by side in the geometry stage,
-       so the fill stays at 17 cycles and the drain at 4
-   * - ``CostFuse``
-     - 2
-     - the fusion unit is unchanged, and the queue expands a record of up to
-       twelve entries at one entry per cycle, which is its decision rate
-   * - ``CostFusePass``
-     - 16
-     - unchanged fusion unit
-   * - ``CostLink``
-     - 2
-     - unchanged link table
+     - the twelve edges are formed side by side in the geometry stage, the
+       reads take the same two cycles as a phenomenological visit and the
+       write-back the same two, so fill and drain do not grow
+   * - ``CostFuse``, ``CostFusePass``, ``CostLink``, ``CostStop``
+     - the fusion unit is unchanged, and a visit writes one fusion-queue
+       record with a twelve-bit mask, which the queue expands at one entry per
+       cycle, the fusion unit's decision rate
    * - ``CostTree``
-     - 4
-     - one lookup per tree edge and one peel per two cycles, with the twelve
-       candidates formed while the far end's state is read
+     - the twelve candidates of a chain are formed while the far end's state
+       is read, and a hook edge toggles its two data-mask bits in one cycle
    * - ``CostSlab``
-     - 1
-     - one slab word per cycle
+     - one slab word is written per cycle
 
-``VisitMax`` and ``FuseMax`` are unchanged, because a visit is charged
-whatever its number of completed edges, and each completed edge is a
-fusion-queue entry with its own check. A visit can append twelve entries to
-the fusion queue, so the entry count of a pass is four bits wider than the
-vertex count.
+A visit also writes one next-frontier record with a twelve-bit mask, and
+its charge does not depend on its number of completed edges. A pass can
+queue twelve entries per visit, so the entry count of a pass is four bits
+wider than the vertex count.
 
 Memory per engine
 ~~~~~~~~~~~~~~~~~

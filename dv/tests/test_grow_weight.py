@@ -34,9 +34,9 @@ def plaq_bits(i, jh):
 
 
 def slab_rows(d):
-    """Plaquette indices of a slab at run-time d: rows 0 to d, half-columns
-    below (d + 1) / 2."""
-    return [(i, jh) for i in range(d + 1) for jh in range((d + 1) // 2)]
+    """Plaquette indices of a slab at run-time d: every half-column of the
+    rows 0 to d."""
+    return [(i, jh) for i in range(d + 1) for jh in range(HALF)]
 
 
 def random_word(rng):
