@@ -19,6 +19,7 @@ sbq_handoff.sv
 sbq_ingest.sv
 sbq_ingest_unpack.sv
 sbq_nbr.sv
+sbq_edge_geo.sv
 sbq_peel.sv
 sbq_ram_1r1w.sv
 sbq_ram_1rw.sv

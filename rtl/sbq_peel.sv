@@ -120,6 +120,10 @@ module sbq_peel #(
   localparam int unsigned StateW = $bits(state_word_t);
   localparam int unsigned Dirs = 6;
 
+  // codes of the candidate edges of a chain, the incident directions of the
+  // phenomenological graph
+  localparam code_t CandCode[Dirs] = '{4'd1, 4'd2, 4'd12, 4'd4, 4'd10, 4'd9};
+
   // Vertices are banked by the parities of layer and row, which every edge
   // changes, so the two ends of an edge sit in different banks. Two banks
   // cannot do this for the diagonal edges of the circuit-level graph.
@@ -612,17 +616,18 @@ module sbq_peel #(
     vtx_t cand_vtx;
     logic cand_boundary;
 
-    sbq_nbr #(
+    sbq_edge_geo #(
         .Cfg  (Cfg),
         .vtx_t(vtx_t)
-    ) u_nbr (
+    ) u_geo (
+        .circuit_i     (1'b0),
         .d_i           (d_i),
         .basis_i       (basis_i),
         .layers_i      (layers_i),
         .lower_open_i  (lower_open_i),
         .upper_open_i  (upper_open_i),
         .vtx_i         (fetch_edge_q.far),
-        .dir_i         (sbq_pkg::dir_e'(k + 1)),
+        .code_i        (CandCode[k]),
         .exists_o      (cand_exists),
         .far_o         (cand_vtx),
         .far_boundary_o(cand_boundary),
@@ -630,7 +635,8 @@ module sbq_peel #(
         // verilator lint_off PINCONNECTEMPTY
         .owner_o       (),
         .slot_o        (),
-        .time_o        (),
+        .inter_o       (),
+        .data_valid_o  (),
         .data_r_o      (),
         .data_c_o      ()
         // verilator lint_on PINCONNECTEMPTY
@@ -662,7 +668,7 @@ module sbq_peel #(
   always_comb begin
     chain = cand_q[0];
     for (int k = 0; k < Dirs; k++) begin
-      if (far_next.dxor == code_of(sbq_pkg::dir_e'(k + 1))) chain = cand_q[k];
+      if (far_next.dxor == CandCode[k]) chain = cand_q[k];
     end
     chain_edge              = decide_edge_q;
     chain_edge.x            = decide_edge_q.far;
