@@ -1405,3 +1405,323 @@ one entry at no link, the peel of one tree edge at ``H = 1`` and the
 finish::
 
     32 + 24 + 2 * 2 + (24 + 2 + 2) + (16 + 2) + (4 + 2 * 1) + 48 = 160
+
+
+Engine implementation of the circuit-level graph
+------------------------------------------------
+
+One engine structure decodes both graphs. The phenomenological edges are the
+DR, DL and TD edges of the circuit-level graph, stored in the same slots and
+visited through the same banks, so a phenomenological window takes the same
+memory traffic as a circuit-level window with the other edges absent. The
+descriptor carries one more field, ``graph``, latched with the experiment
+configuration, which selects the weights, the growth order and the edge
+numbering of the result. The algorithm and every result of a
+phenomenological window are unchanged.
+
+Parity banks
+~~~~~~~~~~~~
+
+Every edge memory of growth is split into banks by the parities of ``a`` and
+``b``. The parities of a position ``(i, jh)`` are listed below. The bank of
+the position is ``2 * (i mod 2) + ((i >> 1) + jh) mod 2``, which takes one
+value on each parity class in both bases. The bank number is the same for
+both bases, so a pointer that walks positions reaches every word of a bank
+once per lap, whatever the bases of the windows in between.
+
+.. list-table:: Parities of a position
+   :header-rows: 1
+
+   * - Basis
+     - ``a mod 2``
+     - ``b mod 2``
+   * - X
+     - ``(jh + ceil(i / 2)) mod 2``
+     - ``(jh + floor(i / 2)) mod 2``
+   * - Z
+     - ``(jh + floor(i / 2)) mod 2``
+     - ``(jh + ceil(i / 2)) mod 2``
+
+A step along ``a``, along ``b`` or along both therefore leads from the bank
+of a position to each of the other three. They are called its ``a``, ``b``
+and ``ab`` banks below, and the bank does not depend on ``t``.
+
+Within a bank a position has the row index ``i >> 1`` and the column index
+``jh >> 1``, because the bank fixes ``i mod 2`` and ``jh mod 2`` for a given
+row. With ``QH = ceil(HALF / 2)`` a bank holds ``HALF * QH`` positions per
+layer, and the word of vertex ``(t, i, jh)`` in its bank is
+``t * HALF * QH + (i >> 1) * QH + (jh >> 1)``.
+
+Weight store
+~~~~~~~~~~~~
+
+Each engine keeps the slab of its window in a weight store of four banks,
+one plaquette word of 36 bits per position, in the bank of the plaquette's
+position. A bank holds ``HALF * QH`` words. The store is
+2,592 bits at ``D_MAX`` 11 (four banks of 18 words) and 6,480 bits at
+``D_MAX`` 17 (four banks of 45 words), small enough for flops behind the RAM
+wrapper.
+
+The slab arrives on its own port beside the defect stream. Each beat carries
+the plaquette index ``(i, jh)`` and its word, for every ``jh`` of the rows
+``0 .. d`` in ascending ``p``, which is ``(d + 1) * HALF`` words (72 at
+``d = 11`` on the default build). Every copy of a window takes the same
+beats in the same cycles. The port has no ready signal, because the store's
+write port serves nothing else during the load. The first word comes no
+later than the first beat of the defect stream could, and the words follow
+one per cycle without a gap. The load ends when the closing beat of the
+defect stream has been taken and the last slab word has been written. The
+slab is charged ``CostSlab`` per word with the load. The two streams run side
+by side, so the charge of both bounds the longer one.
+
+A phenomenological window has no slab and takes ``W_SPACE`` and ``W_TIME``
+for its edges, as in release 1.0.
+
+Edge state
+~~~~~~~~~~
+
+The supports are kept in four 1R1W banks of owner words, one word per
+position of every layer ``0 .. LAYERS_MAX``, banked by the vertex's
+``(a, b)`` parities. A word holds the window tag and the supports of the six
+edges its position owns, in slot order. Its fields are listed below.
+
+.. list-table:: Owner word
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - ``sup_a``
+     - 3:0
+     - support of DR (slot 1)
+   * - ``sup_b``
+     - 7:4
+     - support of DL (slot 2)
+   * - ``sup_t``
+     - 11:8
+     - support of TD (slot 4)
+   * - ``sup_at``
+     - 15:12
+     - support of AD (slot 5)
+   * - ``sup_bt``
+     - 19:16
+     - support of BD (slot 6)
+   * - ``sup_abt``
+     - 23:20
+     - support of HD (slot 7)
+   * - ``tag``
+     - 28:24
+     - window tag, a stale tag reads as all supports 0
+
+A phenomenological window uses ``sup_a``, ``sup_b`` and ``sup_t`` only. The
+visited bits are kept apart, in eight banks by the bank of the position and
+``t mod 2``, one bit and a tag per vertex, with the word of vertex
+``(t, i, jh)`` at ``(t >> 1) * HALF * QH + (i >> 1) * QH + (jh >> 1)``.
+
+Visit schedule
+~~~~~~~~~~~~~~
+
+The incident edges of vertex ``v`` lie in the word of ``v`` and in the words
+of ``v`` minus each forward direction, which are seven words. Their positions
+fall in four parity classes, two in a class at most, and the weights come
+from six plaquette words with the same property. A visit therefore reads
+every bank twice at most, in two read cycles, as listed below for the X
+basis. In the Z basis the BU owner is ``v - b + t`` with its weight in
+``p - b`` and the HU owner is ``v + a - b + t`` with its weight in
+``p + a - b``, in the same banks.
+
+.. list-table:: Reads of one visit, X basis
+   :header-rows: 1
+
+   * - Bank
+     - Cycle 0 word
+     - Cycle 1 word
+     - Cycle 0 weights
+     - Cycle 1 weights
+   * - own
+     - ``v`` (DR, DL, TD, AD, BD, HD)
+     - ``v + t`` (TU)
+     - ``p`` (fields 0 to 8)
+     - none
+   * - ``a``
+     - ``v - a`` (UL)
+     - ``v + a + t`` (AU)
+     - ``p - a`` (field 0)
+     - ``p + a`` (field 4)
+   * - ``b``
+     - ``v - b`` (UR)
+     - ``v + b + t`` (BU)
+     - ``p - b`` (field 1)
+     - ``p + b`` (field 5)
+   * - ``ab``
+     - ``v + a + b + t`` (HU)
+     - none
+     - ``p + a + b`` (field 6)
+     - none
+
+The weight of UL comes from field 7 of ``p`` and that of UR from field 8 when
+the owner is a boundary position. The twelve far ends are ``v`` plus and
+minus each of the six direction patterns, so they fall two in each of six
+visited banks, and their visited bits are read one per bank in each cycle.
+
+A visit is read in two cycles, its words pass the read data register in the
+data stage, and it is evaluated in the next cycle. Its changed words are
+written back whole in the two cycles after the evaluation, cycle 0 words
+first, so each bank is written twice at most. A word read by a vertex can
+miss the write-back of either of the two vertices evaluated before it, so
+the evaluation takes such a word, and the visited bits of their taken far
+ends, from a history of those two vertices, the newer first. Both history
+entries are in place when a vertex reaches the data stage, so its word
+matches are decided there by address, a cycle ahead of the evaluation, which
+then only selects. Far ends are matched by their per-axis offsets, as in
+release 1.0. The rate stays at one frontier vertex per two cycles.
+
+Growth order and codes
+~~~~~~~~~~~~~~~~~~~~~~
+
+The evaluation has twelve lanes, one per incident direction in growth order.
+In circuit mode lane ``k`` is the ``k``-th code of the ascending order (UL,
+UR, TU, AU, BU, HU, DR, DL, TD, AD, BD, HD). In phenomenological mode lanes
+0 to 5 are UL, UR, TD, TU, DL and DR and the rest are absent, so the fusion
+queue and the next frontier keep the order of release 1.0. Inside the engine
+every direction travels as its four-bit code of the circuit-level graph. The
+phenomenological codes map onto it as listed below, and the opposite of every
+code is its XOR with 8 in both modes.
+
+.. list-table:: Phenomenological codes inside the engine
+   :header-rows: 1
+
+   * - Direction
+     - Code of section *Incident edges and growth order*
+     - Code inside the engine
+   * - UL
+     - 1
+     - 1
+   * - UR
+     - 2
+     - 2
+   * - TD
+     - 3
+     - 12
+   * - TU
+     - 4
+     - 4
+   * - DL
+     - 5
+     - 10
+   * - DR
+     - 6
+     - 9
+
+Peeling
+~~~~~~~
+
+The peel state of a vertex holds the tag, a four-bit degree (at most twelve
+tree edges), a four-bit ``dxor`` and the defect bit, 14 bits. No split of the
+vertices into two classes by parities puts the ends of every edge apart,
+because a step along ``a``, one along ``t`` and one along both would all
+have to change the class. The state is therefore kept in four banks by
+``t mod 2`` and ``i mod 2``, which every edge changes, so the two ends of an
+edge are read and written in one cycle as before. The word of
+``(t, i, jh)`` is ``(t >> 1) * HALF * HALF + (i >> 1) * HALF + jh``. The
+remaining edge of a new leaf is chosen from the twelve neighbours of the far
+end, formed while its state is read, by the code left in ``dxor``.
+
+Corrections
+~~~~~~~~~~~
+
+A corrected edge leaves the peeling unit as its end ``x`` and code. Its owner
+and slot follow from the code, and a committed edge toggles the bits of its
+data-qubit support in ``data_mask``: one bit for a space or diagonal edge,
+two for a hook edge and none for a time edge, so the mask takes two toggles
+per cycle. The crossing masks are XORed, not set, because two crossing edges
+can share a far end. On the correction stream the slot is three bits wide and
+numbered by the window's mode: DL 0, DR 1 and TD 2 for a phenomenological
+window, and the code's low three bits for a circuit-level one.
+
+Check values
+~~~~~~~~~~~~
+
+A circuit-level visit folds the two growth-signature words of the reference
+algorithm of the mode, with bit ``k`` of ``inc`` and ``reach`` taken from
+lane ``k``. The engine forms both words in the record of the visit and folds
+them in one cycle, so the signature keeps pace with one visit per two
+cycles. ``fuse_check`` is unchanged. ``peel_sig`` sums the edge address
+``8 * v_owner + slot`` of every corrected edge in circuit mode and
+``4 * v_owner + slot`` in phenomenological mode.
+
+Schedule and step costs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The step costs of circuit mode are those of the phenomenological mode, with
+``CostSlab`` added, on the condition that the engine keeps its rates at
+degree 12. The schedule above meets that condition as listed below.
+
+.. list-table:: Engine schedule against the step costs
+   :header-rows: 1
+
+   * - Cost
+     - How the schedule meets it
+   * - ``CostVisit``
+     - every bank of owner words, weights and visited bits is read twice and
+       written twice at most in the two cycles of a visit, and the word
+       forwarding is decided in the data stage, so it costs no cycle
+   * - ``CostGrowPass``
+     - the twelve edges are formed side by side in the geometry stage, the
+       reads take the same two cycles as a phenomenological visit and the
+       write-back the same two, so fill and drain do not grow
+   * - ``CostFuse``, ``CostFusePass``, ``CostLink``, ``CostStop``
+     - the fusion unit is unchanged, and a visit writes one fusion-queue
+       record with a twelve-bit mask, which the queue expands at one entry per
+       cycle, the fusion unit's decision rate
+   * - ``CostTree``
+     - the twelve candidates of a chain are formed while the far end's state
+       is read, and a hook edge toggles its two data-mask bits in one cycle
+   * - ``CostSlab``
+     - one slab word is written per cycle
+
+A visit also writes one next-frontier record with a twelve-bit mask, and
+its charge does not depend on its number of completed edges. A pass can
+queue twelve entries per visit, so the entry count of a pass is four bits
+wider than the vertex count.
+
+Memory per engine
+~~~~~~~~~~~~~~~~~
+
+The RAM bits of one engine at ``D_MAX`` 11 are compared below with those of
+release 1.0. The frontier and fusion-queue records carry twelve take and
+completion bits, and the tree-edge list and leaf queue carry four-bit codes.
+
+.. list-table:: RAM bits per engine at D_MAX 11
+   :header-rows: 1
+
+   * - Memory
+     - Release 1.0
+     - Both graphs
+   * - supports
+     - 66,096
+     - 70,992
+   * - visited bits
+     - 14,688
+     - 14,688
+   * - weight store
+     - 0
+     - 2,592
+   * - frontier lists
+     - 79,200
+     - 102,960
+   * - fusion queue
+     - 37,620
+     - 49,500
+   * - link and root tables
+     - 195,840
+     - 195,840
+   * - tree-edge list and leaf queue
+     - 118,800
+     - 122,760
+   * - peel state
+     - 29,376
+     - 34,272
+   * - total
+     - 541,620
+     - 593,604

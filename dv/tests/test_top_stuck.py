@@ -276,8 +276,8 @@ def describe_error(value):
 
 # RAMs below u_engine whose read data the stuck-node runs may hold
 PROBE_RAMS = {
-    "grow": ["u_grow.u_eval.g_space_bank[0].u_ram",
-             "u_grow.u_eval.g_space_bank[1].u_ram",
+    "grow": ["u_grow.u_eval.g_sup_bank[0].u_ram",
+             "u_grow.u_eval.g_sup_bank[1].u_ram",
              "u_grow.u_eval.g_visit_bank[0].u_ram",
              "u_grow.u_eval.g_visit_bank[1].u_ram"],
     "fuse": ["u_fuse.g_port[0].u_root", "u_fuse.g_port[0].u_link"],
@@ -363,10 +363,10 @@ async def probe_stuck_bits(dut):
 # from the probe among the bits that change results without tripping an
 # assertion; the fusion bit changes the root checksum alone
 STUCK_NODES = {
-    "grow": ("u_grow.u_eval.g_space_bank[0].u_ram", 2, 1),
-    "grow_rare": ("u_grow.u_eval.g_space_bank[0].u_ram", 0, 0),
+    "grow": ("u_grow.u_eval.g_sup_bank[0].u_ram", 6, 1),
+    "grow_rare": ("u_grow.u_eval.g_sup_bank[0].u_ram", 4, 0),
     "fuse": ("u_fuse.g_port[0].u_root", 3, 1),
-    "peel": ("u_peel.g_bank[0].u_state", 4, 1),
+    "peel": ("u_peel.g_bank[0].u_state", 5, 1),
 }
 
 
@@ -628,15 +628,14 @@ def brief_failure(text):
     return " / ".join(lines[:3])[:600]
 
 
-# The growth bits below change the result of few windows at 0.1 % noise. On
-# seed 1001 the one of test_stuck_grow changed 2 of the 12 windows that
-# engine 1 shared with another copy (4 engines), so the second partner
-# mismatch and the retirement came 22 windows after the fault. With three
-# engines it changed 1 of 15 and nothing was retired, and with eight engine
-# 5 was retired 21 windows after the fault. With the growth signature
-# compared in place of the growth-step count the figures stay the same: the
-# fusion checksum also differs in every window that the bit changes, so the
-# checker sees the same mismatches.
+# The growth bits below change the result of few windows at 0.1 % noise,
+# because one owner-word bank holds a quarter of the vertices. On seed 1001
+# the one of test_stuck_grow changed 1 of the 17 windows that engine 1 shared
+# with another copy (4 engines), so no second partner mismatch came and
+# nothing was retired in the 34 windows after the fault. The fusion checksum
+# also differs in every window that the bit changes, so comparing the growth
+# signature in place of the step count gives the checker no more
+# mismatches.
 GROW_LATE = ENGINES in (3, 4, 8)
 
 
@@ -651,7 +650,7 @@ async def test_stuck_grow(dut):
 @cocotb.test(expect_error=LateRetirement)
 async def test_stuck_grow_rare(dut):
     """Another support bit of the growth unit held in engine 1, which also
-    changes few windows (2 of 12 on seed 1001, retired after 22)."""
+    changes few windows (1 of 17 on seed 1001, not retired)."""
     await stuck_node_run(dut, "test_stuck_grow_rare", 1, "grow_rare", 1, 9,
                          late_known=True)
 
@@ -1029,11 +1028,11 @@ def test_stuck_bit_probe():
 # nodes of the stuck-node tests: (label, RAM instance below u_engine,
 # read-data bit, held value)
 PROBE_NODES = [
-    ("space support", "u_grow.u_eval.g_space_bank[0].u_ram", 2, 1),
-    ("space support", "u_grow.u_eval.g_space_bank[0].u_ram", 0, 0),
-    ("space support", "u_grow.u_eval.g_space_bank[1].u_ram", 1, 1),
-    ("time support", "u_grow.u_eval.g_time_bank[2].u_ram", 0, 0),
-    ("time support", "u_grow.u_eval.g_time_bank[3].u_ram", 1, 1),
+    ("space support", "u_grow.u_eval.g_sup_bank[0].u_ram", 6, 1),
+    ("space support", "u_grow.u_eval.g_sup_bank[0].u_ram", 4, 0),
+    ("space support", "u_grow.u_eval.g_sup_bank[1].u_ram", 1, 1),
+    ("time support", "u_grow.u_eval.g_sup_bank[2].u_ram", 8, 0),
+    ("time support", "u_grow.u_eval.g_sup_bank[3].u_ram", 9, 1),
     ("visited", "u_grow.u_eval.g_visit_bank[0].u_ram", 0, 0),
     ("visited", "u_grow.u_eval.g_visit_bank[2].u_ram", 0, 0),
     ("visited", "u_grow.u_eval.g_visit_bank[1].u_ram", 0, 1),
