@@ -9,6 +9,7 @@ module sbq_engine #(
     parameter sbq_pkg::sbq_cfg_t Cfg          = sbq_pkg::SbqCfgDefault,
     parameter type               dispatch_t   = logic,
     parameter type               defect_t     = logic,
+    parameter type               slab_t       = logic,
     parameter type               result_t     = logic,
     parameter type               correction_t = logic
 ) (
@@ -24,6 +25,12 @@ module sbq_engine #(
     input  logic    defect_valid_i,
     output logic    defect_ready_o,
     input  defect_t defect_i,
+
+    // slab port, taken by growth in circuit mode
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic  slab_valid_i,
+    input slab_t slab_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic abort_i,
 

@@ -76,7 +76,7 @@ module sbq_grow #(
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned Dirs = int'(DirDr);
+  localparam int unsigned Dirs = PhenDirs;
   localparam int unsigned OddW = Cfg.DEFECT_W;
   localparam int unsigned FusW = Cfg.DEFECT_W + 3;
   localparam int unsigned RoomW = AccW + 2;

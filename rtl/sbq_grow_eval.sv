@@ -53,12 +53,12 @@ module sbq_grow_eval #(
     output logic [HeightW-1:0] eval_links_o,
 
     // records of the evaluated vertex
-    output logic                      record_valid_o,
-    output vtx_t                      record_x_o,
-    output logic [sbq_pkg::DirDr-1:0] record_take_o,
-    output logic                      record_self_o,
-    output logic [sbq_pkg::DirDr-1:0] record_inc_o,
-    output logic [sbq_pkg::DirDr-1:0] record_full_o
+    output logic                         record_valid_o,
+    output vtx_t                         record_x_o,
+    output logic [sbq_pkg::PhenDirs-1:0] record_take_o,
+    output logic                         record_self_o,
+    output logic [sbq_pkg::PhenDirs-1:0] record_inc_o,
+    output logic [sbq_pkg::PhenDirs-1:0] record_full_o
 );
 
   import sbq_pkg::*;
@@ -71,7 +71,7 @@ module sbq_grow_eval #(
   localparam int unsigned RowW = Cfg.ROW_W;
   localparam int unsigned ColW = Cfg.COL_W;
   localparam int unsigned Half = Cfg.HALF;
-  localparam int unsigned Dirs = int'(DirDr);
+  localparam int unsigned Dirs = PhenDirs;
 
   // owner words in four banks by the parities of (a, b)
   localparam int unsigned Qh = (Half + 1) / 2;
@@ -310,7 +310,7 @@ module sbq_grow_eval #(
         .lower_open_i  (lower_open_i),
         .upper_open_i  (upper_open_i),
         .vtx_i         (pend_vtx_i),
-        .dir_i         (dir_e'(k + 1)),
+        .dir_i         (PhenLaneDir[k]),
         .exists_o      (geo_exists[k]),
         .far_o         (geo_far[k]),
         .far_boundary_o(geo_far_boundary[k]),

@@ -27,9 +27,9 @@ module sbq_grow_feed #(
     output logic done_o,
 
     // edges of an evaluated vertex that reached their weight
-    input logic                      record_valid_i,
-    input vtx_t                      record_x_i,
-    input logic [sbq_pkg::DirDr-1:0] record_full_i,
+    input logic                         record_valid_i,
+    input vtx_t                         record_x_i,
+    input logic [sbq_pkg::PhenDirs-1:0] record_full_i,
 
     // fusion queue toward the fusion unit
     output logic       fuse_valid_o,
@@ -43,7 +43,7 @@ module sbq_grow_feed #(
   // Sizes and types
   // ===========================================================================
 
-  localparam int unsigned Dirs = int'(DirDr);
+  localparam int unsigned Dirs = PhenDirs;
   localparam int unsigned QueueDepth = Cfg.LAYERS_MAX * Cfg.S_MAX;
   localparam int unsigned QueueAW = sbq_clog2(QueueDepth);
   localparam int unsigned CountW = sbq_clog2(QueueDepth + 1);
@@ -72,7 +72,7 @@ module sbq_grow_feed #(
     dir_e dir;
     dir = DirNone;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      if (onehot[k]) dir = dir_e'(k + 1);
+      if (onehot[k]) dir = PhenLaneDir[k];
     end
     return dir;
   endfunction

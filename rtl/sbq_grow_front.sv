@@ -36,10 +36,10 @@ module sbq_grow_front #(
     input vtx_t load_vtx_i,
 
     // evaluated vertex, appended to the next frontier
-    input logic                      record_valid_i,
-    input vtx_t                      record_x_i,
-    input logic [sbq_pkg::DirDr-1:0] record_take_i,
-    input logic                      record_self_i,
+    input logic                         record_valid_i,
+    input vtx_t                         record_x_i,
+    input logic [sbq_pkg::PhenDirs-1:0] record_take_i,
+    input logic                         record_self_i,
 
     // root lookup for the activity test
     output logic find_valid_o,
@@ -65,7 +65,7 @@ module sbq_grow_front #(
   // Sizes and types
   // ===========================================================================
 
-  localparam int unsigned Dirs = int'(DirDr);
+  localparam int unsigned Dirs = PhenDirs;
   localparam int unsigned FrontDepth = Cfg.LAYERS_MAX * Cfg.S_MAX;
   localparam int unsigned FrontAW = sbq_clog2(FrontDepth);
   localparam int unsigned CountW = sbq_clog2(FrontDepth + 1);
@@ -89,7 +89,7 @@ module sbq_grow_front #(
     dir_e dir;
     dir = DirNone;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      if (onehot[k]) dir = dir_e'(k + 1);
+      if (onehot[k]) dir = PhenLaneDir[k];
     end
     return dir;
   endfunction

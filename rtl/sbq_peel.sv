@@ -136,33 +136,12 @@ module sbq_peel #(
         idx_t'(vtx.plaq.i[Cfg.ROW_W-1:1]) * idx_t'(Half) + idx_t'(vtx.plaq.jh);
   endfunction
 
-  function automatic logic [2:0] opposite(logic [2:0] dir);
-    return 3'd7 - dir;
-  endfunction
-
-  // code of a phenomenological direction
   function automatic code_t code_of(sbq_pkg::dir_e dir);
-    unique case (dir)
-      sbq_pkg::DirUl: return 4'd1;
-      sbq_pkg::DirUr: return 4'd2;
-      sbq_pkg::DirTd: return 4'd12;
-      sbq_pkg::DirTu: return 4'd4;
-      sbq_pkg::DirDl: return 4'd10;
-      sbq_pkg::DirDr: return 4'd9;
-      default:        return 4'd0;
-    endcase
+    return code_t'(dir);
   endfunction
 
   function automatic sbq_pkg::dir_e dir_of(code_t code);
-    unique case (code)
-      4'd1:    return sbq_pkg::DirUl;
-      4'd2:    return sbq_pkg::DirUr;
-      4'd12:   return sbq_pkg::DirTd;
-      4'd4:    return sbq_pkg::DirTu;
-      4'd10:   return sbq_pkg::DirDl;
-      4'd9:    return sbq_pkg::DirDr;
-      default: return sbq_pkg::DirNone;
-    endcase
+    return sbq_pkg::dir_e'(code);
   endfunction
 
   // ===========================================================================
@@ -541,7 +520,7 @@ module sbq_peel #(
       end else if (pend_head.far_leaf) begin
         leaf_we                 = 1'b1;
         leaf_wdata.x            = pend_head.tree.far;
-        leaf_wdata.dir          = sbq_pkg::dir_e'(opposite(pend_head.tree.dir));
+        leaf_wdata.dir          = sbq_pkg::dir_opposite(pend_head.tree.dir);
         leaf_wdata.far          = pend_head.tree.x;
         leaf_wdata.far_boundary = 1'b0;
       end

@@ -148,6 +148,11 @@ package sbq_pkg;
   localparam int unsigned CostLink = 2;
   localparam int unsigned CostTree = 4;
   localparam int unsigned CostFinish = 48;
+  localparam int unsigned CostSlab = 1;
+
+  // most edges that one visit completes, per graph mode
+  localparam int unsigned VisitFanoutPhen = 6;
+  localparam int unsigned VisitFanoutCircuit = 12;
 
   // Largest root height under union by size, floor(log2(LAYERS_MAX * S_MAX)),
   // because a tree of height h holds 2^h real vertices or more.
@@ -196,17 +201,48 @@ package sbq_pkg;
     WinNone = 2'd3
   } win_kind_e;
 
-  // Incident edge directions in growth order. The opposite of code c is
-  // 7 - c.
-  typedef enum logic [2:0] {
-    DirNone = 3'd0,
-    DirUl   = 3'd1,
-    DirUr   = 3'd2,
-    DirTd   = 3'd3,
-    DirTu   = 3'd4,
-    DirDl   = 3'd5,
-    DirDr   = 3'd6
+  // Incident edge directions as the four-bit codes of the circuit-level
+  // graph, in both modes. Bit 3 marks an owned direction, and the opposite
+  // of code c is c ^ 8.
+  typedef enum logic [3:0] {
+    DirNone = 4'd0,
+    DirUl   = 4'd1,
+    DirUr   = 4'd2,
+    DirTu   = 4'd4,
+    DirAu   = 4'd5,
+    DirBu   = 4'd6,
+    DirHu   = 4'd7,
+    DirDr   = 4'd9,
+    DirDl   = 4'd10,
+    DirTd   = 4'd12,
+    DirAd   = 4'd13,
+    DirBd   = 4'd14,
+    DirHd   = 4'd15
   } dir_e;
+
+  localparam int unsigned PhenDirs = 6;
+  localparam int unsigned CircuitDirs = 12;
+
+  // growth order of each mode, lane 0 first
+  localparam dir_e PhenLaneDir[PhenDirs] = '{DirUl, DirUr, DirTd, DirTu, DirDl, DirDr};
+  localparam dir_e CircuitLaneDir[CircuitDirs] = '{
+      DirUl,
+      DirUr,
+      DirTu,
+      DirAu,
+      DirBu,
+      DirHu,
+      DirDr,
+      DirDl,
+      DirTd,
+      DirAd,
+      DirBd,
+      DirHd
+  };
+
+  function automatic dir_e dir_opposite(dir_e dir);
+    return dir_e'(dir ^ 4'd8);
+  endfunction
 
   // edge slots owned by a vertex position
   typedef enum logic [1:0] {

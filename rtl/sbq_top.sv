@@ -505,6 +505,7 @@ module sbq_top #(
         .Cfg         (Cfg),
         .dispatch_t  (dispatch_t),
         .defect_t    (defect_t),
+        .slab_t      (slab_t),
         .result_t    (result_t),
         .correction_t(correction_t)
     ) u_engine (
@@ -517,6 +518,8 @@ module sbq_top #(
         .defect_valid_i  (defect_valid[e]),
         .defect_ready_o  (defect_ready[e]),
         .defect_i        (defect[e]),
+        .slab_valid_i    (1'b0),
+        .slab_i          ('0),
         .abort_i         (abort[e]),
         .result_valid_o  (result_valid[e]),
         .result_o        (result[e]),

@@ -62,6 +62,7 @@
   } round_evt_t;                                                               \
                                                                                \
   typedef struct packed {                                                      \
+    sbq_pkg::graph_e                    graph;                                 \
     logic [(CFG).WIN_W-1:0]             win;                                   \
     sbq_pkg::basis_e                    basis;                                 \
     sbq_pkg::win_kind_e                 kind;                                  \
@@ -83,6 +84,11 @@
     logic [(CFG).VPL-1:0]               art_hi;                                \
     logic [sbq_pkg::BudgetW-1:0]        limit;                                 \
   } dispatch_t;                                                                \
+                                                                               \
+  typedef struct packed {                                                      \
+    plaq_t                              plaq;                                  \
+    logic [sbq_pkg::WtWordW-1:0]        word;                                  \
+  } slab_t;                                                                    \
                                                                                \
   typedef struct packed {                                                      \
     logic [(CFG).WIN_W-1:0]             win;                                   \

@@ -16,6 +16,8 @@ module sbq_engine_syn (
     defect_valid_i,
     defect_ready_o,
     defect_i,
+    slab_valid_i,
+    slab_i,
     abort_i,
     result_valid_o,
     result_o,
@@ -39,6 +41,8 @@ module sbq_engine_syn (
   input logic defect_valid_i;
   output logic defect_ready_o;
   input defect_t defect_i;
+  input logic slab_valid_i;
+  input slab_t slab_i;
   input logic abort_i;
   output logic result_valid_o;
   output result_t result_o;
@@ -49,6 +53,7 @@ module sbq_engine_syn (
       .Cfg         (Cfg),
       .dispatch_t  (dispatch_t),
       .defect_t    (defect_t),
+      .slab_t      (slab_t),
       .result_t    (result_t),
       .correction_t(correction_t)
   ) u_engine (
@@ -61,6 +66,8 @@ module sbq_engine_syn (
       .defect_valid_i  (defect_valid_i),
       .defect_ready_o  (defect_ready_o),
       .defect_i        (defect_i),
+      .slab_valid_i    (slab_valid_i),
+      .slab_i          (slab_i),
       .abort_i         (abort_i),
       .result_valid_o  (result_valid_o),
       .result_o        (result_o),

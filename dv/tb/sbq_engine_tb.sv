@@ -10,7 +10,8 @@ module sbq_engine_tb #(
     localparam sbq_pkg::sbq_cfg_t Cfg        = sbq_pkg::sbq_cfg(DMax, NumEngines),
     localparam int unsigned       LayerW     = Cfg.LAYER_W,
     localparam int unsigned       VtxW       = Cfg.LAYER_W + Cfg.ROW_W + Cfg.COL_W,
-    localparam int unsigned       DispatchW  = Cfg.WIN_W + 7 * LayerW + 2 * Cfg.VPL + 36,
+    localparam int unsigned       DispatchW  = Cfg.WIN_W + 7 * LayerW + 2 * Cfg.VPL + 37,
+    localparam int unsigned       SlabW      = Cfg.ROW_W + Cfg.COL_W + sbq_pkg::WtWordW,
     localparam int unsigned       DefectW    = 1 + VtxW,
     localparam int unsigned       ResultW    = Cfg.WIN_W + 115 + Cfg.DQ_BITS + 2 * Cfg.VPL,
     localparam int unsigned       CorrW      = VtxW + 3
@@ -28,6 +29,9 @@ module sbq_engine_tb #(
     output logic               defect_ready_o,
     input  logic [DefectW-1:0] defect_i,
 
+    input logic             slab_valid_i,
+    input logic [SlabW-1:0] slab_i,
+
     input logic abort_i,
 
     output logic               result_valid_o,
@@ -41,11 +45,13 @@ module sbq_engine_tb #(
 
   dispatch_t   dispatch;
   defect_t     defect;
+  slab_t       slab;
   result_t     result;
   correction_t corr;
 
   assign dispatch = dispatch_t'(dispatch_i);
   assign defect   = defect_t'(defect_i);
+  assign slab     = slab_t'(slab_i);
   assign result_o = ResultW'(result);
   assign corr_o   = CorrW'(corr);
 
@@ -53,6 +59,7 @@ module sbq_engine_tb #(
       .Cfg         (Cfg),
       .dispatch_t  (dispatch_t),
       .defect_t    (defect_t),
+      .slab_t      (slab_t),
       .result_t    (result_t),
       .correction_t(correction_t)
   ) u_engine (
@@ -65,6 +72,8 @@ module sbq_engine_tb #(
       .defect_valid_i  (defect_valid_i),
       .defect_ready_o  (defect_ready_o),
       .defect_i        (defect),
+      .slab_valid_i    (slab_valid_i),
+      .slab_i          (slab),
       .abort_i         (abort_i),
       .result_valid_o  (result_valid_o),
       .result_o        (result),

@@ -73,8 +73,23 @@ module sbq_fuse_tb #(
   fuse_edge_t tree_edge;
   logic [Cfg.VTX_W-1:0] find_rsp_root;
 
+
+  // the unit tests drive the three-bit codes of the phenomenological graph
+  function automatic sbq_pkg::dir_e dir_of_code(logic [2:0] code);
+    return (code >= 3'd1 && code <= 3'd6) ? sbq_pkg::PhenLaneDir[code-1] : sbq_pkg::DirNone;
+  endfunction
+
+  function automatic logic [2:0] code_of_dir(sbq_pkg::dir_e dir);
+    logic [2:0] code;
+    code = '0;
+    for (int k = 0; k < sbq_pkg::PhenDirs; k++) begin
+      if (sbq_pkg::PhenLaneDir[k] == dir) code = 3'(k + 1);
+    end
+    return code;
+  endfunction
+
   assign fuse_edge.x            = vtx_t'(fuse_x_i);
-  assign fuse_edge.dir          = sbq_pkg::dir_e'(fuse_dir_i);
+  assign fuse_edge.dir          = dir_of_code(fuse_dir_i);
   assign fuse_edge.far          = vtx_t'(fuse_far_i);
   assign fuse_edge.far_boundary = fuse_far_boundary_i;
 
@@ -118,7 +133,7 @@ module sbq_fuse_tb #(
 
   assign find_rsp_root_o     = find_rsp_root;
   assign tree_x_o            = tree_edge.x;
-  assign tree_dir_o          = tree_edge.dir;
+  assign tree_dir_o          = code_of_dir(tree_edge.dir);
   assign tree_far_o          = tree_edge.far;
   assign tree_far_boundary_o = tree_edge.far_boundary;
 

@@ -67,8 +67,23 @@ module sbq_peel_tb #(
   fuse_edge_t corr_edge;
   vtx_t       pfind_vtx;
 
+
+  // the unit tests drive the three-bit codes of the phenomenological graph
+  function automatic sbq_pkg::dir_e dir_of_code(logic [2:0] code);
+    return (code >= 3'd1 && code <= 3'd6) ? sbq_pkg::PhenLaneDir[code-1] : sbq_pkg::DirNone;
+  endfunction
+
+  function automatic logic [2:0] code_of_dir(sbq_pkg::dir_e dir);
+    logic [2:0] code;
+    code = '0;
+    for (int k = 0; k < sbq_pkg::PhenDirs; k++) begin
+      if (sbq_pkg::PhenLaneDir[k] == dir) code = 3'(k + 1);
+    end
+    return code;
+  endfunction
+
   assign tree_edge.x            = vtx_t'(tree_x_i);
-  assign tree_edge.dir          = sbq_pkg::dir_e'(tree_dir_i);
+  assign tree_edge.dir          = dir_of_code(tree_dir_i);
   assign tree_edge.far          = vtx_t'(tree_far_i);
   assign tree_edge.far_boundary = tree_far_boundary_i;
 
@@ -108,7 +123,7 @@ module sbq_peel_tb #(
 
   assign pfind_vtx_o         = pfind_vtx;
   assign corr_x_o            = corr_edge.x;
-  assign corr_dir_o          = corr_edge.dir;
+  assign corr_dir_o          = code_of_dir(corr_edge.dir);
   assign corr_far_o          = corr_edge.far;
   assign corr_far_boundary_o = corr_edge.far_boundary;
 

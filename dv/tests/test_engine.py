@@ -137,7 +137,8 @@ class EngineBench:
     async def start(self):
         dut = self.dut
         for sig in (dut.dispatch_valid_i, dut.dispatch_i, dut.defect_valid_i,
-                    dut.defect_i, dut.abort_i, dut.rst_ni):
+                    dut.defect_i, dut.slab_valid_i, dut.slab_i, dut.abort_i,
+                    dut.rst_ni):
             sig.value = 0
         await sbq_runner.pre_reset(dut)
         Clock(dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False)
@@ -149,7 +150,7 @@ class EngineBench:
     def drive_idle(self):
         dut = self.dut
         for sig in (dut.dispatch_valid_i, dut.dispatch_i, dut.defect_valid_i,
-                    dut.defect_i, dut.abort_i):
+                    dut.defect_i, dut.slab_valid_i, dut.slab_i, dut.abort_i):
             self.drive(sig, 0)
 
     def drive(self, sig, value):
