@@ -10,12 +10,17 @@ PKG_PATH = Path(__file__).resolve().parents[2] / "rtl" / "sbq_pkg.sv"
 
 
 def read_localparams(path=PKG_PATH):
-    """Integer localparams of the package, by name."""
+    """Integer localparams of the package, by name: literals, and sums and
+    products of earlier ones."""
     values = {}
     pattern = re.compile(
-        r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([0-9_]+)\s*;")
+        r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([\w\s+*()]+?)\s*;")
     for match in pattern.finditer(Path(path).read_text()):
-        values[match.group(1)] = int(match.group(2).replace("_", ""))
+        expr = re.sub(r"\b([A-Za-z]\w*)\b",
+                      lambda m: str(values.get(m.group(1), "?")),
+                      match.group(2).replace("_", ""))
+        if re.fullmatch(r"[0-9+* ()]+", expr):
+            values[match.group(1)] = int(eval(expr))  # digits and + * only
     return values
 
 
