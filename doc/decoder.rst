@@ -1061,56 +1061,12 @@ that pass, and a window puts each edge in the queue at most once. A window of
 33 layers with both time boundaries open has 11,099 edges per basis at
 ``d = 11``, against 6,033 in the phenomenological mode.
 
-The costs rest on the bank schedule of the engine architecture. The edge
-supports are kept in four 1R1W banks with one word per owner vertex,
-interleaved by the parities of ``(a, b)``. The slab words are kept in a
-weight store banked by the same parities. A bulk visit reads and writes the
-owner words of ``x``, of ``x`` minus ``a`` and minus ``b`` in its own layer,
-and of the vertices above ``x`` at steps 0, ``a``, ``b`` and the hook step.
-These fall in the four banks at most two to a bank. Its weights come from at
-most six slab words (``p``, ``p`` plus and minus ``a``, ``p`` plus and minus
-``b`` and the plaquette across the hook, five in the Z basis), also at most
-two to a bank. The derivation below assumes the following, which the RTL of
-the mode must meet or the costs must be taken again:
-
-* every bank of supports and weights is read twice and written twice in the
-  two cycles of a visit, with forwarding between consecutive visits that
-  costs no cycle;
-* the visited bits of the twelve far ends are read in the same two cycles,
-  which banks on the parities of ``(a, b, t)`` allow, because the far ends
-  fall two to each such bank;
-* the twelve fusion-queue entries and the twelve next-frontier appends of a
-  visit are written at the visit rate, for example as one word per visit
-  that holds the vertex and a twelve-bit mask.
-
-An engine that wrote entries or appends one per cycle would spend up to
-``VisitFanout`` cycles on a visit, and ``CostVisit`` would have to become 12.
-
-Each cost is derived below under these assumptions.
-
-* ``CostVisit`` (2) is unchanged, because two reads and two writes per bank
-  fit the two cycles of a visit.
-* ``CostGrowPass`` (24) is unchanged. The own word and the word above ``x``
-  share a bank, as they do in a phenomenological engine banked on the same
-  parities, so the fill and drain of a pass keep the figures given under
-  *Step costs*. Where the phenomenological engine reads each bank once per
-  visit, the second read adds one cycle to the fill and the second write one
-  to the drain, and a pass without entries runs at most 21 cycles over its
-  visits, which ``CostGrowPass`` still covers.
-* ``CostFuse``, ``CostLink``, ``CostFusePass`` and ``CostStop`` are
-  unchanged, because an entry, a find and a union touch one edge and two
-  roots whatever the degree.
-* ``CostTree`` (4) is unchanged. A peel updates the degree and code XOR of
-  one far end, four bits each, and a corrected hook edge sets two data-mask
-  bits in the two cycles of its peel.
-* ``CostSlab`` (1) is one cycle per word, because the slab words reach the
-  engine one per cycle from the read port of the weight table, as the engine
-  architecture has it, and are written to the weight store one per cycle.
-  The model charges the slab before the defect stream as if the two were
-  sent one after the other, which bounds a load that overlaps them.
-* ``CostStart`` (32), ``CostLoad`` (2) and ``CostFinish`` (48) are
-  unchanged, because dispatch, a defect entry and the result do not depend
-  on the degree.
+The costs are those of the phenomenological mode because the engine keeps
+its rates at degree 12, on the schedule given in *Engine implementation of
+the circuit-level graph*, *Schedule and step costs*. An engine that wrote
+fusion-queue entries or frontier appends one per cycle would spend up to
+``VisitFanout`` cycles on a visit, and ``CostVisit`` would have to become
+12.
 
 Decoding sanity in circuit mode
 -------------------------------
@@ -1662,23 +1618,33 @@ degree 12. The schedule above meets that condition as listed below.
 
    * - Cost
      - How the schedule meets it
-   * - ``CostVisit``
+   * - ``CostVisit`` (2)
      - every bank of owner words, weights and visited bits is read twice and
        written twice at most in the two cycles of a visit, and the word
        forwarding is decided in the data stage, so it costs no cycle
-   * - ``CostGrowPass``
+   * - ``CostGrowPass`` (24)
      - the twelve edges are formed side by side in the geometry stage, the
        reads take the same two cycles as a phenomenological visit and the
-       write-back the same two, so fill and drain do not grow
+       write-back the same two, so fill and drain do not grow. The second read
+       of a bank adds one cycle to the fill and the second write one to the
+       drain, and a pass without entries still runs at most 21 cycles over its
+       visits
    * - ``CostFuse``, ``CostFusePass``, ``CostLink``, ``CostStop``
-     - the fusion unit is unchanged, and a visit writes one fusion-queue
-       record with a twelve-bit mask, which the queue expands at one entry per
-       cycle, the fusion unit's decision rate
-   * - ``CostTree``
+     - the fusion unit is unchanged, because an entry, a find and a union
+       touch one edge and two roots whatever the degree, and a visit writes
+       one fusion-queue record with a twelve-bit mask, which the queue expands
+       at one entry per cycle, the fusion unit's decision rate
+   * - ``CostTree`` (4)
      - the twelve candidates of a chain are formed while the far end's state
-       is read, and a hook edge toggles its two data-mask bits in one cycle
-   * - ``CostSlab``
-     - one slab word is written per cycle
+       is read, a peel updates the four-bit degree and code XOR of one far
+       end, and a hook edge toggles its two data-mask bits in one cycle
+   * - ``CostSlab`` (1)
+     - one slab word reaches the engine and is written to the weight store
+       per cycle. The model charges the slab before the defect stream as if
+       the two were sent one after the other, which bounds a load that
+       overlaps them
+   * - ``CostStart``, ``CostLoad``, ``CostFinish``
+     - dispatch, a defect entry and the result do not depend on the degree
 
 A visit also writes one next-frontier record with a twelve-bit mask, and
 its charge does not depend on its number of completed edges. A pass can
