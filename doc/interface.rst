@@ -591,10 +591,46 @@ Deadlines and limits
 The deadline of a B or F window is its release cycle minus ``Tail``. The
 deadline of an A window is that minus ``BUDGET``. A window is dispatched with
 the work limit ``min(BUDGET, deadline - now)`` only when that limit is at
-least ``CostStart + CostLoad * entries + CostFinish + DispatchSlack``, where
-``entries`` counts its defect-stream entries and artificial-mask bits. A
-window that cannot be dispatched so before its deadline is released with the
-not-decoded flag and empty masks.
+least its dispatch need, which is
+``CostStart + CostSlab * words + CostLoad * entries + CostFinish + DispatchSlack``.
+Here ``entries`` counts its defect-stream entries and artificial-mask bits,
+and ``words`` is the length of its slab stream, ``(d + 1) * HALF`` for a
+circuit-level window (24 at ``d = 3`` and 72 at ``d = 11`` on the default
+build) and 0 for a phenomenological one. A window that cannot be dispatched
+so before its deadline is released with the not-decoded flag and empty masks.
+
+Slab streams
+------------
+
+Each basis has one slab stream beside the read port of its round buffer.
+When the read request of a circuit-level window is taken, in the cycle in
+which its copies are dispatched, the stream reads slots ``0`` to
+``words - 1`` of the window's bank from the table of its basis and sends
+each word with its plaquette index ``(i, jh)``, ``p = i * HALF + jh``, to
+every copy. The beats follow one per cycle without a gap, and the copies
+take them with no ready signal. A phenomenological window starts no stream.
+With the request taken in cycle ``t``, the stream runs as listed below.
+
+.. list-table:: Slab stream of a circuit-level window
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``t``
+     - read request taken, copies dispatched
+   * - ``t + 1`` to ``t + words``
+     - table reads of slots ``0`` to ``words - 1``, one per cycle
+   * - ``t + 3`` to ``t + words + 2``
+     - slab beats to every copy, in ascending ``p``
+   * - ``t + words + 3``
+     - first cycle in which the port can take the next request
+
+The port of a basis takes a new read request only when both its defect
+stream and its slab stream have ended. The two bases have their own tables
+and streams, so the A windows of both bases that become ready in one cycle
+load their slabs side by side, and neither waits for the other's stream. An
+engine whose copy is withdrawn or aborted is offered for a new window only
+after every stream it owns has ended.
 
 Dispatch and copies
 -------------------
@@ -655,11 +691,14 @@ when ``BUDGET`` is below its need. Its section carries a limit of 0. The time
 is counted from the cycle after the one in which the scheduler samples the
 idle and enable state of the engines. ``PickLatency`` covers the 6 cycles of
 the pick, the 2 of the issue and 4 for a round-buffer port still busy with
-the last dispatch. A pick that started with no idle engine is started again
-in the first cycle in which one is idle. A pick otherwise waits for windows
-whose dependencies have just been met, so that they share the idle engines,
-but not once a ready window is within ``PickLatency`` plus 8 cycles of its
-latest dispatch cycle. The earliest ready window is therefore dispatched
+the last dispatch. It does not cover a port held by the slab stream of an
+earlier circuit-level window of the same basis, which can delay a dispatch
+by up to ``words + 3`` cycles, so a window picked that close to its latest
+dispatch cycle can be released not decoded. A pick that started with no
+idle engine is started again in the first cycle in which one is idle. A pick
+otherwise waits for windows whose dependencies have just been met, so that
+they share the idle engines, but not once a ready window is within
+``PickLatency`` plus 8 cycles of its latest dispatch cycle. The earliest ready window is therefore dispatched
 whenever an engine is idle with ``PickLatency`` or more cycles to its latest
 dispatch cycle, whatever other windows become ready meanwhile. The F windows of an aborted experiment carry the
 abort flag. A window that returns to the queue (its last copy withdrawn, or

@@ -37,5 +37,6 @@ sbq_sched_records.sv
 sbq_sched_table.sv
 sbq_sched_windows.sv
 sbq_scheduler.sv
+sbq_slab_feed.sv
 sbq_top.sv
 sbq_weight_table.sv

@@ -51,6 +51,7 @@ module sbq_sched_issue
     // engines
     output logic       [NumEngines-1:0]            dispatch_valid_o,
     output dispatch_t                              dispatch_o,
+    output logic                                   dispatch_bank_o,
     // checker
     output logic                                   launch_valid_o,
     output win_info_t                              launch_o,
@@ -158,6 +159,7 @@ module sbq_sched_issue
   logic         [      CycleW:0]      margin_q;
   logic         [   BudgetW-1:0]      limit_q;
   dispatch_t                          dispatch_q;
+  logic                               dispatch_bank_q;
   logic         [     SlotW-1:0]      issue_first_slot_q;
   logic         [    CycleW-1:0]      issue_deadline_q;
   section_t                           issue_section_q;
@@ -256,6 +258,8 @@ module sbq_sched_issue
 
         dispatch_q.art_lo <= issue_art_lo_q ? art_lo_i : '0;
         dispatch_q.art_hi <= issue_art_hi_q ? art_hi_i : '0;
+        dispatch_q.graph <= record_i.graph;
+        dispatch_bank_q <= record_i.weight_bank;
         dispatch_q.d <= DistW'(record_i.section.d);
         dispatch_q.w_space <= record_i.w_space;
         dispatch_q.w_time <= record_i.w_time;
@@ -291,6 +295,7 @@ module sbq_sched_issue
   end
 
   assign dispatch_valid_o = fire ? issue_copies_q : '0;
+  assign dispatch_bank_o  = dispatch_bank_q;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin

@@ -35,6 +35,8 @@ module sbq_sched_qualify
     input  logic                            pick_port_i,
     input  logic   [DefectW-1:0]            defects_i,
     input  logic   [BudgetW-1:0]            budget_i,
+    input  graph_e                          graph_i,
+    input  logic   [  DistW-1:0]            d_i,
     // candidates of the pick in flight
     input  logic   [Entries-1:0]            in_pick_i,
     // qualify
@@ -67,8 +69,9 @@ module sbq_sched_qualify
   localparam int unsigned ArtCountW = $clog2(ArtBits + 1);
   localparam int unsigned NeedBase = CostStart + CostFinish + DispatchSlack;
 
-  // largest load need
-  localparam int unsigned NeedMax = NeedBase + CostLoad * ((1 << DefectW) - 1 + ArtBits);
+  // largest load need, slab included
+  localparam int unsigned NeedMax = NeedBase + CostLoad * ((1 << DefectW) - 1 + ArtBits) +
+      CostSlab * Vpl;
   localparam int unsigned NeedW = $clog2(NeedMax + 1);
 
   function automatic logic [WinW-1:0] lowest(logic [Entries-1:0] mask);
@@ -190,11 +193,19 @@ module sbq_sched_qualify
   logic [DefectW-1:0] defects_need_q;
   logic [BudgetW-1:0] budget_sum_q;
   logic [BudgetW-1:0] budget_need_q;
+  logic [  NeedW-1:0] slab_need;
+  logic [  NeedW-1:0] slab_sum_q;
+
+  // A circuit-level window loads one slab word per plaquette index of the
+  // rows 0 .. d, which is (d + 1) * HALF.
+  assign slab_need = (graph_i == GraphCircuit) ?
+      NeedW'(CostSlab * Cfg.HALF) * (NeedW'(d_i) + 1'b1) : '0;
 
   always_ff @(posedge clk_i) begin
     chunk_count_q  <= chunk_count;
     defects_sum_q  <= defects_i;
     budget_sum_q   <= budget_i;
+    slab_sum_q     <= slab_need;
     defects_need_q <= defects_sum_q;
     budget_need_q  <= budget_sum_q;
   end
@@ -208,7 +219,7 @@ module sbq_sched_qualify
   end
 
   always_ff @(posedge clk_i) begin
-    need_part_q <= NeedW'(NeedBase) + NeedW'(CostLoad) * NeedW'(art_count);
+    need_part_q <= NeedW'(NeedBase) + NeedW'(CostLoad) * NeedW'(art_count) + slab_sum_q;
   end
 
   // need of the load

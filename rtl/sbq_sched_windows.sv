@@ -252,6 +252,8 @@ module sbq_sched_windows
       logic [RoundW-1:0] first_round, logic [RoundW-1:0] last_round, logic [DefectW-1:0] defects);
     record_t record;
     record                     = '0;
+    record.graph               = cfg.graph;
+    record.weight_bank         = cfg.weight_bank;
     record.layers              = layers;
     record.first_slot          = first_slot;
     record.section.first_round = first_round;

@@ -40,6 +40,7 @@ module sbq_scheduler
     // engines
     output logic       [NumEngines-1:0] dispatch_valid_o,
     output dispatch_t                   dispatch_o,
+    output logic                        dispatch_bank_o,
     output logic       [NumEngines-1:0] abort_o,
     input  logic       [NumEngines-1:0] idle_i,
     input  logic       [NumEngines-1:0] ready_i,
@@ -136,6 +137,8 @@ module sbq_scheduler
   } section_t;
 
   typedef struct packed {
+    graph_e             graph;
+    logic               weight_bank;
     logic               a_first;
     logic               lower_open;
     logic               upper_open;
@@ -403,6 +406,8 @@ module sbq_scheduler
       .pick_port_i       (pick_port),
       .defects_i         (record.defects),
       .budget_i          (record.budget),
+      .graph_i           (record.graph),
+      .d_i               (DistW'(record.section.d)),
       .in_pick_i         (in_pick),
       .busy_o            (qualify_busy),
       .take_o            (qualify_take),
@@ -528,6 +533,7 @@ module sbq_scheduler
       .rd_req_o        (rd_req_o),
       .dispatch_valid_o(dispatch_valid_o),
       .dispatch_o      (dispatch_o),
+      .dispatch_bank_o (dispatch_bank_o),
       .launch_valid_o  (launch_valid_o),
       .launch_o        (launch_o),
       .not_decoded_o   (not_decoded_o),

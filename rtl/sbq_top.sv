@@ -355,6 +355,8 @@ module sbq_top #(
   epoch_t                           epoch;
   logic       [     NumEngines-1:0] dispatch_valid;
   dispatch_t                        dispatch;
+  logic                             dispatch_bank;
+  logic       [                1:0] sched_rd_ready;
   logic       [     NumEngines-1:0] abort;
   logic       [     NumEngines-1:0] eng_idle;
   logic       [     NumEngines-1:0] sched_idle;
@@ -395,7 +397,7 @@ module sbq_top #(
       .win_free_o      (win_free),
       .cycle_i         (cycle),
       .rd_req_valid_o  (rd_req_valid),
-      .rd_req_ready_i  (rd_req_ready),
+      .rd_req_ready_i  (sched_rd_ready),
       .rd_req_o        (rd_req),
       .rel_valid_o     (rb_rel_valid),
       .rel_o           (rb_rel),
@@ -405,6 +407,7 @@ module sbq_top #(
       .rel_free_id_i   (rel_free_id),
       .dispatch_valid_o(dispatch_valid),
       .dispatch_o      (dispatch),
+      .dispatch_bank_o (dispatch_bank),
       .abort_o         (abort),
       .idle_i          (sched_idle),
       .ready_i         (eng_ready),
@@ -445,15 +448,17 @@ module sbq_top #(
   defect_t                                  defect        [NumEngines];
   logic    [NumEngines-1:0]                 eng_basis_q;
 
-  // An aborted copy goes idle but still takes its stream up to the end beat,
+  // An aborted copy goes idle but still takes its streams up to their ends,
   // so an engine is offered to the scheduler only once no stream holds it.
   logic    [           1:0]                 stream_open_q;
   logic    [NumEngines-1:0]                 in_stream;
+  logic    [           1:0][NumEngines-1:0] slab_owners;
 
   always_comb begin
     in_stream = '0;
     for (int b = 0; b < 2; b++) begin
       if (stream_open_q[b]) in_stream = in_stream | owners_q[b];
+      in_stream = in_stream | slab_owners[b];
     end
   end
 
@@ -490,6 +495,55 @@ module sbq_top #(
   end
 
   // ===========================================================================
+  // Slab streams to the engine copies
+  // ===========================================================================
+
+  // A port takes a new request only when both its defect stream and its slab
+  // stream are free. Each basis reads its own table, so the windows of both
+  // bases load their slabs side by side.
+  logic     [           1:0]                 slab_ready;
+  logic     [           1:0]                 wt_disp_re;
+  wt_disp_t [           1:0]                 wt_disp_addr;
+  logic     [           1:0][   WtWordW-1:0] wt_disp_rdata;
+  logic     [           1:0][NumEngines-1:0] slab_feed_valid;
+  slab_t    [           1:0]                 slab_feed;
+  logic     [NumEngines-1:0]                 slab_valid;
+  slab_t                                     slab            [NumEngines];
+
+  assign sched_rd_ready = rd_req_ready & slab_ready;
+
+  for (genvar b = 0; b < 2; b++) begin : g_slab_feed
+    sbq_slab_feed #(
+        .Cfg      (Cfg),
+        .slab_t   (slab_t),
+        .wt_disp_t(wt_disp_t)
+    ) u_slab_feed (
+        .clk_i   (clk_i),
+        .rst_ni  (core_rst_n),
+        .take_i  (rd_req_valid[b] && rd_req_ready[b]),
+        .graph_i (dispatch.graph),
+        .bank_i  (dispatch_bank),
+        .d_i     (dispatch.d),
+        .owners_i(dispatch_valid),
+        .ready_o (slab_ready[b]),
+        .owners_o(slab_owners[b]),
+        .re_o    (wt_disp_re[b]),
+        .addr_o  (wt_disp_addr[b]),
+        .rdata_i (wt_disp_rdata[b]),
+        .valid_o (slab_feed_valid[b]),
+        .slab_o  (slab_feed[b])
+    );
+  end
+
+  // the owners of the two streams are apart
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      slab_valid[e] = slab_feed_valid[0][e] || slab_feed_valid[1][e];
+      slab[e]       = slab_feed_valid[1][e] ? slab_feed[1] : slab_feed[0];
+    end
+  end
+
+  // ===========================================================================
   // Engine pool
   // ===========================================================================
 
@@ -518,8 +572,8 @@ module sbq_top #(
         .defect_valid_i  (defect_valid[e]),
         .defect_ready_o  (defect_ready[e]),
         .defect_i        (defect[e]),
-        .slab_valid_i    (1'b0),
-        .slab_i          ('0),
+        .slab_valid_i    (slab_valid[e]),
+        .slab_i          (slab[e]),
         .abort_i         (abort[e]),
         .result_valid_o  (result_valid[e]),
         .result_o        (result[e]),
@@ -727,17 +781,6 @@ module sbq_top #(
   // Weight table
   // ===========================================================================
 
-  logic     [1:0]              wt_disp_re;
-  wt_disp_t [1:0]              wt_disp_addr;
-  // The engines decode the phenomenological graph only, so nothing reads the
-  // slab at dispatch yet and the dispatch ports are idle.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic     [1:0][WtWordW-1:0] wt_disp_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign wt_disp_re   = '0;
-  assign wt_disp_addr = '0;
-
   sbq_weight_table #(
       .Cfg      (Cfg),
       .wt_req_t (wt_req_t),
@@ -851,6 +894,16 @@ module sbq_top #(
       rd_req_valid & rd_req_ready
   ))
   else $error("two streams started in one cycle");
+
+  a_slab_owners_apart :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   (slab_owners[0] & slab_owners[1]) == '0)
+  else $error("an engine owned by both slab streams");
+
+  a_request_port_free :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   (rd_req_valid & ~sched_rd_ready) == '0)
+  else $error("read request while a defect or slab stream runs");
 `endif
 
 endmodule

@@ -24,6 +24,7 @@ module sbq_scheduler_syn (
     rel_free_id_i,
     dispatch_valid_o,
     dispatch_o,
+    dispatch_bank_o,
     abort_o,
     idle_i,
     ready_i,
@@ -75,6 +76,7 @@ module sbq_scheduler_syn (
   input logic [Cfg.REL_W-1:0] rel_free_id_i;
   output logic [NumEngines-1:0] dispatch_valid_o;
   output dispatch_t dispatch_o;
+  output logic dispatch_bank_o;
   output logic [NumEngines-1:0] abort_o;
   input logic [NumEngines-1:0] idle_i;
   input logic [NumEngines-1:0] ready_i;
@@ -127,6 +129,7 @@ module sbq_scheduler_syn (
       .rel_free_id_i   (rel_free_id_i),
       .dispatch_valid_o(dispatch_valid_o),
       .dispatch_o      (dispatch_o),
+      .dispatch_bank_o (dispatch_bank_o),
       .abort_o         (abort_o),
       .idle_i          (idle_i),
       .ready_i         (ready_i),

@@ -31,6 +31,8 @@ module sbq_scheduler_tb
     input  logic [        BudgetW-1:0]                  xcfg_budget_i,
     input  logic                                        xcfg_init_basis_i,
     input  logic                                        xcfg_readout_basis_i,
+    input  logic                                        xcfg_graph_i,
+    input  logic                                        xcfg_bank_i,
     output logic                                        win_free_o,
     output logic [         CycleW-1:0]                  cycle_o,
     // round buffer
@@ -77,6 +79,8 @@ module sbq_scheduler_tb
     output logic [          DistW-1:0]                  dsp_d_o,
     output logic [        WeightW-1:0]                  dsp_w_space_o,
     output logic [        WeightW-1:0]                  dsp_w_time_o,
+    output logic                                        dsp_graph_o,
+    output logic                                        dsp_bank_o,
     output logic [     NumEngines-1:0]                  abort_o,
     input  logic [     NumEngines-1:0]                  idle_i,
     input  logic [     NumEngines-1:0]                  ready_i,
@@ -172,6 +176,8 @@ module sbq_scheduler_tb
     evt.xcfg.budget        = xcfg_budget_i;
     evt.xcfg.init_basis    = basis_e'(xcfg_init_basis_i);
     evt.xcfg.readout_basis = basis_e'(xcfg_readout_basis_i);
+    evt.xcfg.graph         = graph_e'(xcfg_graph_i);
+    evt.xcfg.weight_bank   = xcfg_bank_i;
   end
 
   for (genvar b = 0; b < 2; b++) begin : gen_rd
@@ -214,6 +220,7 @@ module sbq_scheduler_tb
   assign dsp_d_o = dispatch.d;
   assign dsp_w_space_o = dispatch.w_space;
   assign dsp_w_time_o = dispatch.w_time;
+  assign dsp_graph_o = dispatch.graph;
   assign ln_d_o = launch.d;
   assign ln_win_o = launch.win;
   assign ln_basis_o = launch.basis;
@@ -290,6 +297,7 @@ module sbq_scheduler_tb
       .rel_free_id_i   (rel_free_id_i),
       .dispatch_valid_o(dispatch_valid_o),
       .dispatch_o      (dispatch),
+      .dispatch_bank_o (dsp_bank_o),
       .abort_o         (abort_o),
       .idle_i          (idle_i),
       .ready_i         (ready_i),

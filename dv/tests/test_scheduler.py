@@ -31,6 +31,21 @@ def spec_constant(document, name):
     raise KeyError(name)
 
 
+def spec_row(document, name):
+    """Values of a list-table row of the specification, after its name."""
+    lines = (DOC / document).read_text().splitlines()
+    for i, line in enumerate(lines):
+        if line.strip() == f"* - ``{name}``":
+            values = []
+            for cell in lines[i + 1:]:
+                cell = cell.strip()
+                if cell.startswith("*") or not cell.startswith("-"):
+                    break
+                values.append(cell.lstrip("- "))
+            return values
+    raise KeyError(name)
+
+
 TAIL = spec_constant("interface.rst", "Tail")
 DISPATCH_SLACK = spec_constant("interface.rst", "DispatchSlack")
 ABORT_CYCLES = spec_constant("interface.rst", "AbortCycles")
@@ -38,6 +53,9 @@ PICK_LATENCY = spec_constant("interface.rst", "PickLatency")
 COST_START = spec_constant("decoder.rst", "CostStart")
 COST_LOAD = spec_constant("decoder.rst", "CostLoad")
 COST_FINISH = spec_constant("decoder.rst", "CostFinish")
+# CostSlab per graph mode: phenomenological, circuit-level
+COST_SLAB = [int(v) for v in spec_row("decoder.rst", "CostSlab")[:2]]
+GRAPH_PHEN, GRAPH_CIRCUIT = 0, 1
 NEED_BASE = COST_START + COST_FINISH + DISPATCH_SLACK
 WIN_ENTRIES = 16
 WIN_W = 4
@@ -135,9 +153,16 @@ class Window:
         hi = self.hi_neighbour.cross_lo if self.hi_neighbour else 0
         return lo, hi
 
+    def slab_words(self):
+        """Weight words loaded at dispatch: (d + 1) * HALF in circuit mode."""
+        if self.exp.graph != GRAPH_CIRCUIT:
+            return 0
+        return (self.exp.d + 1) * ((self.exp.d_max + 1) // 2)
+
     def need(self):
         lo, hi = self.art()
-        return NEED_BASE + COST_LOAD * (self.defects + popcount(lo) + popcount(hi))
+        return (NEED_BASE + COST_SLAB[self.exp.graph] * self.slab_words() +
+                COST_LOAD * (self.defects + popcount(lo) + popcount(hi)))
 
     def name(self):
         kind = "ABF"[self.kind]
@@ -148,9 +173,10 @@ class Experiment:
     """Rounds of one experiment and the windows and epochs they imply."""
 
     def __init__(self, ordinal, d, c, u, latency, budget, init_basis=0,
-                 readout_basis=0):
+                 readout_basis=0, graph=GRAPH_PHEN, bank=0, d_max=5):
         self.ordinal = ordinal
         self.d, self.c, self.u = d, c, u
+        self.graph, self.bank, self.d_max = graph, bank, d_max
         self.p = c + u
         self.latency = latency
         self.budget = budget
@@ -333,6 +359,7 @@ class Bench:
         self.dispatch_pending = None
         self.launch_seen = None
         self.rd_busy_until = [0, 0]
+        self.slab_streams = []        # (tick, basis, words)
         self.eligible_now = 0
         self.eligible_seen = 0
         self.partners_now = 0
@@ -347,11 +374,11 @@ class Bench:
     # -------------------------------------------------------------------------
 
     def experiment(self, d, c=None, u=None, latency=None, budget=None,
-                   init_basis=0, readout_basis=0):
+                   init_basis=0, readout_basis=0, graph=GRAPH_PHEN, bank=0):
         period, lat, bud = scaled(d)
         exp = Experiment(len(self.experiments), d, c or d, u or d,
                          latency or lat, budget or bud, init_basis,
-                         readout_basis)
+                         readout_basis, graph, bank, self.d_max)
         self.experiments.append(exp)
         return exp
 
@@ -523,6 +550,8 @@ class Bench:
         dut.xcfg_budget_i.value = exp.budget
         dut.xcfg_init_basis_i.value = exp.init_basis
         dut.xcfg_readout_basis_i.value = exp.readout_basis
+        dut.xcfg_graph_i.value = exp.graph
+        dut.xcfg_bank_i.value = exp.bank
 
     # -------------------------------------------------------------------------
     # per-cycle sample
@@ -563,6 +592,14 @@ class Bench:
                     length = self.rng.randint(2, 4)
                 else:
                     length = self.rng.randint(2, int(8 / self.rd_ready_prob))
+                # A circuit-level window also holds the port for its slab
+                # stream: reads from the cycle after the request, beats two
+                # cycles behind them.
+                snap = self.dispatch_pending
+                if snap is not None and snap["graph"] == GRAPH_CIRCUIT:
+                    words = (snap["d"] + 1) * ((self.d_max + 1) // 2)
+                    length = max(length, words + 2)
+                    self.slab_streams.append((self.tick, b, words))
                 self.rd_busy_until[b] = self.tick + 1 + length
         if status >> 3 & 1:
             self.on_drop(int(dut.drop_engine_o.value), int(dut.drop_win_o.value))
@@ -736,7 +773,7 @@ class Bench:
         names = ["win", "basis", "kind", "layers", "lower_open", "upper_open",
                  "space_lo", "space_hi", "time_lo", "time_hi", "cross_lo_en",
                  "cross_lo_layer", "cross_hi_en", "cross_hi_layer", "art_lo",
-                 "art_hi", "limit", "d", "w_space", "w_time"]
+                 "art_hi", "limit", "d", "w_space", "w_time", "graph", "bank"]
         snap = {name: int(getattr(dut, f"dsp_{name}_o").value) for name in names}
         snap.update(copies=copies, tick=self.tick, now=self.now,
                     rd_valid=int(dut.rd_req_valid_o.value),
@@ -772,6 +809,9 @@ class Bench:
                 self.error(f"{w.name()} {name} {snap[name]} != {want[name]}")
         if (snap["d"], snap["w_space"], snap["w_time"]) != (w.exp.d, 2, 3):
             self.error(f"{w.name()} distance or weights")
+        if (snap["graph"], snap["bank"]) != (w.exp.graph, w.exp.bank):
+            self.error(f"{w.name()} graph {snap['graph']} bank {snap['bank']} != "
+                       f"{w.exp.graph} {w.exp.bank}")
         if snap["kind"] != w.kind or snap["basis"] != w.basis:
             self.error(f"{w.name()} kind or basis")
         art_lo, art_hi = w.art()
@@ -1036,6 +1076,7 @@ def idle_inputs(dut):
                  "evt_slot_i", "evt_stamp_i", "evt_count_x_i", "evt_count_z_i",
                  "xcfg_d_i", "xcfg_c_i", "xcfg_u_i", "xcfg_latency_i",
                  "xcfg_budget_i", "xcfg_init_basis_i", "xcfg_readout_basis_i",
+                 "xcfg_graph_i", "xcfg_bank_i",
                  "rd_req_ready_i", "rel_free_i", "rel_free_id_i", "idle_i",
                  "ready_i", "result_valid_i", "final_valid_i", "final_win_i",
                  "requeue_valid_i", "requeue_win_i",
@@ -2058,6 +2099,107 @@ async def test_preempt_all_struck(dut):
                       f"withdrawn {dropped}")
     if not bench.preempted:
         bench.error("stimulus: no copy was withdrawn")
+    bench.check_all()
+
+
+async def run_slab_need(bench, d, graph):
+    """A_0 X without defects and a budget equal to its need, A_0 Z with one
+    defect more. Returns the experiment, its A_0 windows and the slab."""
+    await reset(bench)
+    bench.engine_time = lambda w, e: 40
+    rounds = {"sent": 0}
+
+    def counts(d, heavy=False):
+        rounds["sent"] += 1
+        return [0, 1 if rounds["sent"] == 1 else 0]
+
+    bench.counts = counts
+    slab = COST_SLAB[GRAPH_CIRCUIT] * (d + 1) * ((bench.d_max + 1) // 2)
+    budget = NEED_BASE + slab
+    exp = bench.experiment(d, budget=budget, graph=graph, bank=1)
+    period, _, _ = scaled(d)
+    at = bench.add_rounds(exp, exp.p, period)
+    bench.add_end(exp, "closing", at)
+    await run_until_idle(bench)
+    windows, _ = exp.build()
+    a0 = {w.basis: w for w in windows if w.kind == KIND_A}
+    return exp, a0, slab
+
+
+@cocotb.test()
+@cocotb.parametrize(d=[3, 5])
+async def test_slab_need(dut, d):
+    """Circuit mode at d = 3 and at D_MAX: the need of a window holds
+    CostSlab * (d + 1) * HALF. BUDGET is the need of A_0 X, which is
+    dispatched with that limit, and A_0 Z, with one defect more, is
+    released not decoded at once. The same experiment in the
+    phenomenological mode dispatches both."""
+    bench = await start(dut, 40 + d, engine_time=lambda w, e: 40)
+    exp, a0, slab = await run_slab_need(bench, d, GRAPH_CIRCUIT)
+    x, z = a0[0], a0[1]
+    if x.need() != exp.budget or z.need() != exp.budget + COST_LOAD:
+        bench.error(f"stimulus: needs {x.need()} and {z.need()}, budget {exp.budget}")
+    dut._log.info(f"d {d}: slab {slab} words, budget {exp.budget}, "
+                  f"{x.name()} launches {x.launches}, {z.name()} launches {z.launches}")
+    if not x.launches or not x.launches[0][1]:
+        bench.error(f"{x.name()} not dispatched at a limit equal to its need")
+    if [c for _, c in z.launches] != [0]:
+        bench.error(f"{z.name()} dispatched although its slab passes BUDGET")
+    bench.check_all()
+
+    exp, a0, _ = await run_slab_need(bench, d, GRAPH_PHEN)
+    for w in a0.values():
+        if not w.launches or not w.launches[0][1]:
+            bench.error(f"phenomenological {w.name()} not dispatched")
+    bench.check_all()
+
+
+@cocotb.test()
+async def test_slab_both_bases(dut):
+    """Circuit-level experiments at D_MAX and d = 3 on banks 1 and 0, with a
+    phenomenological one between them. The A windows of both bases become
+    ready in one cycle, and each basis streams its slab on its own port, so
+    the second dispatch of the pair comes while the first slab still
+    streams. Every descriptor carries the graph and bank of its
+    experiment."""
+    if int(dut.NumEngines.value) < 4:
+        return
+    bench = await start(dut, 45, engine_time=lambda w, e: 60)
+    period, _, _ = scaled(5)
+    first = bench.experiment(5, graph=GRAPH_CIRCUIT, bank=1)
+    middle = bench.experiment(3)
+    last = bench.experiment(3, graph=GRAPH_CIRCUIT, bank=0)
+    at = bench.add_rounds(first, 3 * first.p, period)
+    bench.add_end(first, "closing", at)
+    at = bench.add_rounds(middle, 2 * middle.p, period, start=at + period)
+    bench.add_end(middle, "closing", at)
+    at = bench.add_rounds(last, 3 * last.p, period, start=at + period)
+    bench.add_end(last, "closing", at)
+    await run_until_idle(bench)
+    no_not_decoded(bench)
+    pairs = 0
+    for exp in (first, last):
+        windows, _ = exp.build()
+        for k in range(len(exp.rounds) // exp.p):
+            a = [w for w in windows if w.kind == KIND_A and w.k == k]
+            starts = sorted(w.launches[0][0] for w in a if w.launches)
+            if len(starts) != 2:
+                bench.error(f"exp{exp.ordinal} A_{k}: launches {starts}")
+                continue
+            words = (exp.d + 1) * ((bench.d_max + 1) // 2)
+            gap = signed32(starts[1] - starts[0])
+            dut._log.info(f"exp{exp.ordinal} A_{k}: X and Z dispatched {gap} "
+                          f"cycles apart, slab {words} words")
+            if gap > words:
+                bench.error(f"exp{exp.ordinal} A_{k}: second basis waited {gap} "
+                            f"cycles, past the {words}-word slab of the first")
+            pairs += 1
+    circuit = sum(1 for _, _, words in bench.slab_streams)
+    wanted = sum(len(exp.build()[0]) for exp in (first, last))
+    if circuit < wanted:
+        bench.error(f"{circuit} slab streams for {wanted} circuit-level windows")
+    if pairs == 0:
+        bench.error("stimulus: no A pair")
     bench.check_all()
 
 
