@@ -595,9 +595,9 @@ least its dispatch need, which is
 ``CostStart + CostSlab * words + CostLoad * entries + CostFinish + DispatchSlack``.
 Here ``entries`` counts its defect-stream entries and artificial-mask bits,
 and ``words`` is the length of its slab stream, ``(d + 1) * HALF`` for a
-circuit-level window (24 at ``d = 3`` and 72 at ``d = 11`` on the default
-build) and 0 for a phenomenological one. A window that cannot be dispatched
-so before its deadline is released with the not-decoded flag and empty masks.
+circuit-level window (engine reference, section *Weight store*) and 0 for a
+phenomenological one. A window that cannot be dispatched so before its
+deadline is released with the not-decoded flag and empty masks.
 
 Slab streams
 ------------
