@@ -620,13 +620,18 @@ The findings are listed below in the order they were raised.
        register file's error flop, across three units whose layouts give
        each port a third of the period.
      - medium
-     - none yet. In this release a round 0 in circuit mode is rejected, so
-       the latch is constant and synthesis removes the path. Before the
-       engines take circuit mode, the latch must be registered and the
-       refusal decided one cycle later, with the interface specification's
-       table of outcomes moved by that cycle.
-     - ``test_weight_table.py`` checks the outcome at every offset at the
-       unit. No timing run covers the path.
+     - Ingest passes the round-0 request to the table through a flop. The
+       bank check, the latch and the count's increment happen together in
+       the cycle after the header, and a write set up in that cycle is
+       refused, so the path starts at flops of ingest and the table. A round
+       0 whose bank is not loaded is rejected in that cycle and the rest of
+       its packet is dropped. The interface specification's table of
+       outcomes gives every offset.
+     - ``test_weight_table.py::test_write_meets_latch``, each half set up
+       from 4 cycles before to 4 after the header, and
+       ``test_top_weights.py::test_round0_meets_writes``, from 3 before to
+       3 after, whose outcomes differ from all writes taken only in a build
+       that takes circuit-level experiments. No timing run covers the path.
    * - R49
      - ``test_top_stuck.py::test_stuck_fuse`` in the coverage run on two
        cores. The simulator's output is block-buffered into the log, and a

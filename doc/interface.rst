@@ -1574,22 +1574,29 @@ Each word of each bank has a written bit, and a bank is loaded while every
 written bit of it is set. The write of half 1 that stores a word sets its bit
 and a taken write of half 0 clears it, so a bank with a word half written is
 not loaded. An APB reset clears every written bit of both banks and both
-bases. A round 0 accepted in cycle ``t`` sees the written bits as the writes
-completed up to cycle ``t - 1`` left them. A circuit-level round 0 is valid
-only when its bank is loaded for both bases, so nothing reads a word that
-software has not written.
+bases. A circuit-level round 0 is valid only when its bank is loaded for
+both bases, so nothing reads a word that software has not written. The bank
+of a round-0 header accepted in cycle ``t`` is checked in cycle ``t + 1``,
+against the written bits as the writes completed up to cycle ``t`` left
+them. Ingest passes the header's request to the table through a flop, so no
+path runs from ``s_axis_syn_tdata_i`` to ``pslverr_o`` in one cycle. A round 0
+whose bank is not loaded is rejected in cycle ``t + 1`` (``STATUS.reject``),
+one cycle later than the other checks of the configuration, and the rest of
+its packet is dropped.
 
 Live counts
 ~~~~~~~~~~~
 
 Each bank has a count of the live experiments that latched it, shared by both
-bases. A round-0 header of a valid circuit-level configuration, accepted in
-cycle ``t``, latches its bank and adds one to the count at the end of cycle
-``t``. The count loses one at the end of the release cycle of that
+bases. The bank check, the latch and the count's increment happen together,
+in the cycle after the round-0 header: a header accepted in cycle ``t`` whose
+bank is loaded latches the bank and adds one to its count at the end of
+cycle ``t + 1``. The count loses one at the end of the release cycle of that
 experiment's final record, or at the end of the cycle in which the round-0
 packet is dropped for its length, because no experiment then starts. A latch
-and a release of one bank in one cycle leave the count unchanged. A core reset
-clears both counts. At most ``REL_ENTRIES`` ended experiments wait for their
+and a release of one bank in one cycle leave the count unchanged, and so do
+a latch and the length drop of its own packet in cycle ``t + 1``. A core
+reset clears both counts. At most ``REL_ENTRIES`` ended experiments wait for their
 final record while one runs, so a count never passes 9.
 
 Refusals
@@ -1615,7 +1622,7 @@ last cycle in which the APB fence held it, like the refusal of
      - its access phase was held by the APB fence or reset
    * - ``WT_DATA`` write
      - the count of its bank is not zero, or a round 0 latches its bank in
-       the cycle of its setup phase
+       the cycle of its setup phase (the cycle after the round-0 header)
    * - ``WT_DATA`` write
      - a bit of ``pstrb_i`` is low
    * - ``WT_DATA`` write of half 0
@@ -1628,30 +1635,41 @@ Requests that meet on the table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The outcome of requests that meet on the table or on a bank is fixed below.
-Cycle ``t`` is the cycle in which a round-0 header that latches bank ``b`` is
-accepted.
+Cycle ``t`` is the cycle in which a round-0 header of a circuit-level
+configuration naming bank ``b`` is accepted, so its bank is checked, latched
+and counted in cycle ``t + 1``. A write is named by its setup phase, and it
+completes in the cycle after it. The half 0 of a pair is written before its
+half 1, so a bank with a half 1 still to come is not loaded.
 
 .. list-table:: Table requests that meet
    :header-rows: 1
 
    * - Requests
      - Outcome
-   * - write to bank ``b`` whose setup phase is in cycle ``t`` (it completes
-       in cycle ``t + 1``)
-     - refused
-   * - write to bank ``b`` whose setup phase is in cycle ``t + 1`` or later,
-       before the experiment's release
-     - refused, because the count is not zero
-   * - write of half 0 to bank ``b`` that completes in cycle ``t``
-     - taken after the loaded check. The word's bit is cleared and the
-       write of half 1 that follows is refused while the count is not
-       zero, so the latched slab never changes
-   * - write of half 1 to bank ``b`` that completes in cycle ``t``
+   * - write of half 1 to bank ``b`` set up in cycle ``t - 1`` or earlier
+     - taken, and its word is part of the slab that the round 0 checks and
+       latches
+   * - write of half 0 to bank ``b`` set up in cycle ``t - 1`` or earlier,
+       with no half 1 of its pair set up by then
+     - taken. The word's bit is clear at the check, so the round 0 is
+       rejected
+   * - write of half 1 to bank ``b`` set up in cycle ``t``
      - taken, and the round 0 is rejected, because the write of half 0
        before it left the bank not loaded at the check
-   * - write of half 1 to bank ``b`` that completes in cycle ``t - 1`` or
-       earlier
-     - its word is part of the slab that the round 0 checks and latches
+   * - write of half 0 to bank ``b`` set up in cycle ``t``
+     - taken after the check, and the round 0 latches the bank. The word's
+       bit is cleared and the write of half 1 that follows is refused while
+       the count is not zero, so the latched slab never changes
+   * - write to bank ``b`` set up in cycle ``t + 1``, with the bank loaded
+       at the check
+     - refused, because the round 0 latches the bank in that cycle
+   * - write to bank ``b`` set up in cycle ``t + 2`` or later, before the
+       experiment's release
+     - refused, because the count is not zero
+   * - write to bank ``b`` set up in cycle ``t + 1`` or later, with the bank
+       not loaded at the check
+     - judged as if no round 0 had come, because a rejected round 0 latches
+       no bank
    * - latch and release of one bank in one cycle
      - the count is unchanged
    * - read and a dispatch read of the same basis in one cycle

@@ -159,9 +159,9 @@ module sbq_ingest #(
   assign hdr_round = s_axis_tdata_i[RoundW-1:0];
   assign hdr_end = s_axis_tdata_i[RoundW];
   assign hdr_stamp = s_axis_tdata_i[DataW-1-:StampW];
-  // A circuit-level experiment needs its weight bank loaded for both bases.
-  assign graph_ok  = (xcfg_i.graph == GraphPhen) ||
-      (CircuitDecode && bank_loaded_i[xcfg_i.weight_bank]);
+  // The weight bank of a circuit-level experiment is checked in the cycle
+  // after the header (see the bank latch below).
+  assign graph_ok = (xcfg_i.graph == GraphPhen) || CircuitDecode;
 
   assign hdr_zero = hdr_round == '0;
   assign hdr_next = hdr_round == next_round_q;
@@ -313,6 +313,7 @@ module sbq_ingest #(
   // ===========================================================================
 
   logic                    hdr_fire;
+  logic                    bank_reject;
   logic                    pay_fire;
   logic                    drop_fire;
   logic                    hdr_accept_round;
@@ -326,7 +327,7 @@ module sbq_ingest #(
   assign first_beats_last = BeatW'(payload_beats(xcfg_i.d, 1'b0) - 1'b1);
 
   assign hdr_fire         = fire && in_header;
-  assign pay_fire         = fire && in_payload;
+  assign pay_fire         = fire && in_payload && !bank_reject;
   assign drop_fire        = fire && (state_q == StDrop);
 
   assign hdr_accept_round = active_q && !hdr_zero && hdr_next && !s_axis_tlast_i;
@@ -337,6 +338,7 @@ module sbq_ingest #(
   always_comb begin
     stat_d = '0;
     abort  = 1'b0;
+    if (bank_reject) stat_d.reject = 1'b1;
     if (hdr_fire) begin
       if (active_q) begin
         if (hdr_zero) stat_d.abort_restart = 1'b1;
@@ -371,22 +373,35 @@ module sbq_ingest #(
   // Weight bank latch
   // ===========================================================================
 
-  // The bank is latched with the configuration at the round-0 header and
-  // given back when that packet fails its length check, because no
-  // experiment then starts.
-  logic latch;
+  // The bank of a circuit-level round 0 is checked, latched and counted in
+  // the cycle after its header, from flops only, so that no path runs from
+  // the stream into the register file's error flop. An unloaded bank
+  // rejects the round 0 then, and the packet is dropped from that cycle.
+  // The bank is given back when the packet fails its length check, because
+  // no experiment then starts.
+  logic bank_pending_q;
+  logic bank_loaded;
+  logic bank_latch;
   logic pkt_latched_q;
 
-  assign latch           = hdr_fire && hdr_accept_first && (xcfg_i.graph == GraphCircuit);
-  assign latch_valid_o   = latch;
-  assign latch_bank_o    = xcfg_i.weight_bank;
-  assign unlatch_valid_o = pay_fire && pkt_first_q && length_error && pkt_latched_q;
-  assign unlatch_bank_o  = xcfg_q.weight_bank;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) bank_pending_q <= 1'b0;
+    else bank_pending_q <= hdr_fire && hdr_accept_first && (xcfg_i.graph == GraphCircuit);
+  end
+
+  assign bank_loaded = bank_loaded_i[xcfg_q.weight_bank];
+  assign bank_latch = bank_pending_q && bank_loaded;
+  assign bank_reject = bank_pending_q && !bank_loaded;
+
+  assign latch_valid_o = bank_latch;
+  assign latch_bank_o = xcfg_q.weight_bank;
+  assign unlatch_valid_o = pay_fire && pkt_first_q && length_error && (pkt_latched_q || bank_latch);
+  assign unlatch_bank_o = xcfg_q.weight_bank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) pkt_latched_q <= 1'b0;
-    else if (hdr_fire) pkt_latched_q <= latch;
-    else if (pay_fire && (s_axis_tlast_i || length_error)) pkt_latched_q <= 1'b0;
+    else if (hdr_fire || (pay_fire && (s_axis_tlast_i || length_error))) pkt_latched_q <= 1'b0;
+    else if (bank_latch) pkt_latched_q <= 1'b1;
   end
 
   // ===========================================================================
@@ -466,8 +481,9 @@ module sbq_ingest #(
         end
       end
 
-      // drop
+      // drop, or a round 0 rejected for its bank
       if (drop_fire && s_axis_tlast_i) state_q <= StHeader;
+      if (bank_reject) state_q <= (fire && s_axis_tlast_i) ? StHeader : StDrop;
     end
   end
 
@@ -658,6 +674,15 @@ module sbq_ingest #(
 
   a_one_abort :
   assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(abort_stats));
+
+  // the bank of a round 0 is judged in the first cycle of its payload
+  a_bank_in_first_packet :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+                   bank_pending_q |-> in_payload && pkt_first_q && !active_q);
+
+  a_bank_circuit_only :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+                   bank_pending_q |-> CircuitDecode && xcfg_q.graph == GraphCircuit);
 
   a_ready_after_scrub :
   assert property (@(posedge clk_i) disable iff (checks_off) s_axis_tready_o |-> scrubbed_q);

@@ -75,7 +75,8 @@ module sbq_weight_table #(
   logic                              stage_valid_q;
   logic [HalfLowW-1:0]               stage_q;
 
-  // A round 0 that latches a bank refuses a write judged in the same cycle.
+  // Ingest presents the latch from a flop in the cycle after the round-0
+  // header, and a write judged in that cycle is refused.
   always_comb begin
     for (int unsigned k = 0; k < NumBanks; k++) begin
       in_use[k] = (count_q[k] != '0) || (latch_valid_i && (latch_bank_i == 1'(k)));

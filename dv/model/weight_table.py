@@ -2,9 +2,11 @@
 # weight_table.py : weight table registers, loaded state and live counts
 # =============================================================================
 
+import re
 from dataclasses import dataclass, field
+from pathlib import Path
 
-from .constants import Cfg
+from .constants import PKG_PATH, Cfg
 
 # Register offsets
 GRAPH = 0x074
@@ -35,6 +37,18 @@ HALF0_MASK = 0xFFFF_FFFF
 HALF1_MASK = 0xF
 BANKS = 2
 BASES = 2
+
+def read_circuit_decode(path=PKG_PATH):
+    """Whether the build takes circuit-level experiments (the package's
+    CircuitDecode bit)."""
+    match = re.search(r"localparam\s+bit\s+CircuitDecode\s*=\s*1'b([01])",
+                      Path(path).read_text())
+    if match is None:
+        raise ValueError("CircuitDecode not found in the package")
+    return match.group(1) == "1"
+
+
+CIRCUIT_DECODE = read_circuit_decode()
 
 # Outcomes of a circuit-level round 0
 ROUND0_PHENOMENOLOGICAL = "phenomenological"
@@ -114,13 +128,14 @@ class WeightTable:
     """Weight table of both bases with GRAPH, WEIGHT_BANK, WT_ADDR, WT_DATA
     and WT_STATE, as the specification's section Weight table gives them.
 
-    Events must be given in cycle order. In one cycle a round 0 comes
-    before the transfers that complete in it, because the loaded check of a
-    round 0 accepted in cycle t sees the writes completed up to t - 1.
-    circuit_taken is False in this release, where every circuit-level round
-    0 is rejected as an invalid configuration."""
+    Events must be given in cycle order. The transfers that complete in
+    the cycle of a round-0 header come before it, because the bank of a
+    header accepted in cycle t is checked, latched and counted in cycle
+    t + 1 and sees the writes completed up to t. circuit_taken follows the
+    build's CircuitDecode bit. Without it every circuit-level round 0 is
+    rejected as an invalid configuration."""
     d_max: int
-    circuit_taken: bool = False
+    circuit_taken: bool = CIRCUIT_DECODE
     words: dict = field(default_factory=dict)
     written: set = field(default_factory=set)
     graph: int = 0
@@ -200,15 +215,17 @@ class WeightTable:
 
     def round0(self, cycle, graph, bank):
         """A round-0 header accepted in this cycle with the latched GRAPH
-        and WEIGHT_BANK. Returns its outcome."""
+        and WEIGHT_BANK, every transfer completed up to this cycle applied.
+        Returns its outcome. The latch and the count step fall in the next
+        cycle."""
         if not graph:
             return ROUND0_PHENOMENOLOGICAL
         if not self.circuit_taken:
             return ROUND0_REJECT
         if not all(self.loaded(basis, bank) for basis in range(BASES)):
             return ROUND0_REJECT
-        self.latches.append((cycle, bank))
-        self.steps.append(CountStep(cycle, bank, 1))
+        self.latches.append((cycle + 1, bank))
+        self.steps.append(CountStep(cycle + 1, bank, 1))
         return ROUND0_LATCHED
 
     def release(self, cycle, bank):

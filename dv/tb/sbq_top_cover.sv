@@ -20,7 +20,24 @@ module sbq_top_cover #(
     input logic                  cmt_tready_i,
     // ingest parser
     input logic [           1:0] ingest_state_i,
-    input logic                  ingest_active_i
+    input logic                  ingest_active_i,
+    // weight table
+    input logic                  table_judge_i,
+    input logic                  table_refuse_i,
+    input logic                  table_write_i,
+    input logic                  table_half_i,
+    input logic                  table_bank_i,
+    input logic                  table_open_i,
+    input logic                  table_low_zero_i,
+    input logic                  table_high_zero_i,
+    input logic                  table_held_i,
+    input logic [           1:0] table_live_i,
+    input logic                  latch_valid_i,
+    input logic                  latch_bank_i,
+    input logic                  release_valid_i,
+    input logic                  release_bank_i,
+    input logic                  round0_i,
+    input logic                  round0_graph_i
 );
 
   // ===========================================================================
@@ -117,10 +134,72 @@ module sbq_top_cover #(
     x_kind_state: cross cp_kind, cp_state;
   endgroup
 
-  cg_dispatch dispatch_cg = new();
-  cg_final    final_cg = new();
-  cg_release  release_cg = new();
-  cg_reset    reset_cg = new();
+  // ===========================================================================
+  // Weight table
+  // ===========================================================================
+
+  // Reasons of a refused WT_DATA access, judged in its setup phase
+  logic table_closed;
+  logic table_zero;
+  logic table_unpaired;
+  logic table_live;
+  logic table_latch_cycle;
+
+  assign table_closed = !table_open_i;
+  assign table_zero = table_write_i && (table_half_i ? table_high_zero_i : table_low_zero_i);
+  assign table_unpaired = table_write_i && table_half_i && !table_held_i;
+  assign table_live = table_write_i && table_live_i[table_bank_i];
+  assign table_latch_cycle = table_write_i && !table_live_i[table_bank_i] && latch_valid_i &&
+      (latch_bank_i == table_bank_i);
+
+  covergroup cg_table_refusal;
+    option.per_instance = 0;
+    cp_closed: coverpoint table_closed {bins hit = {1'b1};}
+    cp_zero: coverpoint table_zero {bins hit = {1'b1};}
+    cp_unpaired: coverpoint table_unpaired {bins hit = {1'b1};}
+    cp_bank: coverpoint table_bank_i {bins bank0 = {1'b0}; bins bank1 = {1'b1};}
+  endgroup
+
+  // GRAPH of each round-0 header against the one before it
+  logic       graph_seen_q;
+  logic       graph_prev_q;
+  logic [1:0] graph_change;
+
+  assign graph_change = {graph_prev_q, round0_graph_i};
+
+  covergroup cg_graph;
+    option.per_instance = 0;
+    cp_change: coverpoint graph_change iff (graph_seen_q) {
+      bins to_circuit = {2'b01}; bins to_phenomenological = {2'b10};
+    }
+  endgroup
+
+  // Latched banks and the refusals they cause are reached only in a build
+  // that takes circuit-level experiments, so they are cover properties here
+  // and no covergroup bin of the coverage run.
+  for (genvar k = 0; k < 2; k++) begin : g_bank_cover
+    c_latch :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) latch_valid_i && latch_bank_i == 1'(k));
+
+    c_release :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        release_valid_i && release_bank_i == 1'(k));
+
+    c_refuse_live :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        table_judge_i && table_refuse_i && table_live && table_bank_i == 1'(k));
+
+    c_refuse_latch_cycle :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        table_judge_i && table_refuse_i && table_latch_cycle && table_bank_i == 1'(k));
+  end
+
+  cg_dispatch      dispatch_cg = new();
+  cg_final         final_cg = new();
+  cg_release       release_cg = new();
+  cg_reset         reset_cg = new();
+  cg_table_refusal table_refusal_cg = new();
+  cg_graph         graph_cg = new();
 
   // Testbench state: armed once both resets have been seen high, so that the
   // reset at power-up is not counted.
@@ -157,6 +236,17 @@ module sbq_top_cover #(
       if (dispatch_valid_i != '0) dispatch_cg.sample();
       if (final_valid_i) final_cg.sample();
       if (strobe_i) release_cg.sample();
+      if (round0_i) graph_cg.sample();
+    end
+    if (presetn_i && table_judge_i && table_refuse_i) table_refusal_cg.sample();
+  end
+
+  initial graph_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (round0_i) begin
+      graph_seen_q <= 1'b1;
+      graph_prev_q <= round0_graph_i;
     end
   end
 
@@ -165,16 +255,32 @@ endmodule
 bind sbq_top sbq_top_cover #(
     .NumEngines(NumEngines)
 ) u_top_cover (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .presetn_i       (presetn_i),
-    .dispatch_valid_i(dispatch_valid),
-    .dispatch_kind_i (dispatch.kind),
-    .dispatch_basis_i(dispatch.basis),
-    .final_valid_i   (final_valid),
-    .final_flags_i   (final_result.flags),
-    .strobe_i        (flip_strobe_o),
-    .cmt_tready_i    (m_axis_cmt_tready),
-    .ingest_state_i  (u_ingest.state_q),
-    .ingest_active_i (u_ingest.active_q)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .presetn_i        (presetn_i),
+    .dispatch_valid_i (dispatch_valid),
+    .dispatch_kind_i  (dispatch.kind),
+    .dispatch_basis_i (dispatch.basis),
+    .final_valid_i    (final_valid),
+    .final_flags_i    (final_result.flags),
+    .strobe_i         (flip_strobe_o),
+    .cmt_tready_i     (m_axis_cmt_tready),
+    .ingest_state_i   (u_ingest.state_q),
+    .ingest_active_i  (u_ingest.active_q),
+    .table_judge_i    (u_regs.capture && u_regs.table_data),
+    .table_refuse_i   (wt_refuse),
+    .table_write_i    (wt_req.write),
+    .table_half_i     (wt_req.half),
+    .table_bank_i     (wt_req.bank),
+    .table_open_i     (u_weight_table.core_open_i),
+    .table_low_zero_i (u_weight_table.low_zero),
+    .table_high_zero_i(u_weight_table.high_zero),
+    .table_held_i     (u_weight_table.stage_valid_q),
+    .table_live_i     ({wt_count_core[1] != '0, wt_count_core[0] != '0}),
+    .latch_valid_i    (wt_latch_valid),
+    .latch_bank_i     (wt_latch_bank),
+    .release_valid_i  (wt_release_valid),
+    .release_bank_i   (wt_release_bank),
+    .round0_i         (u_ingest.hdr_fire && u_ingest.hdr_zero),
+    .round0_graph_i   (u_ingest.xcfg_i.graph)
 );

@@ -2,6 +2,7 @@
 # test_top_weights.py : weight table registers at the top ports
 # =============================================================================
 
+import dataclasses
 import os
 import sys
 from dataclasses import dataclass
@@ -20,8 +21,9 @@ from sbq_top_build import TopBuilds  # noqa: E402
 from model.constants import Cfg  # noqa: E402
 from model.experiment import XCfg, scaled_rates  # noqa: E402
 from model.weight_table import (  # noqa: E402
-    ADDR_MASK, BANKS, BASES, FIELD_UNUSED, FIELDS, GRAPH, HALF1_MASK,
-    ROUND0_REJECT, TABLE_REGS, WT_ADDR, WT_DATA, WT_STATE,
+    ADDR_MASK, BANKS, BASES, CIRCUIT_DECODE, FIELD_UNUSED, FIELDS, GRAPH,
+    HALF1_MASK, ROUND0_LATCHED, ROUND0_REJECT, TABLE_REGS, WT_ADDR, WT_DATA,
+    WT_STATE,
     Access, WeightTable, addr_fields, addr_value, field_of, halves,
     word_of)
 
@@ -48,11 +50,14 @@ SHORT_PERIOD = 64
 @dataclass(frozen=True)
 class ModeCfg(XCfg):
     """Latched configuration with the weight table model's verdict on the
-    round 0 that latched it."""
+    round 0 that latched it. The plain configuration takes only the
+    phenomenological graph, so a circuit-level one is judged as that graph
+    and then by the verdict."""
     table_ok: bool = True
 
     def valid(self, d_max):
-        return super().valid(d_max) and self.table_ok
+        plain = dataclasses.replace(self, graph=0)
+        return XCfg.valid(plain, d_max) and self.table_ok
 
 
 class TableShadow(RegShadow):
@@ -177,7 +182,10 @@ class TableBench(Bench):
         end = (beat >> 15) & 1
         if self.pin_level["core"] and header and \
                 (beat & ROUND_MASK) == 0 and not end:
-            self.sync(k)
+            # the bank is checked in the next cycle, after the transfer
+            # that completes in this one
+            self._complete_now(k)
+            self.sync(k + 1)
             view = self.regs.core_view(k)
             outcome = self.table.round0(k, view["GRAPH"],
                                         view["WEIGHT_BANK"])
@@ -193,6 +201,21 @@ class TableBench(Bench):
             if event.kind == "epoch" and event.close.final and \
                     run.xcfg.graph:
                 self.table.release(event.close.release, run.xcfg.weight_bank)
+
+
+    def _complete_now(self, k):
+        """Samples an APB transfer that completes in cycle k ahead of the
+        stream, which the base bench samples first."""
+        if self.apb.phase != "access":
+            return
+        dut = self.dut
+        pready = int(dut.pready_o.value)
+        if not pready:
+            return
+        op = self.apb.sample(k, pready, int(dut.prdata_o.value),
+                             int(dut.pslverr_o.value))
+        if op.write and not op.err:
+            self.regs.write(op.addr, op.data, op.strb, k)
 
 
 async def new_bench(dut, name, salt):
@@ -722,21 +745,25 @@ def index_packet(d, index, label, at=0):
 @cocotb.test()
 async def test_circuit_round0(dut):
     """A round 0 with GRAPH.circuit set is rejected as an invalid
-    configuration, whether its bank is loaded for both bases or not:
-    STATUS.reject is set, no experiment starts (the next round is dropped),
-    no record leaves and both counts stay 0. Table writes to the bank set
-    up two cycles before to two cycles after the round-0 header are taken,
-    because a rejected round 0 latches no bank. GRAPH passes one flop, so a
-    write completing two cycles before the header is latched and one
-    completing in the cycle before is not. A phenomenological experiment
-    after it is decoded exactly at L."""
+    configuration when the build does not take circuit-level experiments,
+    whether its bank is loaded for both bases or not, and otherwise when its
+    bank is not loaded (bank 1 then stays unloaded here): STATUS.reject is
+    set, no experiment starts (the next round is dropped), no record leaves
+    and both counts stay 0. Table writes to the bank set up two cycles
+    before to two cycles after the round-0 header are taken, because a
+    rejected round 0 latches no bank. GRAPH passes one flop, so a write
+    completing two cycles before the header is latched and one completing
+    in the cycle before is not. A phenomenological experiment after it is
+    decoded exactly at L."""
     bench = await new_bench(dut, "test_circuit_round0", 6)
     d = 3
     xcfg = scaled_cfg(d)
     await bench.configure(xcfg)
-    for basis in range(BASES):
-        await load_bank(bench, basis, 1, bank_words(bench))
-    expect(bench, "WT_STATE with bank 1 loaded", await state(bench), 0b1010)
+    if not CIRCUIT_DECODE:
+        for basis in range(BASES):
+            await load_bank(bench, basis, 1, bank_words(bench))
+    expect(bench, "WT_STATE with bank 1 loaded", await state(bench),
+           0 if CIRCUIT_DECODE else 0b1010)
     await clear_sticky(bench)
 
     # both banks, loaded and not, each with writes meeting the header
@@ -819,9 +846,11 @@ async def test_circuit_restart(dut):
     """GRAPH.circuit written while a phenomenological experiment runs does
     not change it, and its records stay exact. A round 0 that then arrives
     in mid-experiment aborts it (its F windows leave with the abort flag at
-    L after that header) and is itself rejected, so no experiment runs and
-    the next rounds are dropped. After GRAPH is cleared a new experiment is
-    decoded exactly, and the counts stay 0 throughout."""
+    L after that header) and is itself rejected, because the build does not
+    take circuit-level experiments or, when it does, because WEIGHT_BANK
+    names the unloaded bank 1. No experiment runs and the next rounds are
+    dropped. After GRAPH is cleared a new experiment is decoded exactly,
+    and the counts stay 0 throughout."""
     bench = await new_bench(dut, "test_circuit_restart", 9)
     d = 3
     xcfg = scaled_cfg(d)
@@ -836,6 +865,8 @@ async def test_circuit_restart(dut):
     bench.send(packets[:restart])
     while len(packets[xcfg.period].accepted) == 0:
         await bench.run_cycles(16)
+    if CIRCUIT_DECODE:
+        await access(bench, "WEIGHT_BANK", True, 1)
     await access(bench, "GRAPH", True, 1)
 
     # a round 0 in mid-experiment, with two rounds after it
@@ -864,6 +895,91 @@ async def test_circuit_restart(dut):
     expect(bench, "experiments with records", bench.sb.tally["experiments"],
            2)
     expect(bench, "WT_STATE at the end", await state(bench), 0b0101)
+    bench.sync()
+
+
+def expected_meet(half, offset):
+    """(refused, latched) of a table write to the bank of a circuit-level
+    round 0, set up `offset` cycles from the round-0 header, from the
+    interface specification's table of requests that meet on the table. The
+    bank is checked, latched and counted in the cycle after the header, and
+    a write set up in that cycle or later is refused. A half 0 that
+    completes in the header cycle or earlier leaves the bank not loaded at
+    the check, and the half 0 of a half 1 was taken before it, so the bank
+    is loaded at the check only when the half 1 completed by then."""
+    if not CIRCUIT_DECODE:
+        return (0, 0)
+    if half == 0:
+        return (int(offset >= 1), int(offset >= 0))
+    return (0, int(offset <= -1))
+
+
+@cocotb.test()
+async def test_round0_meets_writes(dut):
+    """A write of each half to the bank of a circuit-level round 0, set up
+    from 3 cycles before to 3 after the round-0 header, on a bank loaded for
+    both bases. When the build takes circuit-level experiments, the write
+    is refused from the cycle after the header on, a half 0 taken up to the
+    header cycle and a half 1 taken from it on leave the round 0 rejected,
+    the count of a latched bank reads 1 while its experiment runs, and the
+    closing record gives the bank back. Otherwise every round 0 is rejected
+    and every write is taken. Every transfer is checked against the table
+    model."""
+    bench = await new_bench(dut, "test_round0_meets_writes", 11)
+    rng = bench.rng
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    await access(bench, "WEIGHT_BANK", True, 1)
+    await access(bench, "GRAPH", True, 1)
+    await clear_sticky(bench)
+    outcomes = []
+    for half in (0, 1):
+        for offset in range(-3, 4):
+            for basis in range(BASES):
+                if not (await state(bench)) >> (2 * basis + 1) & 1:
+                    await load_bank(bench, basis, 1, bank_words(bench))
+            basis = rng.getrandbits(1)
+            slot = rng.randrange(VPL)
+            low, top = halves(random_word(rng))
+            await set_addr(bench, basis, 1, slot, 0)
+            if half:
+                taken(bench, await access(bench, "WT_DATA", True, low),
+                      "half 0 before the round 0")
+            exp = generate(d, 2, 0.0, seed=bench.seed + 2 * offset + half)
+            headers = len(bench.round0s)
+            start = bench.cycle + 32
+            bench.send(packets_of(exp, period, label=f"half {half} {offset:+d}"),
+                       start=start)
+            bench.apb.max_gap = 0
+            write = bench.apb_submit(WT_DATA, True, top if half else low,
+                                     at=start + offset)
+            await write.event.wait()
+            bench.apb.max_gap = 1
+            while len(bench.round0s) == headers:
+                await bench.run_cycles(1)
+            bench.sync()
+            header, _, _, verdict = bench.round0s[-1]
+            if write.setup_cycle - header != offset:
+                bench.fail(f"stimulus: write set up in {write.setup_cycle}, "
+                           f"round 0 header accepted in {header}")
+            latched = verdict == ROUND0_LATCHED
+            if latched:
+                expect(bench, "live count of bank 1 while the experiment runs",
+                       (await state(bench)) >> 12 & 0xF, 1)
+            await bench.drain()
+            bench.sync()
+            outcome = (int(write.err), int(latched))
+            outcomes.append((half, offset) + outcome)
+            expect(bench, f"half {half} set up {offset:+d} cycles from the "
+                   "round 0 header: (refused, latched)", outcome,
+                   expected_meet(half, offset))
+            expect(bench, "live counts after the experiment",
+                   (await state(bench)) >> 8, 0)
+    bench.log.info("half, offset, refused, latched: %s", outcomes)
+    latched_runs = sum(o[3] for o in outcomes)
+    expect(bench, "experiments", bench.sb.tally["experiments"], latched_runs)
     bench.sync()
 
 
@@ -1046,10 +1162,12 @@ def test_model_refusals():
     assert field_of(0x1111_1011, FIELD_UNUSED) == 0
     live = WeightTable(D_MAX, circuit_taken=True)
     live.written = {(b, 1, s) for b in range(BASES) for s in range(VPL)}
-    assert live.round0(100, 1, 1) == "latched"
+    assert live.round0(100, 1, 1) == ROUND0_LATCHED
     live.addr = addr_value(0, 1, 0, 0)
-    assert live.access(Access(WT_DATA, True, 0x1111_1111, setup=100)).err
+    # the header cycle judges before the latch, which refuses from 101 on
+    assert not live.refusal(Access(WT_DATA, True, 0x1111_1111, setup=100))
     assert live.access(Access(WT_DATA, True, 0x1111_1111, setup=101)).err
+    assert live.access(Access(WT_DATA, True, 0x1111_1111, setup=102)).err
     live.release(200, 1)
     assert live.access(Access(WT_DATA, True, 0x1111_1111, setup=200)).err
     assert not live.access(Access(WT_DATA, True, 0x1111_1111,
@@ -1064,7 +1182,8 @@ def test_model_refusals():
 WEIGHT_TESTS = ["test_table_registers", "test_table_full_load",
                 "test_table_refusals", "test_table_loaded_state",
                 "test_table_core_reset", "test_circuit_round0",
-                "test_circuit_restart", "test_experiment_after_table",
+                "test_circuit_restart", "test_round0_meets_writes",
+                "test_experiment_after_table",
                 "test_table_random"] + \
     [f"test_table_apb_caught/kind={kind}" for kind in CAUGHT]
 

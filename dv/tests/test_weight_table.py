@@ -157,8 +157,9 @@ class Transfer:
 
 class Bench:
     """Drives every input at the falling edge before rising edge `cycle`,
-    plays the round-0 decision of ingest from the loaded state of that
-    cycle, and checks each table transfer against the model when it
+    plays ingest, which judges the bank of a round-0 header accepted in
+    cycle t from the loaded state of cycle t + 1 and presents the latch in
+    that cycle, and checks each table transfer against the model when it
     completes."""
 
     def __init__(self, dut, seed=1):
@@ -314,12 +315,12 @@ class Bench:
         if not self.apb_rst:
             model.apb_reset()
 
-        # ingest: a round 0 latches its bank only when it is loaded for
-        # both bases in this cycle
+        # ingest: the round-0 header of cycle t latches its bank in cycle
+        # t + 1, only when the bank is loaded for both bases in that cycle
         latch_bank = None
         dut.latch_valid_i.value = 0
-        if cycle in self.round0:
-            bank = self.round0.pop(cycle)
+        if cycle - 1 in self.round0:
+            bank = self.round0.pop(cycle - 1)
             loaded = int(dut.loaded_o.value)
             assert loaded == model.loaded_bits(), (
                 f"cycle {cycle}: loaded 0x{loaded:x}, model "
@@ -328,9 +329,9 @@ class Bench:
                 latch_bank = bank
                 dut.latch_valid_i.value = 1
                 dut.latch_bank_i.value = bank
-                self.latched.append((cycle, bank))
+                self.latched.append((cycle - 1, bank))
             else:
-                self.rejected.append((cycle, bank))
+                self.rejected.append((cycle - 1, bank))
         release_bank = self.releases.pop(cycle, None)
         dut.release_valid_i.value = int(release_bank is not None)
         dut.release_bank_i.value = release_bank or 0
@@ -516,26 +517,29 @@ async def fresh_loaded(bench):
 
 def expected_meet(half, offset):
     """(refused, latched) of a write whose setup phase is `offset` cycles
-    from the round 0, from the table of requests that meet on the table. A
-    half 0 completes in cycle t + offset + 1 and clears its word's bit from
-    the next cycle. The half 0 of a half 1 was written long before, so the
-    bank is loaded at the round 0 only when the half 1 completed in cycle
-    t - 1 or earlier."""
+    from the round-0 header of cycle t, from the table of requests that meet
+    on the table. The bank is checked, latched and counted in cycle t + 1,
+    and a write set up in that cycle or later is refused. A half 0
+    completes in cycle t + offset + 1 and clears its word's bit from the
+    next cycle, so the check sees it when it completes in cycle t or
+    earlier. The half 0 of a half 1 was written long before, so the bank is
+    loaded at the check only when the half 1 completed in cycle t or
+    earlier."""
     if half == 0:
-        return (int(offset >= 0), int(offset >= -1))
-    return (0, int(offset <= -2))
+        return (int(offset >= 1), int(offset >= 0))
+    return (0, int(offset <= -1))
 
 
 @cocotb.test()
 async def test_write_meets_latch(dut):
     """A write to the bank of a round 0 at every offset of its setup phase
-    around the round-0 cycle, of each half: refused from the round-0 cycle
-    on, and a latched slab never changes."""
+    from 4 cycles before to 4 after the round-0 header, of each half:
+    refused from the latch cycle on, and a latched slab never changes."""
     bench = await new_bench(dut, seed=3)
     model = bench.model
     outcomes = []
     for half in (0, 1):
-        for offset in range(-4, 4):
+        for offset in range(-4, 5):
             await fresh_loaded(bench)
             slot = bench.rng.randrange(bench.slots)
             word = random_word(bench.rng)
@@ -594,14 +598,15 @@ async def test_two_experiments_one_bank(dut):
     assert (await read_state(bench))[1:] == (1, 0)
     assert await try_write(0)
 
-    # a latch of bank 1 and a release of bank 0 and 1 in one cycle
+    # a latch of bank 1 and a release of bank 1 in one cycle, the latch
+    # one cycle after its round-0 header
     await bench.load_bank(0, 1)
     await bench.load_bank(1, 1)
     cycle = bench.cycle + 3
     bench.at(cycle, "round0", 1)
     await bench.run(5)
     bench.at(bench.cycle + 2, "round0", 1)
-    bench.at(bench.cycle + 2, "release", 1)
+    bench.at(bench.cycle + 3, "release", 1)
     await bench.run(4)
     assert (await read_state(bench))[1:] == (1, 1)
 
@@ -611,12 +616,18 @@ async def test_two_experiments_one_bank(dut):
     assert (await read_state(bench))[1:] == (0, 0)
     assert not await try_write(0)
 
-    # a round-0 packet dropped for its length gives its bank back
+    # a round-0 packet dropped for its length gives its bank back, later
+    # or in the latch cycle itself
     bench.at(bench.cycle + 2, "round0", 1)
     bench.at(bench.cycle + 6, "unlatch", 1)
     await bench.run(4)
     assert model.counts == [0, 1]
     await bench.run(4)
+    assert (await read_state(bench))[1:] == (0, 0)
+    bench.at(bench.cycle + 2, "round0", 1)
+    bench.at(bench.cycle + 3, "unlatch", 1)
+    await bench.run(6)
+    assert model.counts == [0, 0]
     assert (await read_state(bench))[1:] == (0, 0)
 
 
