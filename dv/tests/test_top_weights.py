@@ -89,6 +89,7 @@ class TableBench(Bench):
         self.checked_ops = 0
         self.applied = {"core": 0, "apb": 0}
         self.round0s = []
+        self.latched_packet = None
         self.table_log = []
 
     def apb_may_wait(self, op, k):
@@ -181,7 +182,7 @@ class TableBench(Bench):
         header = not self.stream.in_packet
         end = (beat >> 15) & 1
         if self.pin_level["core"] and header and \
-                (beat & ROUND_MASK) == 0 and not end:
+                (beat & ROUND_MASK) == 0 and not end and not last:
             # the bank is checked in the next cycle, after the transfer
             # that completes in this one
             self._complete_now(k)
@@ -194,9 +195,18 @@ class TableBench(Bench):
                                  outcome))
             self.log.info("round 0 in cycle %d: graph %d, bank %d, %s", k,
                           view["GRAPH"], view["WEIGHT_BANK"], outcome)
+            self.latched_packet = view["WEIGHT_BANK"] \
+                if outcome == ROUND0_LATCHED else None
+        elif header:
+            self.latched_packet = None
         first = len(self.events)
         super()._accept(k, beat, last, packet, index)
         for event in self.events[first:]:
+            # a latched round-0 packet that fails its length check gives
+            # its bank back in that beat's cycle
+            if event.kind == "length" and self.latched_packet is not None:
+                self.table.release(k, self.latched_packet)
+                self.latched_packet = None
             run = event.close.run if event.close is not None else None
             if event.kind == "epoch" and event.close.final and \
                     run.xcfg.graph:
@@ -966,6 +976,8 @@ async def test_round0_meets_writes(dut):
                            f"round 0 header accepted in {header}")
             latched = verdict == ROUND0_LATCHED
             if latched:
+                # the count reaches the register file two cycles late
+                await bench.run_cycles(4)
                 expect(bench, "live count of bank 1 while the experiment runs",
                        (await state(bench)) >> 12 & 0xF, 1)
             await bench.drain()
@@ -980,6 +992,75 @@ async def test_round0_meets_writes(dut):
     bench.log.info("half, offset, refused, latched: %s", outcomes)
     latched_runs = sum(o[3] for o in outcomes)
     expect(bench, "experiments", bench.sb.tally["experiments"], latched_runs)
+    bench.sync()
+
+
+@cocotb.test()
+async def test_round0_length_drop(dut):
+    """A circuit-level round 0 on a loaded bank whose packet is one beat too
+    long, so that its first payload beat, in the latch cycle, fails the
+    length check. When the build takes circuit-level experiments the latch
+    and the give-back fall in one cycle: the count never reads 1, a write
+    to the bank set up in that cycle is refused and one set up in the next
+    cycle is taken. A closing experiment on the bank then counts 1 while it
+    runs and gives the bank back. Otherwise the round 0 is rejected and both
+    writes are taken."""
+    bench = await new_bench(dut, "test_round0_length_drop", 12)
+    rng = bench.rng
+    d = 3
+    xcfg = scaled_cfg(d)
+    period = scaled_rates(d)[0]
+    await bench.configure(xcfg)
+    for basis in range(BASES):
+        await load_bank(bench, basis, 0, bank_words(bench))
+    await access(bench, "WEIGHT_BANK", True, 0)
+    await access(bench, "GRAPH", True, 1)
+    await clear_sticky(bench)
+
+    long_packet = round0_packet(d, "round 0, one beat too long")
+    long_packet.beats.append(long_packet.beats[-1])
+    long_packet.tag = None
+    headers = len(bench.round0s)
+    start = bench.cycle + 32
+    bench.send([long_packet], start=start)
+    await set_addr(bench, rng.getrandbits(1), 0, rng.randrange(VPL))
+    low = halves(random_word(rng))[0]
+    bench.apb.max_gap = 0
+    first = bench.apb_submit(WT_DATA, True, low, at=start + 1)
+    second = bench.apb_submit(WT_DATA, True, low)
+    await second.event.wait()
+    bench.apb.max_gap = 1
+    while len(bench.round0s) == headers:
+        await bench.run_cycles(1)
+    await bench.drain()
+    bench.sync()
+    header, _, _, verdict = bench.round0s[-1]
+    if first.setup_cycle != header + 1 or long_packet.accepted[1] != header + 1:
+        bench.fail(f"stimulus: header in {header}, first payload beat in "
+                   f"{long_packet.accepted[1]}, write set up in "
+                   f"{first.setup_cycle}")
+    expect(bench, "round 0 verdict", verdict,
+           ROUND0_LATCHED if CIRCUIT_DECODE else ROUND0_REJECT)
+    expect(bench, "(refused, refused) of writes set up in the latch cycle "
+           "and the one after", (first.err, second.err),
+           (int(CIRCUIT_DECODE), 0))
+    expect(bench, "live counts after the length drop",
+           (await state(bench)) >> 8, 0)
+
+    # the bank, loaded again, serves a whole experiment
+    for basis in range(BASES):
+        await load_bank(bench, basis, 0, bank_words(bench))
+    exp = generate(d, 2, 0.0, seed=bench.seed)
+    bench.send(packets_of(exp, period, label="after the drop"))
+    while len(bench.round0s) == headers + 1:
+        await bench.run_cycles(1)
+    await bench.run_cycles(16)
+    expect(bench, "live count of bank 0 while the experiment runs",
+           (await state(bench)) >> 8 & 0xF, int(CIRCUIT_DECODE))
+    await bench.drain()
+    expect(bench, "live counts at the end", (await state(bench)) >> 8, 0)
+    expect(bench, "experiments", bench.sb.tally["experiments"],
+           int(CIRCUIT_DECODE))
     bench.sync()
 
 
@@ -1183,7 +1264,7 @@ WEIGHT_TESTS = ["test_table_registers", "test_table_full_load",
                 "test_table_refusals", "test_table_loaded_state",
                 "test_table_core_reset", "test_circuit_round0",
                 "test_circuit_restart", "test_round0_meets_writes",
-                "test_experiment_after_table",
+                "test_round0_length_drop", "test_experiment_after_table",
                 "test_table_random"] + \
     [f"test_table_apb_caught/kind={kind}" for kind in CAUGHT]
 
