@@ -630,8 +630,10 @@ The findings are listed below in the order they were raised.
      - ``test_weight_table.py::test_write_meets_latch``, each half set up
        from 4 cycles before to 4 after the header, and
        ``test_top_weights.py::test_round0_meets_writes``, from 3 before to
-       3 after, whose outcomes differ from all writes taken only in a build
-       that takes circuit-level experiments. No timing run covers the path.
+       3 after, with ``test_round0_length_drop`` for a latch and the length
+       drop of its packet in one cycle. At the top the outcomes differ from
+       all writes taken only in a build that takes circuit-level
+       experiments. No timing run covers the path.
    * - R49
      - ``test_top_stuck.py::test_stuck_fuse`` in the coverage run on two
        cores. The simulator's output is block-buffered into the log, and a

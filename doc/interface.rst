@@ -1579,7 +1579,7 @@ both bases, so nothing reads a word that software has not written. The bank
 of a round-0 header accepted in cycle ``t`` is checked in cycle ``t + 1``,
 against the written bits as the writes completed up to cycle ``t`` left
 them. Ingest passes the header's request to the table through a flop, so no
-path runs from ``s_axis_syn_tdata_i`` to ``pslverr_o`` in one cycle. A round 0
+path runs from ``s_axis_syn_tdata`` to ``pslverr_o`` in one cycle. A round 0
 whose bank is not loaded is rejected in cycle ``t + 1`` (``STATUS.reject``),
 one cycle later than the other checks of the configuration, and the rest of
 its packet is dropped.
@@ -1672,6 +1672,10 @@ half 1, so a bank with a half 1 still to come is not loaded.
        no bank
    * - latch and release of one bank in one cycle
      - the count is unchanged
+   * - latch, and the length drop of the round-0 packet in its first
+       payload beat, both in cycle ``t + 1``
+     - the count is unchanged, and a write to bank ``b`` set up in cycle
+       ``t + 1`` is refused
    * - read and a dispatch read of the same basis in one cycle
      - the dispatch read goes first and the read waits, within the bound of
        section *Writes and reads*

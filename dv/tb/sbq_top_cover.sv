@@ -177,22 +177,33 @@ module sbq_top_cover #(
   // Latched banks and the refusals they cause are reached only in a build
   // that takes circuit-level experiments, so they are cover properties here
   // and no covergroup bin of the coverage run.
-  for (genvar k = 0; k < 2; k++) begin : g_bank_cover
-    c_latch :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) latch_valid_i && latch_bank_i == 1'(k));
+  c_latch_bank0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) latch_valid_i && latch_bank_i == 1'b0);
 
-    c_release :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-        release_valid_i && release_bank_i == 1'(k));
+  c_release_bank0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_valid_i && release_bank_i == 1'b0);
 
-    c_refuse_live :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-        table_judge_i && table_refuse_i && table_live && table_bank_i == 1'(k));
+  c_refuse_live_bank0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      table_judge_i && table_refuse_i && table_live && table_bank_i == 1'b0);
 
-    c_refuse_latch_cycle :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-        table_judge_i && table_refuse_i && table_latch_cycle && table_bank_i == 1'(k));
-  end
+  c_refuse_latch_cycle_bank0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      table_judge_i && table_refuse_i && table_latch_cycle && table_bank_i == 1'b0);
+
+  c_latch_bank1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) latch_valid_i && latch_bank_i == 1'b1);
+
+  c_release_bank1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_valid_i && release_bank_i == 1'b1);
+
+  c_refuse_live_bank1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      table_judge_i && table_refuse_i && table_live && table_bank_i == 1'b1);
+
+  c_refuse_latch_cycle_bank1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      table_judge_i && table_refuse_i && table_latch_cycle && table_bank_i == 1'b1);
 
   cg_dispatch      dispatch_cg = new();
   cg_final         final_cg = new();

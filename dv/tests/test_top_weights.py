@@ -928,7 +928,7 @@ def expected_meet(half, offset):
 async def test_round0_meets_writes(dut):
     """A write of each half to the bank of a circuit-level round 0, set up
     from 3 cycles before to 3 after the round-0 header, on a bank loaded for
-    both bases. When the build takes circuit-level experiments, the write
+    both bases, the two banks in turn. When the build takes circuit-level experiments, the write
     is refused from the cycle after the header on, a half 0 taken up to the
     header cycle and a half 1 taken from it on leave the round 0 rejected,
     the count of a latched bank reads 1 while its experiment runs, and the
@@ -941,19 +941,20 @@ async def test_round0_meets_writes(dut):
     xcfg = scaled_cfg(d)
     period = scaled_rates(d)[0]
     await bench.configure(xcfg)
-    await access(bench, "WEIGHT_BANK", True, 1)
     await access(bench, "GRAPH", True, 1)
     await clear_sticky(bench)
     outcomes = []
     for half in (0, 1):
         for offset in range(-3, 4):
+            bank = (half + offset) & 1
+            await access(bench, "WEIGHT_BANK", True, bank)
             for basis in range(BASES):
-                if not (await state(bench)) >> (2 * basis + 1) & 1:
-                    await load_bank(bench, basis, 1, bank_words(bench))
+                if not (await state(bench)) >> (2 * basis + bank) & 1:
+                    await load_bank(bench, basis, bank, bank_words(bench))
             basis = rng.getrandbits(1)
             slot = rng.randrange(VPL)
             low, top = halves(random_word(rng))
-            await set_addr(bench, basis, 1, slot, 0)
+            await set_addr(bench, basis, bank, slot, 0)
             if half:
                 taken(bench, await access(bench, "WT_DATA", True, low),
                       "half 0 before the round 0")
@@ -978,8 +979,9 @@ async def test_round0_meets_writes(dut):
             if latched:
                 # the count reaches the register file two cycles late
                 await bench.run_cycles(4)
-                expect(bench, "live count of bank 1 while the experiment runs",
-                       (await state(bench)) >> 12 & 0xF, 1)
+                expect(bench, f"live count of bank {bank} while the "
+                       "experiment runs",
+                       (await state(bench)) >> (8 + 4 * bank) & 0xF, 1)
             await bench.drain()
             bench.sync()
             outcome = (int(write.err), int(latched))
