@@ -43,6 +43,8 @@ class XCfg:
     readout_basis: int = BASIS_X
     graph: int = GRAPH_PHENOMENOLOGICAL
     weight_bank: int = 0
+    # slab words of the latched bank, X then Z, VPL words each
+    slabs: tuple = ()
 
     @property
     def period(self):
@@ -388,7 +390,10 @@ def epoch_windows(ec, d_max):
     rounds = ec.rounds if ec.final else (ec.epoch + 1) * period
     windows = plan(x.d, x.c, x.u, rounds, x.init_basis, x.readout_basis,
                    closing=ec.closing, w_space=x.w_space, w_time=x.w_time,
-                   limit=x.budget)
+                   limit=x.budget, graph=x.graph)
+    if x.graph == GRAPH_CIRCUIT:
+        for win in windows:
+            win.desc = win.desc.replace(slab=tuple(x.slabs[win.basis]))
     if ec.final:
         chosen = [w for w in windows if w.kind == KIND_F]
     else:
@@ -430,7 +435,8 @@ def predict_record(ec, d_max, limits=None, lost=()):
                 art_lo = 0
             desc = desc.replace(art_lo=art_lo, art_hi=art_hi)
         defects = win.stream(layers[win.basis])
-        threshold = dispatch_threshold(desc.entries(defects))
+        threshold = dispatch_threshold(desc.entries(defects),
+                                       desc.slab_words(d_max))
         not_decoded = limits[n] < threshold or n in lost
         result = None if not_decoded else decode(desc, defects, d_max)
         cases[n] = WindowCase(win.name, win.kind, win.basis, desc, defects,
