@@ -44,7 +44,7 @@ class XCfg:
     graph: int = GRAPH_PHENOMENOLOGICAL
     weight_bank: int = 0
     # slab words of the latched bank, X then Z, VPL words each
-    slabs: tuple = ()
+    slabs: tuple = field(default=(), repr=False)
 
     @property
     def period(self):

@@ -118,7 +118,15 @@ class CircuitBench(TableBench):
                 tuple(self.table.stored(basis, bank, slot)
                       for slot in range(VPL))
                 for basis in range(BASES)) if view["GRAPH"] else ()
+        first = len(self.events)
         super()._accept(k, beat, last, packet, index)
+
+        # a latched round-0 packet dropped for its length ends its
+        # experiment in this cycle
+        for event in self.events[first:]:
+            if event.kind == "length" and event.detail.startswith(
+                    "round 0") and self.round0s[-1][3] == ROUND0_LATCHED:
+                self.table.release(k, self.round0s[-1][2])
 
     def _check(self, op):
         """TableBench's check, with a WT_DATA read allowed up to VPL + 1
@@ -567,42 +575,56 @@ async def test_hooks_at_boundaries(dut):
 async def test_round0_and_closing(dut):
     """Inter-layer edges (TD, AD, BD and HD) owned by layer 1 and by the
     closing layer of the readout basis, and by the top layer of the other
-    basis, open above, with space edges in layer 0, on a slab where every
-    edge weighs 2. Both bases start at round 0, the initialized one closed
+    basis, open above, with space edges in layer 0, on a slab where space
+    edges weigh 3 and the others 1. Both bases start at round 0, the initialized one closed
     below and the other open, so the model corrects inter-layer edges owned
     by layer 0 of the open basis (to the boundary below) and by the closing
     layer. Once with the closing packet right after an A close and once in
     mid-period, every record equals the model at exactly L."""
     bench = await new_bench(dut, "test_round0_and_closing", 5)
     d = min(3, D_MAX)
-    slabs = (class_slab(),) * 2
+    slabs = (class_slab(space=3, time=1, diagonal=1, hook=1),) * 2
     await load_slabs(bench, 0, slabs)
     await clear_sticky(bench)
     rng = bench.rng
+    low, top, runs = [], [], []
     for n, (basis, rounds) in enumerate(((BASIS_X, None), (BASIS_Z, 5))):
         xcfg = circuit_cfg(d, 0, init_basis=basis, readout_basis=basis)
         rounds = rounds or 2 * xcfg.period
         tops = {rounds, rounds - 1}
 
+        plaquettes = sorted(Geometry(d, D_MAX, 1 - basis).plaquettes)
+        lone = (1, *plaquettes[len(plaquettes) // 2])
+
         def forced(b, edge):
             t = edge.owner[0]
             inter = edge.slot in (SLOT_T, SLOT_AT, SLOT_BT, SLOT_ABT)
-            if inter and (t == 1 or t in tops):
+            if b != basis:
+                # one lone defect in layer 1 of the basis open below, and
+                # in the longer run edges to the boundary above
+                if inter and t == rounds and rounds > lone[0] + 8:
+                    return rng.random() < 0.3
+                return edge.slot == SLOT_T and edge.owner == lone
+            if inter and t in tops:
+                return rng.random() < 0.3
+            if inter and t == 1:
                 return rng.random() < 0.3
             return not inter and t == 0 and rng.random() < 0.15
         cexp = circuit_experiment(d, rounds, 0.0, bench.seed + n, basis,
                                   forced=forced)
         cases = offline(cexp, xcfg, slabs)
-        low = corrected(cases, (SLOT_T, SLOT_AT, SLOT_BT, SLOT_ABT),
-                        lambda case, corr: corr.layer == 0)
-        top = corrected(cases, (SLOT_T, SLOT_AT, SLOT_BT, SLOT_ABT),
-                        lambda case, corr: case.kind == KIND_F
-                        and corr.layer >= case.desc.layers - 1)
-        bench.log.info("rounds %d: inter-layer corrections owned by layer 0 "
-                       "%s, by the top layer of F %s", rounds, low, top)
-        if not low or not top:
-            bench.fail("stimulus: the model corrects no inter-layer edge "
-                       "owned by layer 0 or by the top of F")
+        low += corrected(cases, (SLOT_T, SLOT_AT, SLOT_BT, SLOT_ABT),
+                         lambda case, corr: corr.layer == 0)
+        top += corrected(cases, (SLOT_T, SLOT_AT, SLOT_BT, SLOT_ABT),
+                         lambda case, corr: case.kind == KIND_F
+                         and corr.layer >= case.desc.layers - 1)
+        runs.append((xcfg, cexp))
+    bench.log.info("inter-layer corrections owned by layer 0 %s, by the top "
+                   "layer of F %s", low, top)
+    if not (low and top):
+        bench.fail("stimulus: the model corrects no inter-layer edge owned "
+                   "by layer 0 or by the top of F")
+    for n, (xcfg, cexp) in enumerate(runs):
         await run_circuit(bench, xcfg, cexp, slabs, f"ends {n}")
     experiments_decoded(bench, 2)
     await bench.check_counters(exact_drop=0)
@@ -809,6 +831,52 @@ async def test_partial_load(dut):
     bench.sync()
 
 
+@cocotb.test()
+async def test_round0_length(dut):
+    """A circuit-level round-0 packet on a loaded bank whose tlast is
+    missing latches the bank in its header cycle t and is dropped for its
+    length in cycle t + 1, so the count is 1 for one cycle: a write to the
+    bank set up in cycle t + 1 is refused and one set up in t + 3 is taken.
+    WT_STATE then counts 0, and an experiment on the rewritten bank equals
+    the model at exactly L."""
+    bench = await new_bench(dut, "test_round0_length", 13)
+    d = min(5, D_MAX)
+    xcfg = circuit_cfg(d, 0)
+    slabs = (random_slab(bench.rng), random_slab(bench.rng))
+    await load_slabs(bench, 0, slabs)
+    await clear_sticky(bench)
+    await program(bench, xcfg)
+    cexp = circuit_experiment(d, 2 * xcfg.period + 1, SANITY_RATE,
+                              bench.seed)
+    beats = list(cexp.exp.packets[0]) + [bench.rng.getrandbits(64)]
+    start = bench.cycle + 40
+    bench.send([Packet(beats, label="round 0, tlast missing")], start=start)
+    await set_addr(bench, BASIS_Z, 0, 1)
+    bench.apb.max_gap = 0
+    early = bench.apb_submit(WT_DATA, True, halves(slabs[1][1])[0],
+                             at=start + 1)
+    late = bench.apb_submit(WT_DATA, True, halves(slabs[1][1])[0])
+    pair = bench.apb_submit(WT_DATA, True, halves(slabs[1][1])[1])
+    await pair.event.wait()
+    bench.apb.max_gap = 1
+    bench.sync()
+    header = bench.round0s[-1][0]
+    expect(bench, "round 0 verdict", bench.round0s[-1][3], ROUND0_LATCHED)
+    expect(bench, "setup cycles of the writes from the header",
+           (early.setup_cycle - header, late.setup_cycle - header),
+           (1, 3))
+    expect(bench, "pslverr of the writes (t + 1, t + 3, half 1)",
+           (early.err, late.err, pair.err), (1, 0, 0))
+    expect(bench, "WT_STATE after the drop", await state(bench), 0b0101)
+    kinds = [e.kind for e in bench.events]
+    expect(bench, "stream events", kinds, ["length"])
+
+    await run_circuit(bench, xcfg, cexp, slabs, "after the drop")
+    experiments_decoded(bench, 1)
+    await bench.check_counters()
+    bench.sync()
+
+
 # =============================================================================
 # 8. Table writes around the round-0 cycle
 # =============================================================================
@@ -907,8 +975,8 @@ async def test_write_round0_offsets(dut):
 # 9. Resets in mid-load and in mid-experiment
 # =============================================================================
 
-RESET_CASES = ("core_load", "core_experiment", "apb_load",
-               "apb_experiment")
+# reset pin, then what it meets: a table load or a running experiment
+RESET_CASES = ("core_load", "core_run", "apb_load", "apb_run")
 
 
 @cocotb.test()
@@ -980,7 +1048,7 @@ async def test_circuit_reset(dut, case):
     again = circuit_experiment(d, 2 * xcfg.period + 1, SANITY_RATE,
                                bench.seed + 1)
     await run_circuit(bench, xcfg, again, slabs, "after")
-    experiments_decoded(bench, 2 if case == "apb_experiment" else 1)
+    experiments_decoded(bench, 2 if case == "apb_run" else 1)
     await bench.check_counters(exact_drop=0)
     bench.sync()
 
@@ -1135,7 +1203,8 @@ BUILDS = TopBuilds("test_top_circuit", {
                      "test_chain_across_ab", "test_hooks_at_boundaries",
                      "test_round0_and_closing", "test_mode_changes",
                      "test_bank_two_latencies", "test_partial_load",
-                     "test_write_round0_offsets"] + RESET_TESTS),
+                     "test_round0_length", "test_write_round0_offsets"]
+              + RESET_TESTS),
     "dmax7": (7, 4, ["test_circuit_random", "test_chain_across_ab",
                      "test_hooks_at_boundaries"]),
     "default": (11, 4, ["test_circuit_d11", "test_circuit_share",
