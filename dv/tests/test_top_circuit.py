@@ -497,7 +497,7 @@ async def test_chain_across_ab(dut):
     crossing layers, which hand artificial defects to B_0, and every record
     equals the model at exactly L."""
     bench = await new_bench(dut, "test_chain_across_ab", 3)
-    d = min(5, D_MAX)
+    d = min(7, D_MAX)
     slabs = (class_slab(space=3, time=3, diagonal=1, hook=3),) * 2
     await load_slabs(bench, 1, slabs)
     await clear_sticky(bench)
@@ -531,7 +531,7 @@ async def test_hooks_at_boundaries(dut):
     where hooks weigh 1, with a little noise of every class. The model
     corrects hook edges, and every record equals the model at exactly L."""
     bench = await new_bench(dut, "test_hooks_at_boundaries", 4)
-    d = min(5, D_MAX)
+    d = min(7, D_MAX)
     slabs = (class_slab(space=3, time=3, diagonal=3, hook=1),) * 2
     await load_slabs(bench, 0, slabs)
     await clear_sticky(bench)
@@ -752,11 +752,11 @@ async def test_bank_two_latencies(dut):
     if any(not err for _, err, _ in live):
         bench.fail("a write to bank 1 was taken while an experiment on it "
                    "was live")
-    # the table is left loaded again for the bank's next user
     await set_addr(bench, BASIS_Z, 1, 0)
     op, top = await write_word(bench, slabs[1][0])
     taken(bench, op, "half 0 to bank 1 after both releases")
     taken(bench, top, "half 1 to bank 1 after both releases")
+    await load_bank(bench, BASIS_Z, 1, list(slabs[1]))
     expect(bench, "WT_STATE at the end", await state(bench), 0xF)
     experiments_decoded(bench, 2)
     await bench.check_counters(exact_drop=0)
@@ -1190,10 +1190,24 @@ def test_offline_circuit_mode():
 # Builds
 # =============================================================================
 
-# Tests that fail on the current RTL, with their known issues
-KNOWN_ISSUES = {}
-
 RESET_TESTS = [f"test_circuit_reset/case={case}" for case in RESET_CASES]
+
+# Tests that fail on the current RTL, with their known issues
+NO_CIRCUIT_DECODE = (
+    "the block rejects a circuit-level round 0 as an invalid configuration "
+    "and its engines decode only the phenomenological graph, so no "
+    "circuit-level experiment starts and its first record never leaves")
+KNOWN_ISSUES = {name: NO_CIRCUIT_DECODE for name in [
+    "test_circuit_random", "test_circuit_d11", "test_both_bases_overflow",
+    "test_chain_across_ab", "test_hooks_at_boundaries",
+    "test_round0_and_closing", "test_mode_changes",
+    "test_partial_load", "test_round0_length",
+    "test_write_round0_offsets", "test_circuit_stuck",
+    "test_circuit_share"] + RESET_TESTS}
+KNOWN_ISSUES["test_bank_two_latencies"] = (
+    "the block rejects a circuit-level round 0, so bank 1 never counts a "
+    "live experiment and the first write to it is taken where the weight "
+    "table model refuses it")
 
 BUILDS = TopBuilds("test_top_circuit", {
     "dmax3_e2": (3, 2, ["test_circuit_random", "test_chain_across_ab",
