@@ -30,7 +30,8 @@ from model.constants import (  # noqa: E402
 from model.experiment import (  # noqa: E402
     CIRCUIT_CLASSES, GRAPH_CIRCUIT, GRAPH_PHENOMENOLOGICAL, StreamModel,
     XCfg, predict_record, scaled_rates)
-from model.geometry import Geometry, all_plaquettes, plaquette_support  # noqa: E402,E501
+from model.geometry import (  # noqa: E402
+    Geometry, all_plaquettes, plaquette_support)
 from model.noise import (  # noqa: E402
     Experiment, header_beat, next_round_index, pack_bits)
 from model.weight_table import (  # noqa: E402
@@ -38,7 +39,6 @@ from model.weight_table import (  # noqa: E402
     WeightTable)
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "5"))
-ENGINES = int(os.environ.get("SBQ_ENGINES", "4"))
 VPL = Cfg(D_MAX).VPL
 HALF = Cfg(D_MAX).HALF
 
@@ -53,10 +53,8 @@ DENSE_RATE = 0.03
 # per-edge rate of the duplicated-share run
 SHARE_RATE = 0.001
 
-# ---------------------------------------------------------------- timing
-
+# core and APB pin low time in the reset tests, in cycles
 RESET_LENGTH = 12
-STEP_CYCLES = 4096
 
 
 # =============================================================================
@@ -383,7 +381,9 @@ async def random_experiments(dut, name, salt):
     in bank 0 and the X basis, one with random weights of 2 and 3 in bank 1
     and the Z basis. Every record and strobe leaves at exactly L and equals
     the model, and where no section of the readout basis overflowed, its
-    committed corrections leave no plaquette odd."""
+    committed corrections leave no plaquette odd. WT_DATA reads run back
+    to back through the first experiment, each with one to VPL + 1 wait
+    states, and some wait behind a dispatch read of the slab."""
     bench = await new_bench(dut, name, salt)
     d = D_MAX
     slabs = {0: (class_slab(),) * 2,
@@ -396,11 +396,23 @@ async def random_experiments(dut, name, salt):
                            readout_basis=basis)
         cexp = circuit_experiment(d, 3 * xcfg.period + 2, SANITY_RATE,
                                   bench.seed + n, basis)
-        await run_circuit(bench, xcfg, cexp, slabs[bank], f"d{d} bank{bank}",
-                          gap=0.1)
+        await program(bench, xcfg)
+        sent = packets(cexp, scaled_rates(d)[0], f"d{d} bank{bank}",
+                       gap=0.1)
+        bench.send(sent)
+
+        # table reads back to back through the first experiment
+        while n == 0 and not sent[-1].accepted:
+            await access(bench, "WT_DATA")
+        await bench.drain()
     experiments_decoded(bench, 2)
     bench.log.info("readout bases checked for odd plaquettes: %d",
                    bench.sb.residual_checked)
+    waits = bench.read_waits
+    bench.log.info("%d table reads in traffic, wait states %d to %d",
+                   len(waits), min(waits), max(waits))
+    expect(bench, "a table read waited behind a dispatch read",
+           max(waits) > 1, True)
     await bench.check_counters(exact_drop=0)
     bench.sync()
 
