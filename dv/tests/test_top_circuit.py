@@ -910,16 +910,18 @@ ROUND0_OFFSETS = (-3, -2, -1, 0, 1, 2)
 
 @cocotb.test()
 async def test_write_round0_offsets(dut):
-    """A table write to the latched bank with its setup phase at each
-    offset from -3 to +2 cycles around the cycle t in which a circuit-level
-    round-0 header is accepted, once as a lone half 0 and once as the half
-    1 of a pair, with the outcome of the interface specification's table of
-    requests that meet on the table: a write set up in cycle t is refused
-    because the round 0 latches its bank in that cycle, one set up later is
-    refused because the count is not zero, a half 0 completing in t is taken
-    after the loaded check, and a half 1 completing in t is taken and
-    rejects the round 0. Each experiment that starts is decoded at exactly
-    L with the slab that its round 0 latched."""
+    """A table write to the bank of a circuit-level round 0 with its setup
+    phase at each offset from -3 to +2 cycles around the cycle t in which
+    the round-0 header is accepted, once as a lone half 0 and once as the
+    half 1 of a pair, with the outcome of the interface specification's
+    table of requests that meet on the table: a write set up in cycle t is
+    refused because the round 0 latches its bank in that cycle, one set up
+    later is refused because the count is not zero, a half 0 completing in
+    t is taken after the loaded check, a half 1 completing in t is taken
+    and rejects the round 0, and a half 0 completing before t leaves its
+    word unwritten at the check, which rejects the round 0 too. Each
+    experiment that starts is decoded at exactly L with the slab that its
+    round 0 latched."""
     bench = await new_bench(dut, "test_write_round0_offsets", 9)
     d = min(3, D_MAX)
     xcfg = circuit_cfg(d, 0)
@@ -976,19 +978,26 @@ async def test_write_round0_offsets(dut):
             await write_word(bench, words[basis][slot])
     for line in outcomes:
         bench.log.info("%s set up %+d: pslverr %d, round 0 %s, %s", *line)
-    wanted = {("half 0", 0): (1, ROUND0_LATCHED),
-              ("half 0", 1): (1, ROUND0_LATCHED),
-              ("half 0", -1): (0, ROUND0_LATCHED),
+    # (pslverr, round 0) per write and offset; a half 1 is set up two
+    # cycles after its half 0
+    wanted = {("half 0", -3): (0, ROUND0_REJECT),
               ("half 0", -2): (0, ROUND0_REJECT),
-              ("half 1", 1): (1, ROUND0_LATCHED),
-              ("half 1", 0): (0, ROUND0_REJECT),
+              ("half 0", -1): (0, ROUND0_LATCHED),
+              ("half 0", 0): (1, ROUND0_LATCHED),
+              ("half 0", 1): (1, ROUND0_LATCHED),
+              ("half 0", 2): (1, ROUND0_LATCHED),
+              ("half 1", -3): (0, ROUND0_LATCHED),
+              ("half 1", -2): (0, ROUND0_LATCHED),
               ("half 1", -1): (0, ROUND0_REJECT),
-              ("half 1", -2): (0, ROUND0_LATCHED)}
-    for kind, offset, err, verdict, _ in outcomes:
-        if (kind, offset) in wanted:
-            expect(bench, f"{kind} set up {offset:+d} cycles from round 0 "
-                   "(pslverr, round 0)", (err, verdict),
-                   wanted[(kind, offset)])
+              ("half 1", 0): (0, ROUND0_REJECT),
+              ("half 1", 1): (1, ROUND0_LATCHED),
+              ("half 1", 2): (1, ROUND0_LATCHED)}
+    seen = {(kind, offset): (err, verdict)
+            for kind, offset, err, verdict, _ in outcomes
+            if kind != "its half 0"}
+    for key, want in wanted.items():
+        expect(bench, f"{key[0]} set up {key[1]:+d} cycles from round 0 "
+               "(pslverr, round 0)", seen.get(key), want)
     experiments_decoded(bench, started)
     await bench.check_counters()
     bench.sync()
