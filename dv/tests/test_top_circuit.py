@@ -22,8 +22,8 @@ from test_top_weights import (  # noqa: E402
     TableBench, access, expect, halves, load_bank, set_addr, state,
     taken, write_word)
 from model.circuit import (  # noqa: E402
-    CODE_AD, CODE_BD, CODE_HD, CODE_TD, FIELD_OF_CODE, SLOT_ABT, SLOT_AT,
-    SLOT_BT, SLOT_T, slab_word)
+    CODE_AD, CODE_BD, CODE_DL, CODE_DR, CODE_HD, CODE_TD, CODE_UL, CODE_UR,
+    FIELD_OF_CODE, SLOT_ABT, SLOT_AT, SLOT_BT, SLOT_T, slab_word)
 from model.circuit_noise import CircuitNoise  # noqa: E402
 from model.constants import (  # noqa: E402
     BASIS_X, BASIS_Z, KIND_A, KIND_F, Cfg)
@@ -179,8 +179,8 @@ async def new_bench(dut, name, salt):
 # =============================================================================
 
 CLASS_FIELDS = {
-    "space": (FIELD_OF_CODE[9], FIELD_OF_CODE[10], FIELD_OF_CODE[1],
-              FIELD_OF_CODE[2]),
+    "space": (FIELD_OF_CODE[CODE_DR], FIELD_OF_CODE[CODE_DL],
+              FIELD_OF_CODE[CODE_UL], FIELD_OF_CODE[CODE_UR]),
     "time": (FIELD_OF_CODE[CODE_TD],),
     "diagonal": (FIELD_OF_CODE[CODE_AD], FIELD_OF_CODE[CODE_BD]),
     "hook": (FIELD_OF_CODE[CODE_HD],),
@@ -326,8 +326,8 @@ def packets(cexp, period, label, start=0, gap=0.0):
 
 
 def offline(cexp, xcfg, slabs):
-    """The model's windows of an experiment at full BUDGET, before it is
-    sent: (window case, result) of every window in epoch order."""
+    """The model's window cases of an experiment at full BUDGET, before it
+    is sent, in epoch order."""
     stream = StreamModel(D_MAX)
     latched = CircuitCfg(**dict(xcfg.__dict__, slabs=tuple(slabs)))
     cases = []
@@ -355,7 +355,7 @@ def corrected(cases, slots, where=None):
     return out
 
 
-async def run_circuit(bench, xcfg, cexp, slabs, label, gap=0.0, start=None):
+async def run_circuit(bench, xcfg, cexp, label, gap=0.0, start=None):
     """Programs the registers, sends one experiment and waits for its
     records."""
     await program(bench, xcfg)
@@ -527,7 +527,7 @@ async def test_chain_across_ab(dut):
     if not crossing:
         bench.fail("stimulus: the model corrects no diagonal at a crossing "
                    "layer")
-    await run_circuit(bench, xcfg, cexp, slabs, f"diagonal d{d}")
+    await run_circuit(bench, xcfg, cexp, f"diagonal d{d}")
     experiments_decoded(bench, 1)
     await bench.check_counters(exact_drop=0)
     bench.sync()
@@ -574,7 +574,7 @@ async def test_hooks_at_boundaries(dut):
                    len(chosen), len(hooks))
     if not hooks:
         bench.fail("stimulus: the model corrects no hook edge")
-    await run_circuit(bench, xcfg, cexp, slabs, f"hooks d{d}")
+    await run_circuit(bench, xcfg, cexp, f"hooks d{d}")
     experiments_decoded(bench, 1)
     await bench.check_counters(exact_drop=0)
     bench.sync()
@@ -586,14 +586,17 @@ async def test_hooks_at_boundaries(dut):
 
 @cocotb.test()
 async def test_round0_and_closing(dut):
-    """Inter-layer edges (TD, AD, BD and HD) owned by layer 1 and by the
-    closing layer of the readout basis, and by the top layer of the other
-    basis, open above, with space edges in layer 0, on a slab where space
-    edges weigh 3 and the others 1. Both bases start at round 0, the initialized one closed
-    below and the other open, so the model corrects inter-layer edges owned
-    by layer 0 of the open basis (to the boundary below) and by the closing
-    layer. Once with the closing packet right after an A close and once in
-    mid-period, every record equals the model at exactly L."""
+    """Round 0 and the closing layer at d = 3, on a slab where space edges
+    weigh 3 and the others 1. In the initialized basis, closed below and
+    read out, inter-layer edges (TD, AD, BD and HD) owned by layer 1, by the
+    last measured layer and by the closing layer fire, with space edges of
+    layer 0. In the other basis, open below and above, one lone time edge
+    owned by layer 1 fires, whose lower end round 0 never shows, so the
+    model corrects edges owned by layer 0 to the boundary below, and in
+    the longer run edges owned by the virtual layer above fire too. The
+    closing packet comes once right after the close of A_1 and once
+    before any A window closes (F alone), and every record equals the
+    model at exactly L."""
     bench = await new_bench(dut, "test_round0_and_closing", 5)
     d = min(3, D_MAX)
     slabs = (class_slab(space=3, time=1, diagonal=1, hook=1),) * 2
@@ -638,7 +641,7 @@ async def test_round0_and_closing(dut):
         bench.fail("stimulus: the model corrects no inter-layer edge owned "
                    "by layer 0 or by the top of F")
     for n, (xcfg, cexp) in enumerate(runs):
-        await run_circuit(bench, xcfg, cexp, slabs, f"ends {n}")
+        await run_circuit(bench, xcfg, cexp, f"ends {n}")
     experiments_decoded(bench, 2)
     await bench.check_counters(exact_drop=0)
     bench.sync()
@@ -847,7 +850,7 @@ async def test_partial_load(dut):
     expect(bench, "WT_STATE loaded", (await state(bench)) & 0xF, 0b1010)
     full = circuit_experiment(d, 2 * xcfg.period + 1, SANITY_RATE,
                               bench.seed + 1)
-    await run_circuit(bench, xcfg, full, slabs, "whole")
+    await run_circuit(bench, xcfg, full, "whole")
     expect(bench, "round 0 of the whole bank", bench.round0s[-1][3],
            ROUND0_LATCHED)
     experiments_decoded(bench, 1)
@@ -894,7 +897,7 @@ async def test_round0_length(dut):
     kinds = [e.kind for e in bench.events]
     expect(bench, "stream events", kinds, ["length"])
 
-    await run_circuit(bench, xcfg, cexp, slabs, "after the drop")
+    await run_circuit(bench, xcfg, cexp, "after the drop")
     experiments_decoded(bench, 1)
     await bench.check_counters()
     bench.sync()
@@ -1079,7 +1082,7 @@ async def test_circuit_reset(dut, case):
     await load_slabs(bench, 0, slabs)
     again = circuit_experiment(d, 2 * xcfg.period + 1, SANITY_RATE,
                                bench.seed + 1)
-    await run_circuit(bench, xcfg, again, slabs, "after")
+    await run_circuit(bench, xcfg, again, "after")
     experiments_decoded(bench, 2 if case == "apb_run" else 1)
     await bench.check_counters(exact_drop=0)
     bench.sync()
