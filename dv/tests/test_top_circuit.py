@@ -1236,13 +1236,16 @@ KNOWN_ISSUES = {name: NO_CIRCUIT_DECODE for name in [
     "test_circuit_random", "test_circuit_d11", "test_both_bases_overflow",
     "test_chain_across_ab", "test_hooks_at_boundaries",
     "test_round0_and_closing", "test_mode_changes",
-    "test_partial_load", "test_round0_length",
-    "test_write_round0_offsets", "test_circuit_stuck",
+    "test_partial_load", "test_write_round0_offsets", "test_circuit_stuck",
     "test_circuit_share"] + RESET_TESTS}
 KNOWN_ISSUES["test_bank_two_latencies"] = (
     "the block rejects a circuit-level round 0, so bank 1 never counts a "
     "live experiment and the first write to it is taken where the weight "
     "table model refuses it")
+KNOWN_ISSUES["test_round0_length"] = (
+    "the block rejects a circuit-level round 0, so its bank never counts "
+    "the experiment and the write set up in the cycle after the header is "
+    "taken where the weight table model refuses it")
 
 BUILDS = TopBuilds("test_top_circuit", {
     "dmax3_e2": (3, 2, ["test_circuit_random", "test_chain_across_ab",
