@@ -14,6 +14,7 @@ sbq_fuse.sv
 sbq_grow.sv
 sbq_grow_eval.sv
 sbq_grow_feed.sv
+sbq_grow_weight.sv
 sbq_grow_land.sv
 sbq_grow_front.sv
 sbq_handoff.sv

@@ -10,6 +10,7 @@ sbq_grow_land.sv
 sbq_grow_front.sv
 sbq_grow_eval.sv
 sbq_grow_feed.sv
+sbq_grow_weight.sv
 sbq_grow.sv
 sbq_fuse.sv
 sbq_peel.sv

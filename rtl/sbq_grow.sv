@@ -7,7 +7,8 @@
 module sbq_grow #(
     parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
     parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0],
-    parameter type fuse_edge_t = logic [2*$bits(vtx_t)+3:0],
+    parameter type fuse_edge_t = logic [2*$bits(vtx_t)+4:0],
+    parameter type slab_t = logic [Cfg.ROW_W+Cfg.COL_W+sbq_pkg::WtWordW-1:0],
     parameter int unsigned AccW = sbq_pkg::BudgetW,
     parameter int unsigned HeightW = 4
 ) (
@@ -16,6 +17,7 @@ module sbq_grow #(
 
     // window
     input logic                                   clear_i,
+    input sbq_pkg::graph_e                        graph_i,
     input logic            [   sbq_pkg::TagW-1:0] tag_i,
     input logic            [  sbq_pkg::DistW-1:0] d_i,
     input sbq_pkg::basis_e                        basis_i,
@@ -25,6 +27,10 @@ module sbq_grow #(
     input logic            [sbq_pkg::WeightW-1:0] w_space_i,
     input logic            [sbq_pkg::WeightW-1:0] w_time_i,
     input logic            [sbq_pkg::BudgetW-1:0] limit_i,
+
+    // slab words of a circuit-level window
+    input logic  slab_valid_i,
+    input slab_t slab_i,
 
     // memory scrub
     input logic scrub_valid_i,
@@ -42,7 +48,7 @@ module sbq_grow #(
     output logic                            pass_done_o,
     output logic [        Cfg.DEFECT_W-1:0] pass_visits_o,
     output logic [Cfg.DEFECT_W+HeightW-1:0] pass_links_o,
-    output logic [        Cfg.DEFECT_W+2:0] pass_fusions_o,
+    output logic [        Cfg.DEFECT_W+3:0] pass_fusions_o,
     output logic                            pass_overflow_o,
     output logic                            front_empty_o,
     output logic [     sbq_pkg::CheckW-1:0] grow_sig_o,
@@ -76,9 +82,10 @@ module sbq_grow #(
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned Dirs = PhenDirs;
+  localparam int unsigned Dirs = CircuitDirs;
   localparam int unsigned OddW = Cfg.DEFECT_W;
-  localparam int unsigned FusW = Cfg.DEFECT_W + 3;
+  // a visit can complete twelve edges
+  localparam int unsigned FusW = Cfg.DEFECT_W + 4;
   localparam int unsigned RoomW = AccW + 2;
   localparam int unsigned LinkW = Cfg.DEFECT_W + HeightW;
   localparam int unsigned LinkMax = sbq_link_max(Cfg.D_MAX);
@@ -100,6 +107,8 @@ module sbq_grow #(
   localparam logic [1:0] SigPass = 2'b10;
   localparam logic [1:0] SigVisit = 2'b01;
   localparam logic [1:0] SigStop = 2'b11;
+  localparam logic [1:0] SigIncrement = 2'b00;
+  localparam logic [1:0] SigReach = 2'b10;
 
   typedef logic [SigW-1:0][SigW-1:0] sig_map_t;
 
@@ -128,11 +137,36 @@ module sbq_grow #(
 
   localparam sig_map_t SigRows = sig_rows();
 
+  // two folds in one: M(M(s ^ a) ^ b) = M^2 (s ^ a) ^ M b
+  function automatic sig_map_t sig_rows_square(sig_map_t rows);
+    sig_map_t square;
+    square = '0;
+    for (int unsigned k = 0; k < SigW; k++) begin
+      for (int unsigned b = 0; b < SigW; b++) begin
+        for (int unsigned n = 0; n < SigW; n++) square[k][b] ^= rows[k][n] & rows[n][b];
+      end
+    end
+    return square;
+  endfunction
+
+  localparam sig_map_t SigRowsSquare = sig_rows_square(SigRows);
+
   function automatic logic [SigW-1:0] sig_fold(logic [SigW-1:0] state, logic [SigW-1:0] word);
     logic [SigW-1:0] mixed;
     logic [SigW-1:0] folded;
     mixed = state ^ word;
     for (int unsigned k = 0; k < SigW; k++) folded[k] = ^(mixed & SigRows[k]);
+    return folded;
+  endfunction
+
+  function automatic logic [SigW-1:0] sig_fold_two(logic [SigW-1:0] state, logic [SigW-1:0] first,
+                                                   logic [SigW-1:0] second);
+    logic [SigW-1:0] mixed;
+    logic [SigW-1:0] folded;
+    mixed = state ^ first;
+    for (int unsigned k = 0; k < SigW; k++) begin
+      folded[k] = ^(mixed & SigRowsSquare[k]) ^ ^(second & SigRows[k]);
+    end
     return folded;
   endfunction
 
@@ -150,55 +184,60 @@ module sbq_grow #(
   // Declarations
   // ===========================================================================
 
-  logic               growing_q;
-  logic               feeding_q;
-  logic               overflow_q;
-  logic [   OddW-1:0] visits_q;
-  logic [   FusW-1:0] fusions_q;
-  logic [  LinkW-1:0] links_q;
-  logic [  RoomW-1:0] room_q;
-  logic               fusing_q;
-  logic               fast_q;
-  logic [  RoomW-1:0] conv_q;
-  logic [  RoomW-1:0] two_max_q;
-  logic [  RoomW-1:0] entry_own;
-  logic [  RoomW-1:0] entry_all;
-  logic               entry_raise;
-  logic               fuse_stop;
+  logic                                        growing_q;
+  logic                                        feeding_q;
+  logic                                        overflow_q;
+  logic [               OddW-1:0]              visits_q;
+  logic [               FusW-1:0]              fusions_q;
+  logic [              LinkW-1:0]              links_q;
+  logic [              RoomW-1:0]              room_q;
+  logic                                        fusing_q;
+  logic                                        fast_q;
+  logic [              RoomW-1:0]              conv_q;
+  logic [              RoomW-1:0]              two_max_q;
+  logic [              RoomW-1:0]              entry_own;
+  logic [              RoomW-1:0]              entry_all;
+  logic                                        entry_raise;
+  logic                                        fuse_stop;
 
-  logic               halted;
-  logic               short;
-  logic               stop;
-  logic               next_seen;
-  logic               read_busy;
-  logic               pend_any;
-  logic               swap;
-  logic               growth_idle;
-  logic               finds_idle;
-  logic               lookup_busy;
-  logic               feed_done;
-  logic               eval_busy;
-  logic               write_busy;
+  logic                                        halted;
+  logic                                        short;
+  logic                                        stop;
+  logic                                        next_seen;
+  logic                                        read_busy;
+  logic                                        pend_any;
+  logic                                        swap;
+  logic                                        growth_idle;
+  logic                                        finds_idle;
+  logic                                        lookup_busy;
+  logic                                        feed_done;
+  logic                                        eval_busy;
+  logic                                        write_busy;
 
-  logic               pend_valid;
-  vtx_t               pend_vtx;
-  logic               pend_active;
-  logic [HeightW-1:0] pend_height;
-  logic               pend_pop;
+  logic                                        pend_valid;
+  vtx_t                                        pend_vtx;
+  logic                                        pend_active;
+  logic [            HeightW-1:0]              pend_height;
+  logic                                        pend_pop;
 
-  logic               eval_valid;
-  logic               eval_accept;
-  logic [        2:0] eval_full_count;
-  logic [HeightW-1:0] eval_links;
-  vtx_t               read_vtx;
-  vtx_t               front_head;
+  logic                                        eval_valid;
+  logic                                        eval_accept;
+  logic [            HeightW-1:0]              eval_links;
+  vtx_t                                        read_vtx;
+  vtx_t                                        front_head;
 
-  logic               record_valid;
-  vtx_t               record_x;
-  logic [   Dirs-1:0] record_take;
-  logic               record_self;
-  logic [   Dirs-1:0] record_inc;
-  logic [   Dirs-1:0] record_full;
+  logic                                        record_valid;
+  vtx_t                                        record_x;
+  logic [               Dirs-1:0]              record_take;
+  logic                                        record_self;
+  logic [               Dirs-1:0]              record_inc;
+  logic [               Dirs-1:0]              record_full;
+  logic [                    3:0]              record_full_count;
+
+  logic                                        weight_first;
+  logic                                        weight_second;
+  logic [Cfg.ROW_W+Cfg.COL_W-1:0]              weight_plaq;
+  logic [               Dirs-1:0][WeightW-1:0] weight;
 
   // ===========================================================================
   // Frontier and activity lookups
@@ -212,6 +251,7 @@ module sbq_grow #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_i),
+      .graph_i          (graph_i),
       .d_i              (d_i),
       .basis_i          (basis_i),
       .layers_i         (layers_i),
@@ -256,42 +296,75 @@ module sbq_grow #(
       .vtx_t  (vtx_t),
       .HeightW(HeightW)
   ) u_eval (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_i          (clear_i),
-      .tag_i            (tag_i),
-      .d_i              (d_i),
-      .basis_i          (basis_i),
-      .layers_i         (layers_i),
-      .lower_open_i     (lower_open_i),
-      .upper_open_i     (upper_open_i),
-      .w_space_i        (w_space_i),
-      .w_time_i         (w_time_i),
-      .scrub_valid_i    (scrub_valid_i),
-      .scrub_vtx_i      (scrub_vtx_i),
-      .load_valid_i     (load_valid_i),
-      .load_vtx_i       (load_vtx_i),
-      .pass_start_i     (pass_start_i),
-      .halted_i         (halted),
-      .busy_o           (eval_busy),
-      .read_busy_o      (read_busy),
-      .read_vtx_o       (read_vtx),
-      .write_busy_o     (write_busy),
-      .pend_valid_i     (pend_valid),
-      .pend_vtx_i       (pend_vtx),
-      .pend_active_i    (pend_active),
-      .pend_height_i    (pend_height),
-      .pend_pop_o       (pend_pop),
-      .eval_valid_o     (eval_valid),
-      .eval_accept_i    (eval_accept),
-      .eval_full_count_o(eval_full_count),
-      .eval_links_o     (eval_links),
-      .record_valid_o   (record_valid),
-      .record_x_o       (record_x),
-      .record_take_o    (record_take),
-      .record_self_o    (record_self),
-      .record_inc_o     (record_inc),
-      .record_full_o    (record_full)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear_i),
+      .graph_i            (graph_i),
+      .tag_i              (tag_i),
+      .d_i                (d_i),
+      .basis_i            (basis_i),
+      .layers_i           (layers_i),
+      .lower_open_i       (lower_open_i),
+      .upper_open_i       (upper_open_i),
+      .w_space_i          (w_space_i),
+      .w_time_i           (w_time_i),
+      .scrub_valid_i      (scrub_valid_i),
+      .scrub_vtx_i        (scrub_vtx_i),
+      .load_valid_i       (load_valid_i),
+      .load_vtx_i         (load_vtx_i),
+      .pass_start_i       (pass_start_i),
+      .halted_i           (halted),
+      .busy_o             (eval_busy),
+      .read_busy_o        (read_busy),
+      .read_vtx_o         (read_vtx),
+      .write_busy_o       (write_busy),
+      .pend_valid_i       (pend_valid),
+      .pend_vtx_i         (pend_vtx),
+      .pend_active_i      (pend_active),
+      .pend_height_i      (pend_height),
+      .pend_pop_o         (pend_pop),
+      .weight_first_o     (weight_first),
+      .weight_second_o    (weight_second),
+      .weight_plaq_o      (weight_plaq),
+      .weight_i           (weight),
+      .eval_valid_o       (eval_valid),
+      .eval_accept_i      (eval_accept),
+      .eval_links_o       (eval_links),
+      .record_valid_o     (record_valid),
+      .record_x_o         (record_x),
+      .record_take_o      (record_take),
+      .record_self_o      (record_self),
+      .record_inc_o       (record_inc),
+      .record_full_o      (record_full),
+      .record_full_count_o(record_full_count)
+  );
+
+  // ===========================================================================
+  // Slab weights of a circuit-level window
+  // ===========================================================================
+
+  logic [$bits(slab_t)-1:0] slab_bits;
+
+  assign slab_bits = slab_i;
+
+  sbq_grow_weight #(
+      .Cfg(Cfg)
+  ) u_weight (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .d_i           (d_i),
+      .basis_i       (basis_i),
+      .slab_valid_i  (slab_valid_i),
+      .slab_plaq_i   (slab_bits[WtWordW+:Cfg.ROW_W+Cfg.COL_W]),
+      .slab_word_i   (slab_bits[WtWordW-1:0]),
+      .read_first_i  (weight_first),
+      .read_plaq_i   (weight_plaq),
+      .read_second_i (weight_second),
+      // the weights are taken in step with the evaluation stage
+      // verilator lint_off PINCONNECTEMPTY
+      .weight_valid_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .weight_o      (weight)
   );
 
   // ===========================================================================
@@ -308,6 +381,7 @@ module sbq_grow #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
+      .graph_i       (graph_i),
       .d_i           (d_i),
       .basis_i       (basis_i),
       .layers_i      (layers_i),
@@ -427,10 +501,10 @@ module sbq_grow #(
         if (stop || fuse_stop) overflow_q <= 1'b1;
         if (eval_accept) begin
           visits_q <= visits_q + OddW'(1);
-          links_q <= links_q + LinkW'(eval_links);
-          fusions_q <= fusions_q + FusW'(eval_full_count);
-          room_q <= room_q - RoomW'(CostVisit) - RoomW'(CostLink) * RoomW'(eval_links);
+          links_q  <= links_q + LinkW'(eval_links);
+          room_q   <= room_q - RoomW'(CostVisit) - RoomW'(CostLink) * RoomW'(eval_links);
         end
+        if (record_valid) fusions_q <= fusions_q + FusW'(record_full_count);
         if (swap) begin
           growing_q <= 1'b0;
           fusing_q  <= !halted;
@@ -465,7 +539,9 @@ module sbq_grow #(
   logic            stop_owed_q;
   vtx_t            stop_vtx_q;
   logic            word_valid_q;
+  logic            word_two_q;
   logic [SigW-1:0] word_q;
+  logic [SigW-1:0] word_second_q;
   logic [SigW-1:0] sig_q;
   logic            pass_word;
   logic            stop_first;
@@ -477,12 +553,14 @@ module sbq_grow #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pass_first_q <= 1'b0;
-      stop_owed_q  <= 1'b0;
-      stop_vtx_q   <= '0;
-      word_valid_q <= 1'b0;
-      word_q       <= '0;
-      sig_q        <= '0;
+      pass_first_q  <= 1'b0;
+      stop_owed_q   <= 1'b0;
+      stop_vtx_q    <= '0;
+      word_valid_q  <= 1'b0;
+      word_two_q    <= 1'b0;
+      word_q        <= '0;
+      word_second_q <= '0;
+      sig_q         <= '0;
     end else if (clear_i) begin
       pass_first_q <= 1'b0;
       stop_owed_q  <= 1'b0;
@@ -494,16 +572,26 @@ module sbq_grow #(
       if (stop_first) stop_vtx_q <= stop_vtx;
 
       // words in the order charged
+      // A circuit-level visit owes two words, its increments and its
+      // completed edges, which are folded together.
       word_valid_q <= pass_word || record_valid || stop_owed_q;
-      if (record_valid) begin
-        word_q <= {SigVisit, record_inc, 2'b00, record_full, vtx_addr(record_x)};
+      word_two_q <= record_valid && graph_i == GraphCircuit;
+      word_second_q <= {SigVisit, SigReach, record_full, vtx_addr(record_x)};
+      if (record_valid && graph_i == GraphCircuit) begin
+        word_q <= {SigVisit, SigIncrement, record_inc, vtx_addr(record_x)};
+      end else if (record_valid) begin
+        word_q <= {
+          SigVisit, record_inc[PhenDirs-1:0], 2'b00, record_full[PhenDirs-1:0], vtx_addr(record_x)
+        };
       end else if (stop_owed_q) begin
         word_q <= {SigStop, 14'd0, vtx_addr(stop_vtx_q)};
       end else begin
         word_q <= {SigPass, 30'd0};
       end
 
-      if (word_valid_q) sig_q <= sig_fold(sig_q, word_q);
+      if (word_valid_q) begin
+        sig_q <= word_two_q ? sig_fold_two(sig_q, word_q, word_second_q) : sig_fold(sig_q, word_q);
+      end
     end
   end
 

@@ -14,6 +14,7 @@ module sbq_grow_eval #(
 
     // window
     input logic                                   clear_i,
+    input sbq_pkg::graph_e                        graph_i,
     input logic            [   sbq_pkg::TagW-1:0] tag_i,
     input logic            [  sbq_pkg::DistW-1:0] d_i,
     input sbq_pkg::basis_e                        basis_i,
@@ -46,19 +47,25 @@ module sbq_grow_eval #(
     input logic [HeightW-1:0] pend_height_i,
     output logic pend_pop_o,
 
+    // slab weights of the visit, read beside its owner words
+    output logic                                                  weight_first_o,
+    output logic                                                  weight_second_o,
+    output logic [ Cfg.ROW_W+Cfg.COL_W-1:0]                       weight_plaq_o,
+    input  logic [sbq_pkg::CircuitDirs-1:0][sbq_pkg::WeightW-1:0] weight_i,
+
     // evaluated vertex and its reservation check
     output logic               eval_valid_o,
     input  logic               eval_accept_i,
-    output logic [        2:0] eval_full_count_o,
     output logic [HeightW-1:0] eval_links_o,
 
     // records of the evaluated vertex
-    output logic                         record_valid_o,
-    output vtx_t                         record_x_o,
-    output logic [sbq_pkg::PhenDirs-1:0] record_take_o,
-    output logic                         record_self_o,
-    output logic [sbq_pkg::PhenDirs-1:0] record_inc_o,
-    output logic [sbq_pkg::PhenDirs-1:0] record_full_o
+    output logic                            record_valid_o,
+    output vtx_t                            record_x_o,
+    output logic [sbq_pkg::CircuitDirs-1:0] record_take_o,
+    output logic                            record_self_o,
+    output logic [sbq_pkg::CircuitDirs-1:0] record_inc_o,
+    output logic [sbq_pkg::CircuitDirs-1:0] record_full_o,
+    output logic [                     3:0] record_full_count_o
 );
 
   import sbq_pkg::*;
@@ -71,7 +78,7 @@ module sbq_grow_eval #(
   localparam int unsigned RowW = Cfg.ROW_W;
   localparam int unsigned ColW = Cfg.COL_W;
   localparam int unsigned Half = Cfg.HALF;
-  localparam int unsigned Dirs = PhenDirs;
+  localparam int unsigned Dirs = CircuitDirs;
 
   // owner words in four banks by the parities of (a, b)
   localparam int unsigned Qh = (Half + 1) / 2;
@@ -88,47 +95,95 @@ module sbq_grow_eval #(
   localparam int unsigned WordW = TagW + SupW;
   localparam int unsigned VisW = TagW + 1;
   localparam int unsigned KeyW = SupAW + 2;
-  localparam int unsigned Words = 4;
+  localparam int unsigned Words = 7;
   localparam int unsigned WordSelW = sbq_clog2(Words);
-  localparam int unsigned OffW = ((LayerW > RowW) ? LayerW : RowW) + 1;
+  localparam int unsigned OffW = ((LayerW > RowW) ? LayerW : RowW) + 2;
+  localparam int unsigned Near = 9;
+  localparam int unsigned Modes = 4;
 
-  // step of each direction slot along layer, row and column
-  localparam int StepLayer[6] = '{0, 0, -1, 1, 0, 0};
-  localparam int StepRow[6] = '{-1, -1, 0, 0, 1, 1};
-  localparam int StepCol[6] = '{-1, 1, 0, 0, -1, 1};
-
-  // direction slots, growth order
-  localparam int unsigned Ul = 0;
-  localparam int unsigned Ur = 1;
-  localparam int unsigned Td = 2;
-  localparam int unsigned Tu = 3;
-  localparam int unsigned Dl = 4;
-  localparam int unsigned Dr = 5;
-
-  // Owner words of a visit: its own, those of the UL and UR owners in its
-  // layer, and that of the TU owner in the layer above, read in the second
-  // cycle
+  // Owner words of a visit. The own word and the owners of UL, UR and HU sit
+  // in four distinct banks and are read in the first cycle, the owners of
+  // TU, AU and BU in the second.
   localparam int unsigned WordOwn = 0;
   localparam int unsigned WordUpLeft = 1;
   localparam int unsigned WordUpRight = 2;
-  localparam int unsigned WordNext = 3;
-  localparam bit WordLate[Words] = '{1'b0, 1'b0, 1'b0, 1'b1};
+  localparam int unsigned WordHookUp = 3;
+  localparam int unsigned WordTimeUp = 4;
+  localparam int unsigned WordAUp = 5;
+  localparam int unsigned WordBUp = 6;
+  localparam bit WordLate[Words] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1};
 
-  // support fields of an owner word, by slot
-  localparam int unsigned FieldA = 0;
-  localparam int unsigned FieldB = 1;
-  localparam int unsigned FieldT = 2;
-
-  // word and field of each direction slot
-  localparam int unsigned LaneWord[Dirs] = '{
+  // code, word, support field and visited read cycle of each lane, per graph
+  localparam dir_e PhenLaneCode[Dirs] = '{
+      PhenLaneDir[0],
+      PhenLaneDir[1],
+      PhenLaneDir[2],
+      PhenLaneDir[3],
+      PhenLaneDir[4],
+      PhenLaneDir[5],
+      DirNone,
+      DirNone,
+      DirNone,
+      DirNone,
+      DirNone,
+      DirNone
+  };
+  localparam int unsigned PhenWord[Dirs] = '{
       WordUpLeft,
       WordUpRight,
       WordOwn,
-      WordNext,
+      WordTimeUp,
+      WordOwn,
+      WordOwn,
+      WordOwn,
+      WordOwn,
+      WordOwn,
+      WordOwn,
       WordOwn,
       WordOwn
   };
-  localparam int unsigned LaneField[Dirs] = '{FieldA, FieldB, FieldT, FieldT, FieldB, FieldA};
+  localparam int unsigned CircuitWord[Dirs] = '{
+      WordUpLeft,
+      WordUpRight,
+      WordTimeUp,
+      WordAUp,
+      WordBUp,
+      WordHookUp,
+      WordOwn,
+      WordOwn,
+      WordOwn,
+      WordOwn,
+      WordOwn,
+      WordOwn
+  };
+  localparam int unsigned PhenField[Dirs] = '{0, 1, 2, 2, 1, 0, 0, 0, 0, 0, 0, 0};
+  localparam int unsigned CircuitField[Dirs] = '{0, 1, 2, 3, 4, 5, 0, 1, 2, 3, 4, 5};
+
+  // Far ends along one pattern and its reverse share a visited bank, so
+  // incoming codes are read in the first cycle and owned ones in the second.
+  localparam bit PhenLate[Dirs] = '{0, 0, 1, 0, 1, 1, 0, 0, 0, 0, 0, 0};
+  localparam bit CircuitLate[Dirs] = '{0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1};
+
+  // step of each lane along layer, row and column, by mode: phenomenological
+  // X and Z, circuit-level X and Z
+  localparam int StepLayer[Modes][Dirs] = '{
+      '{0, 0, -1, 1, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{0, 0, -1, 1, 0, 0, 0, 0, 0, 0, 0, 0},
+      '{0, 0, 1, 1, 1, 1, 0, 0, -1, -1, -1, -1},
+      '{0, 0, 1, 1, 1, 1, 0, 0, -1, -1, -1, -1}
+  };
+  localparam int StepRow[Modes][Dirs] = '{
+      '{-1, -1, 0, 0, 1, 1, 0, 0, 0, 0, 0, 0},
+      '{-1, -1, 0, 0, 1, 1, 0, 0, 0, 0, 0, 0},
+      '{-1, -1, 0, 1, 1, 2, 1, 1, 0, -1, -1, -2},
+      '{-1, -1, 0, 1, -1, 0, 1, 1, 0, -1, 1, 0}
+  };
+  localparam int StepCol[Modes][Dirs] = '{
+      '{-1, 1, 0, 0, -1, 1, 0, 0, 0, 0, 0, 0},
+      '{-1, 1, 0, 0, -1, 1, 0, 0, 0, 0, 0, 0},
+      '{-1, 1, 0, 1, -1, 0, 1, -1, 0, -1, 1, 0},
+      '{-1, 1, 0, 1, 1, 2, 1, -1, 0, -1, -1, -2}
+  };
 
   typedef struct packed {
     logic [LayerW-1:0] layer;
@@ -156,6 +211,7 @@ module sbq_grow_eval #(
     info_t                        info;
     logic [Dirs-1:0]              write;
     logic [Dirs-1:0][WeightW-1:0] support;
+    logic [Dirs-1:0][WeightW-1:0] weight;
     logic [Dirs-1:0]              take;
     logic [Words-1:0]             word_write;
     logic [Words-1:0][SupW-1:0]   word;
@@ -168,6 +224,12 @@ module sbq_grow_eval #(
     logic                old_hit;
     logic [WordSelW-1:0] old_sel;
   } forward_t;
+
+  logic circuit;
+  logic [1:0] mode;
+
+  assign circuit = graph_i == GraphCircuit;
+  assign mode    = {circuit, basis_i == BasisZ};
 
   // ===========================================================================
   // Address helpers
@@ -200,10 +262,10 @@ module sbq_grow_eval #(
         VisAW'(v.jh >> 1);
   endfunction
 
-  function automatic logic [2:0] count_ones(logic [Dirs-1:0] bits);
-    logic [2:0] total;
+  function automatic logic [3:0] count_ones(logic [Dirs-1:0] bits);
+    logic [3:0] total;
     total = '0;
-    for (int unsigned k = 0; k < Dirs; k++) total += 3'(bits[k]);
+    for (int unsigned k = 0; k < Dirs; k++) total += 4'(bits[k]);
     return total;
   endfunction
 
@@ -215,12 +277,12 @@ module sbq_grow_eval #(
     return word[field*WeightW+:WeightW];
   endfunction
 
-  // offset of one coordinate as a one-hot over -2 to +2
-  function automatic logic [4:0] near_of(logic [OffW-1:0] to, logic [OffW-1:0] from);
+  // offset of one coordinate as a one-hot over -4 to +4
+  function automatic logic [Near-1:0] near_of(logic [OffW-1:0] to, logic [OffW-1:0] from);
     logic [OffW-1:0] diff;
-    logic [     4:0] near;
+    logic [Near-1:0] near;
     diff = to - from;
-    for (int n = 0; n < 5; n++) near[n] = diff == OffW'(n - 2);
+    for (int n = 0; n < Near; n++) near[n] = diff == OffW'(n - 4);
     return near;
   endfunction
 
@@ -229,9 +291,24 @@ module sbq_grow_eval #(
     return OffW'({jh, (basis == BasisX) ? row_odd : !row_odd});
   endfunction
 
-  function automatic logic [WeightW-1:0] weight_of(logic time_edge);
+  function automatic logic [WeightW-1:0] phen_weight(logic time_edge);
     return time_edge ? w_time_i : w_space_i;
   endfunction
+
+  // lanes are loop indices below twelve
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [WordSelW-1:0] lane_word(logic circuit_mode, int unsigned k);
+    return WordSelW'(circuit_mode ? CircuitWord[k] : PhenWord[k]);
+  endfunction
+
+  function automatic logic lane_late(logic circuit_mode, int unsigned k);
+    return circuit_mode ? CircuitLate[k] : PhenLate[k];
+  endfunction
+
+  function automatic dir_e lane_dir(logic circuit_mode, int unsigned k);
+    return circuit_mode ? CircuitLaneDir[k] : PhenLaneCode[k];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic vis_value(logic [VisW-1:0] word, logic [TagW-1:0] tag);
     return (word[VisW-1-:TagW] == tag) && word[0];
@@ -295,37 +372,43 @@ module sbq_grow_eval #(
   vtx_t    [Dirs-1:0] geo_far;
   logic    [Dirs-1:0] geo_far_boundary;
   logic    [Dirs-1:0] geo_time;
+  // only the owners of incoming codes name a word
+  // verilator lint_off UNUSEDSIGNAL
   vtx_t    [Dirs-1:0] geo_owner;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign geo_vtx = vertex_t'(pend_vtx_i);
 
   for (genvar k = 0; k < Dirs; k++) begin : g_geo
-    sbq_nbr #(
+    sbq_edge_geo #(
         .Cfg  (Cfg),
         .vtx_t(vtx_t)
-    ) u_nbr (
+    ) u_edge (
+        .circuit_i     (circuit),
         .d_i           (d_i),
         .basis_i       (basis_i),
         .layers_i      (layers_i),
         .lower_open_i  (lower_open_i),
         .upper_open_i  (upper_open_i),
         .vtx_i         (pend_vtx_i),
-        .dir_i         (PhenLaneDir[k]),
+        .code_i        (lane_dir(circuit, k)),
         .exists_o      (geo_exists[k]),
         .far_o         (geo_far[k]),
         .far_boundary_o(geo_far_boundary[k]),
-        .time_o        (geo_time[k]),
         .owner_o       (geo_owner[k]),
+        .inter_o       (geo_time[k]),
         // slot and data-qubit outputs are not needed in growth
         // verilator lint_off PINCONNECTEMPTY
         .slot_o        (),
+        .data_valid_o  (),
         .data_r_o      (),
         .data_c_o      ()
         // verilator lint_on PINCONNECTEMPTY
     );
   end
 
-  // The word above is in the same bank, one layer of the bank further on.
+  // The TU owner is in the same bank as the vertex, one layer of the bank
+  // further on.
   logic [KeyW-1:0] own_key;
 
   assign own_key = word_key(geo_vtx);
@@ -340,12 +423,15 @@ module sbq_grow_eval #(
 
     // owner words
     for (int unsigned k = 0; k < Dirs; k++) begin
-      if (geo_exists[k]) geo_info.word_used[LaneWord[k]] = 1'b1;
+      if (geo_exists[k]) geo_info.word_used[lane_word(circuit, k)] = 1'b1;
     end
     geo_info.word_key[WordOwn] = own_key;
-    geo_info.word_key[WordUpLeft] = word_key(vertex_t'(geo_owner[Ul]));
-    geo_info.word_key[WordUpRight] = word_key(vertex_t'(geo_owner[Ur]));
-    geo_info.word_key[WordNext] = own_key + KeyW'(BankLayer);
+    geo_info.word_key[WordUpLeft] = word_key(vertex_t'(geo_owner[0]));
+    geo_info.word_key[WordUpRight] = word_key(vertex_t'(geo_owner[1]));
+    geo_info.word_key[WordHookUp] = word_key(vertex_t'(geo_owner[5]));
+    geo_info.word_key[WordTimeUp] = own_key + KeyW'(BankLayer);
+    geo_info.word_key[WordAUp] = word_key(vertex_t'(geo_owner[3]));
+    geo_info.word_key[WordBUp] = word_key(vertex_t'(geo_owner[4]));
     for (int unsigned w = 0; w < Words; w++) begin
       if (!geo_info.word_used[w]) geo_info.word_key[w] = '0;
     end
@@ -426,35 +512,38 @@ module sbq_grow_eval #(
       for (int unsigned w = 0; w < Words; w++) begin
         if (!WordLate[w]) early_sup_q[w] <= sup_rdata_q[data_q.word_key[w][KeyW-1-:2]];
       end
-      early_vis_q[Ul] <= vis_rdata_q[data_q.vis_bank[Ul]];
-      early_vis_q[Dl] <= vis_rdata_q[data_q.vis_bank[Dl]];
-      early_vis_q[Td] <= vis_rdata_q[data_q.vis_bank[Td]];
+      for (int unsigned k = 0; k < Dirs; k++) begin
+        early_vis_q[k] <= vis_rdata_q[data_q.vis_bank[k]];
+      end
     end
   end
+
+  // slab weights, read in the same two cycles
+  assign weight_first_o  = circuit && read_valid_q && !read_phase_q;
+  assign weight_second_o = circuit && read_valid_q && read_phase_q;
+  assign weight_plaq_o   = {read_q.x.i, read_q.x.jh};
 
   // ===========================================================================
   // Evaluation
   // ===========================================================================
 
-  eval_t                             hist_q;
-  eval_t                             hist_old_q;
-  eval_t                             eval_result;
-  logic     [ Dirs-1:0][WeightW-1:0] cur_sup;
-  logic     [ Dirs-1:0]              cur_vis;
-  logic     [ Dirs-1:0]              inc;
-  logic     [ Dirs-1:0]              full;
-  logic     [ Dirs-1:0]              take;
+  eval_t                                       hist_q;
+  eval_t                                       hist_old_q;
+  eval_t                                       eval_result;
+  logic     [ Dirs-1:0][WeightW-1:0]           cur_sup;
+  logic     [ Dirs-1:0]                        cur_vis;
+  logic     [ Dirs-1:0]                        inc;
+  logic     [ Dirs-1:0]                        full;
+  logic     [ Dirs-1:0]                        take;
 
-  // offsets of the older and the newer history vertex
-  logic     [      1:0][        4:0] near_layer;
-  logic     [      1:0][        4:0] near_row;
-  logic     [      1:0][        4:0] near_col;
 
   // Words are read three and two cycles ahead of the evaluation, so the
   // write-backs of the two vertices before can be missed and those of the
-  // third one back have landed. Their words are matched in the data stage,
-  // when both are already in the history, and the newer one wins.
-  forward_t [Words-1:0]              forward_q;
+  // third one back have landed. Their words and taken far ends are matched
+  // in the data stage, when both are already in the history, and the newer
+  // one wins.
+  forward_t [Words-1:0]                        forward_q;
+  logic     [      1:0][   Dirs-1:0][Dirs-1:0] vis_fwd_q;
 
   always_ff @(posedge clk_i) begin
     if (data_valid_q) begin
@@ -476,27 +565,47 @@ module sbq_grow_eval #(
     end
   end
 
-  always_comb begin
-    vertex_t cur;
-    vertex_t old;
-    cur = eval_q.x;
-    for (int h = 0; h < 2; h++) begin
-      old = (h == 0) ? hist_old_q.info.x : hist_q.info.x;
-      near_layer[h] = near_of(OffW'(old.layer), OffW'(cur.layer));
-      near_row[h] = near_of(OffW'(old.i), OffW'(cur.i));
-      near_col[h] = near_of(col_of(old.jh, old.i[0], basis_i), col_of(cur.jh, cur.i[0], basis_i));
+  // Far ends meet when the history vertex sits at the offset of the two
+  // directions, so one offset per axis replaces the address compares.
+  // verilator lint_off UNUSEDSIGNAL
+  always_ff @(posedge clk_i) begin
+    if (data_valid_q) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        eval_t            src;
+        logic  [Near-1:0] near_layer;
+        logic  [Near-1:0] near_row;
+        logic  [Near-1:0] near_col;
+        src = (h == 0) ? hist_old_q : hist_q;
+        near_layer = near_of(OffW'(src.info.x.layer), OffW'(data_q.x.layer));
+        near_row = near_of(OffW'(src.info.x.i), OffW'(data_q.x.i));
+        near_col = near_of(
+          col_of(
+            src.info.x.jh, src.info.x.i[0], basis_i
+          ),
+          col_of(
+            data_q.x.jh, data_q.x.i[0], basis_i)
+        );
+        for (int unsigned k = 0; k < Dirs; k++) begin
+          for (int unsigned m = 0; m < Dirs; m++) begin
+            vis_fwd_q[h][k][m] <= src.valid && src.info.far_real[m] && data_q.far_real[k] &&
+                near_layer[4+StepLayer[mode][k]-StepLayer[mode][m]] &&
+                near_row[4+StepRow[mode][k]-StepRow[mode][m]] &&
+                near_col[4+StepCol[mode][k]-StepCol[mode][m]];
+          end
+        end
+      end
     end
   end
+  // verilator lint_on UNUSEDSIGNAL
 
   // The forwarding compares read only some fields of each history entry.
   // verilator lint_off UNUSEDSIGNAL
   always_comb begin
-    logic [Words-1:0][SupW-1:0] word;
-    logic [ Dirs-1:0][VisW-1:0] vis_word;
-    vis_word     = early_vis_q;
-    vis_word[Ur] = vis_rdata_q[eval_q.vis_bank[Ur]];
-    vis_word[Dr] = vis_rdata_q[eval_q.vis_bank[Dr]];
-    vis_word[Tu] = vis_rdata_q[eval_q.vis_bank[Tu]];
+    logic        [   Words-1:0][   SupW-1:0] word;
+    logic        [    Dirs-1:0][   VisW-1:0] vis_word;
+    logic        [    Dirs-1:0][WeightW-1:0] weight;
+    logic        [WordSelW-1:0]              sel;
+    int unsigned                             field;
 
     // owner words, newest first
     for (int unsigned w = 0; w < Words; w++) begin
@@ -507,51 +616,41 @@ module sbq_grow_eval #(
     end
 
     for (int unsigned k = 0; k < Dirs; k++) begin
-      cur_sup[k] = field_of(word[LaneWord[k]], LaneField[k]);
-      cur_vis[k] = vis_value(vis_word[k], tag_i);
-      // Older history first, so the newer one wins.
-      for (int unsigned h = 0; h < 2; h++) begin
-        eval_t src;
-        src = (h == 0) ? hist_old_q : hist_q;
-        if (src.valid) begin
-          // Far ends meet when the history vertex sits at the offset of the
-          // two directions, so one offset per axis replaces the address compares.
-          for (int unsigned m = 0; m < Dirs; m++) begin
-            if (src.info.far_real[m] && eval_q.far_real[k] &&
-                near_layer[h][2+StepLayer[k]-StepLayer[m]] &&
-                near_row[h][2+StepRow[k]-StepRow[m]] && near_col[h][2+StepCol[k]-StepCol[m]]) begin
-              cur_vis[k] = cur_vis[k] | src.take[m];
-            end
-          end
-        end
-      end
+      vis_word[k] = lane_late(circuit, k) ? vis_rdata_q[eval_q.vis_bank[k]] : early_vis_q[k];
+      cur_vis[k] = vis_value(vis_word[k], tag_i) || (vis_fwd_q[0][k] & hist_old_q.take) != '0 ||
+          (vis_fwd_q[1][k] & hist_q.take) != '0;
+      cur_sup[k] = circuit ? field_of(word[CircuitWord[k]], CircuitField[k]) :
+          field_of(word[PhenWord[k]], PhenField[k]);
+      weight[k] = circuit ? weight_i[k] : phen_weight(eval_q.time_edge[k]);
     end
 
     for (int unsigned k = 0; k < Dirs; k++) begin
-      inc[k]  = eval_q.active && eval_q.exists[k] && (cur_sup[k] < weight_of(eval_q.time_edge[k]));
-      full[k] = inc[k] && (cur_sup[k] + WeightW'(1) == weight_of(eval_q.time_edge[k]));
+      inc[k]  = eval_q.active && eval_q.exists[k] && (cur_sup[k] < weight[k]);
+      full[k] = inc[k] && (cur_sup[k] + WeightW'(1) == weight[k]);
       take[k] = full[k] && eval_q.far_real[k] && !cur_vis[k];
     end
 
     eval_result.valid = 1'b1;
     eval_result.info = eval_q;
     eval_result.write = inc;
+    eval_result.weight = weight;
     eval_result.word_write = '0;
     eval_result.word = word;
     for (int unsigned k = 0; k < Dirs; k++) begin
+      sel = lane_word(circuit, k);
+      field = circuit ? CircuitField[k] : PhenField[k];
       eval_result.support[k] = cur_sup[k] + WeightW'(inc[k]);
       if (inc[k]) begin
-        eval_result.word_write[LaneWord[k]] = 1'b1;
-        eval_result.word[LaneWord[k]][LaneField[k]*WeightW+:WeightW] = eval_result.support[k];
+        eval_result.word_write[sel] = 1'b1;
+        eval_result.word[sel][field*WeightW+:WeightW] = eval_result.support[k];
       end
     end
     eval_result.take = take;
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  assign eval_valid_o      = eval_valid_q;
-  assign eval_full_count_o = count_ones(full);
-  assign eval_links_o      = eval_q.links;
+  assign eval_valid_o = eval_valid_q;
+  assign eval_links_o = eval_q.links;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -597,7 +696,7 @@ module sbq_grow_eval #(
     logic below_any;
     below_any = 1'b0;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      if (ev.info.exists[k] && ev.support[k] < weight_of(ev.info.time_edge[k])) below_any = 1'b1;
+      if (ev.info.exists[k] && ev.support[k] < ev.weight[k]) below_any = 1'b1;
     end
     return below_any;
   endfunction
@@ -605,23 +704,26 @@ module sbq_grow_eval #(
   function automatic logic [Dirs-1:0] full_of(eval_t ev);
     logic [Dirs-1:0] bits;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      bits[k] = ev.write[k] && ev.support[k] == weight_of(ev.info.time_edge[k]);
+      bits[k] = ev.write[k] && ev.support[k] == ev.weight[k];
     end
     return bits;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  assign record_valid_o = write_valid_q && !write_phase_q;
-  assign record_x_o     = vtx_t'(hist_q.info.x);
-  assign record_take_o  = hist_q.take;
-  assign record_self_o  = self_of(hist_q);
-  assign record_inc_o   = hist_q.write;
-  assign record_full_o  = full_of(hist_q);
+  assign record_valid_o      = write_valid_q && !write_phase_q;
+  assign record_x_o          = vtx_t'(hist_q.info.x);
+  assign record_take_o       = hist_q.take;
+  assign record_self_o       = self_of(hist_q);
+  assign record_inc_o        = hist_q.write;
+  assign record_full_o       = full_of(hist_q);
 
-  assign busy_o         = read_valid_q || data_valid_q || eval_valid_q || write_valid_q;
-  assign read_busy_o    = read_valid_q || data_valid_q;
-  assign read_vtx_o     = vtx_t'(data_valid_q ? data_q.x : read_q.x);
-  assign write_busy_o   = write_valid_q;
+  // the completed edges are counted from the record, off the evaluation path
+  assign record_full_count_o = count_ones(record_full_o);
+
+  assign busy_o              = read_valid_q || data_valid_q || eval_valid_q || write_valid_q;
+  assign read_busy_o         = read_valid_q || data_valid_q;
+  assign read_vtx_o          = vtx_t'(data_valid_q ? data_q.x : read_q.x);
+  assign write_busy_o        = write_valid_q;
 
   // ===========================================================================
   // Memory ports
@@ -661,16 +763,9 @@ module sbq_grow_eval #(
         end
       end
     end
-    if (read_valid_q && !read_phase_q) begin
-      for (int unsigned k = Ul; k <= Dl; k += 2) begin
-        if (read_q.far_real[k]) begin
-          vis_re[read_q.vis_bank[k]]    = 1'b1;
-          vis_raddr[read_q.vis_bank[k]] = read_q.vis_index[k];
-        end
-      end
-    end else if (read_valid_q) begin
-      for (int unsigned k = Ur; k <= Dr; k += 2) begin
-        if (read_q.far_real[k]) begin
+    if (read_valid_q) begin
+      for (int unsigned k = 0; k < Dirs; k++) begin
+        if (lane_late(circuit, k) == read_phase_q && read_q.far_real[k]) begin
           vis_re[read_q.vis_bank[k]]    = 1'b1;
           vis_raddr[read_q.vis_bank[k]] = read_q.vis_index[k];
         end
@@ -700,7 +795,7 @@ module sbq_grow_eval #(
         end
       end
       for (int unsigned k = 0; k < Dirs; k++) begin
-        group = (k == Ur || k == Dr || k == Tu);
+        group = lane_late(circuit, k);
         if (group == write_phase_q && hist_q.take[k]) begin
           vis_we[hist_q.info.vis_bank[k]]    = 1'b1;
           vis_waddr[hist_q.info.vis_bank[k]] = hist_q.info.vis_index[k];
@@ -718,14 +813,33 @@ module sbq_grow_eval #(
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
   default disable iff (!sbq_checking);
 
-  // the six far ends of a vertex use two words of three visited banks, one
-  // word of each in a read cycle
-  visited_banks_apart :
-  assert property (@(posedge clk_i) read_valid_q |->
-      read_q.vis_bank[Ul] != read_q.vis_bank[Dl] &&
-      read_q.vis_bank[Ul] != read_q.vis_bank[Td] && read_q.vis_bank[Dl] != read_q.vis_bank[Td] &&
-      read_q.vis_bank[Ur] != read_q.vis_bank[Dr] &&
-      read_q.vis_bank[Ur] != read_q.vis_bank[Tu] && read_q.vis_bank[Dr] != read_q.vis_bank[Tu]);
+  // far ends and owner words of one read or write cycle sit in distinct banks
+  for (genvar k = 0; k < Dirs; k++) begin : g_vis_apart
+    for (genvar m = k + 1; m < Dirs; m++) begin : g_other
+      visited_banks_apart :
+      assert property (@(posedge clk_i) read_valid_q && read_q.far_real[k] &&
+          read_q.far_real[m] && lane_late(
+          circuit, k
+      ) == lane_late(
+          circuit, m
+      ) |-> read_q.vis_bank[k] != read_q.vis_bank[m]);
+    end
+  end
+
+  for (genvar w = 0; w < Words; w++) begin : g_word_apart
+    for (genvar m = w + 1; m < Words; m++) begin : g_other
+      if (WordLate[w] == WordLate[m]) begin : g_same_cycle
+        owner_banks_apart :
+        assert property (@(posedge clk_i) read_valid_q && read_q.word_used[w] &&
+            read_q.word_used[m] |->
+            read_q.word_key[w][KeyW-1-:2] != read_q.word_key[m][KeyW-1-:2]);
+      end
+    end
+
+    owner_word_in_range :
+    assert property (@(posedge clk_i) read_valid_q && read_q.word_used[w] |->
+        32'(read_q.word_key[w][SupAW-1:0]) < SupDepth);
+  end
 
   // a scrub, a load and a growth write never meet
   writers_exclusive :
@@ -739,23 +853,6 @@ module sbq_grow_eval #(
 
   accept_evaluated :
   assert property (@(posedge clk_i) eval_accept_i |-> eval_valid_q);
-
-  // the words of one read or write cycle sit in distinct banks
-  owner_banks_apart :
-  assert property (@(posedge clk_i) read_valid_q |->
-      !(read_q.word_used[WordOwn] && read_q.word_used[WordUpLeft] &&
-        read_q.word_key[WordOwn][KeyW-1-:2] == read_q.word_key[WordUpLeft][KeyW-1-:2]) &&
-      !(read_q.word_used[WordOwn] && read_q.word_used[WordUpRight] &&
-        read_q.word_key[WordOwn][KeyW-1-:2] == read_q.word_key[WordUpRight][KeyW-1-:2]) &&
-      !(read_q.word_used[WordUpLeft] && read_q.word_used[WordUpRight] &&
-        read_q.word_key[WordUpLeft][KeyW-1-:2] == read_q.word_key[WordUpRight][KeyW-1-:2]));
-
-  owner_word_in_range :
-  assert property (@(posedge clk_i) read_valid_q |->
-      32'(read_q.word_key[WordOwn][SupAW-1:0]) < SupDepth &&
-      32'(read_q.word_key[WordUpLeft][SupAW-1:0]) < SupDepth &&
-      32'(read_q.word_key[WordUpRight][SupAW-1:0]) < SupDepth &&
-      32'(read_q.word_key[WordNext][SupAW-1:0]) < SupDepth);
 
   // the history is complete when a vertex reaches the data stage
   data_after_evaluation :

@@ -7,13 +7,14 @@
 module sbq_grow_feed #(
     parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
     parameter type vtx_t = logic [Cfg.LAYER_W+Cfg.ROW_W+Cfg.COL_W-1:0],
-    parameter type fuse_edge_t = logic [2*$bits(vtx_t)+3:0]
+    parameter type fuse_edge_t = logic [2*$bits(vtx_t)+4:0]
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // window
     input logic                                 clear_i,
+    input sbq_pkg::graph_e                      graph_i,
     input logic            [sbq_pkg::DistW-1:0] d_i,
     input sbq_pkg::basis_e                      basis_i,
     input logic            [   Cfg.LAYER_W-1:0] layers_i,
@@ -27,9 +28,9 @@ module sbq_grow_feed #(
     output logic done_o,
 
     // edges of an evaluated vertex that reached their weight
-    input logic                         record_valid_i,
-    input vtx_t                         record_x_i,
-    input logic [sbq_pkg::PhenDirs-1:0] record_full_i,
+    input logic                            record_valid_i,
+    input vtx_t                            record_x_i,
+    input logic [sbq_pkg::CircuitDirs-1:0] record_full_i,
 
     // fusion queue toward the fusion unit
     output logic       fuse_valid_o,
@@ -43,7 +44,7 @@ module sbq_grow_feed #(
   // Sizes and types
   // ===========================================================================
 
-  localparam int unsigned Dirs = PhenDirs;
+  localparam int unsigned Dirs = CircuitDirs;
   localparam int unsigned QueueDepth = Cfg.LAYERS_MAX * Cfg.S_MAX;
   localparam int unsigned QueueAW = sbq_clog2(QueueDepth);
   localparam int unsigned CountW = sbq_clog2(QueueDepth + 1);
@@ -68,11 +69,15 @@ module sbq_grow_feed #(
     return bits & (~bits + Dirs'(1));
   endfunction
 
-  function automatic dir_e dir_of(logic [Dirs-1:0] onehot);
+  // code of a one-hot lane in the growth order of the mode
+  function automatic dir_e dir_of(logic [Dirs-1:0] onehot, sbq_pkg::graph_e graph);
     dir_e dir;
     dir = DirNone;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      if (onehot[k]) dir = PhenLaneDir[k];
+      if (onehot[k] && graph == GraphCircuit) dir = CircuitLaneDir[k];
+    end
+    for (int unsigned k = 0; k < PhenDirs; k++) begin
+      if (onehot[k] && graph != GraphCircuit) dir = PhenLaneDir[k];
     end
     return dir;
   endfunction
@@ -158,17 +163,18 @@ module sbq_grow_feed #(
   assign queue_re = rec_issue;
   assign queue_raddr = QueueAW'(index_q);
 
-  sbq_nbr #(
+  sbq_edge_geo #(
       .Cfg  (Cfg),
       .vtx_t(vtx_t)
-  ) u_feed_nbr (
+  ) u_feed_geo (
+      .circuit_i     (graph_i == GraphCircuit),
       .d_i           (d_i),
       .basis_i       (basis_i),
       .layers_i      (layers_i),
       .lower_open_i  (lower_open_i),
       .upper_open_i  (upper_open_i),
       .vtx_i         (rec.x),
-      .dir_i         (dir_of(rec_pick)),
+      .code_i        (dir_of(rec_pick, graph_i)),
       .far_o         (feed_far),
       .far_boundary_o(feed_far_boundary),
       // edge outputs are not needed for a far end
@@ -176,7 +182,8 @@ module sbq_grow_feed #(
       .exists_o      (),
       .owner_o       (),
       .slot_o        (),
-      .time_o        (),
+      .inter_o       (),
+      .data_valid_o  (),
       .data_r_o      (),
       .data_c_o      ()
       // verilator lint_on PINCONNECTEMPTY
@@ -184,7 +191,7 @@ module sbq_grow_feed #(
 
   assign feed_edge = '{
           x: rec.x,
-          dir: dir_of(rec_pick),
+          dir: dir_of(rec_pick, graph_i),
           far: feed_far,
           far_boundary: feed_far_boundary
       };

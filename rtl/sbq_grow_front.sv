@@ -14,6 +14,7 @@ module sbq_grow_front #(
 
     // window
     input logic                                 clear_i,
+    input sbq_pkg::graph_e                      graph_i,
     input logic            [sbq_pkg::DistW-1:0] d_i,
     input sbq_pkg::basis_e                      basis_i,
     input logic            [   Cfg.LAYER_W-1:0] layers_i,
@@ -36,10 +37,10 @@ module sbq_grow_front #(
     input vtx_t load_vtx_i,
 
     // evaluated vertex, appended to the next frontier
-    input logic                         record_valid_i,
-    input vtx_t                         record_x_i,
-    input logic [sbq_pkg::PhenDirs-1:0] record_take_i,
-    input logic                         record_self_i,
+    input logic                            record_valid_i,
+    input vtx_t                            record_x_i,
+    input logic [sbq_pkg::CircuitDirs-1:0] record_take_i,
+    input logic                            record_self_i,
 
     // root lookup for the activity test
     output logic find_valid_o,
@@ -65,7 +66,7 @@ module sbq_grow_front #(
   // Sizes and types
   // ===========================================================================
 
-  localparam int unsigned Dirs = PhenDirs;
+  localparam int unsigned Dirs = CircuitDirs;
   localparam int unsigned FrontDepth = Cfg.LAYERS_MAX * Cfg.S_MAX;
   localparam int unsigned FrontAW = sbq_clog2(FrontDepth);
   localparam int unsigned CountW = sbq_clog2(FrontDepth + 1);
@@ -85,11 +86,15 @@ module sbq_grow_front #(
     return bits & (~bits + Dirs'(1));
   endfunction
 
-  function automatic dir_e dir_of(logic [Dirs-1:0] onehot);
+  // code of a one-hot lane in the growth order of the mode
+  function automatic dir_e dir_of(logic [Dirs-1:0] onehot, sbq_pkg::graph_e graph);
     dir_e dir;
     dir = DirNone;
     for (int unsigned k = 0; k < Dirs; k++) begin
-      if (onehot[k]) dir = PhenLaneDir[k];
+      if (onehot[k] && graph == GraphCircuit) dir = CircuitLaneDir[k];
+    end
+    for (int unsigned k = 0; k < PhenDirs; k++) begin
+      if (onehot[k] && graph != GraphCircuit) dir = PhenLaneDir[k];
     end
     return dir;
   endfunction
@@ -178,17 +183,18 @@ module sbq_grow_front #(
 
   assign record_pick = lowest_one(record_take_i);
 
-  sbq_nbr #(
+  sbq_edge_geo #(
       .Cfg  (Cfg),
       .vtx_t(vtx_t)
-  ) u_head_nbr (
+  ) u_head_geo (
+      .circuit_i     (graph_i == GraphCircuit),
       .d_i           (d_i),
       .basis_i       (basis_i),
       .layers_i      (layers_i),
       .lower_open_i  (lower_open_i),
       .upper_open_i  (upper_open_i),
       .vtx_i         (record_x_i),
-      .dir_i         (dir_of(record_pick)),
+      .code_i        (dir_of(record_pick, graph_i)),
       .far_o         (record_far),
       // edge outputs are not needed for a far end
       // verilator lint_off PINCONNECTEMPTY
@@ -196,7 +202,8 @@ module sbq_grow_front #(
       .far_boundary_o(),
       .owner_o       (),
       .slot_o        (),
-      .time_o        (),
+      .inter_o       (),
+      .data_valid_o  (),
       .data_r_o      (),
       .data_c_o      ()
       // verilator lint_on PINCONNECTEMPTY
@@ -264,17 +271,18 @@ module sbq_grow_front #(
   assign reader_done = rd_index_q == front_count_q && !rd_pending_q && !land_valid_q &&
       rec_held == '0 && !rec_valid && vf_count_q == '0;
 
-  sbq_nbr #(
+  sbq_edge_geo #(
       .Cfg  (Cfg),
       .vtx_t(vtx_t)
-  ) u_expand_nbr (
+  ) u_expand_geo (
+      .circuit_i     (graph_i == GraphCircuit),
       .d_i           (d_i),
       .basis_i       (basis_i),
       .layers_i      (layers_i),
       .lower_open_i  (lower_open_i),
       .upper_open_i  (upper_open_i),
       .vtx_i         (rec.x),
-      .dir_i         (dir_of(rec_pick)),
+      .code_i        (dir_of(rec_pick, graph_i)),
       .far_o         (expand_far),
       // edge outputs are not needed for a far end
       // verilator lint_off PINCONNECTEMPTY
@@ -282,7 +290,8 @@ module sbq_grow_front #(
       .far_boundary_o(),
       .owner_o       (),
       .slot_o        (),
-      .time_o        (),
+      .inter_o       (),
+      .data_valid_o  (),
       .data_r_o      (),
       .data_c_o      ()
       // verilator lint_on PINCONNECTEMPTY

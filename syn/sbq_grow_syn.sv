@@ -10,6 +10,7 @@ module sbq_grow_syn (
     clk_i,
     rst_ni,
     clear_i,
+    graph_i,
     tag_i,
     d_i,
     basis_i,
@@ -19,6 +20,8 @@ module sbq_grow_syn (
     w_space_i,
     w_time_i,
     limit_i,
+    slab_valid_i,
+    slab_i,
     scrub_valid_i,
     scrub_vtx_i,
     load_valid_i,
@@ -67,6 +70,7 @@ module sbq_grow_syn (
   input logic clk_i;
   input logic rst_ni;
   input logic clear_i;
+  input sbq_pkg::graph_e graph_i;
   input logic [sbq_pkg::TagW-1:0] tag_i;
   input logic [sbq_pkg::DistW-1:0] d_i;
   input sbq_pkg::basis_e basis_i;
@@ -76,6 +80,8 @@ module sbq_grow_syn (
   input logic [sbq_pkg::WeightW-1:0] w_space_i;
   input logic [sbq_pkg::WeightW-1:0] w_time_i;
   input logic [sbq_pkg::BudgetW-1:0] limit_i;
+  input logic slab_valid_i;
+  input logic [Cfg.ROW_W+Cfg.COL_W+sbq_pkg::WtWordW-1:0] slab_i;
   input logic scrub_valid_i;
   input vtx_t scrub_vtx_i;
   input logic load_valid_i;
@@ -87,7 +93,7 @@ module sbq_grow_syn (
   output logic pass_done_o;
   output logic [Cfg.DEFECT_W-1:0] pass_visits_o;
   output logic [Cfg.DEFECT_W+HeightW-1:0] pass_links_o;
-  output logic [Cfg.DEFECT_W+2:0] pass_fusions_o;
+  output logic [Cfg.DEFECT_W+3:0] pass_fusions_o;
   output logic pass_overflow_o;
   output logic front_empty_o;
   output logic [sbq_pkg::CheckW-1:0] grow_sig_o;
@@ -120,6 +126,7 @@ module sbq_grow_syn (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_i),
+      .graph_i          (graph_i),
       .tag_i            (tag_i),
       .d_i              (d_i),
       .basis_i          (basis_i),
@@ -129,6 +136,8 @@ module sbq_grow_syn (
       .w_space_i        (w_space_i),
       .w_time_i         (w_time_i),
       .limit_i          (limit_i),
+      .slab_valid_i     (slab_valid_i),
+      .slab_i           (slab_i),
       .scrub_valid_i    (scrub_valid_i),
       .scrub_vtx_i      (scrub_vtx_i),
       .load_valid_i     (load_valid_i),

@@ -46,7 +46,7 @@ smtbmc bitwuzla
 ! grep -qF "if (group != write_phase_q && hist_q.take[k]) begin" mutant/rtl/sbq_grow_eval.sv
 ! sed 's/^module sbq_grow_eval #(/module sbq_grow_eval_mutant #(/' mutant/rtl/sbq_grow_eval.sv > sbq_grow_eval_mutant.sv
 ! grep -q "^module sbq_grow_eval_mutant #(" sbq_grow_eval_mutant.sv
-read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_nbr.sv sbq_grow_eval.sv sbq_grow_eval_mutant.sv sbq_grow_eval_miter.sv --top sbq_grow_eval_miter
+read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_edge_geo.sv sbq_grow_eval.sv sbq_grow_eval_mutant.sv sbq_grow_eval_miter.sv --top sbq_grow_eval_miter
 prep -top sbq_grow_eval_miter
 async2sync
 memory_map
@@ -59,7 +59,7 @@ opt_clean
 rtl/sbq_pkg.sv
 rtl/sbq_assert.svh
 rtl/sbq_ram_1r1w.sv
-rtl/sbq_nbr.sv
+rtl/sbq_edge_geo.sv
 rtl/sbq_grow_eval.sv
 dv/formal/sbq_grow_eval_miter.sv
 dv/mutants/run_mutants.py

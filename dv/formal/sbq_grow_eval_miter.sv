@@ -20,6 +20,7 @@ module sbq_grow_eval_miter
 
     // free stimulus
     input logic                 clear_i,
+    input graph_e               graph_next_i,
     input logic   [   TagW-1:0] tag_next_i,
     input logic   [  DistW-1:0] d_next_i,
     input basis_e               basis_next_i,
@@ -37,7 +38,10 @@ module sbq_grow_eval_miter
     input logic                 pend_valid_i,
     input logic   [   VtxW-1:0] pend_vtx_i,
     input logic                 pend_active_i,
-    input logic   [        3:0] pend_height_i
+    input logic   [        3:0] pend_height_i,
+
+    // slab weights of the evaluated vertex
+    input logic [CircuitDirs-1:0][WeightW-1:0] weight_i
 );
 
   // ===========================================================================
@@ -66,6 +70,7 @@ module sbq_grow_eval_miter
 
   // The engine latches the window at dispatch, with a clear, while the stage
   // is idle. The vertex offered in that cycle is dropped by the clear.
+  graph_e               graph_q;
   logic   [   TagW-1:0] tag_q;
   logic   [  DistW-1:0] d_q;
   basis_e               basis_q;
@@ -79,6 +84,7 @@ module sbq_grow_eval_miter
 
   always_ff @(posedge clk_i) begin
     if (clear_i && !busy) begin
+      graph_q      <= graph_next_i;
       tag_q        <= tag_next_i;
       d_q          <= d_next_i;
       basis_q      <= basis_next_i;
@@ -94,31 +100,31 @@ module sbq_grow_eval_miter
   // The two copies
   // ===========================================================================
 
-  logic             gold_busy;
-  logic             gold_read_busy;
-  logic             gold_write_busy;
-  logic             gold_pend_pop;
-  logic             gold_eval_valid;
-  logic [      2:0] gold_full_count;
-  logic [      3:0] gold_eval_links;
-  logic             gold_record_valid;
-  logic [ VtxW-1:0] gold_record_x;
-  logic [DirDr-1:0] gold_record_take;
-  logic             gold_record_self;
-  logic [DirDr-1:0] gold_record_full;
+  logic                   gold_busy;
+  logic                   gold_read_busy;
+  logic                   gold_write_busy;
+  logic                   gold_pend_pop;
+  logic                   gold_eval_valid;
+  logic [            3:0] gold_full_count;
+  logic [            3:0] gold_eval_links;
+  logic                   gold_record_valid;
+  logic [       VtxW-1:0] gold_record_x;
+  logic [CircuitDirs-1:0] gold_record_take;
+  logic                   gold_record_self;
+  logic [CircuitDirs-1:0] gold_record_full;
 
-  logic             mutant_busy;
-  logic             mutant_read_busy;
-  logic             mutant_write_busy;
-  logic             mutant_pend_pop;
-  logic             mutant_eval_valid;
-  logic [      2:0] mutant_full_count;
-  logic [      3:0] mutant_eval_links;
-  logic             mutant_record_valid;
-  logic [ VtxW-1:0] mutant_record_x;
-  logic [DirDr-1:0] mutant_record_take;
-  logic             mutant_record_self;
-  logic [DirDr-1:0] mutant_record_full;
+  logic                   mutant_busy;
+  logic                   mutant_read_busy;
+  logic                   mutant_write_busy;
+  logic                   mutant_pend_pop;
+  logic                   mutant_eval_valid;
+  logic [            3:0] mutant_full_count;
+  logic [            3:0] mutant_eval_links;
+  logic                   mutant_record_valid;
+  logic [       VtxW-1:0] mutant_record_x;
+  logic [CircuitDirs-1:0] mutant_record_take;
+  logic                   mutant_record_self;
+  logic [CircuitDirs-1:0] mutant_record_full;
 
   assign busy       = gold_busy;
   assign write_busy = gold_write_busy;
@@ -127,79 +133,95 @@ module sbq_grow_eval_miter
   sbq_grow_eval #(
       .Cfg(Cfg)
   ) u_gold (
-      .clk_i            (clk_i),
-      .rst_ni           (!first_q),
-      .clear_i          (clear_i),
-      .tag_i            (tag_q),
-      .d_i              (d_q),
-      .basis_i          (basis_q),
-      .layers_i         (layers_q),
-      .lower_open_i     (lower_open_q),
-      .upper_open_i     (upper_open_q),
-      .w_space_i        (w_space_q),
-      .w_time_i         (w_time_q),
-      .scrub_valid_i    (scrub_valid_i),
-      .scrub_vtx_i      (scrub_vtx_i),
-      .load_valid_i     (load_valid_i),
-      .load_vtx_i       (load_vtx_i),
-      .pass_start_i     (pass_start_i),
-      .halted_i         (halted_i),
-      .busy_o           (gold_busy),
-      .read_busy_o      (gold_read_busy),
-      .write_busy_o     (gold_write_busy),
-      .pend_valid_i     (pend_valid_i),
-      .pend_vtx_i       (pend_vtx_i),
-      .pend_active_i    (pend_active_i),
-      .pend_height_i    (pend_height_i),
-      .pend_pop_o       (gold_pend_pop),
-      .eval_valid_o     (gold_eval_valid),
-      .eval_accept_i    (gold_eval_valid),
-      .eval_full_count_o(gold_full_count),
-      .eval_links_o     (gold_eval_links),
-      .record_valid_o   (gold_record_valid),
-      .record_x_o       (gold_record_x),
-      .record_take_o    (gold_record_take),
-      .record_self_o    (gold_record_self),
-      .record_full_o    (gold_record_full)
+      .clk_i              (clk_i),
+      .rst_ni             (!first_q),
+      .clear_i            (clear_i),
+      .graph_i            (graph_q),
+      .tag_i              (tag_q),
+      .d_i                (d_q),
+      .basis_i            (basis_q),
+      .layers_i           (layers_q),
+      .lower_open_i       (lower_open_q),
+      .upper_open_i       (upper_open_q),
+      .w_space_i          (w_space_q),
+      .w_time_i           (w_time_q),
+      .scrub_valid_i      (scrub_valid_i),
+      .scrub_vtx_i        (scrub_vtx_i),
+      .load_valid_i       (load_valid_i),
+      .load_vtx_i         (load_vtx_i),
+      .pass_start_i       (pass_start_i),
+      .halted_i           (halted_i),
+      .busy_o             (gold_busy),
+      .read_busy_o        (gold_read_busy),
+      .write_busy_o       (gold_write_busy),
+      .pend_valid_i       (pend_valid_i),
+      .pend_vtx_i         (pend_vtx_i),
+      .pend_active_i      (pend_active_i),
+      .pend_height_i      (pend_height_i),
+      .pend_pop_o         (gold_pend_pop),
+      // weight reads are the same in both copies
+      // verilator lint_off PINCONNECTEMPTY
+      .weight_first_o     (),
+      .weight_second_o    (),
+      .weight_plaq_o      (),
+      // verilator lint_on PINCONNECTEMPTY
+      .weight_i           (weight_i),
+      .eval_valid_o       (gold_eval_valid),
+      .eval_accept_i      (gold_eval_valid),
+      .eval_links_o       (gold_eval_links),
+      .record_valid_o     (gold_record_valid),
+      .record_x_o         (gold_record_x),
+      .record_take_o      (gold_record_take),
+      .record_self_o      (gold_record_self),
+      .record_full_o      (gold_record_full),
+      .record_full_count_o(gold_full_count)
   );
 
   sbq_grow_eval_mutant #(
       .Cfg(Cfg)
   ) u_mutant (
-      .clk_i            (clk_i),
-      .rst_ni           (!first_q),
-      .clear_i          (clear_i),
-      .tag_i            (tag_q),
-      .d_i              (d_q),
-      .basis_i          (basis_q),
-      .layers_i         (layers_q),
-      .lower_open_i     (lower_open_q),
-      .upper_open_i     (upper_open_q),
-      .w_space_i        (w_space_q),
-      .w_time_i         (w_time_q),
-      .scrub_valid_i    (scrub_valid_i),
-      .scrub_vtx_i      (scrub_vtx_i),
-      .load_valid_i     (load_valid_i),
-      .load_vtx_i       (load_vtx_i),
-      .pass_start_i     (pass_start_i),
-      .halted_i         (halted_i),
-      .busy_o           (mutant_busy),
-      .read_busy_o      (mutant_read_busy),
-      .write_busy_o     (mutant_write_busy),
-      .pend_valid_i     (pend_valid_i),
-      .pend_vtx_i       (pend_vtx_i),
-      .pend_active_i    (pend_active_i),
-      .pend_height_i    (pend_height_i),
-      .pend_pop_o       (mutant_pend_pop),
-      .eval_valid_o     (mutant_eval_valid),
-      .eval_accept_i    (mutant_eval_valid),
-      .eval_full_count_o(mutant_full_count),
-      .eval_links_o     (mutant_eval_links),
-      .record_valid_o   (mutant_record_valid),
-      .record_x_o       (mutant_record_x),
-      .record_take_o    (mutant_record_take),
-      .record_self_o    (mutant_record_self),
-      .record_full_o    (mutant_record_full)
+      .clk_i              (clk_i),
+      .rst_ni             (!first_q),
+      .clear_i            (clear_i),
+      .graph_i            (graph_q),
+      .tag_i              (tag_q),
+      .d_i                (d_q),
+      .basis_i            (basis_q),
+      .layers_i           (layers_q),
+      .lower_open_i       (lower_open_q),
+      .upper_open_i       (upper_open_q),
+      .w_space_i          (w_space_q),
+      .w_time_i           (w_time_q),
+      .scrub_valid_i      (scrub_valid_i),
+      .scrub_vtx_i        (scrub_vtx_i),
+      .load_valid_i       (load_valid_i),
+      .load_vtx_i         (load_vtx_i),
+      .pass_start_i       (pass_start_i),
+      .halted_i           (halted_i),
+      .busy_o             (mutant_busy),
+      .read_busy_o        (mutant_read_busy),
+      .write_busy_o       (mutant_write_busy),
+      .pend_valid_i       (pend_valid_i),
+      .pend_vtx_i         (pend_vtx_i),
+      .pend_active_i      (pend_active_i),
+      .pend_height_i      (pend_height_i),
+      .pend_pop_o         (mutant_pend_pop),
+      // weight reads are the same in both copies
+      // verilator lint_off PINCONNECTEMPTY
+      .weight_first_o     (),
+      .weight_second_o    (),
+      .weight_plaq_o      (),
+      // verilator lint_on PINCONNECTEMPTY
+      .weight_i           (weight_i),
+      .eval_valid_o       (mutant_eval_valid),
+      .eval_accept_i      (mutant_eval_valid),
+      .eval_links_o       (mutant_eval_links),
+      .record_valid_o     (mutant_record_valid),
+      .record_x_o         (mutant_record_x),
+      .record_take_o      (mutant_record_take),
+      .record_self_o      (mutant_record_self),
+      .record_full_o      (mutant_record_full),
+      .record_full_count_o(mutant_full_count)
   );
 
   // ===========================================================================
@@ -248,7 +270,7 @@ module sbq_grow_eval_miter
       u_gold.eval_valid_q == u_mutant.eval_valid_q && u_gold.read_q == u_mutant.read_q &&
       u_gold.eval_q == u_mutant.eval_q && u_gold.early_sup_q == u_mutant.early_sup_q &&
       u_gold.hist_q == u_mutant.hist_q && u_gold.hist_old_q == u_mutant.hist_old_q &&
-      u_gold.forward_q == u_mutant.forward_q &&
+      u_gold.forward_q == u_mutant.forward_q && u_gold.vis_fwd_q == u_mutant.vis_fwd_q &&
       u_gold.write_valid_q == u_mutant.write_valid_q &&
       u_gold.write_phase_q == u_mutant.write_phase_q;
 
@@ -286,7 +308,7 @@ module sbq_grow_eval_miter
   // them by bank and index, so every stored vertex must carry the far ends of
   // its own coordinates. Without this the induction starts from a history
   // entry whose visited addresses disagree with its offsets.
-  localparam int unsigned Dirs = int'(DirDr);
+  localparam int unsigned Dirs = CircuitDirs;
   localparam int unsigned Stores = 5;
   localparam int unsigned VisAW = sbq_clog2(VisDepth);
 
@@ -341,6 +363,12 @@ module sbq_grow_eval_miter
     u_gold.read_q.vis_index
   };
 
+  // code of each lane in the growth order of the mode
+  function automatic dir_e lane_code(graph_e graph, int unsigned k);
+    if (graph == GraphCircuit) return CircuitLaneDir[k];
+    return (k < PhenDirs) ? PhenLaneDir[k%PhenDirs] : DirNone;
+  endfunction
+
   function automatic logic [VisAW-1:0] far_vis_index(logic [VtxW-1:0] vtx);
     vertex_t v;
     v = vertex_t'(vtx);
@@ -358,16 +386,17 @@ module sbq_grow_eval_miter
       vertex_t             far_vtx;
       logic    [VisAW-1:0] far_index;
 
-      sbq_nbr #(
+      sbq_edge_geo #(
           .Cfg(Cfg)
-      ) u_nbr (
+      ) u_geo (
+          .circuit_i     (graph_q == GraphCircuit),
           .d_i           (d_q),
           .basis_i       (basis_q),
           .layers_i      (layers_q),
           .lower_open_i  (lower_open_q),
           .upper_open_i  (upper_open_q),
           .vtx_i         (store_x[s]),
-          .dir_i         (dir_e'(k + 1)),
+          .code_i        (lane_code(graph_q, k)),
           .exists_o      (exists[k]),
           .far_o         (far[k]),
           .far_boundary_o(far_boundary[k]),
@@ -375,7 +404,8 @@ module sbq_grow_eval_miter
           // verilator lint_off PINCONNECTEMPTY
           .owner_o       (),
           .slot_o        (),
-          .time_o        (),
+          .inter_o       (),
+          .data_valid_o  (),
           .data_r_o      (),
           .data_c_o      ()
           // verilator lint_on PINCONNECTEMPTY
@@ -472,13 +502,14 @@ module sbq_grow_eval_miter
   // ===========================================================================
 
   // raw visited word of each direction at the evaluation, before forwarding
-  logic [DirDr-1:0] raw_differ;
+  logic [CircuitDirs-1:0] raw_differ;
 
   always_comb begin
     logic [TagW:0] gold_word;
     logic [TagW:0] mutant_word;
-    for (int unsigned k = 0; k < DirDr; k++) begin
-      if (k % 2 == 1) begin
+    for (int unsigned k = 0; k < CircuitDirs; k++) begin
+      // owned codes are read in the second cycle
+      if (lane_code(graph_q, k) >= DirDr) begin
         gold_word   = u_gold.vis_rdata_q[u_gold.eval_q.vis_bank[k]];
         mutant_word = u_mutant.vis_rdata_q[u_mutant.eval_q.vis_bank[k]];
       end else begin

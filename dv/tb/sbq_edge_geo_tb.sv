@@ -18,7 +18,7 @@ module sbq_edge_geo_tb #(
     input logic                      upper_open_i,
     input logic [          VtxW-1:0] vtx_i,
     input logic [               3:0] code_i,
-    input logic [               2:0] dir_i,
+    input logic [               3:0] dir_i,
 
     output logic                                exists_o,
     output logic [VtxW-1:0]                     far_o,

@@ -19,9 +19,8 @@ from model.constants import BASIS_X, BASIS_Z  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "5"))
 
-# phenomenological direction of each code that it shares with the
-# circuit-level graph, as numbered in the decoding engine reference
-PHEN_DIR = {1: 1, 2: 2, 12: 3, 4: 4, 10: 5, 9: 6}
+# codes that the phenomenological graph shares with the circuit-level one
+PHEN_CODES = (1, 2, 4, 9, 10, 12)
 
 
 def window_shapes():
@@ -57,7 +56,7 @@ class Bench:
         dut.circuit_i.value = circuit
         dut.vtx_i.value = self.pack(t, i, jh)
         dut.code_i.value = code
-        dut.dir_i.value = PHEN_DIR.get(code, 0)
+        dut.dir_i.value = code if code in PHEN_CODES else 0
         await Timer(1, "ns")
         out = {
             "exists": int(dut.exists_o.value),
@@ -108,7 +107,7 @@ async def test_codes_against_model(dut):
                                                      code)
                             bench.checked += 1
                             edge = incident.get(code)
-                            if not circuit and code not in PHEN_DIR:
+                            if not circuit and code not in PHEN_CODES:
                                 edge = None
                             problems = compare(g, (t, i, j), code, edge,
                                                seen, circuit)
@@ -127,7 +126,7 @@ def compare(g, vertex, code, edge, seen, circuit):
     if seen["exists"] != int(edge is not None):
         return [f"exists {seen['exists']}, model {int(edge is not None)}"]
     if edge is None:
-        if not circuit and code in PHEN_DIR and seen["nbr"][0]:
+        if not circuit and code in PHEN_CODES and seen["nbr"][0]:
             problems.append("absent, but the neighbour unit has the edge")
         return problems
     t, i, j = vertex
