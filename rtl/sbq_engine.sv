@@ -58,8 +58,11 @@ module sbq_engine #(
   // the accumulator and the checks form.
   localparam int unsigned HeightW = sbq_height_w(DMax);
   localparam int unsigned LinkW = Cfg.DEFECT_W + HeightW;
+  // A slab word costs no more than a defect entry, so the slab words count
+  // as entries in the width.
   localparam int unsigned LoadMax = Cfg.LAYERS_MAX * Cfg.S_MAX + 2 * Vpl;
-  localparam int unsigned AccW = sbq_acc_w(DMax, LoadMax);
+  localparam int unsigned SlabMax = (DMax + 1) * Cfg.HALF;
+  localparam int unsigned AccW = sbq_acc_w(DMax, LoadMax + SlabMax);
   localparam int unsigned PopW = sbq_clog2(2 * Vpl + 1);
 
   // field names fixed by the fusion and peeling interfaces
@@ -285,6 +288,7 @@ module sbq_engine #(
       .tag_i             (tag_q),
       .scrub_valid_i     (scrub_valid),
       .scrub_addr_i      (scrub_addr),
+      .graph_i           (desc_q.graph),
       .d_i               (desc_q.d),
       .basis_i           (desc_q.basis),
       .layers_i          (desc_q.layers),
@@ -380,6 +384,7 @@ module sbq_engine #(
       .load_end_i      (load_end),
       .load_taken_i    (load_taken),
       .stream_last_i   (stream_last),
+      .slab_valid_i    (slab_valid_i),
       .pass_start_o    (pass_start),
       .pass_base_o     (pass_base),
       .tree_count_o    (tree_count_q),
@@ -425,6 +430,9 @@ module sbq_engine #(
 
   peel_find_owned :
   assert property (@(posedge clk_i) peel_find_valid |-> find_to_peel_q);
+
+  // slab words are charged at no more than a defect entry
+  initial assert (CostSlab <= CostLoad);
 `endif
 
 endmodule

@@ -40,26 +40,40 @@ module sbq_engine_corr #(
   localparam int unsigned Vpl = Cfg.VPL;
   localparam int unsigned DMax = Cfg.D_MAX;
   localparam int unsigned DqW = sbq_clog2(Cfg.DQ_BITS);
+  localparam int unsigned PlaqW = Cfg.PLAQ_W;
+
+  // slots of the owned edges, the low three bits of their codes
+  localparam logic [2:0] SlotA = 3'd1;
+  localparam logic [2:0] SlotB = 3'd2;
+  localparam logic [2:0] SlotT = 3'd4;
 
   // ===========================================================================
   // Owner, slot and commit range
   // ===========================================================================
 
-  logic                    c1_valid_q;
-  fuse_edge_t              c1_edge_q;
-  vtx_t                    c1_owner;
-  edge_slot_e              c1_slot;
-  logic                    c1_time;
-  logic        [DistW-1:0] c1_data_r;
-  logic        [DistW-1:0] c1_data_c;
+  logic                                   c1_valid_q;
+  fuse_edge_t                             c1_edge_q;
+  logic                                   c1_circuit;
+  vtx_t                                   c1_owner;
+  vtx_t                                   c1_far;
+  logic        [          2:0]            c1_slot;
+  logic                                   c1_inter;
+  logic        [          1:0]            c1_data_valid;
+  logic        [          1:0][DistW-1:0] c1_data_r;
+  logic        [          1:0][DistW-1:0] c1_data_c;
+  vtx_t                                   c1_lower;
+  logic        [          2:0]            c1_stream_slot;
+  logic        [Cfg.VTX_W-1:0]            c1_owner_addr;
 
-  logic                    c2_valid_q;
-  correction_t             c2_corr_q;
-  logic                    c2_space_q;
-  logic        [  DqW-1:0] c2_dq_q;
-  logic                    c2_lo_q;
-  logic                    c2_hi_q;
-  logic        [StepW-1:0] c2_addr_q;
+  logic                                   c2_valid_q;
+  correction_t                            c2_corr_q;
+  logic        [          1:0]            c2_data_q;
+  logic        [          1:0][  DqW-1:0] c2_dq_q;
+  logic                                   c2_lo_q;
+  logic                                   c2_hi_q;
+  logic        [    PlaqW-1:0]            c2_lo_bit_q;
+  logic        [    PlaqW-1:0]            c2_hi_bit_q;
+  logic        [    StepW-1:0]            c2_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,54 +89,80 @@ module sbq_engine_corr #(
     if (edge_valid_i) c1_edge_q <= edge_i;
   end
 
-  sbq_nbr #(
+  assign c1_circuit = desc_i.graph == GraphCircuit;
+
+  sbq_edge_geo #(
       .Cfg  (Cfg),
       .vtx_t(vtx_t)
-  ) u_corr_nbr (
+  ) u_corr_geo (
+      .circuit_i     (c1_circuit),
       .d_i           (desc_i.d),
       .basis_i       (desc_i.basis),
       .layers_i      (desc_i.layers),
       .lower_open_i  (desc_i.lower_open),
       .upper_open_i  (desc_i.upper_open),
       .vtx_i         (c1_edge_q.x),
-      .dir_i         (c1_edge_q.dir),
+      .code_i        (c1_edge_q.dir),
+      .far_o         (c1_far),
       .owner_o       (c1_owner),
       .slot_o        (c1_slot),
-      .time_o        (c1_time),
+      .inter_o       (c1_inter),
+      .data_valid_o  (c1_data_valid),
       .data_r_o      (c1_data_r),
       .data_c_o      (c1_data_c),
-      // the far end is known from peeling
+      // the edge is known to exist and its far end comes from peeling
       // verilator lint_off PINCONNECTEMPTY
       .exists_o      (),
-      .far_o         (),
       .far_boundary_o()
       // verilator lint_on PINCONNECTEMPTY
   );
+
+  // The lower end of an edge between layers is the far end of its owner.
+  assign c1_lower = c1_edge_q.dir[3] ? c1_far : c1_edge_q.x;
+
+  // stream slot and edge address by mode
+  always_comb begin
+    c1_stream_slot = c1_slot;
+    if (!c1_circuit) begin
+      unique case (c1_slot)
+        SlotA:   c1_stream_slot = 3'(SlotDr);
+        SlotB:   c1_stream_slot = 3'(SlotDl);
+        SlotT:   c1_stream_slot = 3'(SlotTd);
+        default: c1_stream_slot = '0;
+      endcase
+    end
+  end
+
+  assign c1_owner_addr = Cfg.VTX_W'(c1_owner.layer) * Cfg.VTX_W'(Vpl) +
+      Cfg.VTX_W'(c1_owner.plaq.i) * Cfg.VTX_W'(Half) + Cfg.VTX_W'(c1_owner.plaq.jh);
 
   always_ff @(posedge clk_i) begin
     if (c1_valid_q) begin
       c2_corr_q.layer <= c1_owner.layer;
       c2_corr_q.plaq  <= c1_owner.plaq;
-      c2_corr_q.slot  <= c1_slot;
-      if (c1_time) begin
+      c2_corr_q.slot  <= c1_stream_slot;
+      if (c1_inter) begin
         c2_corr_q.committed <= c1_owner.layer >= desc_i.time_lo && c1_owner.layer <= desc_i.time_hi;
       end else begin
         c2_corr_q.committed <= c1_owner.layer >= desc_i.space_lo &&
             c1_owner.layer <= desc_i.space_hi;
       end
-      c2_space_q <= !c1_time;
-      c2_dq_q <= DqW'(c1_data_r) * DqW'(DMax) + DqW'(c1_data_c);
-      c2_lo_q <= c1_time && desc_i.cross_lo_en && c1_owner.layer == desc_i.cross_lo_layer;
-      c2_hi_q <= c1_time && desc_i.cross_hi_en && c1_owner.layer == desc_i.cross_hi_layer;
-      c2_addr_q <= StepW'(({c1_owner.layer, 2'b00}) * Vpl) +
-          StepW'({c1_owner.plaq.i, 2'b00}) * StepW'(Half) + StepW'({c1_owner.plaq.jh, 2'b00}) +
-          StepW'(c1_slot);
+      c2_data_q <= c1_data_valid;
+      for (int q = 0; q < 2; q++) begin
+        c2_dq_q[q] <= DqW'(c1_data_r[q]) * DqW'(DMax) + DqW'(c1_data_c[q]);
+      end
+      c2_lo_q <= c1_inter && desc_i.cross_lo_en && c1_owner.layer == desc_i.cross_lo_layer;
+      c2_hi_q <= c1_inter && desc_i.cross_hi_en && c1_owner.layer == desc_i.cross_hi_layer;
+      c2_lo_bit_q <= PlaqW'(c1_lower.plaq.i) * PlaqW'(Half) + PlaqW'(c1_lower.plaq.jh);
+      c2_hi_bit_q <= PlaqW'(c1_owner.plaq.i) * PlaqW'(Half) + PlaqW'(c1_owner.plaq.jh);
+      if (c1_circuit) c2_addr_q <= StepW'({c1_owner_addr, c1_slot});
+      else c2_addr_q <= StepW'({c1_owner_addr, c1_stream_slot[1:0]});
     end
   end
 
   // the descriptor also carries fields of the other units
   logic unused_fields;
-  assign unused_fields = ^{desc_i, c1_edge_q.far, c1_edge_q.far_boundary, c1_data_r, c1_data_c};
+  assign unused_fields = ^{desc_i, c1_edge_q.far, c1_edge_q.far_boundary, c1_far, c1_lower.layer};
 
   assign corr_valid_o  = c2_valid_q;
   assign corr_o        = c2_corr_q;
@@ -132,15 +172,23 @@ module sbq_engine_corr #(
   // Masks and signature
   // ===========================================================================
 
-  logic        [Cfg.DQ_BITS-1:0] data_mask_q;
-  logic        [        Vpl-1:0] cross_lo_q;
-  logic        [        Vpl-1:0] cross_hi_q;
-  logic        [      StepW-1:0] peel_count_q;
-  logic        [      StepW-1:0] peel_sum_q;
-  int unsigned                   cross_bit;
+  logic [Cfg.DQ_BITS-1:0] data_mask_q;
+  logic [        Vpl-1:0] cross_lo_q;
+  logic [        Vpl-1:0] cross_hi_q;
+  logic [      StepW-1:0] peel_count_q;
+  logic [      StepW-1:0] peel_sum_q;
+  logic [Cfg.DQ_BITS-1:0] data_toggle;
 
-  assign cross_bit = 32'(c2_corr_q.plaq.i) * Half + 32'(c2_corr_q.plaq.jh);
+  // A hook edge covers two data qubits, toggled in one cycle.
+  always_comb begin
+    data_toggle = '0;
+    for (int q = 0; q < 2; q++) begin
+      if (c2_data_q[q]) data_toggle[c2_dq_q[q]] = 1'b1;
+    end
+  end
 
+  // Two crossing edges can share their end in the other window, so the
+  // crossing masks are XORed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_mask_q  <= '0;
@@ -157,11 +205,9 @@ module sbq_engine_corr #(
     end else if (c2_valid_q) begin
       peel_count_q <= peel_count_q + StepW'(1);
       peel_sum_q   <= peel_sum_q + c2_addr_q;
-      if (c2_space_q && c2_corr_q.committed) begin
-        data_mask_q[c2_dq_q] <= !data_mask_q[c2_dq_q];
-      end
-      if (c2_lo_q) cross_lo_q[cross_bit] <= 1'b1;
-      if (c2_hi_q) cross_hi_q[cross_bit] <= 1'b1;
+      if (c2_corr_q.committed) data_mask_q <= data_mask_q ^ data_toggle;
+      if (c2_lo_q) cross_lo_q[c2_lo_bit_q] <= !cross_lo_q[c2_lo_bit_q];
+      if (c2_hi_q) cross_hi_q[c2_hi_bit_q] <= !cross_hi_q[c2_hi_bit_q];
     end
   end
 
@@ -180,10 +226,22 @@ module sbq_engine_corr #(
 
   // mask bit ranges
   data_bit_in_range :
-  assert property (@(posedge clk_i) c2_valid_q && c2_space_q |-> 32'(c2_dq_q) < Cfg.DQ_BITS);
+  assert property (@(posedge clk_i)
+      c2_valid_q |-> (!c2_data_q[0] || 32'(c2_dq_q[0]) < Cfg.DQ_BITS) &&
+      (!c2_data_q[1] || 32'(c2_dq_q[1]) < Cfg.DQ_BITS));
 
   cross_bit_in_range :
-  assert property (@(posedge clk_i) c2_valid_q && (c2_lo_q || c2_hi_q) |-> cross_bit < Vpl);
+  assert property (@(posedge clk_i)
+      c2_valid_q |-> (!c2_lo_q || 32'(c2_lo_bit_q) < Vpl) && (!c2_hi_q || 32'(c2_hi_bit_q) < Vpl));
+
+  // the two qubits of a hook edge differ
+  hook_qubits_differ :
+  assert property (@(posedge clk_i) c2_valid_q && c2_data_q == 2'b11 |-> c2_dq_q[0] != c2_dq_q[1]);
+
+  // the phenomenological graph has space and time edges only
+  phen_slot_known :
+  assert property (@(posedge clk_i)
+      c1_valid_q && !c1_circuit |-> c1_slot inside {SlotA, SlotB, SlotT});
 `endif
 
 endmodule

@@ -49,6 +49,9 @@ module sbq_engine_ctrl #(
     input  logic            load_taken_i,
     input  logic            stream_last_i,
 
+    // slab words, circuit mode
+    input logic slab_valid_i,
+
     // growth
     output logic                            pass_start_o,
     output logic [                AccW-1:0] pass_base_o,
@@ -108,6 +111,8 @@ module sbq_engine_ctrl #(
   localparam int unsigned FusW = Cfg.DEFECT_W + 3;
   localparam int unsigned TreeW = Cfg.DEFECT_W;
   localparam int unsigned LinkMax = sbq_link_max(DMax);
+  localparam int unsigned SlabMax = (DMax + 1) * Half;
+  localparam int unsigned SlabW = sbq_clog2(SlabMax + 1);
 
   // memory scrub
   localparam int unsigned ScrubDepth = (Cfg.LAYERS_MAX + 1) * Vpl;
@@ -148,6 +153,12 @@ module sbq_engine_ctrl #(
   logic                    result_sent_q;
   logic                    aborted_q;
   logic      [   OddW-1:0] defects_q;
+  logic      [  SlabW-1:0] slab_need_q;
+  logic      [  SlabW-1:0] slab_count_q;
+  logic                    stream_done_q;
+  logic                    slab_take;
+  logic                    slab_done;
+  logic                    load_done;
   logic                    find_to_peel_q;
   logic                    dispatch;
   logic                    running;
@@ -239,6 +250,30 @@ module sbq_engine_ctrl #(
   end
 
   // ===========================================================================
+  // Slab words
+  // ===========================================================================
+
+  // A circuit-level window loads (d + 1) * HALF slab words beside its defect
+  // stream, from the dispatch cycle on. The load ends once both are in.
+  assign slab_take = slab_valid_i && (dispatch || state_q inside {StStart, StLoad});
+  assign slab_done = slab_count_q == slab_need_q;
+  assign load_done = (stream_done_q || load_end_i) && slab_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slab_need_q  <= '0;
+      slab_count_q <= '0;
+    end else if (dispatch) begin
+      slab_need_q  <= '0;
+      slab_count_q <= SlabW'(slab_take);
+      if (desc_in.graph == GraphCircuit)
+        slab_need_q <= SlabW'(desc_in.d + DistW'(1)) * SlabW'(Half);
+    end else if (slab_take) begin
+      slab_count_q <= slab_count_q + SlabW'(1);
+    end
+  end
+
+  // ===========================================================================
   // Step accumulator and window control
   // ===========================================================================
 
@@ -312,6 +347,7 @@ module sbq_engine_ctrl #(
       result_sent_q  <= 1'b0;
       aborted_q      <= 1'b0;
       defects_q      <= '0;
+      stream_done_q  <= 1'b0;
       first_pass_q   <= 1'b0;
       find_to_peel_q <= 1'b0;
       scrub_left_q   <= '0;
@@ -346,6 +382,7 @@ module sbq_engine_ctrl #(
             result_sent_q <= 1'b0;
             aborted_q <= 1'b0;
             defects_q <= '0;
+            stream_done_q <= 1'b0;
             first_pass_q <= 1'b1;
             find_to_peel_q <= 1'b0;
           end
@@ -355,13 +392,18 @@ module sbq_engine_ctrl #(
           if (count_last_i) state_q <= StLoad;
         end
 
+        // The slab is charged with the masks once the load is complete.
         StLoad: begin
           if (load_taken_i) used_q <= used_q + AccW'(CostLoad);
           if (load_valid_i) defects_q <= defects_q + OddW'(1);
           if (load_end_i) begin
-            state_q       <= StDecide;
+            stream_done_q <= 1'b1;
             stream_open_q <= 1'b0;
-            used_q        <= used_q + AccW'(art_pop_i) * AccW'(CostLoad);
+          end
+          if (load_done) begin
+            state_q <= StDecide;
+            used_q  <= used_q + AccW'(art_pop_i) * AccW'(CostLoad) +
+                AccW'(slab_need_q) * AccW'(CostSlab);
           end
         end
 
@@ -547,8 +589,9 @@ module sbq_engine_ctrl #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_used_q <= '0;
-    end else if (state_q == StLoad && load_end_i) begin
-      load_used_q <= used_q + AccW'(art_pop_i) * AccW'(CostLoad);
+    end else if (state_q == StLoad && load_done) begin
+      load_used_q <= used_q + AccW'(art_pop_i) * AccW'(CostLoad) +
+          AccW'(slab_need_q) * AccW'(CostSlab);
     end
   end
 
@@ -584,6 +627,18 @@ module sbq_engine_ctrl #(
   assert property (@(posedge clk_i)
       pass_start |-> 33'(used_q) + 33'(peel_q) + 33'(CostFinish) +
       33'(CostGrowPass + CostVisit + CostLink * LinkMax + CostStop) < 33'(1) << AccW);
+
+  // slab words of a circuit-level window only, each counted once
+  slab_in_circuit_load :
+  assert property (@(posedge clk_i)
+      slab_take && !dispatch |-> desc_q.graph == GraphCircuit && slab_count_q < slab_need_q);
+
+  slab_in_dispatch_circuit :
+  assert property (@(posedge clk_i) slab_take && dispatch |-> desc_in.graph == GraphCircuit);
+
+  slab_none_outside_load :
+  assert property (@(posedge clk_i)
+      slab_valid_i && !aborted_q |-> dispatch || state_q inside {StStart, StLoad});
 
   aborted_result_at_once :
   assert property (@(posedge clk_i) abort_fire |=> result_valid_o && result_o.aborted);

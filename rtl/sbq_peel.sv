@@ -19,7 +19,8 @@ module sbq_peel #(
     input logic                     scrub_valid_i,
     input logic [    Cfg.VTX_W-1:0] scrub_addr_i,
 
-    // window geometry
+    // window graph and geometry
+    input sbq_pkg::graph_e                      graph_i,
     input logic            [sbq_pkg::DistW-1:0] d_i,
     input sbq_pkg::basis_e                      basis_i,
     input logic            [   Cfg.LAYER_W-1:0] layers_i,
@@ -118,11 +119,8 @@ module sbq_peel #(
   } phase_e;
 
   localparam int unsigned StateW = $bits(state_word_t);
-  localparam int unsigned Dirs = 6;
-
-  // codes of the candidate edges of a chain, the incident directions of the
-  // phenomenological graph
-  localparam code_t CandCode[Dirs] = '{4'd1, 4'd2, 4'd12, 4'd4, 4'd10, 4'd9};
+  localparam int unsigned Dirs = sbq_pkg::CircuitDirs;
+  localparam int unsigned Codes = 16;
 
   // Vertices are banked by the parities of layer and row, which every edge
   // changes, so the two ends of an edge sit in different banks. Two banks
@@ -142,6 +140,13 @@ module sbq_peel #(
 
   function automatic sbq_pkg::dir_e dir_of(code_t code);
     return sbq_pkg::dir_e'(code);
+  endfunction
+
+  function automatic bit code_used(int unsigned code);
+    for (int k = 0; k < sbq_pkg::CircuitDirs; k++) begin
+      if (32'(sbq_pkg::CircuitLaneDir[k]) == code) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // ===========================================================================
@@ -217,8 +222,8 @@ module sbq_peel #(
   fuse_edge_t              issue_edge;
   logic                    fetch_q;
   fuse_edge_t              fetch_edge_q;
-  cand_t                   cand               [ Dirs];
-  cand_t                   cand_q             [ Dirs];
+  cand_t                   cand               [Codes];
+  cand_t                   cand_q             [Codes];
   cand_t                   chain;
   fuse_edge_t              chain_edge;
   logic                    decide_q;
@@ -589,8 +594,11 @@ module sbq_peel #(
   assign issue      = phase_q == PhPeel && (new_leaf || skid_valid);
   assign issue_edge = new_leaf ? chain_edge : skid_edge;
 
-  // every neighbour of the far end, while its state is read
+  // Every neighbour of the far end, while its state is read, filed by code.
+  // The phenomenological graph has six of the twelve directions.
   for (genvar k = 0; k < Dirs; k++) begin : g_cand
+    localparam code_t Code = code_t'(sbq_pkg::CircuitLaneDir[k]);
+
     logic cand_exists;
     vtx_t cand_vtx;
     logic cand_boundary;
@@ -599,14 +607,14 @@ module sbq_peel #(
         .Cfg  (Cfg),
         .vtx_t(vtx_t)
     ) u_geo (
-        .circuit_i     (1'b0),
+        .circuit_i     (graph_i == sbq_pkg::GraphCircuit),
         .d_i           (d_i),
         .basis_i       (basis_i),
         .layers_i      (layers_i),
         .lower_open_i  (lower_open_i),
         .upper_open_i  (upper_open_i),
         .vtx_i         (fetch_edge_q.far),
-        .code_i        (CandCode[k]),
+        .code_i        (Code),
         .exists_o      (cand_exists),
         .far_o         (cand_vtx),
         .far_boundary_o(cand_boundary),
@@ -621,7 +629,7 @@ module sbq_peel #(
         // verilator lint_on PINCONNECTEMPTY
     );
 
-    assign cand[k] = '{
+    assign cand[Code] = '{
             exists: cand_exists,
             vtx: cand_vtx,
             boundary: cand_boundary,
@@ -643,12 +651,16 @@ module sbq_peel #(
 
   assign new_leaf = remove && !decide_edge_q.far_boundary && far_next.degree == 4'd1;
 
+  // codes that no direction uses
+  for (genvar c = 0; c < Codes; c++) begin : g_no_cand
+    if (!code_used(c)) begin : g_unused
+      assign cand[c] = '0;
+    end
+  end
+
   // the far end's remaining edge
   always_comb begin
-    chain = cand_q[0];
-    for (int k = 0; k < Dirs; k++) begin
-      if (far_next.dxor == CandCode[k]) chain = cand_q[k];
-    end
+    chain                   = cand_q[far_next.dxor];
     chain_edge              = decide_edge_q;
     chain_edge.x            = decide_edge_q.far;
     chain_edge.dir          = dir_of(far_next.dxor);
@@ -664,7 +676,7 @@ module sbq_peel #(
       decide_edge_q <= '0;
       corr_valid_q  <= 1'b0;
       corr_edge_q   <= '0;
-      for (int k = 0; k < Dirs; k++) cand_q[k] <= '0;
+      for (int c = 0; c < Codes; c++) cand_q[c] <= '0;
     end else if (clear_i) begin
       fetch_q      <= 1'b0;
       decide_q     <= 1'b0;
@@ -675,7 +687,7 @@ module sbq_peel #(
       if (issue) fetch_edge_q <= issue_edge;
       if (fetch_q) begin
         decide_edge_q <= fetch_edge_q;
-        for (int k = 0; k < Dirs; k++) cand_q[k] <= cand[k];
+        for (int c = 0; c < Codes; c++) cand_q[c] <= cand[c];
       end
       corr_valid_q <= remove && leaf_state.defect;
       if (remove) corr_edge_q <= decide_edge_q;

@@ -107,9 +107,10 @@
   typedef struct packed {                                                      \
     logic [(CFG).LAYER_W-1:0]           layer;                                 \
     plaq_t                              plaq;                                  \
-    sbq_pkg::edge_slot_e                slot;                                  \
+    logic [2:0]                         slot;                                  \
     logic                               committed;                             \
-  } correction_t;                                                                               \
+  } correction_t;                                                              \
+                                                                               \
   typedef struct packed {                                                      \
     logic [(CFG).WIN_W-1:0]             win;                                   \
     sbq_pkg::basis_e                    basis;                                 \

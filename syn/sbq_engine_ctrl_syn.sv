@@ -32,6 +32,7 @@ module sbq_engine_ctrl_syn (
     load_end_i,
     load_taken_i,
     stream_last_i,
+    slab_valid_i,
     pass_start_o,
     pass_base_o,
     tree_count_o,
@@ -98,6 +99,7 @@ module sbq_engine_ctrl_syn (
   input logic load_end_i;
   input logic load_taken_i;
   input logic stream_last_i;
+  input logic slab_valid_i;
   output logic pass_start_o;
   output logic [AccW-1:0] pass_base_o;
   output logic [Cfg.DEFECT_W-1:0] tree_count_o;
@@ -162,6 +164,7 @@ module sbq_engine_ctrl_syn (
       .load_end_i      (load_end_i),
       .load_taken_i    (load_taken_i),
       .stream_last_i   (stream_last_i),
+      .slab_valid_i    (slab_valid_i),
       .pass_start_o    (pass_start_o),
       .pass_base_o     (pass_base_o),
       .tree_count_o    (tree_count_o),

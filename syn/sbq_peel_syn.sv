@@ -13,6 +13,7 @@ module sbq_peel_syn (
     tag_i,
     scrub_valid_i,
     scrub_addr_i,
+    graph_i,
     d_i,
     basis_i,
     layers_i,
@@ -49,6 +50,7 @@ module sbq_peel_syn (
   input logic [sbq_pkg::TagW-1:0] tag_i;
   input logic scrub_valid_i;
   input logic [Cfg.VTX_W-1:0] scrub_addr_i;
+  input sbq_pkg::graph_e graph_i;
   input logic [sbq_pkg::DistW-1:0] d_i;
   input sbq_pkg::basis_e basis_i;
   input logic [Cfg.LAYER_W-1:0] layers_i;
@@ -82,6 +84,7 @@ module sbq_peel_syn (
       .tag_i             (tag_i),
       .scrub_valid_i     (scrub_valid_i),
       .scrub_addr_i      (scrub_addr_i),
+      .graph_i           (graph_i),
       .d_i               (d_i),
       .basis_i           (basis_i),
       .layers_i          (layers_i),

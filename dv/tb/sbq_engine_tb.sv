@@ -14,7 +14,7 @@ module sbq_engine_tb #(
     localparam int unsigned       SlabW      = Cfg.ROW_W + Cfg.COL_W + sbq_pkg::WtWordW,
     localparam int unsigned       DefectW    = 1 + VtxW,
     localparam int unsigned       ResultW    = Cfg.WIN_W + 115 + Cfg.DQ_BITS + 2 * Cfg.VPL,
-    localparam int unsigned       CorrW      = VtxW + 3
+    localparam int unsigned       CorrW      = VtxW + 4
 ) (
     input logic clk_i,
     input logic rst_ni,

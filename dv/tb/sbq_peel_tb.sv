@@ -18,6 +18,7 @@ module sbq_peel_tb #(
     input logic                     scrub_valid_i,
     input logic [    Cfg.VTX_W-1:0] scrub_addr_i,
 
+    input logic                      graph_i,
     input logic [sbq_pkg::DistW-1:0] d_i,
     input logic                      basis_i,
     input logic [   Cfg.LAYER_W-1:0] layers_i,
@@ -29,7 +30,7 @@ module sbq_peel_tb #(
 
     input  logic                    tree_valid_i,
     input  logic [        VtxW-1:0] tree_x_i,
-    input  logic [             2:0] tree_dir_i,
+    input  logic [             3:0] tree_dir_i,
     input  logic [        VtxW-1:0] tree_far_i,
     input  logic                    tree_far_boundary_i,
     output logic [Cfg.DEFECT_W-1:0] tree_count_o,
@@ -46,7 +47,7 @@ module sbq_peel_tb #(
 
     output logic            corr_valid_o,
     output logic [VtxW-1:0] corr_x_o,
-    output logic [     2:0] corr_dir_o,
+    output logic [     3:0] corr_dir_o,
     output logic [VtxW-1:0] corr_far_o,
     output logic            corr_far_boundary_o
 );
@@ -68,16 +69,19 @@ module sbq_peel_tb #(
   vtx_t       pfind_vtx;
 
 
-  // the unit tests drive the three-bit codes of the phenomenological graph
-  function automatic sbq_pkg::dir_e dir_of_code(logic [2:0] code);
-    return (code >= 3'd1 && code <= 3'd6) ? sbq_pkg::PhenLaneDir[code-1] : sbq_pkg::DirNone;
+  // Phenomenological windows are driven with the three-bit codes of their
+  // graph and circuit-level windows with the four-bit codes.
+  function automatic sbq_pkg::dir_e dir_of_code(logic [3:0] code);
+    if (graph_i) return sbq_pkg::dir_e'(code);
+    return (code >= 4'd1 && code <= 4'd6) ? sbq_pkg::PhenLaneDir[code-1] : sbq_pkg::DirNone;
   endfunction
 
-  function automatic logic [2:0] code_of_dir(sbq_pkg::dir_e dir);
-    logic [2:0] code;
+  function automatic logic [3:0] code_of_dir(sbq_pkg::dir_e dir);
+    logic [3:0] code;
+    if (graph_i) return 4'(dir);
     code = '0;
     for (int k = 0; k < sbq_pkg::PhenDirs; k++) begin
-      if (sbq_pkg::PhenLaneDir[k] == dir) code = 3'(k + 1);
+      if (sbq_pkg::PhenLaneDir[k] == dir) code = 4'(k + 1);
     end
     return code;
   endfunction
@@ -99,6 +103,7 @@ module sbq_peel_tb #(
       .tag_i             (tag_i),
       .scrub_valid_i     (scrub_valid_i),
       .scrub_addr_i      (scrub_addr_i),
+      .graph_i           (sbq_pkg::graph_e'(graph_i)),
       .d_i               (d_i),
       .basis_i           (sbq_pkg::basis_e'(basis_i)),
       .layers_i          (layers_i),

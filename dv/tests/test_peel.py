@@ -4,6 +4,8 @@
 
 import os
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 import pytest
@@ -13,12 +15,20 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 import sbq_runner
 from test_fuse import DIRS, Geometry, UnionFind
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import circuit  # noqa: E402
+from model.constants import GRAPH_CIRCUIT  # noqa: E402
+from model.unionfind import Descriptor, decode, make_window  # noqa: E402
+
 
 # =============================================================================
 # Window graph, from the engine reference, section Decoding graph of a window
 # =============================================================================
 
 class Window:
+    graph = 0
+
     def __init__(self, geo, d, basis, layers, lower_open, upper_open):
         self.geo = geo
         self.d = d
@@ -208,13 +218,15 @@ class PeelBench:
         self.rng = random.Random(seed)
         self.geo = Geometry(int(os.environ.get("SBQ_DMAX", "11")))
         self.corrections = []
+        self.raw = []
         self.uf = None
         self.find_latency = (3, 6)
         self.ready_rate = 1.0
 
     async def start(self):
         dut = self.dut
-        for name in ("clear_i", "tag_i", "scrub_valid_i", "scrub_addr_i", "d_i", "basis_i",
+        for name in ("clear_i", "tag_i", "scrub_valid_i", "scrub_addr_i", "graph_i", "d_i",
+                     "basis_i",
                      "layers_i", "lower_open_i", "upper_open_i", "init_valid_i", "init_vtx_i",
                      "tree_valid_i", "tree_x_i", "tree_dir_i", "tree_far_i",
                      "tree_far_boundary_i", "start_i", "pfind_ready_i", "pfind_rsp_valid_i",
@@ -238,7 +250,9 @@ class PeelBench:
                 code = int(dut.corr_dir_o.value)
                 far = None if int(dut.corr_far_boundary_o.value) else \
                     self.geo.unpack(int(dut.corr_far_o.value))
-                self.corrections.append(edge_key(x, code, far))
+                self.raw.append((x, code, far))
+                if not int(dut.graph_i.value):
+                    self.corrections.append(edge_key(x, code, far))
 
     async def find_responder(self):
         """Root lookups of the fusion unit: in order, three cycles or more after
@@ -280,6 +294,7 @@ class PeelBench:
         geo = self.geo
         dut.clear_i.value = 1
         dut.tag_i.value = tag
+        dut.graph_i.value = window.graph
         dut.d_i.value = window.d
         dut.basis_i.value = window.basis
         dut.layers_i.value = window.layers
@@ -309,6 +324,7 @@ class PeelBench:
         await FallingEdge(dut.clk_i)
         self.uf = uf
         self.corrections = []
+        self.raw = []
         dut.start_i.value = 1
         await FallingEdge(dut.clk_i)
         dut.start_i.value = 0
@@ -343,6 +359,114 @@ async def check_windows(bench, count, gap=0.0, tag_base=1):
         assert set(got) == expected, \
             f"window {w}: {len(got)} corrections against {len(expected)}"
         bench.dut._log.info("window %d: d %d, %d layers, %d tree edges, %d corrections, %d cycles", w, d, layers, len(trees), len(expected), cycles)
+        total_trees += len(trees)
+        total_cycles += cycles
+    return total_trees, total_cycles
+
+
+# =============================================================================
+# Circuit-level windows, tree edges and corrections from the reference model
+# =============================================================================
+
+class CircuitCase:
+    """A circuit-level window decoded by the model, in the bench's terms."""
+
+    graph = GRAPH_CIRCUIT
+
+    def __init__(self, geo, rng, d, basis, layers, lower_open, upper_open, rate):
+        self.geo = geo
+        self.d = d
+        self.basis = basis
+        self.layers = layers
+        self.lower_open = lower_open
+        self.upper_open = upper_open
+        weights = [rng.choice([1, 2, 2, 3, 4]) for _ in range(geo.vpl * circuit.WORD_FIELDS)]
+        slab = tuple(circuit.slab_word({f: weights[p * circuit.WORD_FIELDS + f]
+                                        for f in range(circuit.WORD_FIELDS)})
+                     for p in range(geo.vpl))
+        self.desc = Descriptor(basis=basis, d=d, layers=layers, lower_open=lower_open,
+                               upper_open=upper_open, space_lo=0, space_hi=layers - 1,
+                               time_lo=0, time_hi=layers, limit=65535,
+                               graph=GRAPH_CIRCUIT, slab=slab)
+        self.window = make_window(self.desc, geo.d_max)
+        vertices = [(t, p) for t in range(layers) for p in self.window.geo.plaq_p]
+        self.defects = sorted(v for v in vertices if rng.random() < rate)
+        self.result = decode(self.desc, self.defects, geo.d_max)
+
+    def vtx(self, v):
+        t, p = divmod(v, self.geo.vpl)
+        return (t, p // self.geo.half, p % self.geo.half)
+
+    def trees(self, rng):
+        """Tree edges of the model in fusion order, some seen from the far end."""
+        out = []
+        for x, code in self.result.tree_edges:
+            far = self.window.edge_in_direction(x, code)[3]
+            if far is not None and rng.random() < 0.5:
+                out.append((self.vtx(far), code ^ circuit.SENSE, self.vtx(x)))
+            else:
+                out.append((self.vtx(x), code, None if far is None else self.vtx(far)))
+        return out
+
+    def roots(self):
+        return ModelRoots(self.result, self.geo)
+
+    def defects_vtx(self):
+        """Loaded defects after the masks, as the unit's vertices."""
+        return [self.vtx(v) for v in sorted(self.result.defects)]
+
+    def expected(self):
+        return {c.key() for c in self.result.corrections}
+
+    def seen(self, raw):
+        """Corrected edges of the unit as (owner layer, p, slot)."""
+        out = []
+        for x, code, far in raw:
+            v = self.geo.addr(x)
+            entry = self.window.edge_in_direction(v, code)
+            assert (entry[3] is None) == (far is None), f"far end of {x} in code {code}"
+            if far is not None:
+                assert entry[3] == self.geo.addr(far), f"far end of {x} in code {code}"
+            out.append((entry[4], entry[5], entry[6]))
+        return out
+
+
+class ModelRoots:
+    """Final roots of the model for the lookup responder."""
+
+    def __init__(self, result, geo):
+        self.root_of = result.root_of
+        self.parity = result.root_parity
+        self.flag = result.root_flag
+
+    def find(self, addr):
+        return self.root_of.get(addr, addr)
+
+
+async def check_circuit_windows(bench, count, tag_base, rates=(0.01, 0.03, 0.08)):
+    rng = bench.rng
+    total_trees = 0
+    total_cycles = 0
+    for w in range(count):
+        d = rng.choice(list(range(3, bench.geo.d_max + 1, 2)))
+        layers = rng.randint(1, min(bench.geo.layers_max, 3 * d, 12))
+        case = CircuitCase(bench.geo, rng, d, rng.randint(0, 1), layers, rng.randint(0, 1),
+                           rng.randint(0, 1), rng.choice(rates))
+        trees = case.trees(rng)
+        if rng.random() < 0.5:
+            rng.shuffle(trees)
+        got, cycles = await bench.run_window((tag_base + w) % 32, case, case.defects_vtx(),
+                                             case.roots(), trees)
+        seen = case.seen(bench.raw)
+        expected = case.expected()
+        assert len(seen) == len(set(seen)), f"window {w}: an edge was corrected twice"
+        assert set(seen) == expected, \
+            f"window {w} (d {d}, basis {case.basis}, {layers} layers, open " \
+            f"{case.lower_open}{case.upper_open}): missing {sorted(expected - set(seen))}, " \
+            f"extra {sorted(set(seen) - expected)}"
+        bench.dut._log.info("circuit window %d: d %d, %d layers, %d tree edges, "
+                            "%d corrections, %d cycles", w, d, layers, len(trees),
+                            len(expected), cycles)
         total_trees += len(trees)
         total_cycles += cycles
     return total_trees, total_cycles
@@ -439,6 +563,30 @@ async def test_chains_to_boundary(dut):
         assert len(got) == len(set(got)), "an edge was corrected twice"
         assert set(got) == expected, \
             f"window {w}: missing {sorted(expected - set(got))}, extra {sorted(set(got) - expected)}"
+
+
+@cocotb.test()
+async def test_circuit_forests(dut):
+    """Circuit-level windows: the model's tree edges against its corrections."""
+    bench = PeelBench(dut, 25)
+    await bench.start()
+    await bench.scrub_all(0)
+    bench.ready_rate = 0.7
+    bench.find_latency = (3, 9)
+    await check_circuit_windows(bench, 8, tag_base=7)
+
+
+@cocotb.test()
+async def test_circuit_chain_rate(dut):
+    """Circuit-level peeling cost against four cycles per tree edge."""
+    bench = PeelBench(dut, 26)
+    await bench.start()
+    await bench.scrub_all(0)
+    bench.ready_rate = 1.0
+    bench.find_latency = (4, 4)
+    trees, cycles = await check_circuit_windows(bench, 6, tag_base=11, rates=(0.01, 0.02))
+    dut._log.info("circuit peeling: %d tree edges in %d cycles", trees, cycles)
+    assert cycles <= 4 * trees + 32 * 6, "peeling slower than its cost"
 
 
 # =============================================================================
