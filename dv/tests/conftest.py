@@ -27,7 +27,7 @@ SLOW_TESTS = {
 
 # Unit bench files whose items each use one build with fixed options and
 # write only files named after the item, so that they may run side by side
-SPREAD_FILES = {"test_engine.py"}
+SPREAD_FILES = {"test_engine.py", "test_engine_circuit.py"}
 
 
 def pytest_configure(config):
