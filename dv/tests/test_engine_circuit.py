@@ -21,7 +21,8 @@ from model.checker import check_result  # noqa: E402
 from model.circuit import graph, slab_word, uniform_slab  # noqa: E402
 from model.circuit_noise import CircuitNoise  # noqa: E402
 from model.constants import (  # noqa: E402
-    BASIS_X, BASIS_Z, GRAPH_CIRCUIT, GRAPH_PHENOM, PKG_PATH, Cfg)
+    ABORT_CYCLES, BASIS_X, BASIS_Z, GRAPH_CIRCUIT, GRAPH_PHENOM, PKG_PATH,
+    SCRUB_DIVISOR, Cfg)
 from model.experiment import CIRCUIT_CLASSES, dispatch_threshold  # noqa: E402
 from model.geometry import Geometry  # noqa: E402
 from model.structs import Types  # noqa: E402
@@ -261,19 +262,32 @@ class CircuitBench(engine.EngineBench):
         else:
             dut.slab_valid_i.value = 0
 
-    def check_count(self, name, desc, defects, seen, corrections, model):
-        """Cycles from dispatch to result never pass the step count, and
-        the result never comes before the last slab word."""
-        problems = []
-        if seen["cycles"] > model.steps:
-            problems.append(f"result after {seen['cycles']} cycles, above "
-                            f"the step count {model.steps}")
-        if seen["slab_short"]:
-            problems.append(f"result with {seen['slab_short']} slab words "
-                            "still to come")
-        if problems:
-            self.report(name, desc, defects, model, seen, corrections,
-                        problems)
+    def compare(self, name, desc, defects, seen, seen_corr, expect=None):
+        """The engine bench's comparison, with the cycles against the step
+        count, the slab words still due at the result and the wrong
+        data-mask qubits added to the problems of the window."""
+        model = decode(desc, defects, D_MAX) if expect is None else expect
+        self.extra = []
+        if seen["cycles"] > model.steps and not seen["aborted"]:
+            self.extra.append(f"result after {seen['cycles']} cycles, above "
+                              f"the step count {model.steps}")
+        if seen.get("slab_short"):
+            self.extra.append(f"result with {seen['slab_short']} slab words "
+                              "still to come")
+        wrong = seen["data_mask"] ^ model.data_mask
+        if wrong:
+            self.extra.append("data-mask qubits (r, c) wrong: " + ", ".join(
+                str(divmod(bit, D_MAX)) for bit in range(wrong.bit_length())
+                if wrong >> bit & 1))
+        super().compare(name, desc, defects, seen, seen_corr, model)
+        if self.extra:
+            self.report(name, desc, defects, model, seen, seen_corr, [])
+        return model
+
+    def report(self, name, desc, defects, model, seen, seen_corr, problems):
+        problems = list(problems) + getattr(self, "extra", [])
+        self.extra = []
+        super().report(name, desc, defects, model, seen, seen_corr, problems)
 
 
 async def new_bench(dut, salt):
@@ -288,10 +302,8 @@ async def check_window(bench, rng, name, desc, defects, gap=None,
     gap = float(rng.choice([0.0, 0.0, 0.3])) if gap is None else gap
     seen, corrections = await bench.run_window(
         desc, defects, rng, gap=gap, slab_timing=slab_timing)
-    full = f"{name} slab timing {bench.slab_timing} gap {gap}"
-    model = bench.compare(full, desc, defects, seen, corrections)
-    bench.check_count(full, desc, defects, seen, corrections, model)
-    return model
+    return bench.compare(f"{name} slab timing {bench.slab_timing} gap {gap}",
+                         desc, defects, seen, corrections)
 
 
 def finish(bench, tally=None):
@@ -479,6 +491,56 @@ async def test_slab_latest(dut):
 
 
 @cocotb.test()
+async def test_circuit_abort_and_reset(dut):
+    """An abort or a core reset while the slab is loading or the window
+    runs. Slab beats of an aborted window keep coming, as they do for the
+    other copies, and the next window must decode as if alone."""
+    bench, rng = await new_bench(dut, 31)
+    depth = (CFG.LAYERS_MAX + 1) * CFG.VPL
+    idle_bound = ABORT_CYCLES + -(-depth // SCRUB_DIVISOR) + 8
+    aborted = 0
+    for n in range(6):
+        d = int(rng.choice(distances()[-2:]))
+        desc, defects, slab_name = circuit_window(rng, "A", d, 0.006)
+        model = decode(desc, defects, D_MAX)
+        name = f"abort {n} A d={d} slab {slab_name}"
+        words = desc.slab_words(D_MAX)
+        if n % 3 == 2:
+            outcome = await bench.run_window(
+                desc, defects, rng, gap=0.0,
+                reset_at=int(rng.integers(2, 2 + words)))
+            if outcome is None:
+                await bench.wait_ready()
+            else:
+                bench.compare(name + " reset came too late", desc, defects,
+                              *outcome, model)
+        else:
+            seen, corrections = await bench.run_window(
+                desc, defects, rng, gap=0.0, settle=idle_bound + words + 4,
+                abort_at=int(rng.integers(2, 2 + words)))
+            if seen["abort_cycle"] is None or not seen["aborted"]:
+                bench.compare(name + " abort came too late", desc, defects,
+                              seen, corrections, model)
+            else:
+                aborted += 1
+                late = seen["cycles"] - seen["abort_cycle"]
+                problems = []
+                if late > ABORT_CYCLES:
+                    problems.append(f"aborted result {late} cycles after "
+                                    "the abort")
+                if seen["backstop"]:
+                    problems.append("backstop fired")
+                if problems:
+                    bench.report(name, desc, defects, model, seen,
+                                 corrections, problems)
+        after, after_defects, after_slab = circuit_window(rng, "B", d, 0.006)
+        await check_window(bench, rng, f"after {name}: B d={d} slab "
+                           f"{after_slab}", after, after_defects)
+    assert aborted >= 2
+    finish(bench)
+
+
+@cocotb.test()
 async def test_circuit_top_layer(dut):
     """A full-size A window at D_MAX with defects in its top layer, whose
     inter-layer edges to the open boundary above are owned by the virtual
@@ -487,9 +549,12 @@ async def test_circuit_top_layer(dut):
     d = D_MAX
     for basis in (BASIS_X, BASIS_Z):
         geo = Geometry(d, D_MAX, basis)
+        # inter-layer edges light and space edges heavy, so that the top
+        # layer's clusters reach the boundary above
+        word = slab_word({0: 4, 1: 4, 2: 0, 3: 1, 4: 1, 5: 1, 6: 1, 7: 4,
+                          8: 4})
         desc = descriptor_a(d, basis, 1, d, d, BASIS_X, limit=65535,
-                            graph=GRAPH_CIRCUIT,
-                            slab=random_slab(rng, d, basis, 1, 4))
+                            graph=GRAPH_CIRCUIT, slab=(word,) * VPL)
         top = desc.layers - 1
         picks = sorted(int(x) for x in rng.choice(
             geo.plaq_p, size=min(5, geo.S), replace=False))
@@ -537,7 +602,8 @@ CIRCUIT_TESTS = [
     "test_circuit_worked_example", "test_circuit_single_edges",
     "test_circuit_random_kinds", "test_circuit_experiment_windows",
     "test_circuit_overflow", "test_mode_change", "test_slab_latest",
-    "test_circuit_top_layer", "test_circuit_dense"]
+    "test_circuit_abort_and_reset", "test_circuit_top_layer",
+    "test_circuit_dense"]
 
 
 def run_build(d_max, windows, testcase, item, seed=1):
@@ -589,8 +655,8 @@ def test_circuit_stimulus_model(d_max):
 
 
 # Window counts per build: a few minutes at D_MAX 11, less at 17
-BUILDS = [(3, 16), (5, 16), (11, 16), (17, 4)]
-LONG_BUILDS = [(3, 80), (5, 80), (11, 80), (17, 20)]
+BUILDS = [(3, 40), (5, 40), (11, 40), (17, 8)]
+LONG_BUILDS = [(3, 200), (5, 200), (11, 200), (17, 40)]
 
 
 @pytest.mark.parametrize("d_max,windows", BUILDS)
