@@ -14,21 +14,8 @@ def read_localparams(path=PKG_PATH):
     values = {}
     pattern = re.compile(
         r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([0-9_]+)\s*;")
-    text = Path(path).read_text()
-    for match in pattern.finditer(text):
+    for match in pattern.finditer(Path(path).read_text()):
         values[match.group(1)] = int(match.group(2).replace("_", ""))
-
-    # sums and products of earlier localparams
-    derived = re.compile(
-        r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([\w\s+*]+);")
-    for match in derived.finditer(text):
-        name, expr = match.group(1), match.group(2)
-        if name in values:
-            continue
-        terms = re.sub(r"\b([A-Za-z]\w*)\b",
-                       lambda m: str(values.get(m.group(1), "?")), expr)
-        if re.fullmatch(r"[0-9+* ]+", terms.strip()):
-            values[name] = int(eval(terms))  # digits and operators only
     return values
 
 
