@@ -2,6 +2,7 @@
 # test_engine_circuit.py : engine bench of circuit-level windows
 # =============================================================================
 
+import json
 import os
 import re
 import sys
@@ -106,7 +107,10 @@ def circuit_window(rng, kind, d, rate, limit=65535):
     else:
         c, u = (int(x) for x in rng.integers(1, d + 1, size=2))
     slab, slab_name = pick_slab(rng, d, basis)
-    common = dict(limit=limit, graph=GRAPH_CIRCUIT, slab=slab)
+    # class weights that circuit mode must not read
+    common = dict(limit=limit, graph=GRAPH_CIRCUIT, slab=slab,
+                  w_space=int(rng.integers(1, 16)),
+                  w_time=int(rng.integers(1, 16)))
     if kind == "A":
         desc = descriptor_a(d, basis, 1, c, u, init, **common)
     elif kind == "A0":
@@ -306,6 +310,12 @@ async def check_window(bench, rng, name, desc, defects, gap=None,
                          desc, defects, seen, corrections)
 
 
+def shape(kind, desc):
+    """Window kind with its time boundaries, o for open and c for closed."""
+    return (f"{kind}:{'co'[bool(desc.lower_open)]}"
+            f"{'co'[bool(desc.upper_open)]}")
+
+
 def finish(bench, tally=None):
     cycles = [used for _, _, _, used in bench.measure]
     bench.log.info("%d windows compared, %d to %d cycles each",
@@ -394,7 +404,7 @@ async def test_circuit_single_edges(dut):
 async def test_circuit_random_kinds(dut):
     """Random circuit-level windows of every kind and distance."""
     bench, rng = await new_bench(dut, 24)
-    tally = dict(windows=0, defects=0, corrections=0)
+    tally = dict(windows=0, defects=0, corrections=0, shapes=set())
     for n in range(WINDOWS):
         d = int(rng.choice(distances()))
         rate = float(rng.choice(RATES))
@@ -406,6 +416,7 @@ async def test_circuit_random_kinds(dut):
         tally["windows"] += 1
         tally["defects"] += len(defects)
         tally["corrections"] += len(model.corrections)
+        tally["shapes"].add(shape(kind, desc))
     finish(bench, tally)
 
 
@@ -415,6 +426,7 @@ async def test_circuit_experiment_windows(dut):
     order, A crossing masks feeding the B and F windows."""
     bench, rng = await new_bench(dut, 25)
     count = 0
+    shapes = set()
     while count < WINDOWS:
         d = int(rng.choice(distances()))
         rate = float(rng.choice(RATES))
@@ -423,8 +435,9 @@ async def test_circuit_experiment_windows(dut):
                 break
             await check_window(bench, rng, f"experiment {name} d={d} "
                                f"p={rate}", desc, defects)
+            shapes.add(shape("ABF"[desc.kind], desc))
             count += 1
-    finish(bench)
+    finish(bench, dict(windows=count, shapes=shapes))
 
 
 @cocotb.test()
@@ -579,6 +592,29 @@ async def test_circuit_dense(dut):
     finish(bench)
 
 
+CASE_FILE = os.environ.get("SBQ_CIRCUIT_CASE")
+
+
+@cocotb.test(skip=not CASE_FILE)
+async def test_replay(dut):
+    """One window of a failure dump straight after reset: the line
+    SBQ_CIRCUIT_CASE_LINE (0 by default) of the file SBQ_CIRCUIT_CASE, with
+    the slab timing of SBQ_SLAB_TIMING and the bubble rate of SBQ_GAP."""
+    lines = Path(CASE_FILE).read_text().splitlines()
+    case = json.loads(lines[int(os.environ.get("SBQ_CIRCUIT_CASE_LINE",
+                                               "0"))])
+    bench, rng = await new_bench(dut, 32)
+    fields = dict(case["descriptor"])
+    fields["slab"] = tuple(fields.get("slab", ()))
+    desc = Descriptor(**fields)
+    defects = [tuple(x) for x in case["defects"]]
+    await check_window(bench, rng, f"replay of {case['test']}", desc,
+                       defects, gap=float(os.environ.get("SBQ_GAP", "0")),
+                       slab_timing=os.environ.get("SBQ_SLAB_TIMING",
+                                                  "first"))
+    finish(bench)
+
+
 # =============================================================================
 # Builds
 # =============================================================================
@@ -606,7 +642,7 @@ CIRCUIT_TESTS = [
     "test_circuit_dense"]
 
 
-def run_build(d_max, windows, testcase, item, seed=1):
+def run_build(d_max, windows, testcase, item, seed=1, extra=None):
     build = f"engine_d{d_max}"
     folder = sbq_runner.build_dir(build) / f"circuit_{item}"
     folder.mkdir(parents=True, exist_ok=True)
@@ -615,6 +651,7 @@ def run_build(d_max, windows, testcase, item, seed=1):
         dump.unlink()
     env = {"SBQ_DMAX": str(d_max), "SBQ_ENGINES": "4", "SBQ_SEED": str(seed),
            "SBQ_WINDOWS": str(windows), "SBQ_FAILURE_DUMP": str(dump)}
+    env.update(extra or {})
     try:
         sbq_runner.run(
             "sbq_engine_tb", engine.engine_sources(), "test_engine_circuit",
@@ -668,6 +705,16 @@ def test_engine_circuit_phen(d_max, windows):
 @pytest.mark.parametrize("d_max,windows", BUILDS)
 def test_engine_circuit(d_max, windows):
     run_build(d_max, windows, CIRCUIT_TESTS, f"circuit_{d_max}")
+
+
+# One dumped window again, outside CI:
+#   SBQ_CIRCUIT_CASE=<failure dump> [SBQ_CIRCUIT_CASE_LINE=n] pytest -k replay
+@pytest.mark.skipif(not CASE_FILE, reason="set SBQ_CIRCUIT_CASE to a dump")
+def test_engine_circuit_replay():
+    case = json.loads(Path(CASE_FILE).read_text().splitlines()[int(
+        os.environ.get("SBQ_CIRCUIT_CASE_LINE", "0"))])
+    run_build(case["d_max"], 1, "test_replay", "replay",
+              extra={"SBQ_CIRCUIT_CASE": str(Path(CASE_FILE).resolve())})
 
 
 @pytest.mark.skipif(not LONG, reason="long run outside CI, set SBQ_LONG")
