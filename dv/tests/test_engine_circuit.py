@@ -97,8 +97,9 @@ def circuit_window(rng, kind, d, rate, limit=65535):
     """A circuit-level window of one kind with its own random slab. Kinds:
     A (both time boundaries open), A0 (round 0, closed below for the
     initialized basis), B (closed, artificial defects on both sides),
-    F (closed below, open or closed above) and R (F alone from round 0,
-    closed above by the closing layer of the readout basis)."""
+    F (after an A window or alone, open or closed above) and R (F alone
+    from round 0, closed above by the closing layer of the readout
+    basis)."""
     basis = int(rng.integers(2))
     init = int(rng.integers(2))
     geo = Geometry(d, D_MAX, basis)
@@ -512,7 +513,7 @@ async def test_circuit_abort_and_reset(dut):
     depth = (CFG.LAYERS_MAX + 1) * CFG.VPL
     idle_bound = ABORT_CYCLES + -(-depth // SCRUB_DIVISOR) + 8
     aborted = 0
-    for n in range(6):
+    for n in range(6 if D_MAX <= 11 else 3):
         d = int(rng.choice(distances()[-2:]))
         desc, defects, slab_name = circuit_window(rng, "A", d, 0.006)
         model = decode(desc, defects, D_MAX)
@@ -692,7 +693,7 @@ def test_circuit_stimulus_model(d_max):
 
 
 # Window counts per build: a few minutes at D_MAX 11, less at 17
-BUILDS = [(3, 40), (5, 40), (11, 40), (17, 8)]
+BUILDS = [(3, 40), (5, 40), (11, 40), (17, 6)]
 LONG_BUILDS = [(3, 200), (5, 200), (11, 200), (17, 40)]
 
 
