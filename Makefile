@@ -338,11 +338,16 @@ top-long:
 
 SOAK_WINDOWS ?= 2000
 
-.PHONY: soak-engine soak-top engine-search
+.PHONY: soak-engine soak-engine-circuit soak-top engine-search
 
 soak-engine:
 	SBQ_SOAK_TOTAL=$(SOAK_WINDOWS) python3 -m pytest -n 2 -rA \
 	  dv/tests/test_engine.py -k test_engine_soak
+
+# circuit-level windows, five times the CI count per D_MAX
+soak-engine-circuit:
+	SBQ_LONG=1 python3 -m pytest -n 2 -rA dv/tests/test_engine_circuit.py \
+	  -k test_engine_circuit_long
 
 # Dense windows ranked by the model (deepest finds, most fusions in one
 # pass), the picked ones run on the engine bench at D_MAX 5, 11 and 17. Case

@@ -79,7 +79,9 @@ _NOISE = {}
 
 
 def circuit_defects(rng, desc, rate):
-    """Defect stream of independent edge faults over the window's graph."""
+    """Defect stream of independent edge faults over the window's graph,
+    every class at one rate or, a third of the time, one class at four
+    times the rate of the others."""
     key = (D_MAX, desc.d, desc.basis, desc.layers,
            int(bool(desc.lower_open)), int(bool(desc.upper_open)))
     noise = _NOISE.get(key)
@@ -87,8 +89,13 @@ def circuit_defects(rng, desc, rate):
         noise = CircuitNoise(desc.d, D_MAX, desc.basis, desc.layers,
                              {name: 1.0 for name in CIRCUIT_CLASSES},
                              key[4], key[5])
+        noise.classes = np.array([CIRCUIT_CLASSES.index(edge.edge_class)
+                                  for edge in noise.edges], dtype=np.int64)
         _NOISE[key] = noise
-    fired = rng.random(len(noise.edges)) < rate
+    factors = np.ones(len(CIRCUIT_CLASSES))
+    if rng.random() < 1 / 3:
+        factors[int(rng.integers(len(CIRCUIT_CLASSES)))] = 4.0
+    fired = rng.random(len(noise.edges)) < rate * factors[noise.classes]
     layers, _ = noise.apply(fired)
     return [(t, p) for t, layer in enumerate(layers) for p in layer]
 
@@ -446,7 +453,7 @@ async def test_circuit_overflow(dut):
     """Windows with a limit below their full step count, so that growth or
     fusion stops and the even and flagged clusters alone are peeled."""
     bench, rng = await new_bench(dut, 26)
-    tally = dict(windows=0, overflow=0, peeled=0)
+    tally = dict(windows=0, overflow=0, peeled=0, growth=0, fusion=0)
     while tally["windows"] < max(6, WINDOWS // 2):
         d = int(rng.choice(distances()))
         kind = str(rng.choice(["A", "B", "F"]))
@@ -462,7 +469,10 @@ async def test_circuit_overflow(dut):
         tally["windows"] += 1
         tally["overflow"] += model.overflow
         tally["peeled"] += bool(model.overflow and model.corrections)
+        if model.counts.stop:
+            tally[model.counts.stop] += 1
     assert tally["overflow"] >= tally["windows"] // 2, tally
+    assert tally["peeled"] >= 1, tally
     finish(bench, tally)
 
 
