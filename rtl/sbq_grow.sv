@@ -184,60 +184,77 @@ module sbq_grow #(
   // Declarations
   // ===========================================================================
 
-  logic                                        growing_q;
-  logic                                        feeding_q;
-  logic                                        overflow_q;
-  logic [               OddW-1:0]              visits_q;
-  logic [               FusW-1:0]              fusions_q;
-  logic [              LinkW-1:0]              links_q;
-  logic [              RoomW-1:0]              room_q;
-  logic                                        fusing_q;
-  logic                                        fast_q;
-  logic [              RoomW-1:0]              conv_q;
-  logic [              RoomW-1:0]              two_max_q;
-  logic [              RoomW-1:0]              entry_own;
-  logic [              RoomW-1:0]              entry_all;
-  logic                                        entry_raise;
-  logic                                        fuse_stop;
+  logic                                                   growing_q;
+  logic                                                   feeding_q;
+  logic                                                   overflow_q;
+  logic            [               OddW-1:0]              visits_q;
+  logic            [               FusW-1:0]              fusions_q;
+  logic            [              LinkW-1:0]              links_q;
+  logic            [              RoomW-1:0]              room_q;
+  logic                                                   fusing_q;
+  logic                                                   fast_q;
+  logic            [              RoomW-1:0]              conv_q;
+  logic            [              RoomW-1:0]              two_max_q;
+  logic            [              RoomW-1:0]              entry_own;
+  logic            [              RoomW-1:0]              entry_all;
+  logic                                                   entry_raise;
+  logic                                                   fuse_stop;
 
-  logic                                        halted;
-  logic                                        short;
-  logic                                        stop;
-  logic                                        next_seen;
-  logic                                        read_busy;
-  logic                                        pend_any;
-  logic                                        swap;
-  logic                                        growth_idle;
-  logic                                        finds_idle;
-  logic                                        lookup_busy;
-  logic                                        feed_done;
-  logic                                        eval_busy;
-  logic                                        write_busy;
+  logic                                                   halted;
+  logic                                                   short;
+  logic                                                   stop;
+  logic                                                   next_seen;
+  logic                                                   read_busy;
+  logic                                                   pend_any;
+  logic                                                   swap;
+  logic                                                   growth_idle;
+  logic                                                   finds_idle;
+  logic                                                   lookup_busy;
+  logic                                                   feed_done;
+  logic                                                   eval_busy;
+  logic                                                   write_busy;
 
-  logic                                        pend_valid;
-  vtx_t                                        pend_vtx;
-  logic                                        pend_active;
-  logic [            HeightW-1:0]              pend_height;
-  logic                                        pend_pop;
+  logic                                                   pend_valid;
+  vtx_t                                                   pend_vtx;
+  logic                                                   pend_active;
+  logic            [            HeightW-1:0]              pend_height;
+  logic                                                   pend_pop;
 
-  logic                                        eval_valid;
-  logic                                        eval_accept;
-  logic [            HeightW-1:0]              eval_links;
-  vtx_t                                        read_vtx;
-  vtx_t                                        front_head;
+  logic                                                   eval_valid;
+  logic                                                   eval_accept;
+  logic            [            HeightW-1:0]              eval_links;
+  vtx_t                                                   read_vtx;
+  vtx_t                                                   front_head;
 
-  logic                                        record_valid;
-  vtx_t                                        record_x;
-  logic [               Dirs-1:0]              record_take;
-  logic                                        record_self;
-  logic [               Dirs-1:0]              record_inc;
-  logic [               Dirs-1:0]              record_full;
-  logic [                    3:0]              record_full_count;
+  logic                                                   record_valid;
+  vtx_t                                                   record_x;
+  logic            [               Dirs-1:0]              record_take;
+  logic                                                   record_self;
+  logic            [               Dirs-1:0]              record_inc;
+  logic            [               Dirs-1:0]              record_full;
+  logic            [                    3:0]              record_full_count;
 
-  logic                                        weight_first;
-  logic                                        weight_second;
-  logic [Cfg.ROW_W+Cfg.COL_W-1:0]              weight_plaq;
-  logic [               Dirs-1:0][WeightW-1:0] weight;
+  logic                                                   weight_first;
+  logic                                                   weight_second;
+  logic            [Cfg.ROW_W+Cfg.COL_W-1:0]              weight_plaq;
+  logic            [               Dirs-1:0][WeightW-1:0] weight;
+
+  // Mode and basis are registered here, off the descriptor port, because every
+  // lane of the geometry and the fusion-queue edge depend on them. The
+  // descriptor is latched at dispatch, long before the first pass, and loads
+  // and scrubs use neither.
+  sbq_pkg::graph_e                                        graph_q;
+  sbq_pkg::basis_e                                        basis_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      graph_q <= GraphPhen;
+      basis_q <= BasisX;
+    end else begin
+      graph_q <= graph_i;
+      basis_q <= basis_i;
+    end
+  end
 
   // ===========================================================================
   // Frontier and activity lookups
@@ -251,9 +268,9 @@ module sbq_grow #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_i),
-      .graph_i          (graph_i),
+      .graph_i          (graph_q),
       .d_i              (d_i),
-      .basis_i          (basis_i),
+      .basis_i          (basis_q),
       .layers_i         (layers_i),
       .lower_open_i     (lower_open_i),
       .upper_open_i     (upper_open_i),
@@ -299,10 +316,10 @@ module sbq_grow #(
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .clear_i            (clear_i),
-      .graph_i            (graph_i),
+      .graph_i            (graph_q),
       .tag_i              (tag_i),
       .d_i                (d_i),
-      .basis_i            (basis_i),
+      .basis_i            (basis_q),
       .layers_i           (layers_i),
       .lower_open_i       (lower_open_i),
       .upper_open_i       (upper_open_i),
@@ -353,7 +370,7 @@ module sbq_grow #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .d_i           (d_i),
-      .basis_i       (basis_i),
+      .basis_i       (basis_q),
       .slab_valid_i  (slab_valid_i),
       .slab_plaq_i   (slab_bits[WtWordW+:Cfg.ROW_W+Cfg.COL_W]),
       .slab_word_i   (slab_bits[WtWordW-1:0]),
@@ -381,9 +398,9 @@ module sbq_grow #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
-      .graph_i       (graph_i),
+      .graph_i       (graph_q),
       .d_i           (d_i),
-      .basis_i       (basis_i),
+      .basis_i       (basis_q),
       .layers_i      (layers_i),
       .lower_open_i  (lower_open_i),
       .upper_open_i  (upper_open_i),
@@ -575,9 +592,9 @@ module sbq_grow #(
       // A circuit-level visit owes two words, its increments and its
       // completed edges, which are folded together.
       word_valid_q <= pass_word || record_valid || stop_owed_q;
-      word_two_q <= record_valid && graph_i == GraphCircuit;
+      word_two_q <= record_valid && graph_q == GraphCircuit;
       word_second_q <= {SigVisit, SigReach, record_full, vtx_addr(record_x)};
-      if (record_valid && graph_i == GraphCircuit) begin
+      if (record_valid && graph_q == GraphCircuit) begin
         word_q <= {SigVisit, SigIncrement, record_inc, vtx_addr(record_x)};
       end else if (record_valid) begin
         word_q <= {
@@ -617,6 +634,10 @@ module sbq_grow #(
   // a vertex reaches evaluation only with room for its visit
   evaluated_within_room :
   assert property (@(posedge clk_i) eval_valid |-> !short && !overflow_q);
+
+  // the registered mode and basis have settled before a pass
+  mode_settled :
+  assert property (@(posedge clk_i) pass_start_i |-> graph_q == graph_i && basis_q == basis_i);
 
   // at most one signature word per cycle
   one_signature_word :

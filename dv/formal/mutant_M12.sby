@@ -10,8 +10,9 @@
 # accepted, frontier vertices and loads lie in a window of odd d up to D_MAX
 # and one to LAYERS_MAX layers, scrub and load writes never meet a growth
 # write-back, a pass starts only from rest, the window changes only with a
-# clear while the stage is idle, and no clear falls in a write-back. The reset
-# pin is low in the first cycle only.
+# clear while the stage is idle, and no clear falls in a write-back. The mode
+# is latched with the window, and the slab weights are a free input of both
+# copies. The reset pin is low in the first cycle only.
 #
 # prove is unbounded (k-induction, depth 8). Ports, every register but the
 # visited read data and the captured first-cycle visited words, the support
@@ -21,6 +22,9 @@
 # carries the far-end banks and indices of its own coordinates.
 # cover reaches visited memories that differ, and an evaluation whose raw
 # visited words differ between the copies while its result does not.
+#
+# With the twelve lanes of both graphs the prove task took 28 minutes on a
+# loaded eight-core machine, hence the timeout.
 #
 # Run from the repository root:
 #   sby -f -d build/mutant_M12 dv/formal/mutant_M12.sby prove
@@ -34,7 +38,7 @@ prove: mode prove
 prove: depth 8
 cover: mode cover
 cover: depth 12
-timeout 600
+timeout 2400
 
 [engines]
 smtbmc bitwuzla
