@@ -26,11 +26,9 @@ module sbq_engine #(
     output logic    defect_ready_o,
     input  defect_t defect_i,
 
-    // slab port, taken by growth in circuit mode
-    /* verilator lint_off UNUSEDSIGNAL */
+    // slab words of a circuit-level window
     input logic  slab_valid_i,
     input slab_t slab_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic abort_i,
 
@@ -50,7 +48,8 @@ module sbq_engine #(
   localparam int unsigned Vpl = Cfg.VPL;
   localparam int unsigned DMax = Cfg.D_MAX;
   localparam int unsigned OddW = Cfg.DEFECT_W;
-  localparam int unsigned FusW = Cfg.DEFECT_W + 3;
+  // a visit can complete twelve edges
+  localparam int unsigned FusW = Cfg.DEFECT_W + 4;
   localparam int unsigned TreeW = Cfg.DEFECT_W;
 
   // Work is only charged past the limit by the load, which has no check, so

@@ -64,7 +64,7 @@ module sbq_engine_ctrl #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [Cfg.DEFECT_W+HeightW-1:0] pass_links_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [        Cfg.DEFECT_W+2:0] pass_queued_i,
+    input  logic [        Cfg.DEFECT_W+3:0] pass_queued_i,
     input  logic                            pass_overflow_i,
     input  logic                            front_empty_i,
     input  logic [     sbq_pkg::CheckW-1:0] grow_sig_i,
@@ -108,7 +108,7 @@ module sbq_engine_ctrl #(
   localparam int unsigned DMax = Cfg.D_MAX;
   localparam int unsigned CycW = BudgetW + 1;
   localparam int unsigned OddW = Cfg.DEFECT_W;
-  localparam int unsigned FusW = Cfg.DEFECT_W + 3;
+  localparam int unsigned FusW = Cfg.DEFECT_W + 4;
   localparam int unsigned TreeW = Cfg.DEFECT_W;
   localparam int unsigned LinkMax = sbq_link_max(DMax);
   localparam int unsigned SlabMax = (DMax + 1) * Half;

@@ -107,7 +107,7 @@ module sbq_engine_ctrl_syn (
   input logic pass_done_i;
   input logic [Cfg.DEFECT_W-1:0] pass_visits_i;
   input logic [Cfg.DEFECT_W+HeightW-1:0] pass_links_i;
-  input logic [Cfg.DEFECT_W+2:0] pass_queued_i;
+  input logic [Cfg.DEFECT_W+3:0] pass_queued_i;
   input logic pass_overflow_i;
   input logic front_empty_i;
   input logic [sbq_pkg::CheckW-1:0] grow_sig_i;
