@@ -597,7 +597,6 @@ SOURCES = [
     str(sbq_runner.RTL / "sbq_pkg.sv"),
     str(sbq_runner.RTL / "sbq_ram_1r1w.sv"),
     str(sbq_runner.RTL / "sbq_fifo.sv"),
-    str(sbq_runner.RTL / "sbq_nbr.sv"),
     str(sbq_runner.RTL / "sbq_edge_geo.sv"),
     str(sbq_runner.RTL / "sbq_peel.sv"),
     str(sbq_runner.TB / "sbq_peel_tb.sv"),
