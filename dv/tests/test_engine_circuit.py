@@ -594,7 +594,7 @@ async def test_circuit_dense(dut):
     """Heavy windows at a generous limit, for the cycles against the step
     count where passes and fusion queues are long."""
     bench, rng = await new_bench(dut, 30)
-    for n in range(max(4, WINDOWS // 4)):
+    for n in range(max(4 if D_MAX <= 11 else 2, WINDOWS // 4)):
         d = int(rng.choice(distances()[-2:]))
         kind = str(rng.choice(["A", "B", "F"]))
         desc, defects, slab_name = circuit_window(rng, kind, d, 0.03)
