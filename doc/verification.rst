@@ -613,6 +613,65 @@ was cut by its deadline is reported as a backstop
 (``test_engine_backstop.py::test_backstop_within_limit`` and
 ``test_backstop_cut_limit``).
 
+Circuit-level windows
+---------------------
+
+``dv/tests/test_engine_circuit.py`` runs circuit-level windows (``graph`` =
+1) on the engine bench. Each window is compared with the model per corrected
+edge (owner vertex, slot and committed bit), on every result field and on
+the overflow, backstop and aborted bits, and its cycles from dispatch to
+result must not pass its step count. A result must also come after the last
+slab word. The tests are listed below.
+
+.. list-table:: Circuit-level engine tests
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Windows
+   * - ``test_circuit_worked_example``
+     - the worked example of the circuit-level graph
+   * - ``test_circuit_single_edges``
+     - every edge of a two-layer window open at both ends faulted alone at
+       d = 3 (basis X), and 40 edges at d = 5 (basis Z), 20 on the
+       ``D_MAX`` 17 build
+   * - ``test_circuit_random_kinds``
+     - A windows, A windows at round 0, B windows, F windows after an A
+       window and F windows alone, at every run-time d
+   * - ``test_circuit_experiment_windows``
+     - every window of generated experiments, the crossing masks of the A
+       windows feeding the B and F windows
+   * - ``test_circuit_overflow``
+     - limits below the full step count, at least one with an even cluster
+       peeled
+   * - ``test_mode_change``
+     - phenomenological and circuit-level windows alternating on one engine
+   * - ``test_slab_latest``
+     - slab beats from the first cycle in which the engine takes a defect beat
+   * - ``test_circuit_abort_and_reset``
+     - an abort or a core reset during the slab load, then a B window
+   * - ``test_circuit_top_layer``
+     - defects in the top layer of a full-size A window at ``D_MAX``
+   * - ``test_circuit_dense``
+     - windows at 3 % per edge and a generous limit
+
+Defects come from independent faults of every edge of the window's graph
+(``dv/model/circuit_noise.py``) at 0.1 % to 1.2 %, or with one edge class at
+four times that rate. A slab holds weight 2 in every field, or random weights
+of 1 to 3 or of 1 to 15 in every field that an edge of the run-time d reads,
+with any value in the other fields. The class weights of the descriptor are
+random, because circuit mode must not read them. Slab beats start in the
+cycle after the dispatch, in the first cycle in which the engine takes a
+defect beat, or at random between the two.
+
+``make test`` runs 40 windows per random test at ``D_MAX`` 3, 5 and 11 and 4
+at ``D_MAX`` 17, and ``make soak-engine-circuit`` runs 200 and 40 on another
+seed. ``test_engine_circuit_phen`` sends phenomenological windows through the
+same bench, and ``test_circuit_stimulus_model`` decodes the stimulus of each
+``D_MAX`` in the model alone with every window invariant. The circuit-level
+items are strict expected failures while the package's ``CircuitDecode`` is
+0.
+
 Formal proofs
 =============
 

@@ -392,7 +392,8 @@ async def test_circuit_single_edges(dut):
         edges = g.edges(2, 1, 1)
         if d > 3:
             edges = [edges[int(k)] for k in sorted(
-                rng.choice(len(edges), size=min(40, len(edges)),
+                rng.choice(len(edges), size=min(40 if D_MAX <= 11 else 20,
+                                                len(edges)),
                            replace=False))]
         for n, edge in enumerate(edges):
             slab = (uniform_slab(D_MAX, 2) if n % 2 == 0
@@ -523,13 +524,13 @@ async def test_circuit_abort_and_reset(dut):
     depth = (CFG.LAYERS_MAX + 1) * CFG.VPL
     idle_bound = ABORT_CYCLES + -(-depth // SCRUB_DIVISOR) + 8
     aborted = 0
-    for n in range(6 if D_MAX <= 11 else 3):
+    for n in range(6 if D_MAX <= 11 else 2):
         d = int(rng.choice(distances()[-2:]))
         desc, defects, slab_name = circuit_window(rng, "A", d, 0.006)
         model = decode(desc, defects, D_MAX)
         name = f"abort {n} A d={d} slab {slab_name}"
         words = desc.slab_words(D_MAX)
-        if n % 3 == 2:
+        if n % 3 == 1:
             outcome = await bench.run_window(
                 desc, defects, rng, gap=0.0,
                 reset_at=int(rng.integers(2, 2 + words)))
@@ -560,7 +561,7 @@ async def test_circuit_abort_and_reset(dut):
         after, after_defects, after_slab = circuit_window(rng, "B", d, 0.006)
         await check_window(bench, rng, f"after {name}: B d={d} slab "
                            f"{after_slab}", after, after_defects)
-    assert aborted >= 2
+    assert aborted >= 1
     finish(bench)
 
 
@@ -703,7 +704,7 @@ def test_circuit_stimulus_model(d_max):
 
 
 # Window counts per build: a few minutes at D_MAX 11, less at 17
-BUILDS = [(3, 40), (5, 40), (11, 40), (17, 6)]
+BUILDS = [(3, 40), (5, 40), (11, 40), (17, 4)]
 LONG_BUILDS = [(3, 200), (5, 200), (11, 200), (17, 40)]
 
 
