@@ -664,13 +664,12 @@ random, because circuit mode must not read them. Slab beats start in the
 cycle after the dispatch, in the first cycle in which the engine takes a
 defect beat, or at random between the two.
 
-``make test`` runs 40 windows per random test at ``D_MAX`` 3, 5 and 11 and 4
-at ``D_MAX`` 17, and ``make soak-engine-circuit`` runs 200 and 40 on another
-seed. ``test_engine_circuit_phen`` sends phenomenological windows through the
-same bench, and ``test_circuit_stimulus_model`` decodes the stimulus of each
-``D_MAX`` in the model alone with every window invariant. The circuit-level
-items are strict expected failures while the package's ``CircuitDecode`` is
-0.
+``make test`` runs 40 windows per random test at ``D_MAX`` 3 and 5, 60 at
+``D_MAX`` 11 and 4 at ``D_MAX`` 17, and ``make soak-engine-circuit`` runs 200,
+200, 300 and 40 on another seed. ``test_engine_circuit_phen`` sends
+phenomenological windows through the same bench, and
+``test_circuit_stimulus_model`` decodes the stimulus of each ``D_MAX`` in the
+model alone with every window invariant.
 
 Formal proofs
 =============

@@ -4,7 +4,6 @@
 
 import json
 import os
-import re
 import sys
 from pathlib import Path
 
@@ -22,7 +21,7 @@ from model.checker import check_result  # noqa: E402
 from model.circuit import graph, slab_word, uniform_slab  # noqa: E402
 from model.circuit_noise import CircuitNoise  # noqa: E402
 from model.constants import (  # noqa: E402
-    ABORT_CYCLES, BASIS_X, BASIS_Z, GRAPH_CIRCUIT, GRAPH_PHENOM, PKG_PATH,
+    ABORT_CYCLES, BASIS_X, BASIS_Z, GRAPH_CIRCUIT, GRAPH_PHENOM,
     SCRUB_DIVISOR, Cfg)
 from model.experiment import CIRCUIT_CLASSES, dispatch_threshold  # noqa: E402
 from model.geometry import Geometry  # noqa: E402
@@ -631,21 +630,6 @@ async def test_replay(dut):
 # Builds
 # =============================================================================
 
-def circuit_decode_enabled():
-    """The package's switch that admits circuit-level experiments."""
-    match = re.search(r"localparam\s+bit\s+CircuitDecode\s*=\s*1'b([01])",
-                      PKG_PATH.read_text())
-    return bool(match and match.group(1) == "1")
-
-
-# Circuit-level windows fail on an engine that decodes the
-# phenomenological graph only, so they stay expected failures while the
-# package keeps circuit-level experiments out.
-CIRCUIT_ISSUE = pytest.mark.xfail(
-    not circuit_decode_enabled(), strict=True,
-    reason="the engine does not decode the circuit-level graph yet "
-           "(CircuitDecode is 0 in the package)")
-
 CIRCUIT_TESTS = [
     "test_circuit_worked_example", "test_circuit_single_edges",
     "test_circuit_random_kinds", "test_circuit_experiment_windows",
@@ -704,8 +688,8 @@ def test_circuit_stimulus_model(d_max):
 
 
 # Window counts per build: a few minutes at D_MAX 11, less at 17
-BUILDS = [(3, 40), (5, 40), (11, 40), (17, 4)]
-LONG_BUILDS = [(3, 200), (5, 200), (11, 200), (17, 40)]
+BUILDS = [(3, 40), (5, 40), (11, 60), (17, 4)]
+LONG_BUILDS = [(3, 200), (5, 200), (11, 300), (17, 40)]
 
 
 @pytest.mark.parametrize("d_max,windows", BUILDS)
@@ -713,7 +697,6 @@ def test_engine_circuit_phen(d_max, windows):
     run_build(d_max, windows, "test_phen_windows", f"phen_{d_max}")
 
 
-@CIRCUIT_ISSUE
 @pytest.mark.parametrize("d_max,windows", BUILDS)
 def test_engine_circuit(d_max, windows):
     run_build(d_max, windows, CIRCUIT_TESTS, f"circuit_{d_max}")
@@ -730,7 +713,6 @@ def test_engine_circuit_replay():
 
 
 @pytest.mark.skipif(not LONG, reason="long run outside CI, set SBQ_LONG")
-@CIRCUIT_ISSUE
 @pytest.mark.parametrize("d_max,windows", LONG_BUILDS)
 def test_engine_circuit_long(d_max, windows):
     run_build(d_max, windows, CIRCUIT_TESTS, f"long_{d_max}", seed=2)
