@@ -652,6 +652,10 @@ slab word. The tests are listed below.
      - an abort or a core reset during the slab load, then a B window
    * - ``test_circuit_top_layer``
      - defects in the top layer of a full-size A window at ``D_MAX``
+   * - ``test_circuit_stop_sweep``
+     - windows at d = 3 to 7 run again at the limits that stop growth or
+       fusion just before each visit or entry, 10 limits of each in CI and
+       every limit under ``SBQ_LONG``
    * - ``test_circuit_dense``
      - windows at 3 % per edge and a generous limit
 

@@ -590,6 +590,35 @@ async def test_circuit_top_layer(dut):
 
 
 @cocotb.test()
+async def test_circuit_stop_sweep(dut):
+    """Windows run again at the limits that stop growth or fusion just
+    before each visit or fusion-queue entry in turn, from the limit checks
+    of the model. CI takes a few limits of each window, SBQ_LONG all."""
+    bench, rng = await new_bench(dut, 33)
+    tally = dict(windows=0, runs=0, growth=0, fusion=0)
+    while tally["windows"] < (6 if LONG else 2):
+        d = int(rng.choice(distances()[:3]))
+        kind = str(rng.choice(["A", "B", "F"]))
+        desc, defects, slab_name = circuit_window(rng, kind, d, 0.012)
+        low = least_limit(desc, defects)
+        limits = [x for x in engine.stop_limits(desc, defects) if x >= low]
+        if not 10 <= len(limits) <= 300:
+            continue
+        if not LONG:
+            limits = sorted(int(x) for x in rng.choice(limits, size=10,
+                                                       replace=False))
+        for limit in limits:
+            model = await check_window(
+                bench, rng, f"stop sweep {kind} d={d} limit={limit} slab "
+                f"{slab_name}", desc.replace(limit=limit), defects, gap=0.0)
+            tally["runs"] += 1
+            if model.counts.stop:
+                tally[model.counts.stop] += 1
+        tally["windows"] += 1
+    finish(bench, tally)
+
+
+@cocotb.test()
 async def test_circuit_dense(dut):
     """Heavy windows at a generous limit, for the cycles against the step
     count where passes and fusion queues are long."""
@@ -635,7 +664,7 @@ CIRCUIT_TESTS = [
     "test_circuit_random_kinds", "test_circuit_experiment_windows",
     "test_circuit_overflow", "test_mode_change", "test_slab_latest",
     "test_circuit_abort_and_reset", "test_circuit_top_layer",
-    "test_circuit_dense"]
+    "test_circuit_stop_sweep", "test_circuit_dense"]
 
 
 def run_build(d_max, windows, testcase, item, seed=1, extra=None):
