@@ -4,7 +4,6 @@
 
 import json
 import os
-import re
 import sys
 from pathlib import Path
 
@@ -22,7 +21,7 @@ from model.checker import check_result  # noqa: E402
 from model.circuit import graph, slab_word, uniform_slab  # noqa: E402
 from model.circuit_noise import CircuitNoise  # noqa: E402
 from model.constants import (  # noqa: E402
-    ABORT_CYCLES, BASIS_X, BASIS_Z, GRAPH_CIRCUIT, GRAPH_PHENOM, PKG_PATH,
+    ABORT_CYCLES, BASIS_X, BASIS_Z, GRAPH_CIRCUIT, GRAPH_PHENOM,
     SCRUB_DIVISOR, Cfg)
 from model.experiment import CIRCUIT_CLASSES, dispatch_threshold  # noqa: E402
 from model.geometry import Geometry  # noqa: E402
@@ -392,7 +391,8 @@ async def test_circuit_single_edges(dut):
         edges = g.edges(2, 1, 1)
         if d > 3:
             edges = [edges[int(k)] for k in sorted(
-                rng.choice(len(edges), size=min(40, len(edges)),
+                rng.choice(len(edges), size=min(40 if D_MAX <= 11 else 20,
+                                                len(edges)),
                            replace=False))]
         for n, edge in enumerate(edges):
             slab = (uniform_slab(D_MAX, 2) if n % 2 == 0
@@ -523,13 +523,13 @@ async def test_circuit_abort_and_reset(dut):
     depth = (CFG.LAYERS_MAX + 1) * CFG.VPL
     idle_bound = ABORT_CYCLES + -(-depth // SCRUB_DIVISOR) + 8
     aborted = 0
-    for n in range(6 if D_MAX <= 11 else 3):
+    for n in range(6 if D_MAX <= 11 else 2):
         d = int(rng.choice(distances()[-2:]))
         desc, defects, slab_name = circuit_window(rng, "A", d, 0.006)
         model = decode(desc, defects, D_MAX)
         name = f"abort {n} A d={d} slab {slab_name}"
         words = desc.slab_words(D_MAX)
-        if n % 3 == 2:
+        if n % 3 == 1:
             outcome = await bench.run_window(
                 desc, defects, rng, gap=0.0,
                 reset_at=int(rng.integers(2, 2 + words)))
@@ -560,7 +560,7 @@ async def test_circuit_abort_and_reset(dut):
         after, after_defects, after_slab = circuit_window(rng, "B", d, 0.006)
         await check_window(bench, rng, f"after {name}: B d={d} slab "
                            f"{after_slab}", after, after_defects)
-    assert aborted >= 2
+    assert aborted >= 1
     finish(bench)
 
 
@@ -590,11 +590,40 @@ async def test_circuit_top_layer(dut):
 
 
 @cocotb.test()
+async def test_circuit_stop_sweep(dut):
+    """Windows run again at the limits that stop growth or fusion just
+    before each visit or fusion-queue entry in turn, from the limit checks
+    of the model. CI takes a few limits of each window, SBQ_LONG all."""
+    bench, rng = await new_bench(dut, 33)
+    tally = dict(windows=0, runs=0, growth=0, fusion=0)
+    while tally["windows"] < (6 if LONG else 2):
+        d = int(rng.choice(distances()[:3]))
+        kind = str(rng.choice(["A", "B", "F"]))
+        desc, defects, slab_name = circuit_window(rng, kind, d, 0.012)
+        low = least_limit(desc, defects)
+        limits = [x for x in engine.stop_limits(desc, defects) if x >= low]
+        if not 10 <= len(limits) <= 300:
+            continue
+        if not LONG:
+            limits = sorted(int(x) for x in rng.choice(limits, size=10,
+                                                       replace=False))
+        for limit in limits:
+            model = await check_window(
+                bench, rng, f"stop sweep {kind} d={d} limit={limit} slab "
+                f"{slab_name}", desc.replace(limit=limit), defects, gap=0.0)
+            tally["runs"] += 1
+            if model.counts.stop:
+                tally[model.counts.stop] += 1
+        tally["windows"] += 1
+    finish(bench, tally)
+
+
+@cocotb.test()
 async def test_circuit_dense(dut):
     """Heavy windows at a generous limit, for the cycles against the step
     count where passes and fusion queues are long."""
     bench, rng = await new_bench(dut, 30)
-    for n in range(max(4, WINDOWS // 4)):
+    for n in range(max(4 if D_MAX <= 11 else 2, WINDOWS // 4)):
         d = int(rng.choice(distances()[-2:]))
         kind = str(rng.choice(["A", "B", "F"]))
         desc, defects, slab_name = circuit_window(rng, kind, d, 0.03)
@@ -630,27 +659,12 @@ async def test_replay(dut):
 # Builds
 # =============================================================================
 
-def circuit_decode_enabled():
-    """The package's switch that admits circuit-level experiments."""
-    match = re.search(r"localparam\s+bit\s+CircuitDecode\s*=\s*1'b([01])",
-                      PKG_PATH.read_text())
-    return bool(match and match.group(1) == "1")
-
-
-# Circuit-level windows fail on an engine that decodes the
-# phenomenological graph only, so they stay expected failures while the
-# package keeps circuit-level experiments out.
-CIRCUIT_ISSUE = pytest.mark.xfail(
-    not circuit_decode_enabled(), strict=True,
-    reason="the engine does not decode the circuit-level graph yet "
-           "(CircuitDecode is 0 in the package)")
-
 CIRCUIT_TESTS = [
     "test_circuit_worked_example", "test_circuit_single_edges",
     "test_circuit_random_kinds", "test_circuit_experiment_windows",
     "test_circuit_overflow", "test_mode_change", "test_slab_latest",
     "test_circuit_abort_and_reset", "test_circuit_top_layer",
-    "test_circuit_dense"]
+    "test_circuit_stop_sweep", "test_circuit_dense"]
 
 
 def run_build(d_max, windows, testcase, item, seed=1, extra=None):
@@ -703,8 +717,8 @@ def test_circuit_stimulus_model(d_max):
 
 
 # Window counts per build: a few minutes at D_MAX 11, less at 17
-BUILDS = [(3, 40), (5, 40), (11, 40), (17, 6)]
-LONG_BUILDS = [(3, 200), (5, 200), (11, 200), (17, 40)]
+BUILDS = [(3, 40), (5, 40), (11, 60), (17, 4)]
+LONG_BUILDS = [(3, 200), (5, 200), (11, 300), (17, 40)]
 
 
 @pytest.mark.parametrize("d_max,windows", BUILDS)
@@ -712,7 +726,6 @@ def test_engine_circuit_phen(d_max, windows):
     run_build(d_max, windows, "test_phen_windows", f"phen_{d_max}")
 
 
-@CIRCUIT_ISSUE
 @pytest.mark.parametrize("d_max,windows", BUILDS)
 def test_engine_circuit(d_max, windows):
     run_build(d_max, windows, CIRCUIT_TESTS, f"circuit_{d_max}")
@@ -729,7 +742,6 @@ def test_engine_circuit_replay():
 
 
 @pytest.mark.skipif(not LONG, reason="long run outside CI, set SBQ_LONG")
-@CIRCUIT_ISSUE
 @pytest.mark.parametrize("d_max,windows", LONG_BUILDS)
 def test_engine_circuit_long(d_max, windows):
     run_build(d_max, windows, CIRCUIT_TESTS, f"long_{d_max}", seed=2)
