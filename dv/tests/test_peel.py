@@ -409,7 +409,7 @@ class CircuitCase:
         return out
 
     def roots(self):
-        return ModelRoots(self.result, self.geo)
+        return ModelRoots(self.result)
 
     def defects_vtx(self):
         """Loaded defects after the masks, as the unit's vertices."""
@@ -434,7 +434,7 @@ class CircuitCase:
 class ModelRoots:
     """Final roots of the model for the lookup responder."""
 
-    def __init__(self, result, geo):
+    def __init__(self, result):
         self.root_of = result.root_of
         self.parity = result.root_parity
         self.flag = result.root_flag
