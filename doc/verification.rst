@@ -675,6 +675,17 @@ phenomenological windows through the same bench, and
 ``test_circuit_stimulus_model`` decodes the stimulus of each ``D_MAX`` in the
 model alone with every window invariant.
 
+On the engine with circuit-level growth, the CI items of the file passed on
+two workers in 157 s, with 8, 11, 133 and 111 s for the circuit-level items at
+``D_MAX`` 3, 5, 11 and 17 on a machine loaded with other runs. The long
+variant passed with 3,007 windows (seed 2, before the stop sweep was added),
+and seed 3 under ``SBQ_LONG`` passed with 1,552 windows at ``D_MAX`` 5 and
+1,699 at ``D_MAX`` 11, of which 383 and 530 were stop-sweep runs. Every window
+matched the model. On a copy of the bench that swaps two weight fields in
+every slab beat (AD with BD, UL with UR, or TD with HD) while the model keeps
+the true slab, 24, 16 and 23 of the 40 windows of
+``test_circuit_random_kinds`` at ``D_MAX`` 5 disagreed with the model.
+
 Formal proofs
 =============
 
