@@ -675,9 +675,10 @@ phenomenological windows through the same bench, and
 ``test_circuit_stimulus_model`` decodes the stimulus of each ``D_MAX`` in the
 model alone with every window invariant.
 
-On the engine with circuit-level growth, the CI items of the file passed on
-two workers in 157 s, with 8, 11, 133 and 111 s for the circuit-level items at
-``D_MAX`` 3, 5, 11 and 17 on a machine loaded with other runs. The long
+On the engine with circuit-level growth, every CI item of the file passed.
+The circuit-level items took 8, 11, 133 and 111 s at ``D_MAX`` 3, 5, 11 and
+17, on two workers beside the phenomenological engine bench and on a machine
+loaded with other runs. The long
 variant passed with 3,007 windows (seed 2, before the stop sweep was added),
 and seed 3 under ``SBQ_LONG`` passed with 1,552 windows at ``D_MAX`` 5 and
 1,699 at ``D_MAX`` 11, of which 383 and 530 were stop-sweep runs. Every window
