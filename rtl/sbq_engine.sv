@@ -26,11 +26,9 @@ module sbq_engine #(
     output logic    defect_ready_o,
     input  defect_t defect_i,
 
-    // slab port, taken by growth in circuit mode
-    /* verilator lint_off UNUSEDSIGNAL */
+    // slab words of a circuit-level window
     input logic  slab_valid_i,
     input slab_t slab_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic abort_i,
 
@@ -50,7 +48,8 @@ module sbq_engine #(
   localparam int unsigned Vpl = Cfg.VPL;
   localparam int unsigned DMax = Cfg.D_MAX;
   localparam int unsigned OddW = Cfg.DEFECT_W;
-  localparam int unsigned FusW = Cfg.DEFECT_W + 3;
+  // a visit can complete twelve edges
+  localparam int unsigned FusW = Cfg.DEFECT_W + 4;
   localparam int unsigned TreeW = Cfg.DEFECT_W;
 
   // Work is only charged past the limit by the load, which has no check, so
@@ -58,8 +57,11 @@ module sbq_engine #(
   // the accumulator and the checks form.
   localparam int unsigned HeightW = sbq_height_w(DMax);
   localparam int unsigned LinkW = Cfg.DEFECT_W + HeightW;
+  // A slab word costs no more than a defect entry, so the slab words count
+  // as entries in the width.
   localparam int unsigned LoadMax = Cfg.LAYERS_MAX * Cfg.S_MAX + 2 * Vpl;
-  localparam int unsigned AccW = sbq_acc_w(DMax, LoadMax);
+  localparam int unsigned SlabMax = (DMax + 1) * Cfg.HALF;
+  localparam int unsigned AccW = sbq_acc_w(DMax, LoadMax + SlabMax);
   localparam int unsigned PopW = sbq_clog2(2 * Vpl + 1);
 
   // field names fixed by the fusion and peeling interfaces
@@ -185,6 +187,7 @@ module sbq_engine #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_q),
+      .graph_i          (desc_q.graph),
       .tag_i            (tag_q),
       .d_i              (desc_q.d),
       .basis_i          (desc_q.basis),
@@ -194,6 +197,8 @@ module sbq_engine #(
       .w_space_i        (desc_q.w_space),
       .w_time_i         (desc_q.w_time),
       .limit_i          (desc_q.limit),
+      .slab_valid_i     (slab_valid_i),
+      .slab_i           (slab_i),
       .scrub_valid_i    (scrub_valid),
       .scrub_vtx_i      (scrub_vtx),
       .load_valid_i     (load_valid),
@@ -285,6 +290,7 @@ module sbq_engine #(
       .tag_i             (tag_q),
       .scrub_valid_i     (scrub_valid),
       .scrub_addr_i      (scrub_addr),
+      .graph_i           (desc_q.graph),
       .d_i               (desc_q.d),
       .basis_i           (desc_q.basis),
       .layers_i          (desc_q.layers),
@@ -380,6 +386,7 @@ module sbq_engine #(
       .load_end_i      (load_end),
       .load_taken_i    (load_taken),
       .stream_last_i   (stream_last),
+      .slab_valid_i    (slab_valid_i),
       .pass_start_o    (pass_start),
       .pass_base_o     (pass_base),
       .tree_count_o    (tree_count_q),
@@ -425,6 +432,9 @@ module sbq_engine #(
 
   peel_find_owned :
   assert property (@(posedge clk_i) peel_find_valid |-> find_to_peel_q);
+
+  // slab words are charged at no more than a defect entry
+  initial assert (CostSlab <= CostLoad);
 `endif
 
 endmodule
