@@ -381,8 +381,8 @@ become F windows with open upper boundaries, released ``L`` after the beat that
 revealed the abort with the abort flag. ``STATUS.abort`` is set. A configuration
 is valid when ``d`` is odd and ``3 <= d <= D_MAX``, ``1 <= C <= D_MAX``,
 ``1 <= U <= D_MAX``, both weights are at least 1, ``BUDGET >= 128``,
-``L >= 2 * BUDGET + Tail`` and ``GRAPH.circuit`` is 0 (section *Weight
-table*).
+``L >= 2 * BUDGET + Tail``, and, with ``GRAPH.circuit`` set, the bank that
+``WEIGHT_BANK`` names is loaded for both bases (section *Weight table*).
 
 Admission
 ---------
@@ -1508,12 +1508,11 @@ dispatch, through one read port per basis.
 
 ``GRAPH.circuit`` selects the graph of the next experiment and
 ``WEIGHT_BANK.bank`` its bank. Both are latched at round 0 with the rest of
-the configuration. This release rejects a round 0 with ``GRAPH.circuit`` set
-as an invalid configuration (``STATUS.reject``), because its engines decode
-only the phenomenological graph. A rejected round 0 latches no bank and
-changes no count. The bank latch and the live counts below therefore apply to
-circuit-level experiments once the engines take them. In this release both
-counts stay 0 and the dispatch ports read nothing.
+the configuration. A circuit-level round 0 latches its bank and adds one to
+the bank's live count, and the final record of its experiment gives the bank
+back (section *Live counts*). A round 0 with ``GRAPH.circuit`` set whose bank
+is not loaded is rejected as an invalid configuration (``STATUS.reject``).
+A rejected round 0 latches no bank and changes no count.
 
 Word layout and address
 ~~~~~~~~~~~~~~~~~~~~~~~

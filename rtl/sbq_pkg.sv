@@ -124,9 +124,8 @@ package sbq_pkg;
   // Weight table
   // ===========================================================================
 
-  // The engines decode the phenomenological graph only, so a circuit-level
-  // round 0 is an invalid configuration until this is set.
-  localparam bit CircuitDecode = 1'b0;
+  // Cleared, every circuit-level round 0 is an invalid configuration.
+  localparam bit CircuitDecode = 1'b1;
 
   localparam int unsigned WtFields = 9;
   localparam int unsigned WtWordW = WtFields * WeightW;
