@@ -675,17 +675,16 @@ phenomenological windows through the same bench, and
 ``test_circuit_stimulus_model`` decodes the stimulus of each ``D_MAX`` in the
 model alone with every window invariant.
 
-On the engine with circuit-level growth, every CI item of the file passed. The
-circuit-level items took 8, 11, 133 and 111 s at ``D_MAX`` 3, 5, 11 and 17, on
-two workers beside the phenomenological engine bench and on a machine loaded
-with other runs. The long variant passed with 3,007 windows (seed 2, before
-the stop sweep was added). Under ``SBQ_LONG`` seed 3 passed with 1,405, 1,552,
-1,699 and 643 windows at ``D_MAX`` 3, 5, 11 and 17, and seed 4 with 1,639 at
-``D_MAX`` 11, stop-sweep runs included. Every window matched the model. On a
-copy of the bench that swaps two weight fields in every slab beat (AD with BD,
-UL with UR, or TD with HD) while the model keeps the true slab, 24, 16 and 23
-of the 40 windows of ``test_circuit_random_kinds`` at ``D_MAX`` 5 disagreed
-with the model.
+On the engine with circuit-level growth, every CI item of the file passed on
+two workers in 112 s. The circuit-level items took 8, 15, 84 and 78 s at
+``D_MAX`` 3, 5, 11 and 17, beside other runs on the machine. The long variant
+passed with 3,007 windows (seed 2, before the stop sweep was added). Under
+``SBQ_LONG`` seed 3 passed with 1,405, 1,552, 1,699 and 643 windows at
+``D_MAX`` 3, 5, 11 and 17, and seed 4 with 1,639 at ``D_MAX`` 11, stop-sweep
+runs included. Every window matched the model. On a copy of the bench that
+swaps two weight fields in every slab beat (AD with BD, UL with UR, or TD with
+HD) while the model keeps the true slab, 24, 16 and 23 of the 40 windows of
+``test_circuit_random_kinds`` at ``D_MAX`` 5 disagreed with the model.
 
 Formal proofs
 =============
