@@ -680,11 +680,12 @@ two workers in 112 s. The circuit-level items took 8, 15, 84 and 78 s at
 ``D_MAX`` 3, 5, 11 and 17, beside other runs on the machine. The long variant
 passed with 3,007 windows (seed 2, before the stop sweep was added). Under
 ``SBQ_LONG`` seed 3 passed with 1,405, 1,552, 1,699 and 643 windows at
-``D_MAX`` 3, 5, 11 and 17, and seed 4 with 1,639 at ``D_MAX`` 11, stop-sweep
-runs included. Every window matched the model. On a copy of the bench that
-swaps two weight fields in every slab beat (AD with BD, UL with UR, or TD with
-HD) while the model keeps the true slab, 24, 16 and 23 of the 40 windows of
-``test_circuit_random_kinds`` at ``D_MAX`` 5 disagreed with the model.
+``D_MAX`` 3, 5, 11 and 17, and seeds 4 and 5 with 1,639 and 1,464 at ``D_MAX``
+11, stop-sweep runs included. Every window matched the model. On a copy of the
+bench that swaps two weight fields in every slab beat (AD with BD, UL with UR,
+or TD with HD) while the model keeps the true slab, 24, 16 and 23 of the 40
+windows of ``test_circuit_random_kinds`` at ``D_MAX`` 5 disagreed with the
+model.
 
 Formal proofs
 =============
