@@ -652,10 +652,7 @@ Review of the step rule and the circuit-level graph
 
 The step rule of the decoding engine reference, the layout of the block unit
 by unit and the circuit-level graph were reviewed by a reviewer who took no
-part in them. Row C1 concerns the circuit-level mode, which the engines do
-not decode yet. The registers and weight table of row C4 are in the RTL, and
-a round 0 in circuit mode is rejected until the engines take it. C6 was found
-while the circuit-level graph was derived.
+part in them. C6 was found while the circuit-level graph was derived.
 
 .. list-table:: Findings on the step rule and the circuit-level graph
    :header-rows: 1
@@ -674,7 +671,11 @@ while the circuit-level graph was derived.
      - high
      - One weight table per basis, holding both banks, read with that
        basis's round-buffer port at dispatch.
-     - none yet, because the circuit-level mode is not in the RTL
+     - * ``test_top_circuit.py::test_both_bases_overflow``, d = 5, an A
+         window of each basis overflowing at once, every record at exactly
+         ``L`` and equal to the model, no backstop
+       * ``test_scheduler.py::test_slab_both_bases`` and ``test_slab_need``
+       * ``test_slab_feed.py``, the slab stream of each basis
    * - C2
      - A fusion pass admitted near the limit runs its fusions to the limit
        and leaves tree edges unpeeled, so the result is late or even
@@ -715,11 +716,13 @@ while the circuit-level graph was derived.
        written since it was last cleared. A count of live experiments per
        bank, cleared by a core reset. Latch, loaded check and count in one
        cycle, with a write to that bank in that cycle refused.
-     - weight table bench (``test_weight_table.py``): a partial load then a
-       round 0, a write of each half set up from 4 cycles before to 3 after
-       a round 0, two experiments on one bank released out of order, counts
-       cleared by a core reset, loaded state cleared by an APB reset. The
-       top-level tests wait for the engines' circuit mode
+     - * weight table bench (``test_weight_table.py``): a partial load then
+         a round 0, a write of each half set up from 4 cycles before to 4
+         after a round 0, two experiments on one bank released out of order,
+         counts cleared by a core reset, loaded state cleared by an APB reset
+       * ``test_top_weights.py::test_round0_meets_writes``, both banks
+       * ``test_top_circuit.py``: ``test_partial_load``,
+         ``test_bank_two_latencies`` and ``test_write_round0_offsets``
    * - C5
      - Laying the ``D_MAX`` 5 two-engine build out unit by unit routes no
        net between units, so a path such as ``s_axis_syn_tready`` at a
