@@ -364,7 +364,8 @@ are not round 0 are dropped. The outcome of every error is listed below.
      - header
      - packet dropped, ``STATUS.drop``
    * - invalid configuration at round 0
-     - header
+     - header, or the cycle after it for the loaded state of a circuit-level
+       bank (section *Weight table*)
      - packet dropped, ``STATUS.reject``, no experiment
    * - closing packet
      - ``tlast``
