@@ -18,9 +18,7 @@ from .windows import decode_all, plan
 ROUND_MASK = (1 << ROUND_W) - 1
 BUDGET_MIN = 128
 
-# GRAPH register values. This release rejects a round 0 of the circuit-level
-# graph as an invalid configuration (interface specification, section Weight
-# table).
+# GRAPH register values
 GRAPH_PHENOMENOLOGICAL = 0
 GRAPH_CIRCUIT = 1
 
@@ -43,6 +41,8 @@ class XCfg:
     readout_basis: int = BASIS_X
     graph: int = GRAPH_PHENOMENOLOGICAL
     weight_bank: int = 0
+    # the latched bank is loaded for both bases (weight table model)
+    bank_loaded: bool = False
     # slab words of the latched bank, X then Z, VPL words each
     slabs: tuple = field(default=(), repr=False)
 
@@ -56,7 +56,8 @@ class XCfg:
                 and self.w_space >= 1 and self.w_time >= 1
                 and self.budget >= BUDGET_MIN
                 and self.latency >= 2 * self.budget + TAIL
-                and self.graph == GRAPH_PHENOMENOLOGICAL)
+                and (self.graph == GRAPH_PHENOMENOLOGICAL
+                     or self.graph == GRAPH_CIRCUIT and self.bank_loaded))
 
 
 def scaled_rates(d):

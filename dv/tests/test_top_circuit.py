@@ -15,7 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import sbq_env  # noqa: E402
 from sbq_env import (  # noqa: E402
-    FENCE_DROP, RESET_GRACE, ROUND_MASK, STATUS_BIT, Packet, RegShadow, Tag,
+    FENCE_DROP, RESET_GRACE, STATUS_BIT, Packet, RegShadow, Tag,
     clear_sticky, scaled_cfg)
 from sbq_top_build import TopBuilds  # noqa: E402
 from test_top_weights import (  # noqa: E402
@@ -63,14 +63,12 @@ RESET_LENGTH = 12
 
 @dataclass(frozen=True)
 class CircuitCfg(XCfg):
-    """Latched configuration of a bench that expects the engines to take
-    circuit-level experiments: a circuit-level round 0 is valid when the
-    weight table model finds its bank loaded for both bases."""
+    """Latched configuration with the weight table model's verdict on the
+    round 0 that latched it, which stands for the bank's loaded state."""
     table_ok: bool = True
 
     def valid(self, d_max):
-        plain = replace(self, graph=GRAPH_PHENOMENOLOGICAL)
-        return XCfg.valid(plain, d_max) and self.table_ok
+        return XCfg.valid(replace(self, bank_loaded=self.table_ok), d_max)
 
 
 class CircuitShadow(RegShadow):
@@ -104,27 +102,6 @@ class CircuitBench(TableBench):
         self.regs = CircuitShadow(self.d_max, self.engines)
         self.table = WeightTable(self.d_max, circuit_taken=True)
         self.read_waits = []
-
-    def _accept(self, k, beat, last, packet, index):
-        header = not self.stream.in_packet
-        if self.pin_level["core"] and header and \
-                (beat & ROUND_MASK) == 0 and not (beat >> 15) & 1:
-            self.sync(k)
-            view = self.regs.core_view(k)
-            bank = view["WEIGHT_BANK"]
-            self.regs.slabs = tuple(
-                tuple(self.table.stored(basis, bank, slot)
-                      for slot in range(VPL))
-                for basis in range(BASES)) if view["GRAPH"] else ()
-        first = len(self.events)
-        super()._accept(k, beat, last, packet, index)
-
-        # a latched round-0 packet dropped for its length ends its
-        # experiment in this cycle
-        for event in self.events[first:]:
-            if event.kind == "length" and event.detail.startswith(
-                    "round 0") and self.round0s[-1][3] == ROUND0_LATCHED:
-                self.table.release(k, self.round0s[-1][2])
 
     def _check(self, op):
         """TableBench's check, with a WT_DATA read allowed up to VPL + 1
@@ -860,9 +837,10 @@ async def test_partial_load(dut):
 @cocotb.test()
 async def test_round0_length(dut):
     """A circuit-level round-0 packet on a loaded bank whose tlast is
-    missing latches the bank in its header cycle t and is dropped for its
-    length in cycle t + 1, so the count is 1 for one cycle: a write to the
-    bank set up in cycle t + 1 is refused and one set up in t + 3 is taken.
+    missing is accepted in cycle t, latches the bank in cycle t + 1 and is
+    dropped for its length in that same cycle, so the count never moves: a
+    write to the bank set up in cycle t + 1 is refused because the round 0
+    latches the bank in that cycle, and one set up in t + 3 is taken.
     WT_STATE then counts 0, and an experiment on the rewritten bank equals
     the model at exactly L."""
     bench = await new_bench(dut, "test_round0_length", 13)
@@ -908,23 +886,24 @@ async def test_round0_length(dut):
 # =============================================================================
 
 # setup cycle of the write, from the cycle of the round-0 header
-ROUND0_OFFSETS = (-3, -2, -1, 0, 1, 2)
+ROUND0_OFFSETS = (-3, -2, -1, 0, 1, 2, 3)
 
 
 @cocotb.test()
 async def test_write_round0_offsets(dut):
     """A table write to the bank of a circuit-level round 0 with its setup
-    phase at each offset from -3 to +2 cycles around the cycle t in which
+    phase at each offset from -3 to +3 cycles around the cycle t in which
     the round-0 header is accepted, once as a lone half 0 and once as the
     half 1 of a pair, with the outcome of the interface specification's
-    table of requests that meet on the table: a write set up in cycle t is
-    refused because the round 0 latches its bank in that cycle, one set up
-    later is refused because the count is not zero, a half 0 completing in
-    t is taken after the loaded check, a half 1 completing in t is taken
-    and rejects the round 0, and a half 0 completing before t leaves its
-    word unwritten at the check, which rejects the round 0 too. Each
-    experiment that starts is decoded at exactly L with the slab that its
-    round 0 latched."""
+    table of requests that meet on the table. The bank is checked, latched
+    and counted in cycle t + 1 against the writes completed up to t. A
+    half 0 set up in t - 1 or earlier leaves its word unwritten at the
+    check and rejects the round 0, and one set up in t is taken after the
+    check. A pair whose half 1 is set up in t - 1 or earlier is latched
+    whole, and one whose half 1 is set up in t or t + 1 is taken and
+    rejects the round 0 through its half 0. Any other write set up in
+    t + 1 or later is refused. Each experiment that starts is decoded at
+    exactly L with the slab that its round 0 latched."""
     bench = await new_bench(dut, "test_write_round0_offsets", 9)
     d = min(3, D_MAX)
     xcfg = circuit_cfg(d, 0)
@@ -985,16 +964,18 @@ async def test_write_round0_offsets(dut):
     # cycles after its half 0
     wanted = {("half 0", -3): (0, ROUND0_REJECT),
               ("half 0", -2): (0, ROUND0_REJECT),
-              ("half 0", -1): (0, ROUND0_LATCHED),
-              ("half 0", 0): (1, ROUND0_LATCHED),
+              ("half 0", -1): (0, ROUND0_REJECT),
+              ("half 0", 0): (0, ROUND0_LATCHED),
               ("half 0", 1): (1, ROUND0_LATCHED),
               ("half 0", 2): (1, ROUND0_LATCHED),
+              ("half 0", 3): (1, ROUND0_LATCHED),
               ("half 1", -3): (0, ROUND0_LATCHED),
               ("half 1", -2): (0, ROUND0_LATCHED),
-              ("half 1", -1): (0, ROUND0_REJECT),
+              ("half 1", -1): (0, ROUND0_LATCHED),
               ("half 1", 0): (0, ROUND0_REJECT),
-              ("half 1", 1): (1, ROUND0_LATCHED),
-              ("half 1", 2): (1, ROUND0_LATCHED)}
+              ("half 1", 1): (0, ROUND0_REJECT),
+              ("half 1", 2): (1, ROUND0_LATCHED),
+              ("half 1", 3): (1, ROUND0_LATCHED)}
     seen = {(kind, offset): (err, verdict)
             for kind, offset, err, verdict, _ in outcomes
             if kind != "its half 0"}
@@ -1228,24 +1209,7 @@ def test_offline_circuit_mode():
 RESET_TESTS = [f"test_circuit_reset/case={case}" for case in RESET_CASES]
 
 # Tests that fail on the current RTL, with their known issues
-NO_CIRCUIT_DECODE = (
-    "the block rejects a circuit-level round 0 as an invalid configuration "
-    "and its engines decode only the phenomenological graph, so no "
-    "circuit-level experiment starts and its first record never leaves")
-KNOWN_ISSUES = {name: NO_CIRCUIT_DECODE for name in [
-    "test_circuit_random", "test_circuit_d11", "test_both_bases_overflow",
-    "test_chain_across_ab", "test_hooks_at_boundaries",
-    "test_round0_and_closing", "test_mode_changes",
-    "test_partial_load", "test_write_round0_offsets", "test_circuit_stuck",
-    "test_circuit_share"] + RESET_TESTS}
-KNOWN_ISSUES["test_bank_two_latencies"] = (
-    "the block rejects a circuit-level round 0, so bank 1 never counts a "
-    "live experiment and the first write to it is taken where the weight "
-    "table model refuses it")
-KNOWN_ISSUES["test_round0_length"] = (
-    "the block rejects a circuit-level round 0, so its bank never counts "
-    "the experiment and the write set up in the cycle after the header is "
-    "taken where the weight table model refuses it")
+KNOWN_ISSUES = {}
 
 BUILDS = TopBuilds("test_top_circuit", {
     "dmax3_e2": (3, 2, ["test_circuit_random", "test_chain_across_ab",

@@ -1737,10 +1737,11 @@ async def test_config_latch_previous_cycle(dut):
 
 @cocotb.test()
 async def test_graph_circuit_rejected(dut):
-    """A round 0 with GRAPH.circuit set is rejected as an invalid
-    configuration in this release: STATUS.reject, the packets after it
-    dropped, no record, and no weight bank latched (WT_STATE counts 0). The
-    phenomenological experiment that follows runs and matches the model."""
+    """A round 0 with GRAPH.circuit set whose bank is not loaded is
+    rejected as an invalid configuration: STATUS.reject, the packets after
+    it dropped, no record, and no weight bank latched (WT_STATE counts 0).
+    The phenomenological experiment that follows runs and matches the
+    model."""
     from test_top import retag
     bench = await new_bench(dut, "test_graph_circuit_rejected", 12)
     d = 3

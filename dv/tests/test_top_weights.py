@@ -50,28 +50,29 @@ SHORT_PERIOD = 64
 @dataclass(frozen=True)
 class ModeCfg(XCfg):
     """Latched configuration with the weight table model's verdict on the
-    round 0 that latched it. The plain configuration takes only the
-    phenomenological graph, so a circuit-level one is judged as that graph
-    and then by the verdict."""
+    round 0 that latched it, which stands for the bank's loaded state."""
     table_ok: bool = True
 
     def valid(self, d_max):
-        plain = dataclasses.replace(self, graph=0)
-        return XCfg.valid(plain, d_max) and self.table_ok
+        return XCfg.valid(dataclasses.replace(self, bank_loaded=self.table_ok),
+                          d_max)
 
 
 class TableShadow(RegShadow):
-    """Configuration registers whose latched view carries the verdict."""
+    """Configuration registers whose latched view carries the verdict and
+    the slab words of the latched bank."""
 
     def __init__(self, d_max, engines):
         super().__init__(d_max, engines)
         self.verdict = True
+        self.slabs = ()
 
     def xcfg(self, k=None):
         plain = super().xcfg(k)
         if k is None:
             return plain
-        return ModeCfg(**plain.__dict__, table_ok=self.verdict)
+        fields = dict(plain.__dict__, slabs=self.slabs)
+        return ModeCfg(**fields, table_ok=self.verdict)
 
 
 # =============================================================================
@@ -191,6 +192,12 @@ class TableBench(Bench):
             outcome = self.table.round0(k, view["GRAPH"],
                                         view["WEIGHT_BANK"])
             self.regs.verdict = outcome != ROUND0_REJECT
+            bank = view["WEIGHT_BANK"]
+            self.regs.slabs = tuple(
+                tuple(self.table.stored(basis, bank, slot)
+                      for slot in range(VPL))
+                for basis in range(BASES)) \
+                if outcome == ROUND0_LATCHED else ()
             self.round0s.append((k, view["GRAPH"], view["WEIGHT_BANK"],
                                  outcome))
             self.log.info("round 0 in cycle %d: graph %d, bank %d, %s", k,
