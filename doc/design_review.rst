@@ -652,10 +652,8 @@ Review of the step rule and the circuit-level graph
 
 The step rule of the decoding engine reference, the layout of the block unit
 by unit and the circuit-level graph were reviewed by a reviewer who took no
-part in them. Row C1 concerns the circuit-level mode, which the engines do
-not decode yet. The registers and weight table of row C4 are in the RTL, and
-a round 0 in circuit mode is rejected until the engines take it. C6 was found
-while the circuit-level graph was derived.
+part in them. Rows C1 and C4 concern the circuit-level mode and its weight
+table. C6 was found while the circuit-level graph was derived.
 
 .. list-table:: Findings on the step rule and the circuit-level graph
    :header-rows: 1
@@ -674,7 +672,9 @@ while the circuit-level graph was derived.
      - high
      - One weight table per basis, holding both banks, read with that
        basis's round-buffer port at dispatch.
-     - none yet, because the circuit-level mode is not in the RTL
+     - ``test_top_circuit.py::test_both_bases_overflow`` at ``D_MAX`` 5,
+       with ``A_k`` X and Z closed by one beat and overflowing, every record
+       equal to the model at exactly ``L`` and no cycle backstop
    * - C2
      - A fusion pass admitted near the limit runs its fusions to the limit
        and leaves tree edges unpeeled, so the result is late or even
@@ -718,8 +718,10 @@ while the circuit-level graph was derived.
      - weight table bench (``test_weight_table.py``): a partial load then a
        round 0, a write of each half set up from 4 cycles before to 3 after
        a round 0, two experiments on one bank released out of order, counts
-       cleared by a core reset, loaded state cleared by an APB reset. The
-       top-level tests wait for the engines' circuit mode
+       cleared by a core reset, loaded state cleared by an APB reset. At
+       the top (``test_top_circuit.py``), a partial load then a round 0, a
+       write of each half set up from 3 cycles before to 3 after a round 0,
+       and two experiments of different ``L`` on one bank
    * - C5
      - Laying the ``D_MAX`` 5 two-engine build out unit by unit routes no
        net between units, so a path such as ``s_axis_syn_tready`` at a
