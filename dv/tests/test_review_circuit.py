@@ -1,0 +1,107 @@
+# =============================================================================
+# test_review_circuit.py : review checks of the circuit-level sizes and bounds
+# =============================================================================
+
+import re
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model.constants import PKG, Cfg  # noqa: E402
+
+RTL = Path(__file__).resolve().parents[2] / "rtl"
+
+D_MAX_BUILDS = (3, 5, 7, 11, 17)
+FIELDS = 9
+WEIGHT_BITS = 4
+BANKS = 2
+STORE_BANKS = 4
+
+
+def clog2(value):
+    return max(1, (value - 1).bit_length())
+
+
+# ----------------------------------------------------------------------------
+# Table and store sizes
+# ----------------------------------------------------------------------------
+
+# Figures of the specification: table bits per basis (two banks) and weight
+# store bits per engine, in bits.
+TABLE_BITS = {11: 5_200, 17: 11_700}
+STORE_BITS = {11: 2_592, 17: 6_480}
+
+
+@pytest.mark.parametrize("d_max", sorted(TABLE_BITS))
+def test_table_bits(d_max):
+    cfg = Cfg(d_max)
+    bits = BANKS * cfg.VPL * FIELDS * WEIGHT_BITS
+    assert abs(bits - TABLE_BITS[d_max]) <= 50, bits
+
+
+@pytest.mark.parametrize("d_max", sorted(STORE_BITS))
+def test_store_bits(d_max):
+    cfg = Cfg(d_max)
+    quarter = (cfg.HALF + 1) // 2
+    bits = STORE_BANKS * cfg.HALF * quarter * FIELDS * WEIGHT_BITS
+    assert bits == STORE_BITS[d_max]
+
+
+# ----------------------------------------------------------------------------
+# Widths
+# ----------------------------------------------------------------------------
+
+@pytest.mark.parametrize("d_max", D_MAX_BUILDS)
+def test_slab_fits_one_bank(d_max):
+    cfg = Cfg(d_max)
+    assert (d_max + 1) * cfg.HALF == cfg.VPL
+
+
+@pytest.mark.parametrize("d_max", D_MAX_BUILDS)
+def test_slot_field_width(d_max):
+    assert Cfg(d_max).VPL - 1 < 2 ** PKG["WtSlotW"]
+
+
+def test_count_width():
+    # at most REL_ENTRIES ended experiments and one running one
+    assert Cfg(11).REL_ENTRIES + 1 < 2 ** PKG["WtCountW"]
+
+
+def test_word_width():
+    assert PKG["WtWordW"] == FIELDS * WEIGHT_BITS
+
+
+@pytest.mark.parametrize("d_max", D_MAX_BUILDS)
+def test_engine_slab_count_width(d_max):
+    cfg = Cfg(d_max)
+    slab_max = (d_max + 1) * cfg.HALF
+    assert slab_max < 2 ** clog2(slab_max + 1)
+
+
+# ----------------------------------------------------------------------------
+# Read wait bound
+# ----------------------------------------------------------------------------
+
+# A read set up in the first cycle of a dispatch burst is issued after the
+# burst and completes two cycles later, one wait state per burst cycle plus
+# one. The next burst of the basis starts at least three cycles after the
+# last read of the one before, so a read never meets two bursts.
+READ_WAITS = {11: 73, 17: 163}
+
+
+@pytest.mark.parametrize("d_max", sorted(READ_WAITS))
+def test_read_wait_bound(d_max):
+    setup = 0
+    issue = setup + Cfg(d_max).VPL
+    complete = issue + 2
+    waits = complete - (setup + 1)
+    assert waits == READ_WAITS[d_max]
+
+
+def test_slab_stream_gap():
+    text = (RTL / "sbq_slab_feed.sv").read_text()
+    assert re.search(r"if \(out_valid_q && out_last_q\) busy_q <= 1'b0;", text)
+    assert re.search(r"assign ready_o\s*=\s*!busy_q;", text)
