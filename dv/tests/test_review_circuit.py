@@ -105,3 +105,24 @@ def test_slab_stream_gap():
     text = (RTL / "sbq_slab_feed.sv").read_text()
     assert re.search(r"if \(out_valid_q && out_last_q\) busy_q <= 1'b0;", text)
     assert re.search(r"assign ready_o\s*=\s*!busy_q;", text)
+
+
+# ----------------------------------------------------------------------------
+# Known-issue lists against the build
+# ----------------------------------------------------------------------------
+
+def circuit_decode():
+    text = (RTL / "sbq_pkg.sv").read_text()
+    return re.search(r"localparam\s+bit\s+CircuitDecode\s*=\s*1'b1", text) \
+        is not None
+
+
+@pytest.mark.xfail(strict=True, reason=(
+    "the top-level circuit tests still list every circuit-level case as a "
+    "known issue because a circuit-level round 0 is rejected, though the "
+    "package now takes it, so those entries no longer say why a case fails"))
+def test_circuit_known_issues_match_build():
+    import test_top_circuit
+    stale = [name for name, why in test_top_circuit.KNOWN_ISSUES.items()
+             if "rejects a circuit-level round 0" in why]
+    assert not (circuit_decode() and stale), stale
