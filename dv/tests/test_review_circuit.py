@@ -124,10 +124,6 @@ def circuit_decode():
         is not None
 
 
-@pytest.mark.xfail(strict=True, reason=(
-    "the top-level circuit tests still list every circuit-level case as a "
-    "known issue because a circuit-level round 0 is rejected, though the "
-    "package now takes it, so those entries no longer say why a case fails"))
 def test_circuit_known_issues_match_build():
     import test_top_circuit
     stale = [name for name, why in test_top_circuit.KNOWN_ISSUES.items()
