@@ -652,7 +652,9 @@ Review of the step rule and the circuit-level graph
 
 The step rule of the decoding engine reference, the layout of the block unit
 by unit and the circuit-level graph were reviewed by a reviewer who took no
-part in them. C6 was found while the circuit-level graph was derived.
+part in them. C6 was found while the circuit-level graph was derived. C7 to
+C11 come from a reading of the finished feature, against its specification,
+by a reviewer who took no part in it.
 
 .. list-table:: Findings on the step rule and the circuit-level graph
    :header-rows: 1
@@ -746,3 +748,51 @@ part in them. C6 was found while the circuit-level graph was derived.
        nonzero coordinates, so the bank rule of the engine still holds.
      - ``test_model_circuit.py``, which traces every single fault through
        the circuit and compares the edges with the model's
+   * - C7
+     - A B window of the X basis is dispatched at cycle ``s`` at d = 11, and
+       its slab stream holds the X port to ``s + 75``. ``A_k+1`` X and Z
+       close at ``s + 10``, X is taken first on the tie, and the one issue
+       stage waits for the X port, so ``A_k+1`` Z, whose port is free, is
+       dispatched about 66 cycles late (165 at ``D_MAX`` 17). Found by
+       reading the issue stage; not reproduced.
+     - medium
+     - none yet. A late dispatch gets a smaller limit, so the release stays
+       exact and the window can overflow sooner or be released not decoded.
+       The fix is an issue stage per basis, or a pick that passes over a
+       window whose port is held by a slab stream.
+     - ``test_review_circuit.py::test_issue_holds_other_basis`` counts such
+       cycles at ``D_MAX`` 5 (none in three dense experiments). No test at
+       ``D_MAX`` 11 or 17
+   * - C8
+     - The top-level circuit tests kept every case as a strict expected
+       failure for a rejected round 0 after circuit mode was enabled, so the
+       passing cases failed CI and no failure gave its real reason.
+     - high
+     - The marks were removed, and a check compares the tests' known-issue
+       list with the package.
+     - ``test_review_circuit.py::test_circuit_known_issues_match_build``
+   * - C9
+     - The table bench of ``test_top_weights.py`` latched a bank without its
+       slab, so the model could not predict the records of the experiment
+       (``test_round0_length_drop``, ``test_round0_meets_writes``).
+     - high
+     - The bench records the slab of the bank it latches.
+     - both tests
+   * - C10
+     - A round 0 whose packet fails its length check in the latch cycle gave
+       its bank back twice in the circuit bench's table model, so the model's
+       count went to -1 and expected a refusal of a write that the
+       specification takes. The round-0 offset table of the circuit tests
+       was one cycle off from the interface specification.
+     - medium
+     - The give-back is made once, and the offset table follows the
+       interface specification's table of requests that meet on the table.
+     - ``test_top_circuit.py``: ``test_round0_length`` and
+       ``test_write_round0_offsets``
+   * - C11
+     - The README's known issues still said that the engines do not decode
+       circuit mode, that the dispatch need lacks the slab load and that the
+       path of design review R48 exists.
+     - low
+     - The list was rewritten for this tree.
+     - reading of the README
