@@ -20,7 +20,7 @@ BUILDS      := 3:2 5:4 7:4 11:4 17:4 5:3 5:5 3:6 5:7 5:8
 LINT_ONLY   := 5:6 11:2 11:3 11:5 11:6 11:7 11:8
 ELAB_BUILDS := 3:2 11:4
 
-.PHONY: all ci lint test coverage elab formal formal-deep mutants mutants-draw synth synth-engine-d5 pnr gls sanity sanity-circuit top-sweep top-long clean
+.PHONY: all ci lint test coverage elab formal formal-deep mutants mutants-draw synth synth-engine-d5 pnr gls sanity sanity-circuit sanity-circuit-rtl top-sweep top-long clean
 
 all: ci
 
@@ -299,6 +299,10 @@ SANITY_PERIODS ?= 400
 
 sanity:
 	python3 dv/tests/sanity_run.py --periods $(SANITY_PERIODS)
+
+# circuit mode on the RTL, 0.4 % per edge, weight 2 in every field
+sanity-circuit-rtl:
+	python3 dv/tests/sanity_run.py --circuit --periods $(SANITY_PERIODS)
 
 # -----------------------------------------------------------------------------
 # circuit-level decoding sanity of the model alone, d = 5 and 7

@@ -17,7 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import sbq_runner  # noqa: E402
 from sbq_env import (  # noqa: E402
     Bench, Tag, base_seed, generate, run_experiments, scaled_cfg)
-from model.constants import KIND_A, ceil64  # noqa: E402
+from model.constants import GRAPH_CIRCUIT, KIND_A, ceil64  # noqa: E402
 from model.experiment import epoch_windows, residual_syndrome  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_MISMATCH, FLAG_NOT_DECODED, FLAG_OVERFLOW)
@@ -28,6 +28,8 @@ D_MAX = 7
 ENGINES = 4
 BUILD = "sanity_d7"
 SUMMARY = "sanity_summary.json"
+CIRCUIT_SUMMARY = "sanity_circuit_summary.json"
+CIRCUIT_BANK = 0
 
 # A trial is one experiment of TRIAL commit periods (2d syndrome rounds
 # each, C = U = d) closed by the data-qubit readout, initialized and read
@@ -94,14 +96,77 @@ class Tally:
 @cocotb.test()
 async def test_sanity(dut):
     """At 1 % noise the RTL fails fewer trials at d = 7 than at d = 5."""
+    periods, trial, trials, seed = run_size()
+    bench = await Bench.create(dut, seed, "test_sanity")
+    bench.log.info("sanity: %d trials of %d commit periods per distance, "
+                   "noise %.3f, seed %d", trials, trial, NOISE, seed)
+
+    def items(d):
+        out = []
+        for n in range(trials):
+            basis = n & 1
+            xcfg = scaled_cfg(d, init_basis=basis, readout_basis=basis)
+            exp = generate(d, trial * 2 * d, NOISE,
+                           seed=seed + 1000 * d + n, init_basis=basis,
+                           readout_basis=basis)
+            out.append((xcfg, exp))
+        return out
+
+    await experiments(bench, items, trial, trials,
+                      {"noise": NOISE, "trial_periods": trial,
+                       "seed": seed}, SUMMARY)
+
+
+@cocotb.test()
+async def test_sanity_circuit(dut):
+    """Circuit mode, every edge faulted at 0.4 %: the RTL fails fewer
+    trials at d = 7 than at d = 5, every record equal to the model."""
+    from test_top_circuit import (
+        SANITY_RATE, CircuitBench, circuit_cfg, circuit_experiment,
+        class_slab, load_slabs)
+    from test_top_weights import access
+    periods, trial, trials, seed = run_size()
+    bench = await CircuitBench.create(dut, seed, "test_sanity_circuit")
+    bench.apb.max_gap = 1
+    bench.log.info("circuit sanity: %d trials of %d commit periods per "
+                   "distance, rate %.4f per edge, seed %d", trials, trial,
+                   SANITY_RATE, seed)
+
+    # weight 2 in every field of bank 0, both bases, before any experiment
+    await load_slabs(bench, CIRCUIT_BANK, (class_slab(),) * 2)
+    await access(bench, "GRAPH", True, GRAPH_CIRCUIT)
+    await access(bench, "WEIGHT_BANK", True, CIRCUIT_BANK)
+
+    def items(d):
+        out = []
+        for n in range(trials):
+            basis = n & 1
+            xcfg = circuit_cfg(d, CIRCUIT_BANK, init_basis=basis,
+                               readout_basis=basis)
+            cexp = circuit_experiment(d, trial * 2 * d, SANITY_RATE,
+                                      seed + 1000 * d + n, basis)
+            out.append((xcfg, cexp.exp))
+        return out
+
+    await experiments(bench, items, trial, trials,
+                      {"rate_per_edge": SANITY_RATE, "weight": 2,
+                       "trial_periods": trial, "seed": seed},
+                      CIRCUIT_SUMMARY)
+
+
+def run_size():
+    """(periods, trial periods, trials, bench seed) of a run."""
     periods = int(os.environ.get("SBQ_SANITY_PERIODS", "400"))
     trial = int(os.environ.get("SBQ_SANITY_TRIAL", "4"))
     trials = -(-periods // trial)
-    seed = base_seed(1) * 1000 + 100
-    bench = await Bench.create(dut, seed, "test_sanity")
+    return periods, trial, trials, base_seed(1) * 1000 + 100
+
+
+async def experiments(bench, items, trial, trials, head, summary):
+    """Runs items(d) for every distance, scores the records as received
+    and fails unless every record equals the model and d = 7 fails fewer
+    trials than d = 5."""
     bench.sb.allow_not_decoded = True
-    bench.log.info("sanity: %d trials of %d commit periods per distance, "
-                   "noise %.3f, seed %d", trials, trial, NOISE, seed)
 
     # records as received, and model disagreements collected, not fatal
     received = {}
@@ -129,28 +194,19 @@ async def test_sanity(dut):
     tallies = {}
     for d in DISTANCES:
         tally = tallies[d] = Tally(d, trial)
-        items = []
-        for n in range(trials):
-            basis = n & 1
-            xcfg = scaled_cfg(d, init_basis=basis, readout_basis=basis)
-            exp = generate(d, trial * 2 * d, NOISE,
-                           seed=seed + 1000 * d + n, init_basis=basis,
-                           readout_basis=basis)
-            items.append((xcfg, exp))
         first_run = len(bench.stream.runs)
         start_cycle = bench.cycle
         start_time = time.time()
-        await run_experiments(bench, items)
+        await run_experiments(bench, items(d))
         tally.cycles = bench.cycle - start_cycle
         tally.seconds = time.time() - start_time
         for run in bench.stream.runs[first_run:]:
             score(bench, run, received.get(run.number, []), tally)
         bench.log.info("d = %d: %s", d, tally.summary())
 
-    out = {"noise": NOISE, "trial_periods": trial, "seed": seed,
-           "distances": [tallies[d].summary() for d in DISTANCES],
-           "model_disagreements": len(disagreements)}
-    Path(SUMMARY).write_text(json.dumps(out, indent=1) + "\n")
+    out = dict(head, distances=[tallies[d].summary() for d in DISTANCES],
+               model_disagreements=len(disagreements))
+    Path(summary).write_text(json.dumps(out, indent=1) + "\n")
     low, high = tallies[5], tallies[7]
     bench.log.info("logical failures: d = 5 %d of %d trials, d = 7 %d of %d "
                    "trials", low.failures, low.trials, high.failures,
@@ -214,20 +270,25 @@ def score(bench, run, records, tally):
 def main():
     parser = argparse.ArgumentParser(
         description="Logical failure rates of the RTL at d = 5 and d = 7 "
-                    "and 1 % noise, on the D_MAX 7 build.")
+                    "on the D_MAX 7 build, at 1 % noise or in circuit mode "
+                    "at 0.4 % per edge.")
     parser.add_argument("--periods", type=int, default=400,
                         help="commit periods per distance (default 400)")
     parser.add_argument("--trial", type=int, default=4,
                         help="commit periods per experiment (default 4)")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--circuit", action="store_true",
+                        help="circuit-level graph and noise")
     args = parser.parse_args()
     from cocotb_tools.check_results import get_results
-    summary = sbq_runner.BUILD / BUILD / SUMMARY
+    name = CIRCUIT_SUMMARY if args.circuit else SUMMARY
+    summary = sbq_runner.BUILD / BUILD / name
     summary.unlink(missing_ok=True)
     results = sbq_runner.run(
         "sbq_top", sbq_runner.read_filelist("sbq.f"), "sanity_run", BUILD,
         parameters={"DMax": D_MAX, "NumEngines": ENGINES},
-        testcase=["test_sanity"], seed=args.seed,
+        testcase=["test_sanity_circuit" if args.circuit else "test_sanity"],
+        seed=args.seed,
         extra_env={"SBQ_DMAX": str(D_MAX), "SBQ_ENGINES": str(ENGINES),
                    "SBQ_SEED": str(args.seed), "SBQ_BUILD": BUILD,
                    "SBQ_SANITY_PERIODS": str(args.periods),
@@ -237,7 +298,9 @@ def main():
         for entry in json.loads(summary.read_text())["distances"]:
             print("d = {d}: logical failures {failures} of {trials} trials "
                   "({periods} commit periods, {rounds} rounds), rate {rate} "
-                  "per trial".format(rate=entry["rate_per_trial"], **entry))
+                  "per trial, {overflow_sections} overflow sections, "
+                  "{cycles} cycles, {seconds} s".format(
+                      rate=entry["rate_per_trial"], **entry))
     else:
         print("no summary written")
     return 1 if failed or not tests or not summary.exists() else 0

@@ -17,7 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import sbq_runner  # noqa: E402
 from model.constants import (ABORT_CYCLES, COST_FINISH, COST_FUSE,  # noqa: E402
                              COST_LOAD, COST_START, COST_STOP, COST_VISIT,
-                             PKG, SCRUB_DIVISOR)
+                             MODE_COSTS, PKG, SCRUB_DIVISOR)
 from model.unionfind import decode  # noqa: E402
 import test_engine as bench_lib  # noqa: E402
 
@@ -41,6 +41,9 @@ COST_LINK = PKG["CostLink"]
 # cycles per frontier vertex, fusion and peeled edge that the engine must reach
 RATE_TARGET = 2.0
 PEEL_TARGET = 2.0
+
+# per-edge fault rates of the circuit-mode windows
+CIRCUIT_RATES = (0.001, 0.003, 0.006, 0.012, 0.02)
 
 SCRUB_CHUNK = -(-(CFG.LAYERS_MAX + 1) * CFG.VPL // SCRUB_DIVISOR)
 
@@ -159,6 +162,42 @@ async def test_step_costs(dut):
     await measured(bench, monitor, rng, desc, [(desc.layers // 2, bulk)])
     assert sum(p["fusions"] for p in monitor.passes) >= 6
 
+    def phen_window(n, d):
+        rate = float(rng.choice([0.002, 0.005, 0.01, 0.02, 0.05]))
+        kind = "ABF"[n % 3]
+        desc, defects = bench_lib.synthetic_window(rng, kind, d, rate)
+        desc = desc.replace(w_space=int(rng.choice([1, 2, 3])),
+                            w_time=int(rng.choice([1, 2, 3])))
+        return desc, defects, bench_lib.least_limit(desc, defects)
+
+    await step_costs(dut, bench, rng, monitor, windows, phen_window)
+
+
+@cocotb.test()
+async def test_step_costs_circuit(dut):
+    """Cycles of every step kind against its cost in circuit mode, per
+    distance, on windows of the circuit engine bench with their slabs."""
+    import test_engine_circuit as circuit_lib
+    bench, rng = await circuit_lib.new_bench(dut, 78)
+    monitor = PhaseMonitor(dut)
+    cocotb.start_soon(monitor.run())
+    windows = int(os.environ.get("SBQ_SMOKE_WINDOWS", "10"))
+
+    def circuit_window(n, d):
+        rate = float(rng.choice(CIRCUIT_RATES))
+        kind = "ABF"[n % 3]
+        desc, defects, _ = circuit_lib.circuit_window(rng, kind, d, rate)
+        return desc, defects, circuit_lib.least_limit(desc, defects)
+
+    await step_costs(dut, bench, rng, monitor, windows, circuit_window,
+                     "circuit ")
+
+
+async def step_costs(dut, bench, rng, monitor, windows, make_window,
+                     label=""):
+    """Windows from make_window(n, d) at every distance, with the cycles
+    of each step kind fitted against its count and checked against its
+    cost and against the rate targets."""
     problems = []
     for d in [x for x in (5, 7, 11, 17) if x <= D_MAX]:
         walk_rows, walk_cycles, tail_rows, tail_cycles = [], [], [], []
@@ -174,20 +213,17 @@ async def test_step_costs(dut):
         worst = dict(walk=-10**9, tail=-10**9, turn=-10**9, stop=-10**9,
                      load=-10**9, finish=-10**9)
         for n in range(windows):
-            rate = float(rng.choice([0.002, 0.005, 0.01, 0.02, 0.05]))
-            kind = "ABF"[n % 3]
-            desc, defects = bench_lib.synthetic_window(rng, kind, d, rate)
-            desc = desc.replace(w_space=int(rng.choice([1, 2, 3])),
-                                w_time=int(rng.choice([1, 2, 3])))
+            desc, defects, low = make_window(n, d)
             # every fourth window is stopped by its work limit
             full = decode(desc, defects, D_MAX)
-            low = bench_lib.least_limit(desc, defects)
             if n % 4 == 3 and full.steps > low + 8:
                 desc = desc.replace(limit=int(rng.integers(low, full.steps)))
             seen = await measured(bench, monitor, rng, desc, defects)
             model = decode(desc, defects, D_MAX)
+            # a slab word costs a step of its own in circuit mode
+            slab = MODE_COSTS[desc.graph]["CostSlab"] * model.counts.slab
             worst["load"] = max(worst["load"], monitor.load - COST_LOAD
-                                * model.counts.loads)
+                                * model.counts.loads - slab)
             for rec in monitor.passes:
                 # Cycles over the charge of the visits and of the entries,
                 # with the pass starts left out: the walk against
@@ -228,13 +264,13 @@ async def test_step_costs(dut):
             alone_rows.append([1, monitor.peeled])
             alone_cycles.append(monitor.peel_alone)
             if not model.overflow and monitor.peeled != monitor.trees:
-                problems.append(f"d={d} window {n}: {monitor.peeled} edges "
+                problems.append(f"{label}d={d} window {n}: {monitor.peeled} edges "
                                 f"peeled of {monitor.trees}")
             # the result register adds one cycle to the peel phase
             worst["finish"] = max(worst["finish"], monitor.peel + 1
                                   - monitor.peel_charge)
             if seen["cycles"] > model.steps:
-                problems.append(f"d={d} window {n}: {seen['cycles']} cycles "
+                problems.append(f"{label}d={d} window {n}: {seen['cycles']} cycles "
                                 f"> {model.steps} steps")
         walk_start, visit_fit, visit_link = fit(walk_rows, walk_cycles)
         visit_all = spacing[0] / max(spacing[1], 1)
@@ -245,14 +281,14 @@ async def test_step_costs(dut):
         alone_start, alone = fit(alone_rows, alone_cycles)
         peeled = sum(r[1] for r in alone_rows)
         dut._log.info(
-            "d=%d: %d tree edges, %d peeled; per tree edge %.2f (leaf search "
+            "%sd=%d: %d tree edges, %d peeled; per tree edge %.2f (leaf search "
             "and peel), leaf search %.2f (start %.1f), peel alone %.2f per "
             "peeled edge (start %.1f), %d peel-phase cycles in all (%.2f per "
-            "peeled edge)", d, sum(r[1] for r in peel_rows), peeled, tree,
+            "peeled edge)", label, d, sum(r[1] for r in peel_rows), peeled, tree,
             search, search_start, alone, alone_start, sum(alone_cycles),
             sum(alone_cycles) / max(peeled, 1))
         dut._log.info(
-            "d=%d: %d passes, %d visits, %d fusions, %d links charged; "
+            "%sd=%d: %d passes, %d visits, %d fusions, %d links charged; "
             "%.2f cycles per frontier vertex (%.2f with the lookups of "
             "links), fit "
             "per frontier vertex %.2f and per link of its lookup %.2f (walk "
@@ -261,7 +297,8 @@ async def test_step_costs(dut):
             "its entries %d (CostGrowPass %d, CostFusePass %d), worst "
             "turnaround of a pass without entries %d, worst stopped pass over "
             "its charge %d; worst start and load %d (CostStart %d), worst "
-            "peel start and result %d (CostFinish %d)", d, len(walk_rows),
+            "peel start and result %d (CostFinish %d)", label, d,
+            len(walk_rows),
             sum(r[1] for r in walk_rows), sum(r[1] for r in tail_rows),
             links_seen, visit, visit_all, visit_fit, visit_link, walk_start,
             fuse,
@@ -272,24 +309,24 @@ async def test_step_costs(dut):
             COST_FINISH)
         # rates to the two decimals reported
         if round(visit, 2) > RATE_TARGET:
-            problems.append(f"d={d}: {visit:.2f} cycles per frontier vertex")
+            problems.append(f"{label}d={d}: {visit:.2f} cycles per frontier vertex")
         if round(fuse, 2) > RATE_TARGET:
-            problems.append(f"d={d}: {fuse:.2f} cycles per fusion")
+            problems.append(f"{label}d={d}: {fuse:.2f} cycles per fusion")
         if alone > PEEL_TARGET:
-            problems.append(f"d={d}: peel alone {alone:.2f} cycles per edge")
+            problems.append(f"{label}d={d}: peel alone {alone:.2f} cycles per edge")
         if worst["walk"] > COST_GROW_PASS:
-            problems.append(f"d={d}: walk {worst['walk']} over its visits")
+            problems.append(f"{label}d={d}: walk {worst['walk']} over its visits")
         if worst["tail"] > COST_FUSE_PASS:
-            problems.append(f"d={d}: fusion tail {worst['tail']} over its "
+            problems.append(f"{label}d={d}: fusion tail {worst['tail']} over its "
                             "entries")
         if worst["turn"] > COST_GROW_PASS:
-            problems.append(f"d={d}: pass turnaround {worst['turn']}")
+            problems.append(f"{label}d={d}: pass turnaround {worst['turn']}")
         if worst["stop"] > 0:
-            problems.append(f"d={d}: stopped pass {worst['stop']} cycles over")
+            problems.append(f"{label}d={d}: stopped pass {worst['stop']} cycles over")
         if worst["load"] > COST_START:
-            problems.append(f"d={d}: start and load {worst['load']}")
+            problems.append(f"{label}d={d}: start and load {worst['load']}")
         if worst["finish"] > COST_FINISH:
-            problems.append(f"d={d}: peel start and result {worst['finish']}")
+            problems.append(f"{label}d={d}: peel start and result {worst['finish']}")
     assert not problems, "; ".join(problems)
     bench.finish()
 
@@ -406,7 +443,9 @@ async def test_abort_phases(dut):
 
 # The largest build measures every distance; the engine bench covers the rest.
 # Each cocotb test is its own pytest case, so one can be picked with -k.
-@pytest.mark.parametrize("testcase", ["test_step_costs", "test_abort_phases"])
+@pytest.mark.parametrize("testcase", ["test_step_costs",
+                                      "test_step_costs_circuit",
+                                      "test_abort_phases"])
 @pytest.mark.parametrize("d_max", [17])
 def test_engine_smoke(d_max, testcase):
     # the engine bench's own model of this D_MAX, compiled once for both
