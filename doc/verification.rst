@@ -598,6 +598,47 @@ first walks its tree-edge list to find the leaves and then peels.
 The peel meets its target at every d. The leaf search and the peel run one
 after the other and together do not.
 
+The rates in circuit mode are measured by
+``dv/tests/test_engine_smoke.py::test_step_costs_circuit`` on the same build,
+which ``make test`` also runs. It drives ten circuit-level windows per d
+through the circuit engine bench, each with its own random slab, A, B and F
+windows in turn at per-edge rates of 0.1 % to 2 %, every fourth window stopped
+by its work limit. The targets are the same, and the test checks the same
+charges, with one step per slab word added to the load. The figures below
+were printed by ``python3 -m pytest -rA dv/tests/test_engine_smoke.py -k
+step_costs``, which also ran the phenomenological case and gave again the
+figures of the table above. The circuit case took 85 s. Every target and
+charge is met.
+
+.. list-table:: Engine step rates in circuit mode in cycles
+   :header-rows: 1
+
+   * - d
+     - Per frontier vertex
+     - Per fusion
+     - Per peeled edge
+     - Per tree edge (leaf search and peel)
+   * - 5
+     - 2.00 (2.01)
+     - 1.00
+     - 1.18
+     - 2.09
+   * - 7
+     - 2.00 (2.00)
+     - 1.07
+     - 1.19
+     - 2.22
+   * - 11
+     - 2.00 (2.00)
+     - 1.10
+     - 1.16
+     - 2.19
+   * - 17
+     - 2.00 (2.00)
+     - 1.12
+     - 1.22
+     - 2.08
+
 Step charges
 ------------
 
