@@ -200,6 +200,7 @@ async def step_costs(dut, bench, rng, monitor, windows, make_window,
     cost and against the rate targets."""
     problems = []
     for d in [x for x in (5, 7, 11, 17) if x <= D_MAX]:
+        where = f"{label}d={d}"
         walk_rows, walk_cycles, tail_rows, tail_cycles = [], [], [], []
         peel_rows, peel_cycles = [], []
         search_rows, search_cycles = [], []
@@ -264,13 +265,13 @@ async def step_costs(dut, bench, rng, monitor, windows, make_window,
             alone_rows.append([1, monitor.peeled])
             alone_cycles.append(monitor.peel_alone)
             if not model.overflow and monitor.peeled != monitor.trees:
-                problems.append(f"{label}d={d} window {n}: {monitor.peeled} edges "
+                problems.append(f"{where} window {n}: {monitor.peeled} edges "
                                 f"peeled of {monitor.trees}")
             # the result register adds one cycle to the peel phase
             worst["finish"] = max(worst["finish"], monitor.peel + 1
                                   - monitor.peel_charge)
             if seen["cycles"] > model.steps:
-                problems.append(f"{label}d={d} window {n}: {seen['cycles']} cycles "
+                problems.append(f"{where} window {n}: {seen['cycles']} cycles "
                                 f"> {model.steps} steps")
         walk_start, visit_fit, visit_link = fit(walk_rows, walk_cycles)
         visit_all = spacing[0] / max(spacing[1], 1)
@@ -281,14 +282,14 @@ async def step_costs(dut, bench, rng, monitor, windows, make_window,
         alone_start, alone = fit(alone_rows, alone_cycles)
         peeled = sum(r[1] for r in alone_rows)
         dut._log.info(
-            "%sd=%d: %d tree edges, %d peeled; per tree edge %.2f (leaf search "
+            "%s: %d tree edges, %d peeled; per tree edge %.2f (leaf search "
             "and peel), leaf search %.2f (start %.1f), peel alone %.2f per "
             "peeled edge (start %.1f), %d peel-phase cycles in all (%.2f per "
-            "peeled edge)", label, d, sum(r[1] for r in peel_rows), peeled, tree,
+            "peeled edge)", where, sum(r[1] for r in peel_rows), peeled, tree,
             search, search_start, alone, alone_start, sum(alone_cycles),
             sum(alone_cycles) / max(peeled, 1))
         dut._log.info(
-            "%sd=%d: %d passes, %d visits, %d fusions, %d links charged; "
+            "%s: %d passes, %d visits, %d fusions, %d links charged; "
             "%.2f cycles per frontier vertex (%.2f with the lookups of "
             "links), fit "
             "per frontier vertex %.2f and per link of its lookup %.2f (walk "
@@ -297,8 +298,7 @@ async def step_costs(dut, bench, rng, monitor, windows, make_window,
             "its entries %d (CostGrowPass %d, CostFusePass %d), worst "
             "turnaround of a pass without entries %d, worst stopped pass over "
             "its charge %d; worst start and load %d (CostStart %d), worst "
-            "peel start and result %d (CostFinish %d)", label, d,
-            len(walk_rows),
+            "peel start and result %d (CostFinish %d)", where, len(walk_rows),
             sum(r[1] for r in walk_rows), sum(r[1] for r in tail_rows),
             links_seen, visit, visit_all, visit_fit, visit_link, walk_start,
             fuse,
@@ -309,24 +309,26 @@ async def step_costs(dut, bench, rng, monitor, windows, make_window,
             COST_FINISH)
         # rates to the two decimals reported
         if round(visit, 2) > RATE_TARGET:
-            problems.append(f"{label}d={d}: {visit:.2f} cycles per frontier vertex")
+            problems.append(f"{where}: {visit:.2f} cycles per frontier vertex")
         if round(fuse, 2) > RATE_TARGET:
-            problems.append(f"{label}d={d}: {fuse:.2f} cycles per fusion")
+            problems.append(f"{where}: {fuse:.2f} cycles per fusion")
         if alone > PEEL_TARGET:
-            problems.append(f"{label}d={d}: peel alone {alone:.2f} cycles per edge")
+            problems.append(f"{where}: peel alone {alone:.2f} cycles per edge")
         if worst["walk"] > COST_GROW_PASS:
-            problems.append(f"{label}d={d}: walk {worst['walk']} over its visits")
+            problems.append(f"{where}: walk {worst['walk']} over its visits")
         if worst["tail"] > COST_FUSE_PASS:
-            problems.append(f"{label}d={d}: fusion tail {worst['tail']} over its "
+            problems.append(f"{where}: fusion tail {worst['tail']} over its "
                             "entries")
         if worst["turn"] > COST_GROW_PASS:
-            problems.append(f"{label}d={d}: pass turnaround {worst['turn']}")
+            problems.append(f"{where}: pass turnaround {worst['turn']}")
         if worst["stop"] > 0:
-            problems.append(f"{label}d={d}: stopped pass {worst['stop']} cycles over")
+            problems.append(f"{where}: stopped pass {worst['stop']} cycles "
+                            "over")
         if worst["load"] > COST_START:
-            problems.append(f"{label}d={d}: start and load {worst['load']}")
+            problems.append(f"{where}: start and load {worst['load']}")
         if worst["finish"] > COST_FINISH:
-            problems.append(f"{label}d={d}: peel start and result {worst['finish']}")
+            problems.append(f"{where}: peel start and result "
+                            f"{worst['finish']}")
     assert not problems, "; ".join(problems)
     bench.finish()
 
