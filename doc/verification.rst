@@ -119,6 +119,10 @@ The runs on the current RTL are listed below.
    * - ``make engine-search``
      - on the RTL of the previous landing
      - no window past its step count, no backstop (see `Dense windows`_)
+   * - ``make sanity-circuit-rtl``
+     - yes
+     - fail, 0 logical failures at d = 5 and 2 at d = 7 over 400 commit
+       periods, every record equal to the model (see `Decoding sanity`_)
    * - ``make sanity-circuit``
      - yes, the model alone
      - d = 7 lower than d = 5 at 0.4 % per edge over 4,000 commit periods
@@ -227,6 +231,43 @@ and none at d = 7 overflowed. The logical failures are given below.
 The figures rest on 100 trials per distance. A model-only estimate over 1,000
 trials gives 65 failures at d = 5 against 23 at d = 7, so another seed could,
 with a chance of a few per cent, fail to show d = 7 lower.
+
+Decoding sanity in circuit mode is measured by ``make sanity-circuit-rtl`` on
+the same build, with the run described in the decoding engine reference,
+section *Decoding sanity in circuit mode*. Every edge of the basis's
+circuit-level graph is faulted independently at 0.4 %, bank 0 holds weight 2
+in every field for both bases and is loaded over APB before the first
+experiment, and C = U = d at the scaled ``BUDGET``. There are 100 trials of
+four commit periods per distance (400 periods) with the seed rule of the
+phenomenological run. The target is a logical failure rate at d = 7 below the
+rate at d = 5, with every record equal to the model. The run took 1,426 s.
+Every record agreed with the model, which also counts the failures given
+below, and no trial left a plaquette odd without an overflow. The target is
+not met.
+
+.. list-table:: Logical failures in circuit mode at 0.4 % per edge
+   :header-rows: 1
+
+   * - d
+     - Periods
+     - Logical failures
+     - Overflow sections
+     - Cycles
+   * - 5
+     - 400
+     - 0
+     - 63
+     - 986,281
+   * - 7
+     - 400
+     - 2
+     - 52
+     - 1,828,280
+
+The model alone expects about 3 failures at d = 5 and 1 at d = 7 in 100
+trials at this rate, so no failure at d = 5 has a chance of about 5 %. The
+run was not repeated with another seed, and the seed was not chosen by its
+result.
 
 Duplicate checker
 =================
