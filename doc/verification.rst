@@ -264,8 +264,9 @@ not met.
      - 52
      - 1,828,280
 
-The model alone expects about 3 failures at d = 5 and 1 at d = 7 in 100
-trials at this rate, so no failure at d = 5 has a chance of about 5 %. The
+The model alone with a work limit of 65,535 gives 30 failures at d = 5 and 10
+at d = 7 in 1,000 trials at this rate (decoding engine reference), so a run
+of 100 trials with no failure at d = 5 has a chance of about 5 %. The
 run was not repeated with another seed, and the seed was not chosen by its
 result.
 

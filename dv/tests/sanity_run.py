@@ -252,6 +252,9 @@ def score(bench, run, records, tally):
                 clean &= not flags & (FLAG_OVERFLOW | FLAG_NOT_DECODED)
     odd, logical = residual_syndrome(exp, committed)
     tally.failures += logical
+    if logical:
+        bench.log.info("d = %d, experiment seed %d: logical failure",
+                       tally.d, run.tag.seed)
     tally.odd += int(bool(odd) and clean)
 
     model = 0
