@@ -241,9 +241,9 @@ experiment, and C = U = d at the scaled ``BUDGET``. There are 100 trials of
 four commit periods per distance (400 periods) with the seed rule of the
 phenomenological run. The target is a logical failure rate at d = 7 below the
 rate at d = 5, with every record equal to the model. The run took 1,426 s.
-Every record agreed with the model, which also counts the failures given
-below, and no trial left a plaquette odd without an overflow. The target is
-not met.
+Every record agreed with the model, the model's own records give the same
+failure counts, and no trial left a plaquette odd without an overflow. The
+target is not met.
 
 .. list-table:: Logical failures in circuit mode at 0.4 % per edge
    :header-rows: 1
