@@ -119,6 +119,10 @@ The runs on the current RTL are listed below.
    * - ``make engine-search``
      - on the RTL of the previous landing
      - no window past its step count, no backstop (see `Dense windows`_)
+   * - ``make sanity-circuit-rtl``
+     - yes
+     - fail, 0 logical failures at d = 5 and 2 at d = 7 over 400 commit
+       periods, every record equal to the model (see `Decoding sanity`_)
    * - ``make sanity-circuit``
      - yes, the model alone
      - d = 7 lower than d = 5 at 0.4 % per edge over 4,000 commit periods
@@ -227,6 +231,44 @@ and none at d = 7 overflowed. The logical failures are given below.
 The figures rest on 100 trials per distance. A model-only estimate over 1,000
 trials gives 65 failures at d = 5 against 23 at d = 7, so another seed could,
 with a chance of a few per cent, fail to show d = 7 lower.
+
+Decoding sanity in circuit mode is measured by ``make sanity-circuit-rtl`` on
+the same build, with the run described in the decoding engine reference,
+section *Decoding sanity in circuit mode*. Every edge of the basis's
+circuit-level graph is faulted independently at 0.4 %, bank 0 holds weight 2
+in every field for both bases and is loaded over APB before the first
+experiment, and C = U = d at the scaled ``BUDGET``. There are 100 trials of
+four commit periods per distance (400 periods) with the seed rule of the
+phenomenological run. The target is a logical failure rate at d = 7 below the
+rate at d = 5, with every record equal to the model. The run took 1,426 s.
+Every record agreed with the model, the model's own records give the same
+failure counts, and no trial left a plaquette odd without an overflow. The
+target is not met.
+
+.. list-table:: Logical failures in circuit mode at 0.4 % per edge
+   :header-rows: 1
+
+   * - d
+     - Periods
+     - Logical failures
+     - Overflow sections
+     - Cycles
+   * - 5
+     - 400
+     - 0
+     - 63
+     - 986,281
+   * - 7
+     - 400
+     - 2
+     - 52
+     - 1,828,280
+
+The model alone with a work limit of 65,535 gives 30 failures at d = 5 and 10
+at d = 7 in 1,000 trials at this rate (decoding engine reference), so a run
+of 100 trials with no failure at d = 5 has a chance of about 5 %. The
+run was not repeated with another seed, and the seed was not chosen by its
+result.
 
 Duplicate checker
 =================
@@ -597,6 +639,47 @@ first walks its tree-edge list to find the leaves and then peels.
 
 The peel meets its target at every d. The leaf search and the peel run one
 after the other and together do not.
+
+The rates in circuit mode are measured by
+``dv/tests/test_engine_smoke.py::test_step_costs_circuit`` on the same build,
+which ``make test`` also runs. It drives ten circuit-level windows per d
+through the circuit engine bench, each with its own random slab, A, B and F
+windows in turn at per-edge rates of 0.1 % to 2 %, every fourth window stopped
+by its work limit. The targets are the same, and the test checks the same
+charges, with one step per slab word added to the load. The figures below
+were printed by ``python3 -m pytest -rA dv/tests/test_engine_smoke.py -k
+step_costs``, which also ran the phenomenological case and gave again the
+figures of the table above. The circuit case took 85 s. Every target and
+charge is met.
+
+.. list-table:: Engine step rates in circuit mode in cycles
+   :header-rows: 1
+
+   * - d
+     - Per frontier vertex
+     - Per fusion
+     - Per peeled edge
+     - Per tree edge (leaf search and peel)
+   * - 5
+     - 2.00 (2.01)
+     - 1.00
+     - 1.18
+     - 2.09
+   * - 7
+     - 2.00 (2.00)
+     - 1.07
+     - 1.19
+     - 2.22
+   * - 11
+     - 2.00 (2.00)
+     - 1.10
+     - 1.16
+     - 2.19
+   * - 17
+     - 2.00 (2.00)
+     - 1.12
+     - 1.22
+     - 2.08
 
 Step charges
 ------------
