@@ -19,8 +19,10 @@ taken on release 1.0 RTL unless it names another RTL. The current RTL is
 release 1.0 with the step rule of the decoding engine reference, the split
 scheduler with the fixes of design review R41 and R46, the RAM wrapper that
 merges the read lanes of each macro tile, the engine's control in a unit of
-its own, and the weight table with its registers, which reject a round 0 in
-circuit mode.
+its own, and the circuit-level graph: the weight table and its registers,
+the round-0 bank latch, the slab streams and the engines in circuit mode.
+The RTL before circuit mode is that of the previous landing, with the weight
+table and a round 0 in circuit mode rejected.
 
 Runs
 ====
