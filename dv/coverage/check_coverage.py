@@ -104,11 +104,24 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
     parser.add_argument("--covers", default="dv/tb/sbq_*_cover.sv")
     parser.add_argument("--report", default="build/cov/summary.txt")
+    parser.add_argument("--bins", action="store_true",
+                        help="list every covergroup bin with its count")
     args = parser.parse_args()
 
     runs = merge(ROOT / args.data, ROOT / args.merged)
     points = parse(ROOT / args.merged)
     exclusions = load_exclusions(ROOT / args.exclusions)
+
+    # The bins are listed ahead of every check, so that a run of a few tests,
+    # which fails the line figures, still shows them.
+    if args.bins:
+        counts = defaultdict(int)
+        for fields, count in points:
+            if fields.get("t") == "covergroup":
+                counts[fields["h"]] += count
+        print("Cover points:")
+        for name, count in sorted(counts.items()):
+            print(f"  {count:>9}  {name}")
 
     # ---- lines and branches of the RTL
     line_hits = defaultdict(int)

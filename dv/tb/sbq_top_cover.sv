@@ -12,6 +12,12 @@ module sbq_top_cover #(
     input logic [NumEngines-1:0] dispatch_valid_i,
     input logic [           1:0] dispatch_kind_i,
     input logic                  dispatch_basis_i,
+    input logic                  dispatch_graph_i,
+    input logic                  dispatch_bank_i,
+    input logic [NumEngines-1:0] engine_idle_i,
+    // slab streams
+    input logic [           1:0] stream_take_i,
+    input logic [           1:0] stream_busy_i,
     // final results
     input logic                  final_valid_i,
     input logic [           5:0] final_flags_i,
@@ -157,7 +163,11 @@ module sbq_top_cover #(
     cp_closed: coverpoint table_closed {bins hit = {1'b1};}
     cp_zero: coverpoint table_zero {bins hit = {1'b1};}
     cp_unpaired: coverpoint table_unpaired {bins hit = {1'b1};}
+    cp_live: coverpoint table_live {bins hit = {1'b1};}
+    cp_latch_cycle: coverpoint table_latch_cycle {bins hit = {1'b1};}
     cp_bank: coverpoint table_bank_i {bins bank0 = {1'b0}; bins bank1 = {1'b1};}
+    x_live_bank: cross cp_live, cp_bank;
+    x_latch_cycle_bank: cross cp_latch_cycle, cp_bank;
   endgroup
 
   // GRAPH of each round-0 header against the one before it
@@ -174,36 +184,62 @@ module sbq_top_cover #(
     }
   endgroup
 
-  // Latched banks and the refusals they cause are reached only in a build
-  // that takes circuit-level experiments, so they are cover properties here
-  // and no covergroup bin of the coverage run.
-  c_latch_bank0 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) latch_valid_i && latch_bank_i == 1'b0);
+  // ===========================================================================
+  // Weight banks and slab streams
+  // ===========================================================================
 
-  c_release_bank0 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) release_valid_i && release_bank_i == 1'b0);
+  typedef enum logic [1:0] {
+    BankLatch   = 2'd0,
+    BankStream  = 2'd1,
+    BankRelease = 2'd2
+  } bank_use_e;
 
-  c_refuse_live_bank0 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      table_judge_i && table_refuse_i && table_live && table_bank_i == 1'b0);
+  bank_use_e bank_use;
+  logic      bank_used;
+  logic      stream_basis;
 
-  c_refuse_latch_cycle_bank0 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      table_judge_i && table_refuse_i && table_latch_cycle && table_bank_i == 1'b0);
+  covergroup cg_bank;
+    option.per_instance = 0;
+    cp_use: coverpoint bank_use {
+      bins latch = {BankLatch}; bins stream = {BankStream}; bins release_bank = {BankRelease};
+    }
+    cp_bank: coverpoint bank_used {bins bank0 = {1'b0}; bins bank1 = {1'b1};}
+    x_use_bank: cross cp_use, cp_bank;
+  endgroup
 
-  c_latch_bank1 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) latch_valid_i && latch_bank_i == 1'b1);
+  covergroup cg_stream_start;
+    option.per_instance = 0;
+    cp_basis: coverpoint stream_basis {bins x = {1'b0}; bins z = {1'b1};}
+  endgroup
 
-  c_release_bank1 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) release_valid_i && release_bank_i == 1'b1);
+  covergroup cg_streams;
+    option.per_instance = 0;
+    cp_open: coverpoint stream_busy_i {
+      bins x_only = {2'b01}; bins z_only = {2'b10}; bins both = {2'b11};
+    }
+  endgroup
 
-  c_refuse_live_bank1 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      table_judge_i && table_refuse_i && table_live && table_bank_i == 1'b1);
+  // ===========================================================================
+  // Modes of the windows in flight
+  // ===========================================================================
 
-  c_refuse_latch_cycle_bank1 :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      table_judge_i && table_refuse_i && table_latch_cycle && table_bank_i == 1'b1);
+  // An engine holds a window from its dispatch until it is idle again. Its
+  // own busy state is not used, because it also spans the scrub after reset.
+  logic [NumEngines-1:0] engine_circuit_q;
+  logic [NumEngines-1:0] engine_held_q;
+  logic [NumEngines-1:0] engine_idle_q;
+  logic [           1:0] modes_busy;
+
+  assign modes_busy = {
+    (engine_held_q & engine_circuit_q) != '0, (engine_held_q & ~engine_circuit_q) != '0
+  };
+
+  covergroup cg_modes;
+    option.per_instance = 0;
+    cp_busy: coverpoint modes_busy {
+      bins phenomenological = {2'b01}; bins circuit = {2'b10}; bins both = {2'b11};
+    }
+  endgroup
 
   cg_dispatch      dispatch_cg = new();
   cg_final         final_cg = new();
@@ -211,6 +247,10 @@ module sbq_top_cover #(
   cg_reset         reset_cg = new();
   cg_table_refusal table_refusal_cg = new();
   cg_graph         graph_cg = new();
+  cg_bank          bank_cg = new();
+  cg_stream_start  stream_start_cg = new();
+  cg_streams       streams_cg = new();
+  cg_modes         modes_cg = new();
 
   // Testbench state: armed once both resets have been seen high, so that the
   // reset at power-up is not counted.
@@ -234,6 +274,25 @@ module sbq_top_cover #(
       reset_kind = ResetApb;
       reset_cg.sample();
     end
+    if (rst_ni && latch_valid_i) begin
+      bank_use  = BankLatch;
+      bank_used = latch_bank_i;
+      bank_cg.sample();
+    end
+    if (rst_ni && release_valid_i) begin
+      bank_use  = BankRelease;
+      bank_used = release_bank_i;
+      bank_cg.sample();
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (rst_ni && stream_take_i[b] && dispatch_graph_i) begin
+        bank_use     = BankStream;
+        bank_used    = dispatch_bank_i;
+        stream_basis = b[0];
+        bank_cg.sample();
+        stream_start_cg.sample();
+      end
+    end
     unique case (ingest_state_i)
       StPayload: parse_seen <= SeenPayload;
       StDrop:    parse_seen <= SeenDrop;
@@ -248,11 +307,32 @@ module sbq_top_cover #(
       if (final_valid_i) final_cg.sample();
       if (strobe_i) release_cg.sample();
       if (round0_i) graph_cg.sample();
+      if (stream_busy_i != '0) streams_cg.sample();
+      if (engine_held_q != '0) modes_cg.sample();
     end
     if (presetn_i && table_judge_i && table_refuse_i) table_refusal_cg.sample();
   end
 
   initial graph_seen_q = 1'b0;
+  initial begin
+    engine_circuit_q = '0;
+    engine_held_q    = '0;
+    engine_idle_q    = '1;
+  end
+
+  always @(posedge clk_i) begin
+    engine_idle_q <= engine_idle_i;
+    for (int e = 0; e < NumEngines; e++) begin
+      if (!rst_ni) begin
+        engine_held_q[e] <= 1'b0;
+      end else if (dispatch_valid_i[e]) begin
+        engine_held_q[e]    <= 1'b1;
+        engine_circuit_q[e] <= dispatch_graph_i;
+      end else if (engine_idle_i[e] && !engine_idle_q[e]) begin
+        engine_held_q[e] <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk_i) begin
     if (round0_i) begin
@@ -272,6 +352,11 @@ bind sbq_top sbq_top_cover #(
     .dispatch_valid_i (dispatch_valid),
     .dispatch_kind_i  (dispatch.kind),
     .dispatch_basis_i (dispatch.basis),
+    .dispatch_graph_i (dispatch.graph == sbq_pkg::GraphCircuit),
+    .dispatch_bank_i  (dispatch_bank),
+    .engine_idle_i    (sched_idle),
+    .stream_take_i    (rd_req_valid & rd_req_ready),
+    .stream_busy_i    ({slab_owners[1] != '0, slab_owners[0] != '0}),
     .final_valid_i    (final_valid),
     .final_flags_i    (final_result.flags),
     .strobe_i         (flip_strobe_o),

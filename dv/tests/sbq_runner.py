@@ -27,6 +27,7 @@ COVER_BINDS = {
     "sbq_ingest.sv": TB / "sbq_ingest_cover.sv",
     "sbq_checker.sv": TB / "sbq_checker_cover.sv",
     "sbq_sched_engines.sv": TB / "sbq_sched_cover.sv",
+    "sbq_engine_corr.sv": TB / "sbq_engine_corr_cover.sv",
 }
 
 # Verilator options shared by every bench: assertions on, random initial
