@@ -953,6 +953,61 @@ described under `CI time`_. The figures are given below.
 
 The exclusions and their reasons are in ``dv/coverage/exclusions.tsv``.
 
+The cover points of the circuit-level graph are listed below. Edge classes
+are sampled from every corrected edge of an engine (``sbq_engine_corr_cover``,
+bound in the engine bench and in every top build), the others from the top
+(``sbq_top_cover``). A diagonal is an AD, BD or HD (hook) edge, and the
+closing layer is the top layer of a window whose upper boundary is closed.
+
+.. list-table:: Circuit-level cover points
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Sampled
+   * - ``cg_circuit_edge``
+     - space, space_boundary, time_edge, ad, bd, hd_hook. Boundary diagonal
+       owned by layer 0 and by the virtual layer, diagonal owned by the
+       closing layer. Time edge owned by layer 0, the closing layer and the
+       virtual layer
+     - corrected edge of a circuit-level window
+   * - ``cg_phen_edge``
+     - space, space_boundary, time_edge. Time edge owned by layer 0, the
+       closing layer and the virtual layer
+     - corrected edge of a phenomenological window
+   * - ``cg_bank``
+     - bank 0 and bank 1 crossed with round-0 latch, slab stream start and
+       release
+     - latch, release and circuit-level read request taken
+   * - ``cg_stream_start``
+     - X and Z slab stream
+     - circuit-level read request taken
+   * - ``cg_streams``
+     - X stream alone, Z stream alone, both at once
+     - every cycle with a slab stream open
+   * - ``cg_table_refusal``
+     - core in reset, zero weight, half 1 without its half 0, count not zero
+       and round-0 latch cycle, the last two on each bank
+     - refused ``WT_DATA`` access
+   * - ``cg_graph``
+     - phenomenological to circuit-level, circuit-level to phenomenological
+     - round 0 after an earlier round 0
+   * - ``cg_modes``
+     - phenomenological windows alone, circuit-level alone, both in flight
+     - every cycle with an engine between dispatch and idle
+
+These bins were measured on a subset of the coverage run (``SBQ_COVERAGE=1``
+on ``test_top_circuit.py``, ``test_top_weights.py`` and
+``test_engine_circuit.py`` without the ``D_MAX`` 11 and 17 builds, two
+workers), merged and listed by ``check_coverage.py --bins``. Every bin was hit
+except ``cg_modes`` both, which no test reached. In ``test_mode_changes`` no
+engine was seen holding a circuit-level window while the phenomenological
+experiment that follows dispatched. The round-0 latch cycle refusal on bank 1
+is reached by the bank 1 case of ``test_write_round0_offsets``. The
+phenomenological time edge of the closing layer is reached by the top-level
+tests and not by the engine bench at ``D_MAX`` 3 and 5. The full ``make
+coverage`` run has not been repeated with these bins.
+
 Mutants
 =======
 

@@ -912,7 +912,8 @@ ROUND0_OFFSETS = (-3, -2, -1, 0, 1, 2)
 
 
 @cocotb.test()
-async def test_write_round0_offsets(dut):
+@cocotb.parametrize(bank=[0, 1])
+async def test_write_round0_offsets(dut, bank):
     """A table write to the bank of a circuit-level round 0 with its setup
     phase at each offset from -3 to +2 cycles around the cycle t in which
     the round-0 header is accepted, once as a lone half 0 and once as the
@@ -924,13 +925,13 @@ async def test_write_round0_offsets(dut):
     and rejects the round 0, and a half 0 completing before t leaves its
     word unwritten at the check, which rejects the round 0 too. Each
     experiment that starts is decoded at exactly L with the slab that its
-    round 0 latched."""
-    bench = await new_bench(dut, "test_write_round0_offsets", 9)
+    round 0 latched. The case runs on each bank."""
+    bench = await new_bench(dut, "test_write_round0_offsets", 9 + bank)
     d = min(3, D_MAX)
-    xcfg = circuit_cfg(d, 0)
+    xcfg = circuit_cfg(d, bank)
     slabs = (random_slab(bench.rng), random_slab(bench.rng))
     words = {basis: list(slabs[basis]) for basis in range(BASES)}
-    await load_slabs(bench, 0, slabs)
+    await load_slabs(bench, bank, slabs)
     await clear_sticky(bench)
     await program(bench, xcfg)
     period = scaled_rates(d)[0]
@@ -943,7 +944,7 @@ async def test_write_round0_offsets(dut):
             word = words[basis][slot] ^ 0x1
             if not word & 0xF:
                 word |= 0x1
-            await set_addr(bench, basis, 0, slot)
+            await set_addr(bench, basis, bank, slot)
             cexp = circuit_experiment(d, 2, SANITY_RATE,
                                       bench.seed + 10 * offset + pair)
             start = bench.cycle + 40
@@ -977,7 +978,7 @@ async def test_write_round0_offsets(dut):
             # the table whole again for the next offset
             if not target.err and pair:
                 words[basis][slot] = word
-            await set_addr(bench, basis, 0, slot)
+            await set_addr(bench, basis, bank, slot)
             await write_word(bench, words[basis][slot])
     for line in outcomes:
         bench.log.info("%s set up %+d: pslverr %d, round 0 %s, %s", *line)
@@ -1226,6 +1227,7 @@ def test_offline_circuit_mode():
 # =============================================================================
 
 RESET_TESTS = [f"test_circuit_reset/case={case}" for case in RESET_CASES]
+OFFSET_TESTS = [f"test_write_round0_offsets/bank={bank}" for bank in (0, 1)]
 
 # Tests that fail on the current RTL, with their known issues
 NO_CIRCUIT_DECODE = (
@@ -1236,8 +1238,13 @@ KNOWN_ISSUES = {name: NO_CIRCUIT_DECODE for name in [
     "test_circuit_random", "test_circuit_d11", "test_both_bases_overflow",
     "test_chain_across_ab", "test_hooks_at_boundaries",
     "test_round0_and_closing", "test_mode_changes",
-    "test_partial_load", "test_write_round0_offsets", "test_circuit_stuck",
-    "test_circuit_share"] + RESET_TESTS}
+    "test_partial_load", "test_circuit_stuck",
+    "test_circuit_share"] + RESET_TESTS + OFFSET_TESTS}
+KNOWN_ISSUES["test_write_round0_offsets/bank=1"] = (
+    "on bank 1 every outcome comes one cycle later than on bank 0: a half 0 "
+    "set up in the round-0 header cycle is taken (pslverr 0) where the "
+    "table of requests that meet on the table refuses it, and the latch "
+    "cycle refusal falls on the write set up one cycle after the header")
 KNOWN_ISSUES["test_bank_two_latencies"] = (
     "the block rejects a circuit-level round 0, so bank 1 never counts a "
     "live experiment and the first write to it is taken where the weight "
@@ -1249,13 +1256,12 @@ KNOWN_ISSUES["test_round0_length"] = (
 
 BUILDS = TopBuilds("test_top_circuit", {
     "dmax3_e2": (3, 2, ["test_circuit_random", "test_chain_across_ab",
-                        "test_round0_and_closing",
-                        "test_write_round0_offsets"]),
+                        "test_round0_and_closing"] + OFFSET_TESTS),
     "dmax5": (5, 4, ["test_circuit_random", "test_both_bases_overflow",
                      "test_chain_across_ab", "test_hooks_at_boundaries",
                      "test_round0_and_closing", "test_mode_changes",
                      "test_bank_two_latencies", "test_partial_load",
-                     "test_round0_length", "test_write_round0_offsets"]
+                     "test_round0_length"] + OFFSET_TESTS
               + RESET_TESTS),
     "dmax7": (7, 4, ["test_circuit_random", "test_chain_across_ab",
                      "test_hooks_at_boundaries"]),
