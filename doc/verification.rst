@@ -998,14 +998,15 @@ closing layer is the top layer of a window whose upper boundary is closed.
 
 These bins were measured on a subset of the coverage run (``SBQ_COVERAGE=1``
 on ``test_top_circuit.py``, ``test_top_weights.py`` and
-``test_engine_circuit.py`` without the ``D_MAX`` 11 and 17 builds, two
-workers), merged and listed by ``check_coverage.py --bins``. Every bin was hit
+``test_engine_circuit.py`` without the long tests, the ``D_MAX`` 17 engine
+build and the ``D_MAX`` 11 top build, two workers), merged and listed by
+``check_coverage.py --bins``. Every bin was hit
 except ``cg_modes`` both, which no test reached. In ``test_mode_changes`` no
 engine was seen holding a circuit-level window while the phenomenological
 experiment that follows dispatched. The round-0 latch cycle refusal on bank 1
-is reached by the bank 1 case of ``test_write_round0_offsets``. The
-phenomenological time edge of the closing layer is reached by the top-level
-tests and not by the engine bench at ``D_MAX`` 3 and 5. The full ``make
+is reached by the bank 1 case of ``test_write_round0_offsets``. The engine
+bench alone reaches every edge-class bin once its ``D_MAX`` 11 build is
+included. The full ``make
 coverage`` run has not been repeated with these bins.
 
 Mutants
