@@ -890,7 +890,8 @@ ROUND0_OFFSETS = (-3, -2, -1, 0, 1, 2, 3)
 
 
 @cocotb.test()
-async def test_write_round0_offsets(dut):
+@cocotb.parametrize(bank=[0, 1])
+async def test_write_round0_offsets(dut, bank):
     """A table write to the bank of a circuit-level round 0 with its setup
     phase at each offset from -3 to +3 cycles around the cycle t in which
     the round-0 header is accepted, once as a lone half 0 and once as the
@@ -903,13 +904,14 @@ async def test_write_round0_offsets(dut):
     whole, and one whose half 1 is set up in t or t + 1 is taken and
     rejects the round 0 through its half 0. Any other write set up in
     t + 1 or later is refused. Each experiment that starts is decoded at
-    exactly L with the slab that its round 0 latched."""
-    bench = await new_bench(dut, "test_write_round0_offsets", 9)
+    exactly L with the slab that its round 0 latched. The case runs on each
+    bank."""
+    bench = await new_bench(dut, "test_write_round0_offsets", 9 + bank)
     d = min(3, D_MAX)
-    xcfg = circuit_cfg(d, 0)
+    xcfg = circuit_cfg(d, bank)
     slabs = (random_slab(bench.rng), random_slab(bench.rng))
     words = {basis: list(slabs[basis]) for basis in range(BASES)}
-    await load_slabs(bench, 0, slabs)
+    await load_slabs(bench, bank, slabs)
     await clear_sticky(bench)
     await program(bench, xcfg)
     period = scaled_rates(d)[0]
@@ -922,7 +924,7 @@ async def test_write_round0_offsets(dut):
             word = words[basis][slot] ^ 0x1
             if not word & 0xF:
                 word |= 0x1
-            await set_addr(bench, basis, 0, slot)
+            await set_addr(bench, basis, bank, slot)
             cexp = circuit_experiment(d, 2, SANITY_RATE,
                                       bench.seed + 10 * offset + pair)
             start = bench.cycle + 40
@@ -956,7 +958,7 @@ async def test_write_round0_offsets(dut):
             # the table whole again for the next offset
             if not target.err and pair:
                 words[basis][slot] = word
-            await set_addr(bench, basis, 0, slot)
+            await set_addr(bench, basis, bank, slot)
             await write_word(bench, words[basis][slot])
     for line in outcomes:
         bench.log.info("%s set up %+d: pslverr %d, round 0 %s, %s", *line)
@@ -1207,19 +1209,19 @@ def test_offline_circuit_mode():
 # =============================================================================
 
 RESET_TESTS = [f"test_circuit_reset/case={case}" for case in RESET_CASES]
+OFFSET_TESTS = [f"test_write_round0_offsets/bank={bank}" for bank in (0, 1)]
 
 # Tests that fail on the current RTL, with their known issues
 KNOWN_ISSUES = {}
 
 BUILDS = TopBuilds("test_top_circuit", {
     "dmax3_e2": (3, 2, ["test_circuit_random", "test_chain_across_ab",
-                        "test_round0_and_closing",
-                        "test_write_round0_offsets"]),
+                        "test_round0_and_closing"] + OFFSET_TESTS),
     "dmax5": (5, 4, ["test_circuit_random", "test_both_bases_overflow",
                      "test_chain_across_ab", "test_hooks_at_boundaries",
                      "test_round0_and_closing", "test_mode_changes",
                      "test_bank_two_latencies", "test_partial_load",
-                     "test_round0_length", "test_write_round0_offsets"]
+                     "test_round0_length"] + OFFSET_TESTS
               + RESET_TESTS),
     "dmax7": (7, 4, ["test_circuit_random", "test_chain_across_ab",
                      "test_hooks_at_boundaries"]),
