@@ -191,7 +191,6 @@ MUTANT_UNITS ?= sbq_checker=dv/tests/test_checker.py::test_checker_engines4,$\
                 sbq_grow=dv/tests/test_engine.py::test_engine[7-16],$\
                 sbq_handoff=dv/tests/test_handoff.py::test_handoff_d11,$\
                 sbq_ingest=dv/tests/test_ingest.py::test_ingest_dmax11,$\
-                sbq_nbr=dv/tests/test_engine.py::test_engine[7-16],$\
                 sbq_peel=dv/tests/test_peel.py::test_peel[11],$\
                 sbq_regs=dv/tests/test_regs.py::test_regs_engines4,$\
                 sbq_release=dv/tests/test_record.py::test_record_d11,$\
@@ -200,10 +199,13 @@ MUTANT_UNITS ?= sbq_checker=dv/tests/test_checker.py::test_checker_engines4,$\
                 sbq_weight_table=dv/tests/test_weight_table.py::test_weight_table_d11
 MUTANT_COUNT ?= 2
 MUTANT_SEED  ?= 2
+# --exact takes each unit as one file rather than a file-name prefix
+MUTANT_DRAW_FLAGS ?=
 
 mutants-draw:
 	python3 dv/mutants/draw_mutants.py --table dv/mutants/mutants.tsv \
-	  --units "$(MUTANT_UNITS)" --count $(MUTANT_COUNT) --seed $(MUTANT_SEED)
+	  --units "$(MUTANT_UNITS)" --count $(MUTANT_COUNT) --seed $(MUTANT_SEED) \
+	  $(MUTANT_DRAW_FLAGS)
 
 # -----------------------------------------------------------------------------
 # synthesis and slow-corner timing (OpenROAD flow scripts in FLOW_HOME)

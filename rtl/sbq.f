@@ -20,7 +20,6 @@ sbq_grow_front.sv
 sbq_handoff.sv
 sbq_ingest.sv
 sbq_ingest_unpack.sv
-sbq_nbr.sv
 sbq_edge_geo.sv
 sbq_peel.sv
 sbq_ram_1r1w.sv

@@ -4,7 +4,6 @@
 sbq_pkg.sv
 sbq_ram_1r1w.sv
 sbq_fifo.sv
-sbq_nbr.sv
 sbq_edge_geo.sv
 sbq_grow_land.sv
 sbq_grow_front.sv

@@ -114,6 +114,8 @@ def main():
                         help="unit=test pairs, e.g. sbq_ingest=dv/tests/test_ingest.py")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="1")
+    parser.add_argument("--exact", action="store_true",
+                        help="a unit is one file, rtl/<unit>.sv, not a prefix")
     args = parser.parse_args()
 
     table = ROOT / args.table
@@ -126,7 +128,8 @@ def main():
     units = dict(pair.split("=", 1) for pair in args.units.split(","))
     control, data = [], []
     for unit, test in units.items():
-        for path in sorted((ROOT / "rtl").glob(f"{unit}*.sv")):
+        pattern = f"{unit}.sv" if args.exact else f"{unit}*.sv"
+        for path in sorted((ROOT / "rtl").glob(pattern)):
             rel = str(path.relative_to(ROOT))
             for number, old, new in candidates(path):
                 if (rel, str(number)) in taken:

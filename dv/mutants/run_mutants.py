@@ -10,7 +10,9 @@ build. A build error or a wall-clock time-out is no kill. A survivor counts as
 equivalent only when its proof passes: an eqy file in dv/mutants/eqy, or a
 SymbiYosys miter dv/formal/mutant_<id>.sby whose every task ends in PASS. Rows
 of units listed in the pending file have not joined the run yet and are
-reported as pending.
+reported as pending. Rows listed in the gone file have left the table with
+their lines and are reported, not run. Any other row whose line is gone fails
+the run.
 """
 
 import argparse
@@ -34,6 +36,8 @@ def load(path):
 def apply(row, copy):
     """Write the mutated file into the copy; False when the line is gone."""
     target = copy / row["file"]
+    if not target.exists():
+        return False
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
     # alignment spaces change with formatting, so text is compared with its
@@ -119,6 +123,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--pending", default="dv/mutants/pending_units.txt")
+    parser.add_argument("--gone", default="dv/mutants/gone.tsv")
+    parser.add_argument("--only", default="",
+                        help="comma-separated row ids to run, the rest not run")
     parser.add_argument("--jobs", type=int, default=8)
     args = parser.parse_args()
 
@@ -136,19 +143,35 @@ def main():
         for row in load(waiver_file):
             waived[row["id"]] = row["reason"]
 
+    gone = {}
+    gone_file = ROOT / args.gone
+    if gone_file.exists():
+        for row in load(gone_file):
+            gone[row["id"]] = row["reason"]
+    only = {name for name in args.only.split(",") if name}
+
     def is_pending(row):
         stem = Path(row["file"]).stem
         return row["id"] in pending or any(stem.startswith(name) for name in pending)
 
-    active = [row for row in rows if not is_pending(row)]
-    waiting = [row for row in rows if is_pending(row)]
+    selected = [row for row in rows if row["id"] not in gone
+                and (not only or row["id"] in only)]
+    active = [row for row in selected if not is_pending(row)]
+    waiting = [row for row in selected if is_pending(row)]
 
     WORK.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = dict((i, s) for i, s, _ in pool.map(run_one, active))
 
-    killed = survived = failed = equivalent = 0
+    killed = survived = failed = equivalent = left = 0
     for row in rows:
+        if row["id"] in gone:
+            left += 1
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['kind']}\t"
+                  f"left the table: {gone[row['id']]}")
+            continue
+        if only and row["id"] not in only:
+            continue
         status = outcomes.get(row["id"], "pending")
         if row["id"] in waived and status.startswith("survived"):
             status = "waived: " + waived[row["id"]]
@@ -163,7 +186,7 @@ def main():
             failed += 1
     print(f"mutants: {killed} killed, {equivalent} proved equivalent, "
           f"{survived} survived, {failed} not run (no build or line gone), "
-          f"{len(waiting)} pending")
+          f"{len(waiting)} pending, {left} left the table")
     if survived or failed:
         sys.exit(1)
 

@@ -18,7 +18,6 @@ module sbq_edge_geo_tb #(
     input logic                      upper_open_i,
     input logic [          VtxW-1:0] vtx_i,
     input logic [               3:0] code_i,
-    input logic [               3:0] dir_i,
 
     output logic                                exists_o,
     output logic [VtxW-1:0]                     far_o,
@@ -28,20 +27,13 @@ module sbq_edge_geo_tb #(
     output logic                                inter_o,
     output logic [     1:0]                     data_valid_o,
     output logic [     1:0][sbq_pkg::DistW-1:0] data_r_o,
-    output logic [     1:0][sbq_pkg::DistW-1:0] data_c_o,
-
-    output logic            nbr_exists_o,
-    output logic [VtxW-1:0] nbr_far_o,
-    output logic            nbr_far_boundary_o,
-    output logic [VtxW-1:0] nbr_owner_o
+    output logic [     1:0][sbq_pkg::DistW-1:0] data_c_o
 );
 
   `SBQ_TYPEDEF_VTX(Cfg)
 
   vtx_t geo_far;
   vtx_t geo_owner;
-  vtx_t nbr_far;
-  vtx_t nbr_owner;
 
   sbq_edge_geo #(
       .Cfg  (Cfg),
@@ -66,34 +58,7 @@ module sbq_edge_geo_tb #(
       .data_c_o      (data_c_o)
   );
 
-  // phenomenological neighbour unit, for the directions both units know
-  sbq_nbr #(
-      .Cfg  (Cfg),
-      .vtx_t(vtx_t)
-  ) u_nbr (
-      .d_i           (d_i),
-      .basis_i       (sbq_pkg::basis_e'(basis_i)),
-      .layers_i      (layers_i),
-      .lower_open_i  (lower_open_i),
-      .upper_open_i  (upper_open_i),
-      .vtx_i         (vtx_t'(vtx_i)),
-      .dir_i         (sbq_pkg::dir_e'(dir_i)),
-      .exists_o      (nbr_exists_o),
-      .far_o         (nbr_far),
-      .far_boundary_o(nbr_far_boundary_o),
-      .owner_o       (nbr_owner),
-      // slot and data qubit are checked against the model
-      // verilator lint_off PINCONNECTEMPTY
-      .slot_o        (),
-      .time_o        (),
-      .data_r_o      (),
-      .data_c_o      ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  assign far_o       = VtxW'(geo_far);
-  assign owner_o     = VtxW'(geo_owner);
-  assign nbr_far_o   = VtxW'(nbr_far);
-  assign nbr_owner_o = VtxW'(nbr_owner);
+  assign far_o   = VtxW'(geo_far);
+  assign owner_o = VtxW'(geo_owner);
 
 endmodule

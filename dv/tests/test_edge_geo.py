@@ -15,12 +15,17 @@ import sbq_runner
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model.circuit import graph  # noqa: E402
-from model.constants import BASIS_X, BASIS_Z  # noqa: E402
+from model.constants import (BASIS_X, BASIS_Z, DIR_DL, DIR_DR,  # noqa: E402
+                             DIR_TD, DIR_TU, DIR_UL, DIR_UR, SLOT_DL,
+                             SLOT_DR, SLOT_TD)
+from model.unionfind import Descriptor, Window  # noqa: E402
 
 D_MAX = int(os.environ.get("SBQ_DMAX", "5"))
 
-# codes that the phenomenological graph shares with the circuit-level one
-PHEN_CODES = (1, 2, 4, 9, 10, 12)
+# phenomenological directions and slots of the model by four-bit code
+PHEN_DIRECTION = {1: DIR_UL, 2: DIR_UR, 4: DIR_TU, 9: DIR_DR, 10: DIR_DL,
+                  12: DIR_TD}
+PHEN_SLOT = {SLOT_DR: 1, SLOT_DL: 2, SLOT_TD: 4}
 
 
 def window_shapes():
@@ -56,7 +61,6 @@ class Bench:
         dut.circuit_i.value = circuit
         dut.vtx_i.value = self.pack(t, i, jh)
         dut.code_i.value = code
-        dut.dir_i.value = code if code in PHEN_CODES else 0
         await Timer(1, "ns")
         out = {
             "exists": int(dut.exists_o.value),
@@ -71,27 +75,69 @@ class Bench:
         cols = int(dut.data_c_o.value)
         out["data"] = sorted(((rows >> (5 * k)) & 31, (cols >> (5 * k)) & 31)
                              for k in range(2) if (valid >> k) & 1)
-        out["nbr"] = (int(dut.nbr_exists_o.value),
-                      self.unpack(int(dut.nbr_far_o.value)),
-                      int(dut.nbr_far_boundary_o.value),
-                      self.unpack(int(dut.nbr_owner_o.value)))
         return out
 
 
-def expected_edges(g, t, i, j, layers, lower, upper):
-    return {code: edge for code, edge in
-            g.incident(t, i, j, layers, lower, upper)}
+def circuit_edges(g, t, i, j, layers, lower, upper):
+    """{code: edge fields} of a vertex in the circuit-level graph."""
+    out = {}
+    for code, edge in g.incident(t, i, j, layers, lower, upper):
+        far = g.far_end(t, i, j, code, edge)
+        ot, oi, oj = edge.owner
+        out[code] = {
+            "far": None if far is None else (far[0], far[1], far[2] >> 1),
+            "owner": (ot, oi, oj >> 1),
+            "slot": edge.slot,
+            "inter": int(not edge.within_layer),
+            "data": sorted(edge.support),
+        }
+    return out
+
+
+def phen_edges(window, t, i, j):
+    """{code: edge fields} of a vertex in the phenomenological graph of the
+    model's decoder."""
+    geo = window.geo
+    by_direction = {entry[0]: entry
+                    for entry in window.incident(geo.vertex(t, i, j))}
+    out = {}
+    for code, direction in PHEN_DIRECTION.items():
+        entry = by_direction.get(direction)
+        if entry is None:
+            continue
+        _, _, _, far, owner_t, owner_p, slot = entry
+        far_t, far_i, far_j = (None, None, None) if far is None \
+            else window.split(far)
+        owner_i, owner_j = geo.ij(owner_p)
+        out[code] = {
+            "far": None if far is None else (far_t, far_i, far_j >> 1),
+            "owner": (owner_t, owner_i, owner_j >> 1),
+            "slot": PHEN_SLOT[slot],
+            "inter": int(slot == SLOT_TD),
+            "data": sorted(window.support(owner_t, owner_p, slot)),
+        }
+    return out
+
+
+def phen_window(d, basis, layers, lower, upper):
+    desc = Descriptor(basis=basis, d=d, layers=layers, lower_open=lower,
+                      upper_open=upper, space_lo=0, space_hi=layers - 1,
+                      time_lo=0, time_hi=layers)
+    return Window(desc, D_MAX)
 
 
 @cocotb.test()
 async def test_codes_against_model(dut):
     """Every code of every real vertex of the swept windows, both bases and
-    both modes: existence, far end, owner, slot, class and data qubits."""
+    both modes: existence, far end, owner, slot, class and data qubits, the
+    circuit-level mode against the model's circuit-level graph and the
+    phenomenological mode against the graph of the model's decoder."""
     bench = Bench(dut)
     failures = []
     for d, layers, lower, upper in window_shapes():
         for basis in (BASIS_X, BASIS_Z):
             g = graph(d, D_MAX, basis)
+            window = phen_window(d, basis, layers, lower, upper)
             dut.d_i.value = d
             dut.basis_i.value = basis
             dut.layers_i.value = layers
@@ -99,18 +145,16 @@ async def test_codes_against_model(dut):
             dut.upper_open_i.value = upper
             for t in range(layers):
                 for i, j in g.geo.plaquettes:
-                    incident = expected_edges(g, t, i, j, layers, lower,
-                                              upper)
+                    incident = (phen_edges(window, t, i, j),
+                                circuit_edges(g, t, i, j, layers, lower,
+                                              upper))
                     for circuit in (0, 1):
                         for code in range(16):
                             seen = await bench.probe(circuit, (t, i, j >> 1),
                                                      code)
                             bench.checked += 1
-                            edge = incident.get(code)
-                            if not circuit and code not in PHEN_CODES:
-                                edge = None
-                            problems = compare(g, (t, i, j), code, edge,
-                                               seen, circuit)
+                            problems = compare(incident[circuit].get(code),
+                                               seen)
                             if problems:
                                 failures.append(
                                     f"d={d} basis={basis} layers={layers} "
@@ -121,37 +165,21 @@ async def test_codes_against_model(dut):
     assert not failures, "\n".join(failures[:20])
 
 
-def compare(g, vertex, code, edge, seen, circuit):
-    problems = []
+def compare(edge, seen):
     if seen["exists"] != int(edge is not None):
         return [f"exists {seen['exists']}, model {int(edge is not None)}"]
     if edge is None:
-        if not circuit and code in PHEN_CODES and seen["nbr"][0]:
-            problems.append("absent, but the neighbour unit has the edge")
-        return problems
-    t, i, j = vertex
-    far = g.far_end(t, i, j, code, edge)
+        return []
+    problems = []
+    far = edge["far"]
     if seen["far_boundary"] != int(far is None):
         problems.append(f"far boundary {seen['far_boundary']}, "
                         f"model {int(far is None)}")
-    if far is not None and seen["far"] != (far[0], far[1], far[2] >> 1):
+    if far is not None and seen["far"] != far:
         problems.append(f"far {seen['far']}, model {far}")
-    ot, oi, oj = edge.owner
-    if seen["owner"] != (ot, oi, oj >> 1):
-        problems.append(f"owner {seen['owner']}, model {edge.owner}")
-    if seen["slot"] != edge.slot:
-        problems.append(f"slot {seen['slot']}, model {edge.slot}")
-    if seen["inter"] != int(not edge.within_layer):
-        problems.append(f"inter {seen['inter']}, model "
-                        f"{int(not edge.within_layer)}")
-    if seen["data"] != sorted(edge.support):
-        problems.append(f"data {seen['data']}, model {sorted(edge.support)}")
-    if not circuit:
-        nbr_exists, nbr_far, nbr_boundary, nbr_owner = seen["nbr"]
-        if (nbr_exists, nbr_boundary) != (1, seen["far_boundary"]) or \
-                (far is not None and nbr_far != seen["far"]) or \
-                nbr_owner != seen["owner"]:
-            problems.append(f"neighbour unit {seen['nbr']}")
+    for field in ("owner", "slot", "inter", "data"):
+        if seen[field] != edge[field]:
+            problems.append(f"{field} {seen[field]}, model {edge[field]}")
     return problems
 
 
@@ -161,7 +189,6 @@ def compare(g, vertex, code, edge, seen, circuit):
 
 SOURCES = [
     str(sbq_runner.RTL / "sbq_pkg.sv"),
-    str(sbq_runner.RTL / "sbq_nbr.sv"),
     str(sbq_runner.RTL / "sbq_edge_geo.sv"),
     str(sbq_runner.TB / "sbq_edge_geo_tb.sv"),
 ]
