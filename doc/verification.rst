@@ -956,17 +956,89 @@ The exclusions and their reasons are in ``dv/coverage/exclusions.tsv``.
 Mutants
 =======
 
-The mutants were measured by ``make mutants`` in the two-core CI run
-described under `CI time`_. Of the 32 rows of ``dv/mutants/mutants.tsv``, 28
-are killed by their tests and two are proved equivalent, M27 by ``dv/mutants/eqy/M27.eqy`` and M12 by the
-SymbiYosys miter ``dv/formal/mutant_M12.sby``. Two rows (M17 and M30) are
-waived as equivalent, with their reasons in ``dv/mutants/waived.tsv``. Rows
-M08, M20 and M21 left the table because their lines are gone. Row M33 was
+The table ``dv/mutants/mutants.tsv`` holds 36 rows, of which 34 are live. Rows
+M18 and M27 stay in the table but left the run, because their lines went with
+the phenomenological neighbour unit (``rtl/sbq_nbr.sv``), which no unit
+instantiated once the edge geometry served both graphs. They are listed with
+their reason in ``dv/mutants/gone.tsv``, and ``run_mutants.py`` reports them
+without running them. Rows M08, M20 and M21 left the table earlier with their
+lines, before rows were kept. Of the live rows, 19 are in control logic.
+
+Rows M37 to M40 were drawn for the units of the circuit-level graph and
+committed before any of them was run, by the command below. The ``--exact``
+flag takes each unit as one file instead of a file-name prefix.
+
+.. code-block:: text
+
+   make mutants-draw MUTANT_DRAW_FLAGS=--exact MUTANT_COUNT=4 MUTANT_SEED=4 \
+     MUTANT_UNITS='sbq_edge_geo=dv/tests/test_edge_geo.py::test_edge_geo[5],
+     sbq_grow_weight=dv/tests/test_grow_weight.py::test_grow_weight[11],
+     sbq_grow_eval=dv/tests/test_engine_circuit.py::test_engine_circuit[5-40],
+     sbq_grow=dv/tests/test_engine_circuit.py::test_engine_circuit[5-40],
+     sbq_slab_feed=dv/tests/test_slab_feed.py::test_slab_feed[11],
+     sbq_engine_ctrl=dv/tests/test_engine_circuit.py::test_engine_circuit[5-40],
+     sbq_engine_corr=dv/tests/test_engine_circuit.py::test_engine_circuit[5-40],
+     sbq_peel=dv/tests/test_peel.py::test_peel[11],
+     sbq_weight_table=dv/tests/test_weight_table.py::test_weight_table_d11,
+     sbq_ingest=dv/tests/test_ingest.py::test_ingest_dmax11'
+
+(The unit list is one argument without line breaks.) The four rows were run
+by ``python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --only
+M37,M38,M39,M40 --jobs 2`` in 162 s on a loaded machine. Their results are
+given below.
+
+.. list-table:: Mutant rows of the circuit-level draw
+   :header-rows: 1
+   :widths: 8 30 10 52
+
+   * - Row
+     - Line
+     - Kind
+     - Result
+   * - M37
+     - ``rtl/sbq_edge_geo.sv`` 62
+     - control
+     - killed by ``test_edge_geo.py::test_edge_geo[5]``
+   * - M38
+     - ``rtl/sbq_grow_weight.sv`` 243
+     - control
+     - killed by ``test_grow_weight.py::test_grow_weight[11]``
+   * - M39
+     - ``rtl/sbq_ingest.sv`` 281
+     - data
+     - survives ``test_ingest.py::test_ingest_dmax11``, proved equivalent by
+       ``dv/mutants/equiv/M39.ys``
+   * - M40
+     - ``rtl/sbq_peel.sv`` 526
+     - data
+     - killed by ``test_peel.py::test_peel[11]``
+
+Row M39 resets the registered round-0 flag of a held header to one. The flag
+is read only beside the held-header flag, which resets to zero and is loaded
+in the same cycle, so no cycle after reset differs. The proof pairs every
+signal of the two flattened copies except the mutated register and shows each
+pair from the pairs of the cycles before (Yosys ``equiv_simple`` and
+``equiv_induct`` with two cycles unrolled). Removing the mutated register
+from the exclusion list, or also resetting the held-header flag to one, makes
+the proof fail, as it must.
+
+The edge geometry bench no longer compares against the neighbour unit. Its
+phenomenological mode is checked against the graph of the model's decoder
+(``Window`` in ``dv/model/unionfind.py``), and a fault that let the
+phenomenological mode take a diagonal slot was killed by it.
+
+The earlier rows were measured by ``make mutants`` in the two-core CI run
+described under `CI time`_, before rows M37 to M40 existed. Of those rows, 28
+were killed by their tests and two were proved equivalent, M27 by an eqy
+proof that left with its row and M12 by the SymbiYosys miter
+``dv/formal/mutant_M12.sby``. Two rows (M17 and M30) are waived as
+equivalent, with their reasons in ``dv/mutants/waived.tsv``. Row M33 was
 drawn in place of M08 by ``make mutants-draw`` with ``MUTANT_UNITS`` set to
-the scheduler unit, ``MUTANT_COUNT=1`` and ``MUTANT_SEED=3``. Rows M35
-and M36 were drawn for the weight table with ``MUTANT_COUNT=2`` and
+the scheduler unit, ``MUTANT_COUNT=1`` and ``MUTANT_SEED=3``. Rows M35 and
+M36 were drawn for the weight table with ``MUTANT_COUNT=2`` and
 ``MUTANT_SEED=3``, one in control logic and one in data logic, and both are
-killed by ``test_weight_table.py::test_weight_table_d11``.
+killed by ``test_weight_table.py::test_weight_table_d11``. The whole table
+was not run again after the neighbour unit left.
 
 Row M12 (``rtl/sbq_grow_eval.sv``, the write phase of the visited bits) is
 proved equivalent by k-induction at depth 8 on the ``D_MAX`` 3 build, under

@@ -7,8 +7,10 @@
 Each row is applied to a copy of rtl/, dv/ and doc/ under build/mutants/<id> and its
 test is run there. A mutant is killed when the test fails after a successful
 build. A build error or a wall-clock time-out is no kill. A survivor counts as
-equivalent only when its proof passes: an eqy file in dv/mutants/eqy, or a
-SymbiYosys miter dv/formal/mutant_<id>.sby whose every task ends in PASS. Rows
+equivalent only when its proof passes: an eqy file in dv/mutants/eqy, a Yosys
+equivalence script dv/mutants/equiv/<id>.ys that ends with every signal pair
+proven, or a SymbiYosys miter dv/formal/mutant_<id>.sby whose every task ends
+in PASS. Rows
 of units listed in the pending file have not joined the run yet and are
 reported as pending. Rows listed in the gone file have left the table with
 their lines and are reported, not run. Any other row whose line is gone fails
@@ -80,6 +82,24 @@ def run_miter(miter, copy):
     return True
 
 
+def run_equiv(row, script):
+    """Run a Yosys equivalence script on the mutant copy that it reads."""
+    gate = ROOT / "build" / "mutant_equiv" / row["id"]
+    if gate.exists():
+        shutil.rmtree(gate)
+    (gate / "rtl").mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", gate / "rtl", dirs_exist_ok=True)
+    if not apply(row, gate):
+        return False
+    log = gate / "yosys.log"
+    try:
+        done = subprocess.run(["yosys", "-q", "-l", str(log), str(script)],
+                              cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False
+    return done.returncode == 0 and "Equivalence successfully proven!" in log.read_text()
+
+
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -104,7 +124,11 @@ def run_one(row):
         # an equivalent mutant carries its proof, run on the real tree
         proof = ROOT / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
         miter = ROOT / "dv" / "formal" / f"mutant_{row['id']}.sby"
-        if proof.exists():
+        script = ROOT / "dv" / "mutants" / "equiv" / f"{row['id']}.ys"
+        if script.exists():
+            if run_equiv(row, script):
+                return row["id"], "equivalent (yosys equiv)", ""
+        elif proof.exists():
             done = subprocess.run(
                 ["eqy", "-f", "-d", str(copy / "eqy"), str(proof)],
                 cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
