@@ -60,12 +60,16 @@ def run_miter(miter, copy):
     """Run every task of a miter in turn; True when each one passes."""
     tasks = []
     section = None
+    limit = TIMEOUT
     for line in miter.read_text().splitlines():
         text = line.split("#")[0].strip()
         if text.startswith("["):
             section = text
         elif section == "[tasks]" and text:
             tasks.append(text.split()[0])
+        elif section == "[options]" and text.split()[:1] == ["timeout"]:
+            # the solver's own limit, plus the front end that it leaves out
+            limit = int(text.split()[1]) + 600
     if not tasks:
         return False
     for task in tasks:
@@ -73,7 +77,7 @@ def run_miter(miter, copy):
         try:
             subprocess.run(
                 ["sby", "-f", "-d", str(work), str(miter), task],
-                cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
+                cwd=ROOT, capture_output=True, text=True, timeout=limit)
         except subprocess.TimeoutExpired:
             return False
         status = work / "status"
