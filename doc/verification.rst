@@ -1049,6 +1049,20 @@ word in each version. The engine does this only on an abort. That the scrub
 rewrites such a word before its tag returns is checked by an assertion in
 simulation and is not proved.
 
+The prove task was measured once on one core of a loaded machine (an
+OpenROAD run shared the core) with ``taskset -c 7 sby -f -d build/mutant_M12
+dv/formal/mutant_M12.sby prove``. It passed in 1,478 s of wall time and
+1,120 s of process time: 173 s of front end, 454 s of base case and 851 s of
+induction, which succeeds with six steps unrolled. The proof is over the
+10-minute aim for one mutant, and no cheaper form of it was found. The
+``D_MAX`` 3 build is already the smallest. At depth 4 the induction step fails
+on the bound of a support-memory read address. Depth 6
+and the yices and boolector solvers at depth 8 were started but had not
+finished when this section was written. The cover task was not run. The
+solver limit of 2,400 s stays, and ``run_mutants.py`` now waits that limit
+plus 600 s for each miter task instead of its 900 s test limit, which would
+have reported M12 as a survivor.
+
 Synthesis
 =========
 

@@ -23,8 +23,8 @@
 # cover reaches visited memories that differ, and an evaluation whose raw
 # visited words differ between the copies while its result does not.
 #
-# With the twelve lanes of both graphs the prove task took 28 minutes on a
-# loaded eight-core machine, hence the timeout.
+# With the twelve lanes of both graphs the prove task took 25 minutes of wall
+# time and 19 of process time on one shared core, hence the timeout.
 #
 # Run from the repository root:
 #   sby -f -d build/mutant_M12 dv/formal/mutant_M12.sby prove
