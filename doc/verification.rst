@@ -1041,7 +1041,7 @@ killed by ``test_weight_table.py::test_weight_table_d11``. The whole table
 was not run again after the neighbour unit left.
 
 Row M12 (``rtl/sbq_grow_eval.sv``, the write phase of the visited bits) is
-proved equivalent by k-induction at depth 8 on the ``D_MAX`` 3 build, under
+proved equivalent by k-induction at depth 6 on the ``D_MAX`` 3 build, under
 the engine's drive rules only and with an invariant that repeats the RTL's
 visited-index formula. At the growth evaluator's own ports it is not
 equivalent, because a clear that cuts a write-back leaves a different visited
@@ -1049,19 +1049,25 @@ word in each version. The engine does this only on an abort. That the scrub
 rewrites such a word before its tag returns is checked by an assertion in
 simulation and is not proved.
 
-The prove task was measured once on one core of a loaded machine (an
-OpenROAD run shared the core) with ``taskset -c 7 sby -f -d build/mutant_M12
-dv/formal/mutant_M12.sby prove``. It passed in 1,478 s of wall time and
-1,120 s of process time: 173 s of front end, 454 s of base case and 851 s of
-induction, which succeeds with six steps unrolled. The proof is over the
-10-minute aim for one mutant, and no cheaper form of it was found. The
-``D_MAX`` 3 build is already the smallest. At depth 4 the induction step fails
-on the bound of a support-memory read address. Depth 6
-and the yices and boolector solvers at depth 8 were started but had not
-finished when this section was written. The cover task was not run. The
-solver limit of 2,400 s stays, and ``run_mutants.py`` now waits that limit
-plus 600 s for each miter task instead of its 900 s test limit, which would
-have reported M12 as a survivor.
+The prove task was measured once at the former depth 8 on one core of a
+loaded machine (an OpenROAD run shared the core) with ``taskset -c 7 sby -f
+-d build/mutant_M12 dv/formal/mutant_M12.sby prove``. It passed in 1,478 s
+of wall time and 1,120 s of process time: 173 s of front end, 454 s of base
+case and 851 s of induction, which succeeded with six steps unrolled. The
+depth is now 6, the shortest of the depths tried (4, 6 and 8) at which the
+induction step holds. At depth 4 it fails on the bound of a support-memory
+read address, and depth 5 was not tried. A k-induction proof
+that passes at depth 6 covers every reachable state as one at depth 8 does,
+so the proof is not weaker. At depth 6, on another shared core
+(``taskset -c 6``), the task passed in 1,012 s of wall time and 921 s of
+process time: 193 s of front end, 83 s of base case and 737 s of
+induction. This is still over
+the 10-minute aim for one mutant. The ``D_MAX`` 3 build is already the
+smallest, and the yices and boolector solvers were slower than bitwuzla in
+the base case and were stopped after four minutes. The cover task was not
+run. The solver limit of 2,400 s stays, and ``run_mutants.py`` now waits that
+limit plus 600 s for each miter task instead of its 900 s test limit, which
+would have reported M12 as a survivor.
 
 Synthesis
 =========

@@ -14,7 +14,7 @@
 # is latched with the window, and the slab weights are a free input of both
 # copies. The reset pin is low in the first cycle only.
 #
-# prove is unbounded (k-induction, depth 8). Ports, every register but the
+# prove is unbounded (k-induction, depth 6). Ports, every register but the
 # visited read data and the captured first-cycle visited words, the support
 # memories and their read data are equal in every cycle, and the visited
 # memories are equal outside the second write-back cycle. Every vertex held
@@ -23,8 +23,9 @@
 # cover reaches visited memories that differ, and an evaluation whose raw
 # visited words differ between the copies while its result does not.
 #
-# With the twelve lanes of both graphs the prove task took 25 minutes of wall
-# time and 19 of process time on one shared core, hence the timeout.
+# Of the depths tried (4, 6 and 8), 6 is the shortest at which the induction
+# step holds. At depth 4 it fails on a support-memory address bound. With the twelve lanes of both
+# graphs the prove task took 17 minutes on one shared core, hence the timeout.
 #
 # Run from the repository root:
 #   sby -f -d build/mutant_M12 dv/formal/mutant_M12.sby prove
@@ -35,7 +36,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 6
 cover: mode cover
 cover: depth 12
 timeout 2400
