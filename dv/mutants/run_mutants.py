@@ -7,10 +7,14 @@
 Each row is applied to a copy of rtl/, dv/ and doc/ under build/mutants/<id> and its
 test is run there. A mutant is killed when the test fails after a successful
 build. A build error or a wall-clock time-out is no kill. A survivor counts as
-equivalent only when its proof passes: an eqy file in dv/mutants/eqy, or a
-SymbiYosys miter dv/formal/mutant_<id>.sby whose every task ends in PASS. Rows
+equivalent only when its proof passes: an eqy file in dv/mutants/eqy, a Yosys
+equivalence script dv/mutants/equiv/<id>.ys that ends with every signal pair
+proven, or a SymbiYosys miter dv/formal/mutant_<id>.sby whose every task ends
+in PASS. Rows
 of units listed in the pending file have not joined the run yet and are
-reported as pending.
+reported as pending. Rows listed in the gone file have left the table with
+their lines and are reported, not run. Any other row whose line is gone fails
+the run.
 """
 
 import argparse
@@ -34,6 +38,8 @@ def load(path):
 def apply(row, copy):
     """Write the mutated file into the copy; False when the line is gone."""
     target = copy / row["file"]
+    if not target.exists():
+        return False
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
     # alignment spaces change with formatting, so text is compared with its
@@ -54,12 +60,16 @@ def run_miter(miter, copy):
     """Run every task of a miter in turn; True when each one passes."""
     tasks = []
     section = None
+    limit = TIMEOUT
     for line in miter.read_text().splitlines():
         text = line.split("#")[0].strip()
         if text.startswith("["):
             section = text
         elif section == "[tasks]" and text:
             tasks.append(text.split()[0])
+        elif section == "[options]" and text.split()[:1] == ["timeout"]:
+            # the solver's own limit, plus the front end that it leaves out
+            limit = int(text.split()[1]) + 600
     if not tasks:
         return False
     for task in tasks:
@@ -67,13 +77,31 @@ def run_miter(miter, copy):
         try:
             subprocess.run(
                 ["sby", "-f", "-d", str(work), str(miter), task],
-                cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
+                cwd=ROOT, capture_output=True, text=True, timeout=limit)
         except subprocess.TimeoutExpired:
             return False
         status = work / "status"
         if not status.exists() or status.read_text().split()[:1] != ["PASS"]:
             return False
     return True
+
+
+def run_equiv(row, script):
+    """Run a Yosys equivalence script on the mutant copy that it reads."""
+    gate = ROOT / "build" / "mutant_equiv" / row["id"]
+    if gate.exists():
+        shutil.rmtree(gate)
+    (gate / "rtl").mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", gate / "rtl", dirs_exist_ok=True)
+    if not apply(row, gate):
+        return False
+    log = gate / "yosys.log"
+    try:
+        done = subprocess.run(["yosys", "-q", "-l", str(log), str(script)],
+                              cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False
+    return done.returncode == 0 and "Equivalence successfully proven!" in log.read_text()
 
 
 def run_one(row):
@@ -100,7 +128,11 @@ def run_one(row):
         # an equivalent mutant carries its proof, run on the real tree
         proof = ROOT / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
         miter = ROOT / "dv" / "formal" / f"mutant_{row['id']}.sby"
-        if proof.exists():
+        script = ROOT / "dv" / "mutants" / "equiv" / f"{row['id']}.ys"
+        if script.exists():
+            if run_equiv(row, script):
+                return row["id"], "equivalent (yosys equiv)", ""
+        elif proof.exists():
             done = subprocess.run(
                 ["eqy", "-f", "-d", str(copy / "eqy"), str(proof)],
                 cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT)
@@ -119,6 +151,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--pending", default="dv/mutants/pending_units.txt")
+    parser.add_argument("--gone", default="dv/mutants/gone.tsv")
+    parser.add_argument("--only", default="",
+                        help="comma-separated row ids to run, the rest not run")
     parser.add_argument("--jobs", type=int, default=8)
     args = parser.parse_args()
 
@@ -136,19 +171,35 @@ def main():
         for row in load(waiver_file):
             waived[row["id"]] = row["reason"]
 
+    gone = {}
+    gone_file = ROOT / args.gone
+    if gone_file.exists():
+        for row in load(gone_file):
+            gone[row["id"]] = row["reason"]
+    only = {name for name in args.only.split(",") if name}
+
     def is_pending(row):
         stem = Path(row["file"]).stem
         return row["id"] in pending or any(stem.startswith(name) for name in pending)
 
-    active = [row for row in rows if not is_pending(row)]
-    waiting = [row for row in rows if is_pending(row)]
+    selected = [row for row in rows if row["id"] not in gone
+                and (not only or row["id"] in only)]
+    active = [row for row in selected if not is_pending(row)]
+    waiting = [row for row in selected if is_pending(row)]
 
     WORK.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = dict((i, s) for i, s, _ in pool.map(run_one, active))
 
-    killed = survived = failed = equivalent = 0
+    killed = survived = failed = equivalent = left = 0
     for row in rows:
+        if row["id"] in gone:
+            left += 1
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['kind']}\t"
+                  f"left the table: {gone[row['id']]}")
+            continue
+        if only and row["id"] not in only:
+            continue
         status = outcomes.get(row["id"], "pending")
         if row["id"] in waived and status.startswith("survived"):
             status = "waived: " + waived[row["id"]]
@@ -163,7 +214,7 @@ def main():
             failed += 1
     print(f"mutants: {killed} killed, {equivalent} proved equivalent, "
           f"{survived} survived, {failed} not run (no build or line gone), "
-          f"{len(waiting)} pending")
+          f"{len(waiting)} pending, {left} left the table")
     if survived or failed:
         sys.exit(1)
 
