@@ -1365,6 +1365,48 @@ two 22-bit equality compares per entry) for its 16 entries, whose number
 follows ``L`` and the window scheme, not ``D_MAX``. Its window records are in
 a RAM, and the pick tree keeps no key snapshot.
 
+Circuit-mode units
+------------------
+
+The units that changed for circuit mode were synthesized on their own during
+the work, by ``make synth-<unit> SBQ_DMAX=11`` (growth also at ``D_MAX`` 5),
+at the slow corner before placement, as listed below. The growth figures are
+of the current RTL; the peeling, correction and control figures are of the
+circuit-mode RTL before its last merge, which widened the pass entry count
+of the control unit. Growth and peeling are below the aim of 300 ps, and
+``make synth`` of the tops has not run on the current RTL.
+
+.. list-table:: Circuit-mode units at 2,083 ps, slow corner, before placement
+   :header-rows: 1
+
+   * - Unit
+     - Make target
+     - Cells
+     - Setup slack (ps)
+   * - growth, ``D_MAX`` 11
+     - ``make synth-grow SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 45,700 (45 macros)
+     - +139.9 (fusion-queue edge through the edge geometry unit to the
+       port), +442.7 register to register
+   * - growth, ``D_MAX`` 5
+     - ``make synth-grow SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 54,763
+     - +221.3, +586.7 register to register
+   * - peeling, ``D_MAX`` 11
+     - ``make synth-peel SBQ_DMAX=11``
+     - 20,235 (24 macros)
+     - +235 (basis input to the chain candidates), +821 register to
+       register
+   * - correction, ``D_MAX`` 11
+     - ``make synth-engine_corr SBQ_DMAX=11``
+     - 3,488
+     - +328, +919 register to register
+   * - control, ``D_MAX`` 11
+     - ``make synth-engine_ctrl SBQ_DMAX=11``
+     - 4,185
+     - +379
+
+
 Layout
 ======
 
@@ -1481,6 +1523,46 @@ slack at the fast corner, +17.8 ps, is below the flow's 20 ps repair margin.
 ``make pnr-engine`` and ``make pnr-scheduler`` with ``SBQ_DMAX=5
 SBQ_ENGINES=2``, which lay these two units out as every other unit is, have
 not been run on release 1.0 RTL.
+
+.. _layout-before-circuit:
+
+Three units were laid out again on the RTL before circuit mode (the previous
+landing), by ``make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`` with two flow
+threads each, two units at a time beside the circuit-mode work on the
+machine. The results are listed below. The release timer and the scheduler
+were started after them and had not finished when this report was written.
+
+.. list-table:: Layout on the RTL before circuit mode, ``D_MAX`` 5, two engines
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - DRC, unrouted
+     - Run time
+   * - checker
+     - 11,326
+     - +810.3, +1,135.1
+     - +84.0, +37.8
+     - 0, 0
+     - 2 h 3 min
+   * - ingest
+     - 8,490
+     - +219.1, +479.3
+     - +60.8, +24.8
+     - 0, 0
+     - 1 h 18 min
+   * - handoff
+     - 3,633
+     - +891.0, +1,151.8
+     - +82.4, +37.3
+     - 0, 0
+     - 28 min
+
+None of the units has been laid out on the current RTL, which changes the
+ingest (round-0 bank latch), the scheduler (slab load and bank), the top
+(slab streams) and the engine (circuit mode).
 
 Each unit's SDC gives every port a third of the period, so a path between two
 units fits the clock when each side meets its own budget. The minimum input
@@ -1721,3 +1803,159 @@ CI builds, the long tests of each file (``test_config_extremes`` and
 ``test_round_index_wrap`` of the specification tests, and the abort sweep at
 ``D_MAX`` 5) and the cases in the table above. The builds that only
 ``make top-sweep`` and ``make soak-top`` run are left out.
+
+Known issues
+============
+
+Every missed target, failing test and feature not yet built is listed below
+with its reason.
+
+* In circuit mode at 0.4 % per edge, the RTL showed 0 logical failures at d =
+  5 and 2 at d = 7 over 400 commit periods (``make sanity-circuit-rtl``),
+  against the target of d = 7 below d = 5. Every record equalled the model,
+  and the model alone shows 30 against 10 over 4,000 periods, so 400 periods
+  at this rate are too few for the target (about a 78 % chance).
+* Synthesis of the circuit-mode units before placement is below the 300 ps
+  aim: growth +139.9 ps (its fusion-queue edge leaves through the edge
+  geometry unit without a register), peeling +235 ps; ``make synth`` of the
+  full top and ``make pnr`` have not run on the final RTL.
+* With one issue stage, a window waits for the read port of its basis while a
+  slab stream holds it, and a ready window of the other basis waits behind it,
+  so at d = 11 it can be dispatched about 66 cycles late with a smaller limit
+  (design review C7, found by reading and not reproduced at ``D_MAX`` 5).
+* A window picked for a port that a slab stream holds waits up to the stream's
+  length plus 3 cycles, beyond the 4 cycles of ``PickLatency``, so it can be
+  released not decoded near its latest dispatch cycle.
+* The top-level test of design review C1 runs at ``D_MAX`` 5 and checks that
+  both bases' A windows close on one beat and overflow, not that they are
+  dispatched in one cycle.
+* The engine does not check that the first slab word comes no later than the
+  first defect beat could, which its step count relies on; the slab stream's
+  timing is checked at the stream's bench.
+* The circuit-level tests read out the basis that they initialized.
+* The formal harnesses of the scheduler and the control path leave the weight
+  bank unconnected and model no slab stream.
+* The unloaded-bank reject of a circuit-level round 0 is judged the cycle
+  after the header, and a length drop in that cycle gives the bank back
+  through a path from the syndrome stream into the table's count in one cycle.
+* The ingest bench ties the loaded state to 0, so the bank latch, the late
+  reject and the give-back are tested at the top only.
+* A weight word needs every field but field 2 nonzero, even fields that no
+  edge uses at the run-time ``d``, because the table is loaded before ``d`` is
+  known.
+* The weight table has no synthesis top or layout of its own, so its RAM
+  mapping has not been through the flow.
+* A first half written in the round-0 cycle is taken, so its bank reads as not
+  loaded while the experiment that latched it runs, though no stored word
+  changes.
+* That a ``WT_DATA`` read ends a pair of halves, and that a second half is
+  refused as the first write after an APB reset, are seen at the top only
+  together with a ``WT_ADDR`` write, which ends a pair too.
+* The architecture names a visit's weight words as those of p, p - a, p - b
+  and the plaquette across the hook, but they are those of p, p ± a, p ± b and
+  p + a + b, still at most two per bank.
+* The circuit-level noise model has single faults and measurement flips only,
+  because correlated two-qubit faults and Y errors that join the bases are not
+  specified.
+* The architecture placed the hook edge in the (a, b) face, but it runs along
+  a, b and t (design review C6), so the plan's wording is wrong while its bank
+  rule still holds.
+* No model search of dense circuit-level windows is run on the engine bench
+  (``make engine-search`` is phenomenological), so the cycles-against-count
+  check of circuit mode rests on the random, dense and stop-sweep windows of
+  the circuit engine bench.
+* The ``D_MAX`` 5 two-engine top is laid out unit by unit only, because a flat
+  top does not fit 24 GB.
+* The default engine is laid out unit by unit only, because whole its detailed
+  routing needs more than the 23.9 GB this machine has, so the paths between
+  its units and the engine's lookup multiplexer are timed before placement
+  only (``make synth-engine``).
+* ``make pnr`` has not run on the current RTL: the default engine's units and
+  the ``D_MAX`` 5 ingest, handoff and frame were laid out on the RTL before
+  circuit mode, and the other ``D_MAX`` 5 units on release 1.0 RTL. Layout of
+  the circuit-mode engine is the next run.
+* The worst path between two units was taken on the ``D_MAX`` 3 top only,
+  because the full top's synthesis (``make synth-full``) was not run on the
+  current RTL, and it leaves out the top's own registers and ports.
+* The scheduler is 21,157 cells at ``D_MAX`` 5, two engines (release 1.0 RTL),
+  against an aim of 15,000, because its 16 entries are compared in parallel.
+* The ``D_MAX`` 3 top is 89 % of the ``D_MAX`` 5 one (release 1.0 RTL),
+  because the engine and scheduler pipelines follow the rates, not the
+  distance.
+* The peel takes 2.02 to 2.84 cycles per tree edge, because the leaf search
+  and the peel run in sequence.
+* The step rule charges every tree edge's peel at the window's largest root
+  height and reserves the worst case of the next entry, so dense windows
+  overflow well before the engine needs (the densest searched windows used 20
+  to 48 % of their count).
+* Near the limit the fusion unit decides entries one per two cycles on the
+  exact margin, so fusion is slower there than in the rest of a pass.
+* ``CostGrowPass``, ``CostFusePass`` and ``CostStop`` are derived from the
+  pipeline's stage counts and checked by measurement, not proved.
+* The scheduler's dispatch need does not hold ``CostStop``, which its dispatch
+  slack of 64 cycles covers.
+* A pick result that finds its issue stalled by a round-buffer port for longer
+  than the specified 4 cycles is picked again, and no test reaches that case.
+* When a window is urgent, windows still in qualify miss its pick and share
+  only the engines left, and no test covers that share.
+* A held root-table bit of the fusion unit that lands on a root's height
+  changes only the step count, which no compared value holds, so its engine is
+  never retired (``test_stuck_fuse``, strict expected failure, design review
+  R47).
+* The stuck growth node of ``test_top_stuck.py`` is not retired within 20
+  windows at three, four and eight engines (strict expected failures), because
+  the held support bit changes few compared windows: on the owner-word banks
+  it changed 1 of the 17 windows that engine 1 shared at four engines, and
+  nothing was retired in the 34 windows after the fault (release 1.0: 22
+  windows at four engines).
+* ``make soak-top`` fails its fault probe's check of retirement within 20
+  windows, for the same reason.
+* A B window picked when only a mismatched pair is idle runs on it again
+  (design review R21), because it does not wait for a third engine.
+* At three engines an engine meets two partners within three epochs, not two
+  (``test_pairing_epochs``, strict expected failure), for the reason in the
+  design review.
+* No proof shows that every launched window reaches a final result, because
+  the ``control`` bmc from free inputs reaches a dispatch at step 21 but no
+  release within its 32 cycles, and the path tasks follow one constant
+  experiment.
+* One legal ``L`` and ``BUDGET`` per experiment and handoff flags falling only
+  at a clear are assumed and not discharged, and the frame is in no proof.
+* The 22-bit scheduler times are checked by assertions and a bounded proof
+  only, because no unbounded proof covers them.
+* Release spacing is compared modulo 2^22, so a record held back for three
+  million cycles can hold a closing beat up to ``2 * R_MAX`` cycles longer.
+* The largest ``L``, the configuration extremes and the wrap of the round
+  index run only in ``make top-long``, because each takes over a million
+  cycles, so no CI test at the top reaches the largest ``L`` or the wrap.
+* Tests that force the engine's result or idle outputs act on the wire out of
+  the engine's control unit, so its assertions on those outputs see the values
+  it drives, not the forced ones.
+* The fault probe cannot silence the faulted engine's assertions alone,
+  because Verilator 5.052 ignores the scope of ``$assertoff``.
+* Retirement for held link and peel-state RAM bits is tested only in the fault
+  probe, because those bits stop other tests on an engine assertion.
+* The checker can use a faulted copy on a mismatch, because the interface
+  specification's copy choice allows it.
+* An engine can be dispatched up to three cycles after its retirement is
+  written, as the interface specification states.
+* Header holds of ``s_axis_syn_tready`` are counted but not judged, because
+  the specification bounds no round unpacking.
+* Which copy ``LAST_ERR`` names first is not specified, so the bench checks
+  the set of engines only.
+* Mutant M12 is equivalent only under the engine's drive rules, because a cut
+  write-back differs at the evaluator's ports.
+* At ``D_MAX`` 11 only the three- and eight-engine builds run a top-level test
+  of the engine count, because of run time.
+* The phenomenological sanity result rests on 100 trials per distance, so
+  another seed has a few per cent chance of not showing d = 7 lower.
+* The scheduler's fast-corner hold slack, +17.8 ps (release 1.0 RTL), is
+  positive but below the flow's 20 ps repair margin.
+* A same-word read and write of a 1R1W macro is undefined in the platform
+  views, so the wrappers assume the old word.
+* ``pslverr_o`` can pulse outside an access phase when a setup phase is
+  abandoned as ``presetn_i`` falls, because its flop has no reset.
+* Not run on the current RTL: ``make sanity``, ``make engine-search``, ``make
+  soak-engine``, ``make soak-top``, ``make top-sweep``, ``make top-long`` as a
+  whole (its circuit-level cases at d = 11 were run), ``make gls``, ``make
+  synth`` of the tops, ``make pnr``, and ``make formal-deep``.
