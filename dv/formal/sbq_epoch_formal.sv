@@ -768,6 +768,8 @@ module sbq_epoch_formal (
       assert (!u_ingest.in_payload ||
                                   u_ingest.pkt_phase_q == (u_ingest.pkt_first_q ? '0 :
                                                            u_ingest.next_phase_q));
+      inv_bank_pending :
+      assert (!u_ingest.bank_pending_q || (u_ingest.in_payload && u_ingest.pkt_first_q));
       inv_payload_idle :
       assert (!(u_ingest.in_payload && !u_ingest.pkt_first_q) ||
                                  (!u_ingest.unpack_busy && !u_ingest.evt_valid_q &&
