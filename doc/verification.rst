@@ -1529,8 +1529,8 @@ not been run on release 1.0 RTL.
 Three units were laid out again on the RTL before circuit mode (the previous
 landing), by ``make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`` with two flow
 threads each, two units at a time beside the circuit-mode work on the
-machine. The results are listed below. The release timer and the scheduler
-were started after them and had not finished when this report was written.
+machine. The results are listed below. The runs of the release timer and the
+scheduler that followed them were stopped for the CI run and not finished.
 
 .. list-table:: Layout on the RTL before circuit mode, ``D_MAX`` 5, two engines
    :header-rows: 1
@@ -1711,6 +1711,22 @@ leaves reset with both known.
 
 CI time
 =======
+
+On the current RTL, ``.ci/run`` was run on a clean clone with an empty home
+folder on the eight cores of this machine, with the layouts stopped. It took
+3,171 s (53 minutes, 259 minutes of processor time). The coverage suite took
+1,614 s and ended with 452 passed, 32 skipped and 3 expected failures, at
+98.6 % of lines (4,349 of 4,411), 98.8 % of branches (1,441 of 1,458) and 113
+of 114 cover points, the one unhit bin listed with its reason. Lint and elab
+passed beside it. Of the formal tasks, ``epoch`` ``prove_pipe`` failed its
+induction on ``spc_held_header``, because the harness did not yet state where
+the new round-0 bank check of ingest can be pending. With that fact added as
+``inv_bank_pending`` (proved by ``prove_count`` and assumed by the others),
+``make formal`` passed whole on the final tree in 777 s beside the mutants.
+The mutants then gave 30 killed, 2 proved equivalent and 2 waived, with M18
+and M27 left the table. The two-core time was not measured on this tree.
+
+The runs below were made on the RTL before circuit mode.
 
 ``.ci/run`` was timed on a clean clone with an empty home folder, pinned to
 two cores (``taskset -c 0,1``), on the tree before its last fix (the
@@ -1959,3 +1975,10 @@ with its reason.
   soak-engine``, ``make soak-top``, ``make top-sweep``, ``make top-long`` as a
   whole (its circuit-level cases at d = 11 were run), ``make gls``, ``make
   synth`` of the tops, ``make pnr``, and ``make formal-deep``.
+* The two-core CI time was not measured on the current RTL. The eight-core
+  run used 259 minutes of processor time in 53 minutes, so a two-core run
+  can come close to the 120-minute limit; the previous landing took 86
+  minutes on two cores.
+* The eight-core CI run takes 53 minutes, against an aim of 30, because the
+  coverage suite alone takes 27 minutes and the mutants, with the growth
+  evaluator's equivalence proof of M12, follow it.

@@ -135,9 +135,9 @@ of this tree. The verification report gives each of them in full.
 | Stuck node to retirement, d = 11 (target 20 windows) | fusion 6, peeling 9, growth 22 windows | `make soak-top` | 1.0 |
 | Random engine windows | 8,000, 1,620 of them overflow, no failure | `make soak-engine` | 1.0 |
 | Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
-| Formal proofs | every task of `make formal` ends as its file expects | `make formal` | current |
-| Coverage | COVERAGE_FIGURES | `make coverage` | current |
-| Mutants | MUTANT_FIGURES | `make mutants` | current |
+| Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions) | `make formal` | current |
+| Coverage | 98.6 % of lines, 98.8 % of branches, 113 of 114 cover points (the bin of both graphs in flight unhit, listed); suite 452 passed, 32 skipped, 3 expected failures | `make coverage` | current |
+| Mutants | 30 killed, 2 proved equivalent, 2 waived, 2 left the table with their line (M18 and M27, in the removed neighbour unit), of 36 rows | `make mutants` | current |
 | Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | growth 45,700 cells, 45 macros, +139.9 ps; peeling 20,235 cells, 24 macros, +235 ps; correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-<unit> SBQ_DMAX=11` | current |
 | `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | before circuit mode |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
@@ -145,7 +145,7 @@ of this tree. The verification report gives each of them in full.
 | Layout of the default engine, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the current RAM wrapper |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records at exactly `L`, equal to the model | `make gls` | 1.0 |
-| CI time | CI_FIGURES | `.ci/run` | current |
+| CI time | 52 minutes on eight cores with nothing beside it (coverage suite 1,614 s); the run failed on one formal task, whose harness was then given the new ingest state, and `make formal` passed whole on the final tree; two cores not measured | `.ci/run` | current |
 
 ## Known issues
 
