@@ -145,7 +145,7 @@ of this tree. The verification report gives each of them in full.
 | Layout of the default engine, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the current RAM wrapper |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records at exactly `L`, equal to the model | `make gls` | 1.0 |
-| CI time | 52 minutes on eight cores with nothing beside it (coverage suite 1,614 s); the run failed on one formal task, whose harness was then given the new ingest state, and `make formal` passed whole on the final tree; two cores not measured | `.ci/run` | current |
+| CI time | 53 minutes on eight cores with nothing beside it (coverage suite 1,614 s); the run failed on one formal task, whose harness was then given the new ingest state, and `make formal` passed whole on the final tree; two cores not measured | `.ci/run` | current |
 
 ## Known issues
 
