@@ -18,19 +18,17 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # A third of the period is left to the logic on the far side of each port.
 #
-# The far side is clocked by the same tree, so its registers launch about one
-# insertion delay after the clock reaches this block's port, where the port
-# delays are referenced. The minimum input delay is therefore the far side's
-# insertion delay at the slow corner (153 ps in the frame unit's layout by
-# make pnr, deeper in larger blocks, so 250 ps is allowed) plus its fastest
-# clock-to-output. Without it, hold at the inputs is over-repaired
-# with one buffer chain per input bit. The minimum output delay asks for no
-# more than the far side's hold time, because this block's launch already
-# carries its own insertion delay.
+# The far side is taken to be clocked by the same tree, with its clock at the
+# hold corner arriving no later than the edge at this block's clock pin,
+# where the port delays are referenced. Both minimum delays follow from that
+# one model: an input holds for the far side's fastest clock-to-output, and
+# an output must hold for the far side's hold time, which SDC writes as a
+# negative minimum output delay.
 set input_delay_max  694
-set input_delay_min  300
+set input_delay_min  40
 set output_delay_max 694
-set output_delay_min 20
+set output_hold      20
+set output_delay_min [expr {-$output_hold}]
 
 set data_inputs [all_inputs -no_clocks]
 
