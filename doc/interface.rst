@@ -199,8 +199,8 @@ port below.
    * - ``pslverr_o``
      - out
      - 1
-     - APB error, set on an unmapped address, a refused retirement or a
-       refused table access, driven from a flop
+     - APB error, set on an unmapped address, a retirement refused around a
+       core reset or a refused table access, driven from a flop
    * - ``irq_o``
      - out
      - 1
@@ -350,10 +350,10 @@ are not round 0 are dropped. The outcome of every error is listed below.
      - Outcome
    * - index not previous + 1 (gap)
      - header
-     - abort
+     - abort, and the packet is dropped without ``STATUS.drop``
    * - index equal to the previous (duplicate)
      - header
-     - abort
+     - abort, and the packet is dropped without ``STATUS.drop``
    * - ``tlast`` early or missing (length)
      - the beat with the wrong ``tlast``
      - abort; beats up to the next ``tlast`` are dropped
@@ -517,7 +517,8 @@ Epochs
 Epoch ``k`` holds ``B_(k-1)`` and ``A_k`` of both bases (epoch 0 holds
 ``A_0`` only) and closes with round ``kP + C + U - 1``. Its record commits
 rounds ``[kP - U, kP + C)``. The last epoch of an experiment holds the two F
-windows and closes with the closing packet or the abort.
+windows and closes with the closing packet or the abort. The last epoch has
+index ``k + 1`` after ``A_k``, or 0 when no A window closed.
 
 Release timing
 ==============
@@ -598,7 +599,10 @@ Here ``entries`` counts its defect-stream entries and artificial-mask bits,
 and ``words`` is the length of its slab stream, ``(d + 1) * HALF`` for a
 circuit-level window (engine reference, section *Weight store*) and 0 for a
 phenomenological one. A window that cannot be dispatched so before its
-deadline is released with the not-decoded flag and empty masks.
+deadline is released with the not-decoded flag and empty masks. An A window
+whose share of engines is idle, and which meets no other window in the
+scheduler or at its round-buffer port, is dispatched at most ``27 + d^2``
+cycles after ``T_close`` (148 at ``d`` = 11).
 
 Slab streams
 ------------
@@ -880,7 +884,7 @@ listed below.
      - distance of the experiment
    * - 25
      - ``abort``
-     - the experiment was aborted
+     - set on the last record of an aborted experiment
    * - 31:26
      - reserved
      - 0
@@ -930,8 +934,8 @@ the lower and the upper crossing mask, each ``S`` bits over ``ceil(S / 64)``
 beats, bit ``s`` for the ``s``-th plaquette of the basis in raster order.
 
 The logical flip of basis X is the parity of the committed data-qubit
-corrections of its windows in column ``c = 0``, and of basis Z in row
-``r = 0``.
+corrections of the record's sections of basis X in column ``c = 0``, and of
+basis Z in row ``r = 0``.
 
 Back-pressure
 -------------
@@ -1634,7 +1638,8 @@ cycle ``t + 1``. The count loses one at the end of the release cycle of that
 experiment's final record, or at the end of the cycle in which the round-0
 packet is dropped for its length, because no experiment then starts. A latch
 and a release of one bank in one cycle leave the count unchanged, and so do
-a latch and the length drop of its own packet in cycle ``t + 1``. A core
+a latch and the length drop of its own packet in cycle ``t + 1``. A round-0
+header with ``tlast`` latches no bank and changes no count. A core
 reset clears both counts. At most ``REL_ENTRIES`` ended experiments wait for their
 final record while one runs, so a count never passes 9.
 
