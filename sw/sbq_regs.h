@@ -206,8 +206,8 @@
 #define SBQ_LAST_ERR_RESET            0x00000000u
 
 /* ===========================================================================
- * GRAPH : read-write, latched at round 0 like DIST. A round 0 with CIRCUIT
- *         set is rejected in this release.
+ * GRAPH : read-write, latched at round 0 like DIST. CIRCUIT selects the
+ *         circuit-level graph, whose bank must be loaded.
  * =========================================================================== */
 #define SBQ_GRAPH_OFFSET              0x074u
 #define SBQ_GRAPH_CIRCUIT             (1u << 0)
