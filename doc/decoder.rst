@@ -1416,7 +1416,8 @@ one plaquette word of 36 bits per position, in the bank of the plaquette's
 position. A bank holds ``HALF * QH`` words. The store is
 2,592 bits at ``D_MAX`` 11 (four banks of 18 words) and 6,480 bits at
 ``D_MAX`` 17 (four banks of 45 words), small enough for flops behind the RAM
-wrapper.
+wrapper. In both RAM wrappers (``sbq_ram_1r1w`` and ``sbq_ram_1rw``) a read
+returns the addressed word, as last written, in the cycle after its request.
 
 The slab arrives on its own port beside the defect stream. Each beat carries
 the plaquette index ``(i, jh)`` and its word, for every ``jh`` of the rows
