@@ -18,17 +18,22 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # A third of the period is left to the logic on the far side of each port.
 #
-# The far side is taken to be clocked by the same tree, with its clock at the
-# hold corner arriving no later than the edge at this block's clock pin,
-# where the port delays are referenced. Both minimum delays follow from that
-# one model: an input holds for the far side's fastest clock-to-output, and
-# an output must hold for the far side's hold time, which SDC writes as a
-# negative minimum output delay.
+# The far side is another unit on the same clock tree. At the hold corner its
+# clock is taken to arrive at least far_insertion after the edge at this
+# block's clock pin, where the port delays are referenced (every unit laid
+# out so far has 63 ps or more there). Both minimum delays follow from that
+# one model: an input changes no earlier than that insertion plus the far
+# side's fastest clock-to-output, and an output must hold until that
+# insertion plus the far side's hold time, which SDC writes as a negative
+# minimum output delay.
+set far_insertion    60
+set far_clock_to_out 20
+set far_hold         20
+
 set input_delay_max  694
-set input_delay_min  40
+set input_delay_min  [expr {$far_insertion + $far_clock_to_out}]
 set output_delay_max 694
-set output_hold      20
-set output_delay_min [expr {-$output_hold}]
+set output_delay_min [expr {-($far_insertion + $far_hold)}]
 
 set data_inputs [all_inputs -no_clocks]
 
