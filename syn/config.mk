@@ -115,5 +115,9 @@ endif
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN  = 20
 
+# hold buffers at the inputs of wide units
+export PRE_CTS_TCL          = $(SBQ_SYN_DIR)/repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SBQ_SYN_DIR)/repair_buffers.tcl
+
 export MIN_ROUTING_LAYER = M2
 export MAX_ROUTING_LAYER = M7
