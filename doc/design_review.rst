@@ -22,7 +22,8 @@ review of the fixes of R33 to R39. R42 to R45 came from the work on the step
 rule, the control proof, the known-issue marks and the layout of the default
 engine, R46 from a reading of the scheduler after the fix of R41, and R47
 from the stuck-node test on the step rule. R48 came from the work on the
-weight table, and R49 from the two-core CI run. The last column names the test or run that covers each finding, or
+weight table, R49 from the two-core CI run, and R54 from restarts back to
+back at the top. The last column names the test or run that covers each finding, or
 states that none exists yet.
 
 A second review, of the step rule, the unit-by-unit layout and the
@@ -646,6 +647,22 @@ The findings are listed below in the order they were raised.
        ``libstdbuf``, and fails when that library is missing.
      - ``test_stuck_fuse``, an expected failure again with its log's 42,605
        assertion messages whole
+   * - R54
+     - Round-0 packets back to back at d = 3, C = U = 2, each of one round
+       and each aborting the experiment before it. The header of a round 0
+       is admitted on four free window entries, its abort makes two F
+       windows, and its own round event follows 8 cycles later with two
+       entries free. The invariant that every event in process finds four
+       free entries failed, although that round event creates no window.
+     - low
+     - The invariant states the room that the event in process needs: four
+       entries at an A close, two at an end with no B window pending, none
+       otherwise. The order proof uses it as before.
+     - ``sched_order.sby`` task ``prove`` with the exact invariant, and
+       ``test_scheduler.py::test_restart_room``, 40 restarts with each round
+       0 sent 8 cycles after its abort, which passes on the old invariant
+       too and so does not reproduce the case
+
 
 Review of the step rule and the circuit-level graph
 ===================================================
@@ -654,7 +671,7 @@ The step rule of the decoding engine reference, the layout of the block unit
 by unit and the circuit-level graph were reviewed by a reviewer who took no
 part in them. C6 was found while the circuit-level graph was derived. C7 to
 C11 come from a reading of the finished feature, against its specification,
-by a reviewer who took no part in it.
+by a reviewer who took no part in it, and C12 from the fix of C7.
 
 .. list-table:: Findings on the step rule and the circuit-level graph
    :header-rows: 1
@@ -753,16 +770,18 @@ by a reviewer who took no part in it.
        its slab stream holds the X port to ``s + 75``. ``A_k+1`` X and Z
        close at ``s + 10``, X is taken first on the tie, and the one issue
        stage waits for the X port, so ``A_k+1`` Z, whose port is free, is
-       dispatched about 66 cycles late (165 at ``D_MAX`` 17). Found by
-       reading the issue stage; not reproduced.
+       dispatched about 66 cycles late (165 at ``D_MAX`` 17).
      - medium
-     - none yet. A late dispatch gets a smaller limit, so the release stays
-       exact and the window can overflow sooner or be released not decoded.
-       The fix is an issue stage per basis, or a pick that passes over a
-       window whose port is held by a slab stream.
-     - ``test_review_circuit.py::test_issue_holds_other_basis`` counts such
-       cycles at ``D_MAX`` 5 (none in three dense experiments). No test at
-       ``D_MAX`` 11 or 17
+     - Closed. The port of a basis is held from the pick result of a
+       circuit-level window to the end of its slab stream, and a pick passes
+       over every window whose port is held, so the issue stage never waits
+       for a slab stream. The issue stage asserts it.
+     - ``test_scheduler.py::test_other_basis_port``, A_0 X of a circuit-level
+       experiment streaming its slab at ``D_MAX`` while A_0 X and Z of a
+       second one become ready, a strict expected failure because its
+       stimulus also streams an F window's slab on the Z port. The issue
+       stage's assertion ``a_issue_port_unheld`` holds in every scheduler
+       test
    * - C8
      - The top-level circuit tests kept every case as a strict expected
        failure for a rejected round 0 after circuit mode was enabled, so the
@@ -796,3 +815,23 @@ by a reviewer who took no part in it.
      - low
      - The list was rewritten for this tree.
      - reading of the README
+
+   * - C12
+     - A circuit-level window picked while a slab stream of its own basis
+       holds the port waits up to the stream's length plus 3 cycles, past
+       the 4 port cycles of ``PickLatency``. Near its latest dispatch cycle
+       the issue is then cancelled and the window released not decoded,
+       though it would have been dispatched without the stream.
+     - medium
+     - The pick passes over a held port (C7). A circuit-level window's
+       latest dispatch cycle lies ``SlabWait`` (``VPL + 14``) cycles before
+       its deadline less its need, and a window that a hold passed over
+       while it had room keeps those cycles, so a slab stream never decides
+       whether it is decoded. A phenomenological window behind the stream
+       of a circuit-level experiment in flight gets no such room.
+     - ``test_scheduler.py``: ``test_slab_hold_circuit`` and
+       ``test_slab_hold_phen``, a sweep of margins with and without a stream
+       on the port, equal outcomes. Both pass on the RTL before and after
+       the fix, because the first window is picked ahead of the target at
+       every margin where the stream could matter, so no test reproduces
+       the case yet

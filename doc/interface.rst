@@ -63,8 +63,8 @@ The table lists the parameters and the values derived from them.
      - entries of the release table
 
 The constants of the specification are listed below. Every one is a
-``localparam`` of ``sbq_pkg``, except ``PickLatency``, which is one of
-``sbq_scheduler``.
+``localparam`` of ``sbq_pkg``, except ``PickLatency`` and ``SlabWait``,
+which are ones of ``sbq_scheduler``.
 
 .. list-table:: Specification constants
    :header-rows: 1
@@ -90,6 +90,9 @@ The constants of the specification are listed below. Every one is a
    * - ``PickLatency``
      - 12 cycles
      - least room to the latest dispatch cycle at which a pick starts on a window
+   * - ``SlabWait``
+     - ``VPL + 14`` cycles
+     - room that a circuit-level window keeps for a port held by a slab stream
    * - ``ResetFence``
      - 4 cycles
      - fence on each side of an internal reset
@@ -645,7 +648,7 @@ deadlines.
 
 The idle engines are shared evenly among the windows picked together, up to
 three copies each, and the earliest deadline takes the remainder. While a
-window's latest dispatch cycle (its deadline minus its need) is at least
+window's latest dispatch cycle (see below) is at least
 ``WaitMargin`` cycles ahead, engines that have delivered their result and
 still scrub count toward the share. The window then waits until at least the
 smaller of its share and two engines are idle, and withdraws no copy while it
@@ -686,22 +689,36 @@ of a window nor the offsets, and without partner strikes it gives the plain
 rotation order.
 The scheduler takes the partner sets from the checker when it starts a pick.
 
-A window is released not decoded when, with its dependencies met, the time to
-its deadline is less than its dispatch need plus ``PickLatency``, or at once
-when ``BUDGET`` is below its need. Its section carries a limit of 0. The time
-is counted from the cycle after the one in which the scheduler samples the
-idle and enable state of the engines. ``PickLatency`` covers the 6 cycles of
-the pick, the 2 of the issue and 4 for a round-buffer port still busy with
-the last dispatch. It does not cover a port held by the slab stream of an
-earlier circuit-level window of the same basis, which can delay a dispatch
-by up to ``words + 3`` cycles, so a window picked that close to its latest
-dispatch cycle can be released not decoded. A pick that started with no
+A window's latest dispatch cycle is its deadline minus its dispatch need,
+and for a circuit-level window minus ``SlabWait`` as well. A window is
+released not decoded when, with its dependencies met, the time to its latest
+dispatch cycle is less than ``PickLatency``, or at once when ``BUDGET`` is
+below its need. Its section carries a limit of 0. The time is counted from
+the cycle after the one in which the scheduler samples the idle and enable
+state of the engines. ``PickLatency`` covers the 6 cycles of the pick, the 2
+of the issue and 4 for a round-buffer port still busy with the defect stream
+of the last dispatch.
+
+A port is held by a slab stream from the cycle after the pick result of a
+circuit-level window of its basis until the scheduler sees the end of that
+window's stream, at most ``VPL + 8`` cycles. A pick passes over every window
+whose port is held, so a window of one basis never waits behind the other
+basis's stream, and a picked window never waits for a slab stream.
+``SlabWait`` covers that hold and a pick in flight at its end. A
+circuit-level window that a hold has passed over while it had
+``PickLatency`` or more cycles to its latest dispatch cycle keeps
+``SlabWait`` cycles more before it is released not decoded, so a slab stream
+never costs it its dispatch. A phenomenological window has no such room,
+and one that a hold passes over near its latest dispatch cycle (possible
+only while a circuit-level experiment is in flight) can be released not
+decoded. A pick that started with no
 idle engine is started again in the first cycle in which one is idle. A pick
 otherwise waits for windows whose dependencies have just been met, so that
 they share the idle engines, but not once a ready window is within
 ``PickLatency`` plus 8 cycles of its latest dispatch cycle. The earliest ready window is therefore dispatched
-whenever an engine is idle with ``PickLatency`` or more cycles to its latest
-dispatch cycle, whatever other windows become ready meanwhile. The F windows of an aborted experiment carry the
+whenever an engine is idle and its port is not held with ``PickLatency`` or
+more cycles to its latest dispatch cycle, whatever other windows become ready
+meanwhile. The F windows of an aborted experiment carry the
 abort flag. A window that returns to the queue (its last copy withdrawn, or
 sent back by the checker) keeps its deadline and is dispatched again by the
 same rules, so it is released not decoded only when no dispatch fits before

@@ -1835,13 +1835,17 @@ with its reason.
   aim: growth +139.9 ps (its fusion-queue edge leaves through the edge
   geometry unit without a register), peeling +235 ps; ``make synth`` of the
   full top and ``make pnr`` have not run on the final RTL.
-* With one issue stage, a window waits for the read port of its basis while a
-  slab stream holds it, and a ready window of the other basis waits behind it,
-  so at d = 11 it can be dispatched about 66 cycles late with a smaller limit
-  (design review C7, found by reading and not reproduced at ``D_MAX`` 5).
-* A window picked for a port that a slab stream holds waits up to the stream's
-  length plus 3 cycles, beyond the 4 cycles of ``PickLatency``, so it can be
-  released not decoded near its latest dispatch cycle.
+* The scheduler bench does not yet reproduce design review C7 or C12:
+  ``test_other_basis_port`` is a strict expected failure because its
+  stimulus also streams a slab on the other port, and the slab-hold sweeps
+  pass on the RTL before the fix as well.
+* A phenomenological window that a slab hold passes over near its latest
+  dispatch cycle, while a circuit-level experiment is in flight, can be
+  released not decoded, and a circuit-level window passed over by two slab
+  streams in turn can use more than its ``SlabWait``.
+* The path tasks of the control proof run one phenomenological experiment,
+  so they have no slab stream in flight. The graph, the bank and the slab
+  state are free inputs of the free-start tasks, which run outside CI.
 * The top-level test of design review C1 runs at ``D_MAX`` 5 and checks that
   both bases' A windows close on one beat and overflow, not that they are
   dispatched in one cycle.
@@ -1849,8 +1853,6 @@ with its reason.
   first defect beat could, which its step count relies on; the slab stream's
   timing is checked at the stream's bench.
 * The circuit-level tests read out the basis that they initialized.
-* The formal harnesses of the scheduler and the control path leave the weight
-  bank unconnected and model no slab stream.
 * The unloaded-bank reject of a circuit-level round 0 is judged the cycle
   after the header, and a length drop in that cycle gives the bank back
   through a path from the syndrome stream into the table's count in one cycle.

@@ -14,6 +14,7 @@ module sbq_sched_issue
     parameter  type         table_t     = logic,
     parameter  type         section_t   = logic,
     parameter  type         record_t    = logic,
+    parameter  int unsigned SlabWait    = 86,
     localparam int unsigned NumEngines  = Cfg.NUM_ENGINES,
     localparam int unsigned Entries     = Cfg.WIN_ENTRIES,
     localparam int unsigned WinW        = Cfg.WIN_W,
@@ -48,6 +49,9 @@ module sbq_sched_issue
     output logic       [           1:0]            rd_req_valid_o,
     input  logic       [           1:0]            rd_req_ready_i,
     output rb_rd_req_t [           1:0]            rd_req_o,
+    // slab streams and the ports they hold
+    input  logic       [           1:0]            slab_busy_i,
+    output logic       [           1:0]            held_o,
     // engines
     output logic       [NumEngines-1:0]            dispatch_valid_o,
     output dispatch_t                              dispatch_o,
@@ -136,6 +140,31 @@ module sbq_sched_issue
   assign rd_free = rd_ready_q & ~rd_taken_q;
 
   // ===========================================================================
+  // Slab holds
+  // ===========================================================================
+
+  // A port is held from the capture of a circuit-level window of its basis
+  // until the scheduler sees the end of that window's slab stream. The
+  // graph is taken from the record in the capture cycle, because that is
+  // the first cycle in which the next pick can start.
+  logic       issue_circuit_q;
+  logic       issue_circuit;
+  logic [1:0] fired_circuit_q;
+  logic [1:0] slab_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired_circuit_q <= '0;
+      slab_busy_q     <= '0;
+    end else begin
+      slab_busy_q <= slab_busy_i;
+      for (int b = 0; b < 2; b++) begin
+        fired_circuit_q[b] <= rd_req_valid_o[b] && issue_circuit;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Issue
   // ===========================================================================
 
@@ -181,6 +210,15 @@ module sbq_sched_issue
   assign fire = issue_ok && rd_free[issue_basis] && !undecoded_i;
 
   assign idle_o = issue_state_q == IssIdle;
+  assign issue_circuit = (issue_state_q == IssCapture) ? record_i.graph == GraphCircuit :
+      issue_circuit_q;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      held_o[b] = fired_circuit_q[b] || slab_busy_q[b] ||
+          (issue_state_q != IssIdle && issue_circuit && issue_basis == basis_e'(b));
+    end
+  end
   assign fire_o = fire;
   assign cancel_o = issue_cancel;
   assign issue_end = fire || issue_cancel;
@@ -202,7 +240,8 @@ module sbq_sched_issue
       limit_next = budget_now;
     end
     if (issue_state_q == IssCapture) begin
-      margin_next = {issue_room_q[CycleW-1], issue_room_q} - 1'b1;
+      margin_next = {issue_room_q[CycleW-1], issue_room_q} - 1'b1 +
+          ((record_i.graph == GraphCircuit) ? (CycleW + 1)'(SlabWait) : '0);
     end else begin
       margin_next = margin_q - 1'b1;
     end
@@ -251,6 +290,7 @@ module sbq_sched_issue
       slack_q <= slack_next;
       limit_q <= limit_next;
       if (issue_state_q == IssCapture) begin
+        issue_circuit_q <= record_i.graph == GraphCircuit;
         issue_budget_q <= record_i.budget;
         issue_first_slot_q <= record_i.first_slot;
         issue_section_q <= record_i.section;
@@ -371,6 +411,11 @@ module sbq_sched_issue
   a_rd_req_taken :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     (rd_req_valid_o & ~rd_req_ready_i) == '0);
+
+  // a window in issue never waits on a port that a slab stream holds
+  a_issue_port_unheld :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    issue_state_q == IssFire |-> !fired_circuit_q[issue_basis] && !slab_busy_q[issue_basis]);
 
   a_no_issue_in_flight :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)

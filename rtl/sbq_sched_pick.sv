@@ -30,6 +30,8 @@ module sbq_sched_pick
     input  logic [      WinW-1:0]            undecoded_win_i,
     input  logic [   Entries-1:0][TimeW-1:0] deadline_i,
     input  logic [   Entries-1:0]            basis_z_i,
+    // ports held by slab streams
+    input  logic [           1:0]            held_i,
     input  logic [   Entries-1:0][ EngW-1:0] first_engine_i,
     // engines
     input  logic [NumEngines-1:0]            avail_i,
@@ -93,10 +95,19 @@ module sbq_sched_pick
   logic               no_engine_q;
   logic               hold_q;
   logic               pick_valid;
+  logic [Entries-1:0] held;
+
+  // A window whose port a slab stream holds is passed over, so that it
+  // never keeps a window of the other basis out of the issue stage.
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      held[e] = held_i[basis_z_i[e]];
+    end
+  end
 
   // The expiry flags are a cycle behind a window that becomes ready, so a
   // window already hopeless or late is kept out of the share by its own flags.
-  assign pick_cand    = ready_i & ~expired_i & ~hopeless_i & ~late_i;
+  assign pick_cand    = ready_i & ~expired_i & ~hopeless_i & ~late_i & ~held;
 
   // Windows in qualify are waited for, so that they share the idle engines
   // with the ready ones. An urgent candidate does not wait, so that the
@@ -372,7 +383,7 @@ module sbq_sched_pick
   logic [Entries-1:0] undecoded_hold;
 
   assign undecoded_hold = undecoded_i ? Entries'(1) << undecoded_win_i : '0;
-  assign pick_valid = done_q && found_q && |(onehot_o & ready_i & ~undecoded_hold);
+  assign pick_valid = done_q && found_q && |(onehot_o & ready_i & ~undecoded_hold & ~held);
   // The next pick starts while the issue of this one runs, so that a window
   // ready in that time loses no room. The issue ends within the pick unless
   // a round-buffer port stalls it, and a result that finds it busy is

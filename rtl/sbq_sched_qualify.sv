@@ -12,6 +12,7 @@ module sbq_sched_qualify
     parameter  int unsigned PickLatency = 12,
     parameter  int unsigned UrgentLead  = 8,
     parameter  int unsigned WaitMargin  = 250,
+    parameter  int unsigned SlabWait    = 86,
     localparam int unsigned Entries     = Cfg.WIN_ENTRIES,
     localparam int unsigned WinW        = Cfg.WIN_W,
     localparam int unsigned Vpl         = Cfg.VPL,
@@ -39,6 +40,8 @@ module sbq_sched_qualify
     input  logic   [  DistW-1:0]            d_i,
     // candidates of the pick in flight
     input  logic   [Entries-1:0]            in_pick_i,
+    // ports held by slab streams
+    input  logic   [        1:0]            held_i,
     // qualify
     output logic                            busy_o,
     output logic                            take_o,
@@ -48,6 +51,7 @@ module sbq_sched_qualify
     output logic                            done_valid_o,
     output logic   [   WinW-1:0]            done_win_o,
     output logic   [ CycleW-1:0]            need_o,
+    output logic   [ CycleW-1:0]            wait_o,
     // latest dispatch cycles and expiry
     output logic   [Entries-1:0][TimeW-1:0] latest_o,
     output logic   [Entries-1:0]            hopeless_o,
@@ -195,6 +199,9 @@ module sbq_sched_qualify
   logic [BudgetW-1:0] budget_need_q;
   logic [  NeedW-1:0] slab_need;
   logic [  NeedW-1:0] slab_sum_q;
+  logic               circuit_sum_q;
+  logic               circuit_need_q;
+  logic               circuit_done_q;
 
   // A circuit-level window loads one slab word per plaquette index of the
   // rows 0 .. d, which is (d + 1) * HALF.
@@ -206,6 +213,9 @@ module sbq_sched_qualify
     defects_sum_q  <= defects_i;
     budget_sum_q   <= budget_i;
     slab_sum_q     <= slab_need;
+    circuit_sum_q  <= graph_i == GraphCircuit;
+    circuit_need_q <= circuit_sum_q;
+    circuit_done_q <= circuit_need_q;
     defects_need_q <= defects_sum_q;
     budget_need_q  <= budget_sum_q;
   end
@@ -236,7 +246,11 @@ module sbq_sched_qualify
   logic [Entries-1:0][TimeW-1:0] latest_q;
   logic [Entries-1:0]            hopeless_q;
 
-  assign latest_new = entry_i[done_stage_q.win].deadline - TimeW'(need_total_q);
+  // A circuit-level window's latest dispatch cycle also leaves room for a
+  // wait on a port that another slab stream holds.
+  assign latest_new = entry_i[done_stage_q.win].deadline - TimeW'(need_total_q) -
+      (circuit_done_q ? TimeW'(SlabWait) : '0);
+  assign wait_o = circuit_done_q ? CycleW'(SlabWait) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,6 +286,12 @@ module sbq_sched_qualify
   logic [Entries-1:0] late_q;
   logic [Entries-1:0] urgent_q;
   logic [Entries-1:0] waited_q;
+  logic [  TimeW-1:0] cycle_held_q;
+  logic [Entries-1:0] circuit_q;
+  logic [Entries-1:0] late_held_q;
+  logic [Entries-1:0] passed_q;
+  logic [Entries-1:0] late_now;
+  logic [  TimeW-1:0] held_start;
   logic [  TimeW-1:0] late_start;
   logic [  TimeW-1:0] urgent_start;
   logic [  TimeW-1:0] waited_start;
@@ -279,12 +299,27 @@ module sbq_sched_qualify
   assign late_start   = latest_new + ~cycle_ahead_q;
   assign urgent_start = latest_new + ~cycle_urgent_q;
   assign waited_start = latest_new + ~cycle_wait_q;
+  assign held_start   = latest_new + ~cycle_held_q;
+
+  // A circuit-level window that a slab hold has passed over while it had
+  // room keeps SlabWait cycles more, to the latest cycle at which its load
+  // still fits. Every other window runs out of room at its latest dispatch
+  // cycle.
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      late_now[w] = late_held_q[w] || (late_q[w] && !passed_q[w]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_ahead_q  <= '0;
       cycle_urgent_q <= '0;
       cycle_wait_q   <= '0;
+      cycle_held_q   <= '0;
+      circuit_q      <= '0;
+      late_held_q    <= '0;
+      passed_q       <= '0;
       expired_q      <= '0;
       late_q         <= '0;
       urgent_q       <= '0;
@@ -293,22 +328,30 @@ module sbq_sched_qualify
       cycle_ahead_q  <= cycle_i + TimeW'(PickLatency + 1);
       cycle_urgent_q <= cycle_i + TimeW'(PickLatency + UrgentLead + 1);
       cycle_wait_q   <= cycle_i + TimeW'(WaitMargin + 1);
+      cycle_held_q   <= cycle_i + TimeW'(PickLatency + 1) - TimeW'(SlabWait);
       for (int w = 0; w < Entries; w++) begin
-        expired_q[w] <= ready_i[w] && (hopeless_q[w] || late_q[w]);
+        expired_q[w] <= ready_i[w] && (hopeless_q[w] || late_now[w]);
         if (done_stage_q.valid && done_stage_q.win == WinW'(w)) begin
-          late_q[w]   <= late_start[TimeW-1];
-          urgent_q[w] <= urgent_start[TimeW-1];
-          waited_q[w] <= waited_start[TimeW-1];
+          circuit_q[w]   <= circuit_done_q;
+          late_q[w]      <= late_start[TimeW-1];
+          late_held_q[w] <= circuit_done_q ? held_start[TimeW-1] : late_start[TimeW-1];
+          urgent_q[w]    <= urgent_start[TimeW-1];
+          waited_q[w]    <= waited_start[TimeW-1];
+          passed_q[w]    <= 1'b0;
         end else begin
-          late_q[w]   <= late_q[w] || latest_q[w] == cycle_ahead_q;
+          late_q[w] <= late_q[w] || latest_q[w] == cycle_ahead_q;
+          late_held_q[w] <= late_held_q[w] ||
+              latest_q[w] == (circuit_q[w] ? cycle_held_q : cycle_ahead_q);
           urgent_q[w] <= urgent_q[w] || latest_q[w] == cycle_urgent_q;
           waited_q[w] <= waited_q[w] || latest_q[w] == cycle_wait_q;
+          passed_q[w] <= ready_i[w] && circuit_q[w] &&
+              (passed_q[w] || (!late_q[w] && held_i[entry_i[w].basis]));
         end
       end
     end
   end
 
-  assign late_o    = late_q;
+  assign late_o    = late_now;
   assign urgent_o  = urgent_q;
   assign patient_o = ~waited_q;
   assign expired_o = expired_q;
@@ -356,9 +399,11 @@ module sbq_sched_qualify
   logic [Entries-1:0][TimeW-1:0] room;
   logic [Entries-1:0][TimeW-1:0] urgent_room;
   logic [Entries-1:0][TimeW-1:0] wait_room;
+  logic [Entries-1:0][TimeW-1:0] held_room;
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
+      held_room[w]   = latest_q[w] - (circuit_q[w] ? cycle_held_q : cycle_ahead_q);
       room[w]        = latest_q[w] - cycle_ahead_q;
       urgent_room[w] = latest_q[w] - cycle_urgent_q;
       wait_room[w]   = latest_q[w] - cycle_wait_q;
@@ -369,7 +414,8 @@ module sbq_sched_qualify
     a_late_flag :
     assert property (@(posedge clk_i) disable iff (!sbq_checking)
       ready_i[w] |-> late_q[w] == room[w][TimeW-1] &&
-        urgent_q[w] == urgent_room[w][TimeW-1] && waited_q[w] == wait_room[w][TimeW-1]);
+        urgent_q[w] == urgent_room[w][TimeW-1] && waited_q[w] == wait_room[w][TimeW-1] &&
+        late_held_q[w] == held_room[w][TimeW-1]);
   end
 
   // a window leaves the pipeline in the state it entered

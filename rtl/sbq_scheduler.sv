@@ -30,6 +30,7 @@ module sbq_scheduler
     output logic       [           1:0] rd_req_valid_o,
     input  logic       [           1:0] rd_req_ready_i,
     output rb_rd_req_t [           1:0] rd_req_o,
+    input  logic       [           1:0] slab_busy_i,
     output logic                        rel_valid_o,
     output rb_range_t                   rel_o,
     // release timer
@@ -106,6 +107,12 @@ module sbq_scheduler
   localparam int unsigned ScrubDepth = (Cfg.LAYERS_MAX + 1) * Cfg.VPL;
   localparam int unsigned ScrubCycles = (ScrubDepth + ScrubDivisor - 1) / ScrubDivisor;
   localparam int unsigned WaitMargin = PickLatency + 2 * ScrubCycles + AbortCycles + 64;
+
+  // A slab stream holds its port from the capture of its window to the
+  // scheduler's view of its end, at most VPL + 8 cycles with the port wait
+  // of PickLatency, and a pick in flight then takes up to 6 cycles more.
+  // A circuit-level window is dispatched this much ahead of its need.
+  localparam int unsigned SlabWait = Cfg.VPL + 14;
 
   // ===========================================================================
   // Window table types
@@ -374,6 +381,8 @@ module sbq_scheduler
   logic                          read_valid;
   logic [   WinW-1:0]            read_win;
   logic [ CycleW-1:0]            need;
+  logic [ CycleW-1:0]            need_wait;
+  logic [        1:0]            port_held;
   logic [Entries-1:0][TimeW-1:0] latest;
   logic [Entries-1:0]            hopeless;
   logic [Entries-1:0]            late;
@@ -390,7 +399,8 @@ module sbq_scheduler
       .table_t    (table_t),
       .PickLatency(PickLatency),
       .UrgentLead (UrgentLead),
-      .WaitMargin (WaitMargin)
+      .WaitMargin (WaitMargin),
+      .SlabWait   (SlabWait)
   ) u_qualify (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -409,6 +419,7 @@ module sbq_scheduler
       .graph_i           (record.graph),
       .d_i               (DistW'(record.section.d)),
       .in_pick_i         (in_pick),
+      .held_i            (port_held),
       .busy_o            (qualify_busy),
       .take_o            (qualify_take),
       .win_o             (qualify_win),
@@ -417,6 +428,7 @@ module sbq_scheduler
       .done_valid_o      (done_valid),
       .done_win_o        (done_win),
       .need_o            (need),
+      .wait_o            (need_wait),
       .latest_o          (latest),
       .hopeless_o        (hopeless),
       .late_o            (late),
@@ -471,6 +483,7 @@ module sbq_scheduler
       .undecoded_win_i(undecoded_win_q),
       .deadline_i     (pick_deadline),
       .basis_z_i      (pick_basis_z),
+      .held_i         (port_held),
       .first_engine_i (pick_first_engine),
       .avail_i        (pick_avail),
       .soon_i         (soon),
@@ -507,7 +520,8 @@ module sbq_scheduler
       .rb_rd_req_t(rb_rd_req_t),
       .table_t    (table_t),
       .section_t  (section_t),
-      .record_t   (record_t)
+      .record_t   (record_t),
+      .SlabWait   (SlabWait)
   ) u_issue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -531,6 +545,8 @@ module sbq_scheduler
       .rd_req_valid_o  (rd_req_valid_o),
       .rd_req_ready_i  (rd_req_ready_i),
       .rd_req_o        (rd_req_o),
+      .slab_busy_i     (slab_busy_i),
+      .held_o          (port_held),
       .dispatch_valid_o(dispatch_valid_o),
       .dispatch_o      (dispatch_o),
       .dispatch_bank_o (dispatch_bank_o),
@@ -661,9 +677,12 @@ module sbq_scheduler
     end
   end
 
-  // free entries promised to ingest
+  // Free entries promised to ingest. An event in process needs room only for
+  // the windows it creates: four at an A close, two F windows at an end
+  // with no B window pending, none otherwise.
   assign order_free_count = (FreeCountW + 2)'($countones(free_mask));
-  assign order_room_busy = !evt_busy || order_free_count >= (FreeCountW + 2)'(NewWindows);
+  assign order_room_busy = (!a_close || order_free_count >= (FreeCountW + 2)'(NewWindows)) &&
+      (!(is_end && !pending) || order_free_count >= (FreeCountW + 2)'(2));
   assign order_room_offered = !win_free_o || order_free_count >= (FreeCountW + 2)'(NewWindows) +
       (evt_busy ? (FreeCountW + 2)'(NewWindows) : '0);
 
@@ -721,9 +740,10 @@ module sbq_scheduler
   // window takes its deadline with its epoch.
   logic [CycleW-1:0] deadline_full_q[Entries];
   logic [CycleW-1:0] latest_full_q  [Entries];
+  logic [CycleW-1:0] need_full_q    [Entries];
   logic [CycleW-1:0] need_full;
 
-  assign need_full = deadline_full_q[issue_win] - latest_full_q[issue_win];
+  assign need_full = need_full_q[issue_win];
 
   // dispatch with its need covered before the deadline
   a_dispatch_need :
@@ -747,7 +767,8 @@ module sbq_scheduler
       end
     end
     if (done_valid) begin
-      latest_full_q[done_win] <= deadline_full_q[done_win] - need;
+      latest_full_q[done_win] <= deadline_full_q[done_win] - need - need_wait;
+      need_full_q[done_win]   <= need;
     end
   end
 

@@ -357,6 +357,7 @@ module sbq_top #(
   dispatch_t                        dispatch;
   logic                             dispatch_bank;
   logic       [                1:0] sched_rd_ready;
+  logic       [                1:0] slab_busy;
   logic       [     NumEngines-1:0] abort;
   logic       [     NumEngines-1:0] eng_idle;
   logic       [     NumEngines-1:0] sched_idle;
@@ -399,6 +400,7 @@ module sbq_top #(
       .rd_req_valid_o  (rd_req_valid),
       .rd_req_ready_i  (sched_rd_ready),
       .rd_req_o        (rd_req),
+      .slab_busy_i     (slab_busy),
       .rel_valid_o     (rb_rel_valid),
       .rel_o           (rb_rel),
       .epoch_valid_o   (epoch_valid),
@@ -511,6 +513,7 @@ module sbq_top #(
   slab_t                                     slab            [NumEngines];
 
   assign sched_rd_ready = rd_req_ready & slab_ready;
+  assign slab_busy      = ~slab_ready;
 
   for (genvar b = 0; b < 2; b++) begin : g_slab_feed
     sbq_slab_feed #(

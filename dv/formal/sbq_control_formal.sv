@@ -19,9 +19,12 @@ module sbq_control_formal (
     input logic [                1:0] cfg_u_i,
     input logic                       cfg_init_basis_i,
     input logic                       cfg_readout_basis_i,
+    input logic                       cfg_graph_i,
+    input logic                       cfg_bank_i,
 
     // free round buffer and engine behaviour
     input logic [               1:0] rd_req_ready_i,
+    input logic [               1:0] slab_busy_i,
     input logic [               1:0] scrubbed_i,
     input logic [               1:0] finish_i,
     input logic                      overflow_i,
@@ -71,6 +74,10 @@ module sbq_control_formal (
   logic       [           1:0] cfg_u;
   logic                        cfg_init_basis;
   logic                        cfg_readout_basis;
+  logic                        cfg_graph;
+  logic                        cfg_bank;
+  logic       [           1:0] slab_busy;
+  logic                        dispatch_bank;
   logic       [           1:0] rd_req_ready;
   logic       [           1:0] scrubbed;
   logic       [           1:0] finish;
@@ -190,6 +197,8 @@ module sbq_control_formal (
     evt.xcfg.budget        = Budget;
     evt.xcfg.init_basis    = basis_e'(cfg_init_basis);
     evt.xcfg.readout_basis = basis_e'(cfg_readout_basis);
+    evt.xcfg.graph         = graph_e'(cfg_graph);
+    evt.xcfg.weight_bank   = cfg_bank;
   end
 
   assign evt_valid = evt_go;
@@ -256,6 +265,7 @@ module sbq_control_formal (
       .rd_req_valid_o  (rd_req_valid),
       .rd_req_ready_i  (rd_req_ready),
       .rd_req_o        (rd_req),
+      .slab_busy_i     (slab_busy),
       .rel_valid_o     (rb_rel_valid),
       .rel_o           (rb_rel),
       .epoch_valid_o   (epoch_valid),
@@ -264,6 +274,7 @@ module sbq_control_formal (
       .rel_free_id_i   (rel_free_id),
       .dispatch_valid_o(dispatch_valid),
       .dispatch_o      (dispatch),
+      .dispatch_bank_o (dispatch_bank),
       .abort_o         (abort),
       .idle_i          (eng_idle),
       .ready_i         (eng_ready),
@@ -664,6 +675,9 @@ module sbq_control_formal (
   assign cfg_u = 2'd1;
   assign cfg_init_basis = 1'b0;
   assign cfg_readout_basis = 1'b0;
+  assign cfg_graph = 1'b0;
+  assign cfg_bank = 1'b0;
+  assign slab_busy = '0;
   assign rd_req_ready = 2'b11;
   assign scrubbed = 2'b11;
 `ifdef SBQ_CONTROL_HANG
@@ -730,6 +744,9 @@ module sbq_control_formal (
   assign cfg_u             = cfg_u_i;
   assign cfg_init_basis    = cfg_init_basis_i;
   assign cfg_readout_basis = cfg_readout_basis_i;
+  assign cfg_graph         = cfg_graph_i;
+  assign cfg_bank          = cfg_bank_i;
+  assign slab_busy         = slab_busy_i;
   assign rd_req_ready      = rd_req_ready_i;
   assign scrubbed          = scrubbed_i;
   assign finish            = finish_i;

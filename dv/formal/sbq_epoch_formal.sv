@@ -21,6 +21,8 @@ module sbq_epoch_formal (
 
     // free engines, checker and handoff as the scheduler sees them
     input logic                [ 1:0] rd_req_ready_i,
+    input logic                [ 1:0] slab_busy_i,
+    input logic                [ 1:0] bank_loaded_i,
     input logic                [ 1:0] idle_i,
     input logic                [ 1:0] ready_i,
     input logic                [ 1:0] result_valid_i,
@@ -88,7 +90,7 @@ module sbq_epoch_formal (
       .xcfg_i         (xcfg_i),
       .apb_fence_i    (apb_fence_i),
       .engines_ready_i(engines_ready_i),
-      .bank_loaded_i  (2'b00),
+      .bank_loaded_i  (bank_loaded_i),
       .latch_valid_o  (),
       .latch_bank_o   (),
       .unlatch_valid_o(),
@@ -153,6 +155,7 @@ module sbq_epoch_formal (
       .rd_req_valid_o  (rd_req_valid),
       .rd_req_ready_i  (rd_req_ready_i),
       .rd_req_o        (rd_req),
+      .slab_busy_i     (slab_busy_i),
       .rel_valid_o     (rb_rel_valid),
       .rel_o           (rb_rel),
       .epoch_valid_o   (epoch_valid),
@@ -161,6 +164,7 @@ module sbq_epoch_formal (
       .rel_free_id_i   (rel_free_id),
       .dispatch_valid_o(dispatch_valid),
       .dispatch_o      (dispatch),
+      .dispatch_bank_o (),
       .abort_o         (abort),
       .idle_i          (idle_i),
       .ready_i         (ready_i),

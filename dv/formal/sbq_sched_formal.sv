@@ -17,9 +17,12 @@ module sbq_sched_formal (
     input logic [1:0] cfg_u_i,
     input logic       cfg_init_basis_i,
     input logic       cfg_readout_basis_i,
+    input logic       cfg_graph_i,
+    input logic       cfg_bank_i,
 
     // free engines, checker and handoff
     input logic                [ 1:0] rd_req_ready_i,
+    input logic                [ 1:0] slab_busy_i,
     input logic                       rel_free_i,
     input logic                [ 2:0] rel_free_id_i,
     input logic                [ 1:0] idle_i,
@@ -97,6 +100,8 @@ module sbq_sched_formal (
     evt.xcfg.budget        = BudgetW'(440);
     evt.xcfg.init_basis    = basis_e'(cfg_init_basis_i);
     evt.xcfg.readout_basis = basis_e'(cfg_readout_basis_i);
+    evt.xcfg.graph         = graph_e'(cfg_graph_i);
+    evt.xcfg.weight_bank   = cfg_bank_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,6 +152,7 @@ module sbq_sched_formal (
   epoch_t                      epoch;
   logic       [NumEngines-1:0] dispatch_valid;
   dispatch_t                   dispatch;
+  logic                        dispatch_bank;
   logic       [NumEngines-1:0] abort;
   logic                        launch_valid;
   win_info_t                   launch;
@@ -178,6 +184,7 @@ module sbq_sched_formal (
       .rd_req_valid_o  (rd_req_valid),
       .rd_req_ready_i  (rd_req_ready_i),
       .rd_req_o        (rd_req),
+      .slab_busy_i     (slab_busy_i),
       .rel_valid_o     (rb_rel_valid),
       .rel_o           (rb_rel),
       .epoch_valid_o   (epoch_valid),
@@ -186,6 +193,7 @@ module sbq_sched_formal (
       .rel_free_id_i   (rel_free_id_i),
       .dispatch_valid_o(dispatch_valid),
       .dispatch_o      (dispatch),
+      .dispatch_bank_o (dispatch_bank),
       .abort_o         (abort),
       .idle_i          (idle_i),
       .ready_i         ('1),

@@ -3,7 +3,9 @@
 # =============================================================================
 
 # Inside: the scheduler as built, two engines. Assumed: round events of one
-# experiment in order (C and U free from 1 to 3, L = 1,440, BUDGET = 440), an
+# experiment in order (C and U free from 1 to 3, either graph and weight
+# bank, L = 1,440, BUDGET = 440), slab streams that start and end at any
+# cycle, an
 # event only when ingest would admit it, scrubbed engines with free idle and
 # result signals, free round buffer and checker answers (a final result or a
 # requeue only for a launched window), and handoff arrival flags that rise at any time and
@@ -17,7 +19,7 @@
 # issued and the launched window are in the picked and launched state, and
 # the one-hot copy of a pick result names the same entry as its index.
 #
-# prove is unbounded (k-induction, depth 2) and takes about 15 s. cover_free
+# prove is unbounded (k-induction, depth 2) and took 7 s. cover_free
 # starts from any state the invariants allow, with every flag low and nothing
 # in qualify, pick or issue, and reaches a B launch and an F launch behind an
 # A window at step 17 (about 2 minutes), so both properties are exercised.

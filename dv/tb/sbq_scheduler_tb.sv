@@ -38,6 +38,7 @@ module sbq_scheduler_tb
     // round buffer
     output logic [                1:0]                  rd_req_valid_o,
     input  logic [                1:0]                  rd_req_ready_i,
+    input  logic [                1:0]                  slab_busy_i,
     output logic [                1:0][ Cfg.SLOT_W-1:0] rd_first_o,
     output logic [                1:0][Cfg.LAYER_W-1:0] rd_count_o,
     output logic                                        rel_valid_o,
@@ -289,6 +290,7 @@ module sbq_scheduler_tb
       .rd_req_valid_o  (rd_req_valid_o),
       .rd_req_ready_i  (rd_req_ready_i),
       .rd_req_o        (rd_req),
+      .slab_busy_i     (slab_busy_i),
       .rel_valid_o     (rel_valid_o),
       .rel_o           (rel),
       .epoch_valid_o   (epoch_valid_o),
