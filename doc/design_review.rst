@@ -778,10 +778,10 @@ by a reviewer who took no part in it, and C12 from the fix of C7.
        for a slab stream. The issue stage asserts it.
      - ``test_scheduler.py::test_other_basis_port``, A_0 X of a circuit-level
        experiment streaming its slab at ``D_MAX`` while A_0 X and Z of a
-       second one become ready, a strict expected failure because its
-       stimulus also streams an F window's slab on the Z port. The issue
-       stage's assertion ``a_issue_port_unheld`` holds in every scheduler
-       test
+       second one become ready at 14 offsets, Z dispatched within
+       ``PickLatency`` and 8 qualify cycles of its close, and the issue
+       stage's assertion ``a_issue_port_unheld`` in every scheduler test.
+       Whether the test fails on the RTL before the fix was not settled
    * - C8
      - The top-level circuit tests kept every case as a strict expected
        failure for a rejected round 0 after circuit mode was enabled, so the

@@ -1835,10 +1835,10 @@ with its reason.
   aim: growth +139.9 ps (its fusion-queue edge leaves through the edge
   geometry unit without a register), peeling +235 ps; ``make synth`` of the
   full top and ``make pnr`` have not run on the final RTL.
-* The scheduler bench does not yet reproduce design review C7 or C12:
-  ``test_other_basis_port`` is a strict expected failure because its
-  stimulus also streams a slab on the other port, and the slab-hold sweeps
-  pass on the RTL before the fix as well.
+* The scheduler bench does not show design review C12 or R54 failing on the
+  RTL before their fixes: the slab-hold sweeps and the restart test pass on
+  it as well, and ``test_other_basis_port`` (C7) was not run on it to a
+  settled result.
 * A phenomenological window that a slab hold passes over near its latest
   dispatch cycle, while a circuit-level experiment is in flight, can be
   released not decoded, and a circuit-level window passed over by two slab

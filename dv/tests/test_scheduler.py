@@ -2442,11 +2442,7 @@ TWO_ENGINE_TESTS = [
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own, marked as an expected failure, so that the
 # other tests of the build must still pass.
-KNOWN_ISSUES = {
-    "test_other_basis_port": "the stimulus does not yet isolate the case, "
-                             "because the F windows of the first experiment "
-                             "also stream slabs, on the Z port",
-}
+KNOWN_ISSUES = {}
 
 
 def build(name, engines, cycle_start, tests, known=False):
