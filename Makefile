@@ -137,7 +137,7 @@ elab:
 # tasks start first, so that the last ones to finish are short and neither
 # job waits long on the other.
 FORMAL_TASKS ?= epoch:spacing_e epoch:spacing_c release_timing:prove epoch:spacing_d \
-                control:path_cover fuse_parity:bmc \
+                control:path_cover control:path_circuit_cover fuse_parity:bmc \
                 release_timing:bmc release_timing:one_due fuse_parity:bmc_pair \
                 control:path_hang_cover sched_order:prove \
                 epoch:lemma epoch:prove_count epoch:prove_pipe epoch:spacing_a epoch:spacing_b \

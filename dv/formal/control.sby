@@ -2,12 +2,17 @@
 # control.sby : epoch release cycle and window order, D_MAX 3, two engines
 # =============================================================================
 
-# Inside: scheduler, duplicate checker, handoff and release timer as built,
-# with two abstract engines that finish at a free cycle or one cycle after an
-# abort and may never finish on their own, with free results. Assumed: round
-# events of d = 3 rounds at least two cycles apart (two-beat packets sent back
-# to back), C and U free from 1 to 3 per experiment, BUDGET 184 and L = 608
-# (2 * BUDGET + Tail, the least legal L for it), an event only when ingest
+# Inside: scheduler, the two slab feeds, duplicate checker, handoff and
+# release timer as built, with two abstract engines that finish at a free
+# cycle after the last word of their slab or one cycle after an abort and
+# may never finish on their own, with free results. As in the top, a port
+# takes a request only when its round-buffer port and its slab stream are
+# free, and the feed reads the weight bank that the window's experiment
+# latched (table words are tied to zero). Assumed: round events of d = 3
+# rounds at least two cycles apart (two-beat packets sent back to back), C
+# and U free from 1 to 3 and either graph and weight bank per experiment,
+# BUDGET 232 and L = 704 (2 * BUDGET + Tail, the least legal L for it), an
+# event only when ingest
 # would admit its header (free window and release entries), closing beats at
 # least R_MAX = 14 cycles apart, every engine enabled, no retirement request,
 # and a sink that is always ready. The frame and the record body are left
@@ -17,8 +22,11 @@
 # the B dispatch after their crossing masks, every handed-off mask written
 # once into a held B or F slot, every counted copy's result taken once by the
 # checker, one final result per launch after its copies, every launched
-# window's final result by its deadline plus 16 cycles, and the scheduler's
-# table times in 22 bits equal to their full values where they are read.
+# window's final result by its deadline plus 16 cycles, no request on a port
+# whose slab stream runs, no issue waiting on a port that a slab stream holds
+# (issue_port_unheld, as a_issue_port_unheld in the issue stage), and the
+# scheduler's table times in 22 bits equal to their full values where they
+# are read.
 #
 # Assumptions and what discharges them:
 #   admission, closing beats R_MAX apart  epoch.sby prove_count (count) and
@@ -29,11 +37,17 @@
 #   engines, enables, sink, round buffer  free or fixed inputs, nothing to
 #                                         discharge
 #
-# make formal runs path_cover and path_hang_cover, and make formal-deep runs
-# bmc and cover. A window is dispatched only when its limit covers the fixed
-# need of 144 cycles, so at the smallest legal BUDGET (128) every window is
-# released not decoded and the properties on copies, results and masks would
-# hold only vacuously. Every task therefore runs at BUDGET 184.
+# make formal runs path_cover, path_hang_cover and path_circuit_cover, and
+# make formal-deep runs bmc and cover. A window is dispatched only when its
+# limit covers the fixed need of 144 cycles, so at the smallest legal BUDGET
+# (128) every window is released not decoded and the properties on copies,
+# results and masks would hold only vacuously. The phenomenological paths
+# therefore run at BUDGET 184 and L = 608. A circuit-level window needs its
+# slab load (8 cycles at d = 3) and SlabWait (22 cycles) more, so
+# path_circuit_cover and the free tasks run at BUDGET 232 and L = 704. bmc
+# and cover have not been run since the slab feeds and the circuit-level
+# graph were added, so their figures below are from the phenomenological
+# harness.
 #
 # bmc checks the properties from the free inputs to depth 32, which holds the
 # first A dispatch (step 21 at the earliest) and its final result (step 30).
@@ -93,14 +107,27 @@
 #
 # The depth of 630 holds that failure with three steps to spare. Each task
 # took about 100 s on an idle machine, of which abc took 7 s and the
-# simulator replay 30 s. Under a load of about 25 on eight cores they took
-# 10 and 9 minutes of wall time (301 s and 192 s of process time).
+# simulator replay 30 s. With the slab feeds in, under a load of about 40 on
+# eight cores, they took 126 s and 76 s of wall time (66 s and 65 s of
+# process time).
+#
+# path_circuit_cover follows the same experiment in circuit mode with
+# weight bank 1, at BUDGET 232 and L = 704, with engines that finish in the
+# cycle after the last word of their slab. path_reached then also needs a
+# ready window that the pick passes over because a slab stream holds its
+# port (step 26) and a dispatch while the other basis's slab stream runs
+# (step 43, A_1 X beside the stream of A_0 Z). Events by step: A dispatch 21
+# (A_0 X), A final result 40, B dispatch 77, B final result 96, epoch 0
+# released 707, epoch 1 released 721, path_reached fails at step 722. The
+# depth of 730 holds it with seven steps to spare. It took 83 s of wall
+# time (67 s of process time) under a load of about 40.
 
 [tasks]
 bmc: free
 cover: free
-path_cover: path fast
-path_hang_cover: path hang
+path_cover: path fast phen
+path_hang_cover: path hang phen
+path_circuit_cover: path circuit
 
 [options]
 bmc: mode bmc
@@ -108,7 +135,8 @@ bmc: depth 32
 cover: mode cover
 cover: depth 32
 path: mode bmc
-path: depth 630
+phen: depth 630
+circuit: depth 730
 path: expect fail
 path: vcd_sim on
 bmc: timeout 3600
@@ -121,9 +149,10 @@ cover: btor btormc
 path: abc bmc3
 
 [script]
-free: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
-fast: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
-hang: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP -DSBQ_CONTROL_HANG sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
+free: read_slang -DSYNTHESIS sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_slab_feed.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
+fast: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP -DSBQ_CONTROL_PHEN sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_slab_feed.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
+circuit: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_slab_feed.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
+hang: read_slang -DSYNTHESIS -DSBQ_CONTROL_DEEP -DSBQ_CONTROL_HANG -DSBQ_CONTROL_PHEN sbq_pkg.sv sbq_ram_1r1w.sv sbq_fifo.sv sbq_sched_edf.sv sbq_sched_engines.sv sbq_sched_issue.sv sbq_sched_pick.sv sbq_sched_qualify.sv sbq_sched_records.sv sbq_sched_table.sv sbq_sched_windows.sv sbq_scheduler.sv sbq_slab_feed.sv sbq_checker_verdict.sv sbq_checker.sv sbq_handoff.sv sbq_release.sv sbq_engine_abstract.sv sbq_control_formal.sv --top sbq_control_formal
 prep -top sbq_control_formal
 async2sync
 memory_map
@@ -154,6 +183,7 @@ rtl/sbq_sched_records.sv
 rtl/sbq_sched_table.sv
 rtl/sbq_sched_windows.sv
 rtl/sbq_scheduler.sv
+rtl/sbq_slab_feed.sv
 rtl/sbq_checker_verdict.sv
 rtl/sbq_checker.sv
 rtl/sbq_handoff.sv

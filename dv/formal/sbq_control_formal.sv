@@ -24,7 +24,6 @@ module sbq_control_formal (
 
     // free round buffer and engine behaviour
     input logic [               1:0] rd_req_ready_i,
-    input logic [               1:0] slab_busy_i,
     input logic [               1:0] scrubbed_i,
     input logic [               1:0] finish_i,
     input logic                      overflow_i,
@@ -56,8 +55,16 @@ module sbq_control_formal (
   // release every window not decoded. At BUDGET 184 all four A windows of
   // the path are dispatched. L is the least legal value for it,
   // 2 * BUDGET + Tail.
+  // A circuit-level window needs its slab load and SlabWait more, 30
+  // cycles at d = 3, so the circuit-level path and the free tasks run at
+  // BUDGET 232 and its least legal L.
+`ifdef SBQ_CONTROL_PHEN
   localparam logic [LatencyW-1:0] Latency = LatencyW'(608);
   localparam logic [BudgetW-1:0] Budget = BudgetW'(184);
+`else
+  localparam logic [LatencyW-1:0] Latency = LatencyW'(704);
+  localparam logic [BudgetW-1:0] Budget = BudgetW'(232);
+`endif
 
   // ===========================================================================
   // Declarations
@@ -77,6 +84,8 @@ module sbq_control_formal (
   logic                        cfg_graph;
   logic                        cfg_bank;
   logic       [           1:0] slab_busy;
+  logic       [           1:0] slab_ready;
+  logic       [           1:0] sched_rd_ready;
   logic                        dispatch_bank;
   logic       [           1:0] rd_req_ready;
   logic       [           1:0] scrubbed;
@@ -263,7 +272,7 @@ module sbq_control_formal (
       .win_free_o      (win_free),
       .cycle_i         (cycle),
       .rd_req_valid_o  (rd_req_valid),
-      .rd_req_ready_i  (rd_req_ready),
+      .rd_req_ready_i  (sched_rd_ready),
       .rd_req_o        (rd_req),
       .slab_busy_i     (slab_busy),
       .rel_valid_o     (rb_rel_valid),
@@ -302,6 +311,49 @@ module sbq_control_formal (
       .not_decoded_o   (sched_not_decoded)
   );
 
+  // ===========================================================================
+  // Slab streams
+  // ===========================================================================
+
+  // As in the top, a port takes a request only when its round-buffer port
+  // and its slab stream are both free, and the feed reads the bank that the
+  // window's experiment latched. Table words are not checked here.
+  logic     [           1:0][NumEngines-1:0] slab_owners;
+  logic     [           1:0]                 wt_disp_re;
+  wt_disp_t [           1:0]                 wt_disp_addr;
+  logic     [           1:0][NumEngines-1:0] slab_feed_valid;
+  slab_t    [           1:0]                 slab_feed;
+  logic     [NumEngines-1:0]                 slab_pending;
+
+  assign sched_rd_ready = rd_req_ready & slab_ready;
+  assign slab_busy      = ~slab_ready;
+
+  for (genvar b = 0; b < 2; b++) begin : g_slab_feed
+    sbq_slab_feed #(
+        .Cfg      (Cfg),
+        .slab_t   (slab_t),
+        .wt_disp_t(wt_disp_t)
+    ) u_slab_feed (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_n),
+        .take_i  (rd_req_valid[b] && rd_req_ready[b]),
+        .graph_i (dispatch.graph),
+        .bank_i  (dispatch_bank),
+        .d_i     (dispatch.d),
+        .owners_i(dispatch_valid),
+        .ready_o (slab_ready[b]),
+        .owners_o(slab_owners[b]),
+        .re_o    (wt_disp_re[b]),
+        .addr_o  (wt_disp_addr[b]),
+        .rdata_i ('0),
+        .valid_o (slab_feed_valid[b]),
+        .slab_o  (slab_feed[b])
+    );
+  end
+
+  // An engine finishes only after the last word of its slab.
+  assign slab_pending = slab_owners[0] | slab_owners[1];
+
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     result_t payload;
 
@@ -334,7 +386,7 @@ module sbq_control_formal (
         .result_valid_o  (result_valid[e]),
         .result_o        (result[e]),
         .scrubbed_i      (scrubbed[e]),
-        .finish_i        (finish[e]),
+        .finish_i        (finish[e] && !slab_pending[e]),
         .payload_i       (payload)
     );
 
@@ -584,7 +636,8 @@ module sbq_control_formal (
     end
     if (u_scheduler.u_qualify.done_stage_q.valid) begin
       latest_full_q[u_scheduler.u_qualify.done_stage_q.win] <=
-          deadline_full_q[u_scheduler.u_qualify.done_stage_q.win] - CycleW'(u_scheduler.u_qualify.need_total_q);
+          deadline_full_q[u_scheduler.u_qualify.done_stage_q.win] -
+          CycleW'(u_scheduler.u_qualify.need_total_q) - CycleW'(u_scheduler.u_qualify.wait_o);
     end
   end
 
@@ -675,9 +728,12 @@ module sbq_control_formal (
   assign cfg_u = 2'd1;
   assign cfg_init_basis = 1'b0;
   assign cfg_readout_basis = 1'b0;
+`ifdef SBQ_CONTROL_PHEN
   assign cfg_graph = 1'b0;
-  assign cfg_bank = 1'b0;
-  assign slab_busy = '0;
+`else
+  assign cfg_graph = 1'b1;
+`endif
+  assign cfg_bank = 1'b1;
   assign rd_req_ready = 2'b11;
   assign scrubbed = 2'b11;
 `ifdef SBQ_CONTROL_HANG
@@ -703,6 +759,8 @@ module sbq_control_formal (
     SeenBFinal,
     SeenRelease0,
     SeenAbort,
+    SeenOtherStream,
+    SeenPassedOver,
     SeenCount
   } seen_e;
 
@@ -716,16 +774,22 @@ module sbq_control_formal (
   assign release_1 = strobe && u_release.epoch_q[u_release.fire_rel].epoch == EpochW'(1);
 
   always_comb begin
-    seen                = '0;
-    seen[SeenADispatch] = dispatch_valid != '0 && dispatch.kind == WinA;
-    seen[SeenAFinal]    = final_valid && final_result.info.kind == WinA;
-    seen[SeenBDispatch] = dispatch_valid != '0 && dispatch.kind == WinB;
-    seen[SeenBFinal]    = final_valid && final_result.info.kind == WinB;
-    seen[SeenRelease0]  = release_0;
-    seen[SeenAbort]     = abort != '0;
-    seen_needed         = '1;
+    seen                  = '0;
+    seen[SeenADispatch]   = dispatch_valid != '0 && dispatch.kind == WinA;
+    seen[SeenAFinal]      = final_valid && final_result.info.kind == WinA;
+    seen[SeenBDispatch]   = dispatch_valid != '0 && dispatch.kind == WinB;
+    seen[SeenBFinal]      = final_valid && final_result.info.kind == WinB;
+    seen[SeenRelease0]    = release_0;
+    seen[SeenAbort]       = abort != '0;
+    seen[SeenOtherStream] = dispatch_valid != '0 && slab_busy[!dispatch.basis];
+    seen[SeenPassedOver]  = |(u_scheduler.u_pick.ready_i & u_scheduler.u_pick.held);
+    seen_needed           = '1;
 `ifndef SBQ_CONTROL_HANG
     seen_needed[SeenAbort] = 1'b0;
+`endif
+`ifdef SBQ_CONTROL_PHEN
+    seen_needed[SeenOtherStream] = 1'b0;
+    seen_needed[SeenPassedOver]  = 1'b0;
 `endif
   end
 
@@ -746,7 +810,6 @@ module sbq_control_formal (
   assign cfg_readout_basis = cfg_readout_basis_i;
   assign cfg_graph         = cfg_graph_i;
   assign cfg_bank          = cfg_bank_i;
-  assign slab_busy         = slab_busy_i;
   assign rd_req_ready      = rd_req_ready_i;
   assign scrubbed          = scrubbed_i;
   assign finish            = finish_i;
@@ -792,6 +855,15 @@ module sbq_control_formal (
       // the checker takes every counted copy's result, and only once
       result_taken : assert (&taken_ok);
       result_once : assert (&once_ok);
+
+      // a request never meets a running slab stream on its port, and the
+      // issue stage never waits on a port that a slab stream holds
+      slab_take_free : assert ((rd_req_valid & rd_req_ready & ~slab_ready) == '0);
+      if (u_scheduler.u_issue.issue_state_q == 2'd2) begin
+        issue_port_unheld :
+        assert (!u_scheduler.u_issue.fired_circuit_q[u_scheduler.u_issue.issue_basis] &&
+                !u_scheduler.u_issue.slab_busy_q[u_scheduler.u_issue.issue_basis]);
+      end
 
       // table times in TimeW bits equal their full values where they are read
       deadline_low : assert (&deadline_low_ok);
