@@ -660,8 +660,9 @@ The findings are listed below in the order they were raised.
        otherwise. The order proof uses it as before.
      - ``sched_order.sby`` task ``prove`` with the exact invariant, and
        ``test_scheduler.py::test_restart_room``, 40 restarts with each round
-       0 sent 8 cycles after its abort, which passes on the old invariant
-       too and so does not reproduce the case
+       0 sent 8 cycles after its abort and engines slow enough (300 cycles a
+       window) that the F windows fill the table. ``a_room_busy`` fails on
+       the old invariant and holds on the exact one
 
 
 Review of the step rule and the circuit-level graph
@@ -779,9 +780,11 @@ by a reviewer who took no part in it, and C12 from the fix of C7.
      - ``test_scheduler.py::test_other_basis_port``, A_0 X of a circuit-level
        experiment streaming its slab at ``D_MAX`` while A_0 X and Z of a
        second one become ready at 14 offsets, Z dispatched within
-       ``PickLatency`` and 8 qualify cycles of its close, and the issue
-       stage's assertion ``a_issue_port_unheld`` in every scheduler test.
-       Whether the test fails on the RTL before the fix was not settled
+       ``PickLatency`` and 8 qualify cycles of its close. It fails on the
+       RTL before the fix (Z 37 cycles late at the first offset) and passes
+       after it. The issue stage's assertion ``a_issue_port_unheld`` holds in
+       every scheduler test, and its formal twin ``issue_port_unheld`` in
+       ``control.sby`` task ``path_circuit_cover``, with both slab feeds
    * - C8
      - The top-level circuit tests kept every case as a strict expected
        failure for a rejected round 0 after circuit mode was enabled, so the
@@ -829,9 +832,11 @@ by a reviewer who took no part in it, and C12 from the fix of C7.
        while it had room keeps those cycles, so a slab stream never decides
        whether it is decoded. A phenomenological window behind the stream
        of a circuit-level experiment in flight gets no such room.
-     - ``test_scheduler.py``: ``test_slab_hold_circuit`` and
-       ``test_slab_hold_phen``, a sweep of margins with and without a stream
-       on the port, equal outcomes. Both pass on the RTL before and after
-       the fix, because the first window is picked ahead of the target at
-       every margin where the stream could matter, so no test reproduces
-       the case yet
+     - ``test_scheduler.py::test_slab_hold_circuit``, a sweep of margins
+       before the target's latest dispatch cycle with and without a d = 5
+       slab stream of an earlier window on the port, where the target must
+       be decoded behind the stream wherever it is decoded without it. It
+       fails on the RTL before the fix (margins -4 and -2) and passes after
+       it. ``test_slab_hold_phen``, the same for a phenomenological target,
+       passes before the fix and fails after it at margins 28 to 36, and is
+       a known issue

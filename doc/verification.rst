@@ -778,10 +778,12 @@ Formal proofs
 Proofs
 ------
 
-The tasks of ``make formal`` were measured by that target in the CI run of
-`CI time`_, two tasks at a time, and ``make formal`` passed again on the final
-``control`` harness in 625 s. A task fails unless it ends as its file expects,
-with a pass or with a reached cover marked as an expected failure. The ``make formal-deep`` rows name the RTL they
+Every task of ``make formal`` was last run on the scheduler that passes over
+held ports, with the slab feeds in the ``control`` harness, two tasks at a
+time beside simulation runs (a load of about 40 on eight cores). Its times in
+the table below are processor seconds of that run. A task fails unless it
+ends as its file expects, with a pass or with a reached cover marked as an
+expected failure. The ``make formal-deep`` rows name the RTL they
 were run on. Each proof file in ``dv/formal`` states what it contains, what it
 assumes and why its depth was chosen. The proofs are listed below.
 
@@ -803,28 +805,28 @@ assumes and why its depth was chosen. The proofs are listed below.
      - smtbmc bitwuzla
      - unbounded (k-induction, depth 2)
      - pass
-     - 171 s
+     - 78 s
    * - ``release_timing`` one_due
      - at most one record falls due per cycle
      - release timer
      - smtbmc bitwuzla
      - unbounded (depth 1)
      - pass
-     - 20 s
+     - 9 s
    * - ``release_timing`` bmc
      - the same as prove, without the induction invariants
      - release timer
      - smtbmc yices
      - 18 cycles
      - pass
-     - 77 s
+     - 33 s
    * - ``unpack_latency`` prove
      - the unpack unit is busy at most 18 cycles (18 is reached)
      - ingest unpack, ``D_MAX`` 3
      - abc pdr
      - unbounded
      - pass
-     - 1 s
+     - 0 s
    * - ``epoch`` lemma
      - the distance rules of the harness, their operand swap and ingest's own
        rule agree
@@ -832,7 +834,7 @@ assumes and why its depth was chosen. The proofs are listed below.
      - smtbmc bitwuzla
      - 3 cycles (combinational)
      - pass
-     - 4 s
+     - 2 s
    * - ``epoch`` prove_count
      - every closing beat that ingest accepts gives exactly one reservation,
        of the right kind, into an entry offered as free and not in use, with
@@ -842,7 +844,7 @@ assumes and why its depth was chosen. The proofs are listed below.
      - smtbmc yices
      - unbounded (k-induction, depth 6)
      - pass
-     - 7 s
+     - 4 s
    * - ``epoch`` prove_pipe
      - the spacing query pipeline: query times against the cycle counter, the
        ``L`` that ingest used, answers that cover the table and ingest's own
@@ -851,7 +853,7 @@ assumes and why its depth was chosen. The proofs are listed below.
      - smtbmc bitwuzla
      - unbounded (one step)
      - pass
-     - 50 s
+     - 23 s
    * - ``epoch`` spacing_a to spacing_e
      - reservation at ``T_close + L`` into a free, unused entry with 2 or 4
        sections at d = 3, 2 to 2^31 - 1 cycles ahead, ``R_MAX`` from every
@@ -860,14 +862,14 @@ assumes and why its depth was chosen. The proofs are listed below.
      - smtbmc bitwuzla
      - unbounded (one step of an induction on time over the five groups)
      - pass
-     - 37, 95, 167, 123 and 137 s
+     - 17, 97, 104, 77 and 169 s
    * - ``sched_order`` prove
      - no B launch before both handoff flags, no F launch before its lower flag
      - scheduler
      - smtbmc yices
      - unbounded (k-induction, depth 2)
      - pass
-     - 11 s
+     - 6 s
    * - ``fuse_parity`` bmc
      - a root's parity and flag equal the XOR and OR of its cluster's defects
        and boundaries
@@ -875,14 +877,14 @@ assumes and why its depth was chosen. The proofs are listed below.
      - smtbmc bitwuzla
      - 15 cycles
      - pass
-     - 51 s
+     - 28 s
    * - ``fuse_parity`` bmc_pair
      - the same
      - fusion unit, two vertices
      - smtbmc bitwuzla
      - 13 cycles
      - pass
-     - 21 s
+     - 13 s
    * - ``fuse_parity`` deep
      - the same, through a path compression (cover at step 14) and a find on a
        merged pair of defects (cover at step 15)
@@ -894,18 +896,31 @@ assumes and why its depth was chosen. The proofs are listed below.
      - 12 min, covers 36 min
    * - ``control`` path_cover, path_hang_cover
      - every assertion of ``control`` on the one trace of a constant
-       experiment of C = U = 1 with L = 608 and BUDGET = 184, with engines that
-       finish in the cycle after dispatch or never, until ``path_reached``
-       fails at the release of epoch 1 after an A dispatch (step 21), its final
-       result, a B dispatch (step 65), its final result and the release of
-       epoch 0 (step 611)
-     - scheduler, checker, handoff and release timer with two abstract
-       engines, d = 3
+       phenomenological experiment of C = U = 1 with L = 608 and
+       BUDGET = 184, with engines that finish in the cycle after dispatch or
+       never, until ``path_reached`` fails at the release of epoch 1 after an
+       A dispatch (step 21), its final result, a B dispatch (step 65), its
+       final result and the release of epoch 0 (step 611)
+     - scheduler, both slab feeds, checker, handoff and release timer with
+       two abstract engines, d = 3
      - abc bmc3
      - 630 cycles
-     - pass, with the expected failure at step 626 (``make formal``, on the
-       split scheduler)
-     - 606 s and 563 s beside other runs (301 s and 192 s of processor time)
+     - pass, with the expected failure at step 626
+     - 66 s and 65 s
+   * - ``control`` path_circuit_cover
+     - the same assertions, with no request on a port whose slab stream runs
+       and no issue waiting on a held port, on the one trace of the same
+       experiment in circuit mode (weight bank 1) with L = 704 and
+       BUDGET = 232 and engines that finish after their slab, until
+       ``path_reached`` fails at the release of epoch 1 after a window passed
+       over for a held port (step 26), a dispatch beside the other basis's
+       slab stream (step 43), A and B dispatches and final results, and the
+       release of epoch 0 (step 707)
+     - the same
+     - abc bmc3
+     - 730 cycles
+     - pass, with the expected failure at step 722
+     - 67 s
    * - ``control`` bmc
      - each epoch reserved once at ``T_close + L``, B and F launches after
        their masks, each mask written once, each result taken once, one final
@@ -915,7 +930,8 @@ assumes and why its depth was chosen. The proofs are listed below.
        dispatch is reachable at step 21
      - smtbmc bitwuzla
      - 32 cycles
-     - pass (``make formal-deep``, on the split scheduler)
+     - pass (``make formal-deep``, on the split scheduler, before the slab
+       feeds and circuit mode were added, not run since)
      - 1,657 s
    * - ``control`` cover
      - reaches epoch 1 and a final epoch (step 8), an A dispatch and a
@@ -923,26 +939,36 @@ assumes and why its depth was chosen. The proofs are listed below.
      - the same
      - btormc
      - 32 cycles
-     - every cover reached (``make formal-deep``, on the split scheduler)
+     - every cover reached (``make formal-deep``, on the split scheduler,
+       before the slab feeds and circuit mode were added, not run since)
      - 774 s
 
 Control harness
 ---------------
 
 A window is dispatched only when its work limit covers the fixed dispatch need
-of 144 cycles, so the ``control`` tasks run at ``BUDGET`` 184, where every A
-window can be dispatched. From free inputs the first dispatch is reachable at
+of 144 cycles, so the phenomenological path tasks run at ``BUDGET`` 184, where
+every A window can be dispatched. A circuit-level window needs its slab load
+and ``SlabWait`` on top, 30 cycles at d = 3, so the circuit-level path and
+the free-start tasks run at ``BUDGET`` 232 and ``L`` = 704. The harness
+contains both slab feeds as the top connects them: a port takes a request
+only when its round-buffer port and its slab stream are free, each feed reads
+the bank of its window's experiment, and an engine finishes only after the
+last word of its slab. From free inputs the first dispatch is reachable at
 step 21 and a release only at step 611, out of reach of a bmc. The bmc from
 free inputs (32 cycles) and the cover task therefore run in
-``make formal-deep``, and ``make formal`` runs the two path tasks.
+``make formal-deep``, and ``make formal`` runs the three path tasks.
 
 The path tasks follow one experiment with every input constant. On the path
 the other assertions of the harness are assumptions. Because the trace is
 unique, the expected failure of ``path_reached`` is found only if every one of
 them holds at every step up to it. A copy of the harness with
-``epoch_at_latency`` broken made the task fail. The path has no F window,
-closing packet, abort of the experiment, mismatch, overflow, retirement or
-withdrawal.
+``epoch_at_latency`` broken made the task fail. Release at exactly ``L`` and
+no B window before both neighbours are therefore checked on one trace per
+graph to 630 and 730 cycles, in circuit mode with slab streams in flight on
+both ports. The paths have no F window, closing packet, abort of the
+experiment, mismatch, overflow, retirement or withdrawal, and no experiment
+of the other graph in flight.
 
 Assumptions
 -----------
@@ -1835,17 +1861,16 @@ with its reason.
   aim: growth +139.9 ps (its fusion-queue edge leaves through the edge
   geometry unit without a register), peeling +235 ps; ``make synth`` of the
   full top and ``make pnr`` have not run on the final RTL.
-* The scheduler bench does not show design review C12 or R54 failing on the
-  RTL before their fixes: the slab-hold sweeps and the restart test pass on
-  it as well, and ``test_other_basis_port`` (C7) was not run on it to a
-  settled result.
 * A phenomenological window that a slab hold passes over near its latest
   dispatch cycle, while a circuit-level experiment is in flight, can be
-  released not decoded, and a circuit-level window passed over by two slab
-  streams in turn can use more than its ``SlabWait``.
-* The path tasks of the control proof run one phenomenological experiment,
-  so they have no slab stream in flight. The graph, the bank and the slab
-  state are free inputs of the free-start tasks, which run outside CI.
+  released not decoded (``test_scheduler.py::test_slab_hold_phen``, a strict
+  expected failure at margins 28 to 36, which passes on the scheduler before
+  the hold), and a circuit-level window passed over by two slab streams in
+  turn can use more than its ``SlabWait``.
+* The path tasks of the control proof each run one experiment of one graph,
+  so no experiment of the other graph is in flight beside it. The free-start
+  ``control`` tasks, which allow both graphs, have not been run since the
+  slab feeds were added.
 * The top-level test of design review C1 runs at ``D_MAX`` 5 and checks that
   both bases' A windows close on one beat and overflow, not that they are
   dispatched in one cycle.

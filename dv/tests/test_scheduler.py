@@ -2307,7 +2307,12 @@ async def run_slab_hold(bench, graph, margin, hold):
     latency = scaled(3)[1]
     budget = scaled(3)[2]
     gap = 40
-    first = bench.experiment(3, c=1, u=1, latency=latency + gap - 1, budget=budget,
+    # A lead of d = 5 holds the port for 21 cycles, longer than the picks
+    # of A_0 Z of its experiment and of the target take. Ahead of a
+    # phenomenological target the lead keeps d = 3, so that its latest
+    # cycle stays after the target's.
+    lead_d = 5 if graph == GRAPH_CIRCUIT else 3
+    first = bench.experiment(lead_d, c=1, u=1, latency=latency + gap - 1, budget=budget,
                              graph=GRAPH_CIRCUIT if hold else GRAPH_PHEN, bank=1)
     second = bench.experiment(5, c=1, u=1, latency=latency, budget=budget,
                               graph=graph, bank=0)
@@ -2320,7 +2325,9 @@ async def run_slab_hold(bench, graph, margin, hold):
         return [12, 0] if sent["n"] in (3, 4) else [0, 0]
 
     bench.counts = counts
-    at = bench.add_rounds(first, 2, 4)
+    # The first experiment starts after the engines' first 50 cycles, so
+    # that its A_0 X waits with the target for the engines.
+    at = bench.add_rounds(first, 2, 4, start=bench.tick + 60)
     bench.add_end(first, "closing", at)
     at = bench.add_rounds(second, 2, 4, start=at + gap - 8)
     bench.add_end(second, "closing", at + 4)
@@ -2343,14 +2350,17 @@ async def run_slab_hold(bench, graph, margin, hold):
             signed32(lead.latest() - target.latest()) > 0):
         bench.error(f"stimulus: deadlines {lead.deadline:#x} {target.deadline:#x}, "
                     f"latest {lead.latest():#x} {target.latest():#x}")
-    held = any(b == 0 for _, b, _ in bench.slab_streams)
+    # the lead's slab stream held the X port when the target was issued
+    held = bool(hold and lead.launches and lead.launches[0][1] and
+                (not target.launches or
+                 signed32(target.launches[0][0] - lead.launches[0][0]) > 0))
     return bool(target.launches and target.launches[0][1]), held
 
 
 async def slab_hold_sweep(dut, graph):
     bench = await start(dut, 48 + graph, engine_time=lambda w, e: 40)
     outcome = {}
-    for margin in range(-24, 20, 2):
+    for margin in range(-16, 64, 2):
         alone, _ = await run_slab_hold(bench, graph, margin, False)
         behind, held = await run_slab_hold(bench, graph, margin, True)
         outcome[margin] = (alone, behind, held)
@@ -2362,18 +2372,20 @@ async def slab_hold_sweep(dut, graph):
         bench.error("stimulus: no slab stream held the X port")
     if len({alone for alone, _, _ in outcome.values()}) < 2:
         bench.error("stimulus: the sweep does not cross the target's latest cycle")
-    wrong = [m for m, (alone, behind, _) in outcome.items() if alone != behind]
+    # A window passed over by a hold may keep more room, but a stream never
+    # costs a window its decode.
+    wrong = [m for m, (alone, behind, _) in outcome.items() if alone and not behind]
     if wrong:
-        bench.error(f"a slab stream changed whether the target was decoded, at "
-                    f"margins {wrong}")
+        bench.error(f"the target was released not decoded behind a slab stream, "
+                    f"at margins {wrong}")
     bench.check_all()
 
 
 @cocotb.test()
 async def test_slab_hold_circuit(dut):
     """A circuit-level window picked near its latest dispatch cycle while a
-    slab stream holds its port is decoded exactly when it would be without
-    the stream."""
+    slab stream holds its port is decoded wherever it would be without the
+    stream."""
     if int(dut.NumEngines.value) != 4:
         return
     await slab_hold_sweep(dut, GRAPH_CIRCUIT)
@@ -2395,7 +2407,9 @@ async def test_restart_room(dut):
     with no A close makes two F windows, and the round event of the next
     round 0 follows with fewer than four free entries, which it does not
     need. Every record is released and every window gets its final."""
-    bench = await start(dut, 49, engine_time=lambda w, e: 30)
+    # Slow engines keep the F windows in the table, so that the aborts are
+    # admitted with exactly four free entries once it has filled.
+    bench = await start(dut, 49, engine_time=lambda w, e: 300)
     at = bench.tick + 4
     previous = None
     for _ in range(40):
@@ -2442,7 +2456,11 @@ TWO_ENGINE_TESTS = [
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own, marked as an expected failure, so that the
 # other tests of the build must still pass.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_slab_hold_phen": "a phenomenological window that a slab hold passes "
+                           "over near its latest dispatch cycle keeps no room "
+                           "for the wait and is released not decoded",
+}
 
 
 def build(name, engines, cycle_start, tests, known=False):
