@@ -924,11 +924,52 @@ async def test_budget_extremes(dut):
 
 
 # =============================================================================
+# Rounds back to back at the shortest window period
+# =============================================================================
+
+FAST_ROUNDS = 300
+FAST_BUDGET = 160
+FAST_LATENCY = 560
+
+
+@cocotb.test()
+async def test_rounds_back_to_back(dut):
+    """Rounds 1 to 300 at d = D_MAX, C = U = 1, BUDGET 160 and L 560, each
+    packet offered in the cycle after the one before, with 3 % data and
+    measurement faults. Epochs close as fast as admission allows and most
+    windows are released not decoded a few cycles after their close, so the
+    frame receives final results faster than it packs them. Every record is
+    complete, leaves exactly L after its close and agrees with the model."""
+    bench = await new_bench(dut, "test_rounds_back_to_back", 12)
+    bench.sb.allow_not_decoded = True
+    d = D_MAX
+    xcfg = scaled_cfg(d, c=1, u=1, budget=FAST_BUDGET, latency=FAST_LATENCY)
+    if not xcfg.valid(D_MAX):
+        bench.fail(f"stimulus: configuration {xcfg} not valid")
+    exp = generate(d, FAST_ROUNDS + 1, 0.03, seed=bench.seed)
+    await bench.configure(xcfg)
+    packets = bench.send_experiment(exp, xcfg, period=1)
+    await bench.drain()
+    idle = sum(b.accepted[0] - a.accepted[-1] - 1
+               for a, b in zip(packets, packets[1:]))
+    bench.log.info("%d records, %d cycles between packets in all",
+                   bench.sb.tally["records"], idle)
+    if bench.sb.tally["records"] != FAST_ROUNDS // 2 + 1:
+        bench.fail(f"{bench.sb.tally['records']} records, expected "
+                   f"{FAST_ROUNDS // 2 + 1}")
+    await bench.check_counters()
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
 # Tests that fail on the current RTL, with their known issues
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_rounds_back_to_back":
+        "the final result queue overflows when epochs close faster than "
+        "the frame packs their sections",
+}
 
 # The largest L drains for over a million cycles, so it runs in make
 # top-long. In CI test_budget_extremes releases a second experiment's records
@@ -940,10 +981,12 @@ BUILDS = TopBuilds("test_top_release", {
                         "test_overflow_then_light_pair",
                         "test_core_reset_table_full", "test_holds_explained",
                         "test_reset_minimum_pulse", "test_apb_release_sweep",
-                        "test_latency_extremes", "test_budget_extremes"]),
+                        "test_latency_extremes", "test_budget_extremes",
+                        "test_rounds_back_to_back"]),
     "dmax5": (5, 4, ["test_chain_across_ba", "test_empty_beside_busy",
                      "test_back_to_back_tight", "test_holds_explained",
                      "test_restart_other_distance"]),
+    "default": (11, 4, ["test_rounds_back_to_back"]),
 }, known=KNOWN_ISSUES, long=LONG_TESTS)
 
 globals().update(BUILDS.pytest_functions())
