@@ -14,14 +14,16 @@ module sbq_frame #(
     input  logic                        rst_ni,
     // epochs as they are reserved
     input  logic                        reserve_valid_i,
-    // only the entry and its section count are used here
+    // only the entry, its release cycle and its section count are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  epoch_t                      reserve_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // final window results
+    // final window results, taken in every cycle
     input  logic                        final_valid_i,
-    output logic                        final_ready_o,
+    // only the section fields are stored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  final_t                      final_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // record body toward the release timer
     output logic                        body_valid_o,
     output logic   [     Cfg.REL_W-1:0] body_rel_o,
@@ -49,6 +51,30 @@ module sbq_frame #(
   localparam int unsigned AccW = DataW + DMax;
   localparam int unsigned FillW = $clog2(AccW + 1);
   localparam int unsigned RowW = $clog2(DMax + 2);
+  localparam int unsigned Sections = 4;
+  localparam int unsigned SectionW = 2;
+  localparam int unsigned Slots = Entries * Sections;
+  localparam int unsigned SlotW = $clog2(Slots);
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  // fields of a final result that its record section holds
+  typedef struct packed {
+    win_kind_e              kind;
+    basis_e                 basis;
+    logic [RoundW-1:0]      first_round;
+    logic [RoundW-1:0]      last_round;
+    logic [DistW-1:0]       d;
+    logic [BudgetW-1:0]     limit;
+    win_flags_t             flags;
+    logic [Cfg.DQ_BITS-1:0] data_mask;
+    logic [Vpl-1:0]         cross_lo;
+    logic [Vpl-1:0]         cross_hi;
+  } section_t;
+
+  localparam int unsigned SlotBits = $bits(section_t);
 
   // ===========================================================================
   // Section layout
@@ -84,9 +110,89 @@ module sbq_frame #(
   // Epoch table
   // ===========================================================================
 
-  logic [Entries-1:0][2:0] expect_q;
-  logic [Entries-1:0][2:0] seen_q;
-  logic [Entries-1:0][1:0] flip_q;
+  logic     [ Entries-1:0][         2:0] expect_q;
+  logic     [ Entries-1:0][         2:0] seen_q;
+  logic     [ Entries-1:0][         1:0] flip_q;
+  logic     [ Entries-1:0][  CycleW-1:0] due_q;
+  // earlier_q[a][b]: entry a is released before entry b
+  logic     [ Entries-1:0][ Entries-1:0] earlier_q;
+  logic     [ Entries-1:0][Sections-1:0] waiting_q;
+
+  // ===========================================================================
+  // Section slots
+  // ===========================================================================
+
+  // Every section has a slot of its own, addressed by release entry and
+  // section index, so a final result never waits.
+  section_t                              slot_wdata;
+  logic     [   SlotW-1:0]               slot_waddr;
+  logic                                  slot_re;
+  logic     [   SlotW-1:0]               slot_raddr;
+  logic     [SlotBits-1:0]               slot_rdata;
+
+  always_comb begin
+    slot_wdata             = '0;
+    slot_wdata.kind        = final_i.info.kind;
+    slot_wdata.basis       = final_i.info.basis;
+    slot_wdata.first_round = final_i.info.first_round;
+    slot_wdata.last_round  = final_i.info.last_round;
+    slot_wdata.d           = final_i.info.d;
+    slot_wdata.limit       = final_i.info.limit;
+    slot_wdata.flags       = final_i.flags;
+    slot_wdata.data_mask   = final_i.data_mask;
+    slot_wdata.cross_lo    = final_i.cross_lo;
+    slot_wdata.cross_hi    = final_i.cross_hi;
+  end
+
+  assign slot_waddr = {final_i.info.rel, final_i.info.section};
+
+  sbq_ram_1r1w #(
+      .Depth(Slots),
+      .Width(SlotBits)
+  ) u_slots (
+      .clk_i  (clk_i),
+      .re_i   (slot_re),
+      .raddr_i(slot_raddr),
+      .rdata_o(slot_rdata),
+      .we_i   (final_valid_i),
+      .waddr_i(slot_waddr),
+      .wdata_i(slot_wdata)
+  );
+
+  // ===========================================================================
+  // Release order
+  // ===========================================================================
+
+  // The waiting section of the entry released first goes next, so a section
+  // waits only for sections of records due no later than its own.
+  logic [ Entries-1:0] candidate;
+  logic [ Entries-1:0] blocked;
+  logic [ Entries-1:0] first_due;
+  logic                pick_any;
+  logic [    RelW-1:0] pick_rel;
+  logic [SectionW-1:0] pick_section;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) candidate[e] = waiting_q[e] != '0;
+    for (int e = 0; e < Entries; e++) begin
+      blocked[e] = 1'b0;
+      for (int j = 0; j < Entries; j++) begin
+        if (candidate[j] && earlier_q[j][e]) blocked[e] = 1'b1;
+      end
+      first_due[e] = candidate[e] && !blocked[e];
+    end
+  end
+
+  always_comb begin
+    pick_rel = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (first_due[e]) pick_rel = RelW'(e);
+    end
+    pick_section = '0;
+    for (int k = Sections - 1; k >= 0; k--) begin
+      if (waiting_q[pick_rel][k]) pick_section = SectionW'(k);
+    end
+  end
 
   // ===========================================================================
   // Section packer
@@ -94,6 +200,7 @@ module sbq_frame #(
 
   typedef enum logic [2:0] {
     PackIdle,
+    PackLoad,
     PackHeader,
     PackData,
     PackCrossLo,
@@ -101,32 +208,34 @@ module sbq_frame #(
     PackDone
   } pack_state_e;
 
-  pack_state_e             state_q;
-  final_t                  work_q;
-  logic        [BeatW-1:0] beat_q;
-  logic        [ RowW-1:0] row_q;
-  logic        [ AccW-1:0] acc_q;
-  logic        [FillW-1:0] fill_q;
-  logic        [DistW-1:0] d_q;
-  logic                    flip_bit_q;
+  pack_state_e                state_q;
+  section_t                   work_q;
+  logic        [    RelW-1:0] work_rel_q;
+  logic        [SectionW-1:0] work_section_q;
+  logic        [   BeatW-1:0] beat_q;
+  logic        [    RowW-1:0] row_q;
+  logic        [    AccW-1:0] acc_q;
+  logic        [   FillW-1:0] fill_q;
 
-  logic        [ DMax-1:0] row_bits;
-  logic        [FillW-1:0] row_len;
-  logic                    row_valid;
-  logic        [  Vpl-1:0] cross_vec;
-  logic        [ Half-1:0] cross_row;
-  logic        [FillW-1:0] cross_len;
-  logic        [ AccW-1:0] acc_next;
-  logic        [FillW-1:0] fill_next;
-  logic                    stage_end;
+  logic        [    DMax-1:0] row_bits;
+  logic        [   FillW-1:0] row_len;
+  logic                       row_valid;
+  logic        [     Vpl-1:0] cross_vec;
+  logic        [    Half-1:0] cross_row;
+  logic        [   FillW-1:0] cross_len;
+  logic        [    AccW-1:0] acc_next;
+  logic        [   FillW-1:0] fill_next;
+  logic                       stage_end;
 
-  assign final_ready_o = state_q == PackIdle;
+  assign pick_any   = state_q == PackIdle && candidate != '0;
+  assign slot_re    = pick_any;
+  assign slot_raddr = {pick_rel, pick_section};
 
   // data-mask row r of the D_MAX grid
   always_comb begin
     row_bits = '0;
     for (int c = 0; c < DMax; c++) begin
-      if (c < int'(d_q) && row_q < RowW'(DMax)) begin
+      if (c < int'(work_q.d) && row_q < RowW'(DMax)) begin
         row_bits[c] = work_q.data_mask[int'(row_q)*DMax+c];
       end
     end
@@ -137,16 +246,16 @@ module sbq_frame #(
     logic [DistW-1:0] low;
     logic [DistW-1:0] count;
     logic             basis_z;
-    basis_z   = work_q.info.basis == BasisZ;
+    basis_z   = work_q.basis == BasisZ;
     cross_vec = (state_q == PackCrossLo) ? work_q.cross_lo : work_q.cross_hi;
     if (basis_z) begin
       low   = '0;
-      count = (row_q == '0 || row_q == RowW'(d_q)) ? '0 : (d_q + DistW'(1)) >> 1;
+      count = (row_q == '0 || row_q == RowW'(work_q.d)) ? '0 : (work_q.d + DistW'(1)) >> 1;
     end else begin
       if (row_q == '0) low = DistW'(1);
-      else if (row_q == RowW'(d_q) || row_q[0]) low = '0;
+      else if (row_q == RowW'(work_q.d) || row_q[0]) low = '0;
       else low = DistW'(1);
-      count = (d_q - DistW'(1)) >> 1;
+      count = (work_q.d - DistW'(1)) >> 1;
     end
     cross_row = '0;
     for (int k = 0; k < Half; k++) begin
@@ -160,11 +269,11 @@ module sbq_frame #(
     row_len   = '0;
     acc_next  = acc_q;
     if (state_q == PackData) begin
-      row_valid = row_q < RowW'(d_q);
-      row_len   = FillW'(d_q);
+      row_valid = row_q < RowW'(work_q.d);
+      row_len   = FillW'(work_q.d);
       if (row_valid) acc_next = acc_q | (AccW'(row_bits) << fill_q);
     end else if (state_q == PackCrossLo || state_q == PackCrossHi) begin
-      row_valid = row_q <= RowW'(d_q);
+      row_valid = row_q <= RowW'(work_q.d);
       row_len   = cross_len;
       if (row_valid) acc_next = acc_q | (AccW'(cross_row) << fill_q);
     end
@@ -176,74 +285,76 @@ module sbq_frame #(
   /* verilator lint_off UNUSEDSIGNAL */
 
   // logical support: column 0 for X, row 0 for Z
-  function automatic logic support_parity(final_t result, logic [DistW-1:0] d);
+  function automatic logic support_parity(section_t section);
     logic parity;
     parity = 1'b0;
     for (int k = 0; k < DMax; k++) begin
-      if (k < int'(d)) begin
-        if (result.info.basis == BasisX) parity ^= result.data_mask[k*DMax];
-        else parity ^= result.data_mask[k];
+      if (k < int'(section.d)) begin
+        if (section.basis == BasisX) parity ^= section.data_mask[k*DMax];
+        else parity ^= section.data_mask[k];
       end
     end
     return parity;
   endfunction
 
-  function automatic logic [DataW-1:0] section_header(final_t result);
-    logic       [DataW-1:0] beat;
-    win_flags_t             flags;
-    flags       = result.flags;
+  function automatic logic [DataW-1:0] section_header(section_t section);
+    logic [DataW-1:0] beat;
     beat        = '0;
-    beat[1:0]   = result.info.kind;
-    beat[2]     = result.info.basis;
-    beat[17:3]  = result.info.first_round;
-    beat[32:18] = result.info.last_round;
-    beat[33]    = flags.overflow;
-    beat[34]    = flags.not_decoded;
-    beat[35]    = flags.duplicated;
-    beat[36]    = flags.voted;
-    beat[37]    = flags.mismatch;
-    beat[38]    = flags.aborted;
-    beat[54:39] = result.info.limit;
+    beat[1:0]   = section.kind;
+    beat[2]     = section.basis;
+    beat[17:3]  = section.first_round;
+    beat[32:18] = section.last_round;
+    beat[33]    = section.flags.overflow;
+    beat[34]    = section.flags.not_decoded;
+    beat[35]    = section.flags.duplicated;
+    beat[36]    = section.flags.voted;
+    beat[37]    = section.flags.mismatch;
+    beat[38]    = section.flags.aborted;
+    beat[54:39] = section.limit;
     return beat;
   endfunction
-
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [BeatW-1:0] header_beat;
+
+  assign header_beat = section_base(work_q.d, work_section_q, expect_q[work_rel_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= PackIdle;
-      work_q       <= '0;
-      beat_q       <= '0;
-      row_q        <= '0;
-      acc_q        <= '0;
-      fill_q       <= '0;
-      d_q          <= '0;
-      flip_bit_q   <= 1'b0;
-      body_valid_o <= 1'b0;
-      body_rel_o   <= '0;
-      body_beat_o  <= '0;
-      body_data_o  <= '0;
+      state_q        <= PackIdle;
+      work_q         <= '0;
+      work_rel_q     <= '0;
+      work_section_q <= '0;
+      beat_q         <= '0;
+      row_q          <= '0;
+      acc_q          <= '0;
+      fill_q         <= '0;
+      body_valid_o   <= 1'b0;
+      body_rel_o     <= '0;
+      body_beat_o    <= '0;
+      body_data_o    <= '0;
     end else begin
       body_valid_o <= 1'b0;
       unique case (state_q)
         PackIdle: begin
-          if (final_valid_i) begin
-            work_q <= final_i;
-            d_q <= final_i.info.d;
-            flip_bit_q <= support_parity(final_i, final_i.info.d);
-            beat_q <= section_base(
-                final_i.info.d, final_i.info.section, expect_q[final_i.info.rel]
-            );
-            state_q <= PackHeader;
+          if (pick_any) begin
+            work_rel_q     <= pick_rel;
+            work_section_q <= pick_section;
+            state_q        <= PackLoad;
           end
+        end
+
+        PackLoad: begin
+          work_q  <= section_t'(slot_rdata);
+          state_q <= PackHeader;
         end
 
         PackHeader: begin
           body_valid_o <= 1'b1;
-          body_rel_o   <= work_q.info.rel;
-          body_beat_o  <= beat_q;
+          body_rel_o   <= work_rel_q;
+          body_beat_o  <= header_beat;
           body_data_o  <= section_header(work_q);
-          beat_q       <= beat_q + BeatW'(1);
+          beat_q       <= header_beat + BeatW'(1);
           row_q        <= '0;
           acc_q        <= '0;
           fill_q       <= '0;
@@ -253,7 +364,7 @@ module sbq_frame #(
         PackData, PackCrossLo, PackCrossHi: begin
           if (fill_next >= FillW'(DataW) || (stage_end && fill_q != '0)) begin
             body_valid_o <= 1'b1;
-            body_rel_o   <= work_q.info.rel;
+            body_rel_o   <= work_rel_q;
             body_beat_o  <= beat_q;
             body_data_o  <= acc_next[DataW-1:0];
             beat_q       <= beat_q + BeatW'(1);
@@ -270,7 +381,7 @@ module sbq_frame #(
             row_q  <= '0;
             acc_q  <= '0;
             fill_q <= '0;
-            if (state_q == PackData && work_q.info.kind == WinA) state_q <= PackCrossLo;
+            if (state_q == PackData && work_q.kind == WinA) state_q <= PackCrossLo;
             else if (state_q == PackCrossLo) state_q <= PackCrossHi;
             else state_q <= PackDone;
           end
@@ -289,38 +400,59 @@ module sbq_frame #(
   // Epoch completion
   // ===========================================================================
 
-  logic            complete;
-  logic [     1:0] flip_next;
-  logic [RelW-1:0] work_rel;
+  logic       complete;
+  logic       flip_bit;
+  logic [1:0] flip_next;
 
-  assign work_rel = work_q.info.rel;
-  assign flip_next = flip_q[work_rel] ^ (work_q.info.basis == BasisX ? {1'b0, flip_bit_q}
-                                                                       : {flip_bit_q, 1'b0});
-  assign complete = (state_q == PackDone) && (seen_q[work_rel] + 3'd1 == expect_q[work_rel]);
+  assign flip_bit = support_parity(work_q);
+  assign flip_next = flip_q[work_rel_q] ^ (work_q.basis == BasisX ? {1'b0, flip_bit}
+                                                                    : {flip_bit, 1'b0});
+  assign complete = (state_q == PackDone) && (seen_q[work_rel_q] + 3'd1 == expect_q[work_rel_q]);
+
+  // release order of a new entry against every other one
+  logic [Entries-1:0] reserve_first;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      reserve_first[e] = reserve_i.release_cycle - due_q[e] >= CycleW'(1) << (CycleW - 1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expect_q     <= '0;
       seen_q       <= '0;
       flip_q       <= '0;
+      due_q        <= '0;
+      earlier_q    <= '0;
+      waiting_q    <= '0;
       done_valid_o <= 1'b0;
       done_rel_o   <= '0;
       done_flip_o  <= 2'b00;
     end else begin
       done_valid_o <= 1'b0;
       if (state_q == PackDone) begin
-        seen_q[work_rel] <= seen_q[work_rel] + 3'd1;
-        flip_q[work_rel] <= flip_next;
+        seen_q[work_rel_q] <= seen_q[work_rel_q] + 3'd1;
+        flip_q[work_rel_q] <= flip_next;
         if (complete) begin
           done_valid_o <= 1'b1;
-          done_rel_o   <= work_rel;
+          done_rel_o   <= work_rel_q;
           done_flip_o  <= flip_next;
         end
       end
+      if (pick_any) waiting_q[pick_rel][pick_section] <= 1'b0;
+      if (final_valid_i) waiting_q[final_i.info.rel][final_i.info.section] <= 1'b1;
       if (reserve_valid_i) begin
         expect_q[reserve_i.rel] <= reserve_i.sections;
         seen_q[reserve_i.rel]   <= '0;
         flip_q[reserve_i.rel]   <= 2'b00;
+        due_q[reserve_i.rel]    <= reserve_i.release_cycle;
+        for (int e = 0; e < Entries; e++) begin
+          if (RelW'(e) != reserve_i.rel) begin
+            earlier_q[reserve_i.rel][e] <= reserve_first[e];
+            earlier_q[e][reserve_i.rel] <= !reserve_first[e];
+          end
+        end
       end
     end
   end
@@ -335,7 +467,7 @@ module sbq_frame #(
     if (!rst_ni) begin
       frame_q <= '0;
     end else if (state_q == PackDone) begin
-      frame_q[work_q.info.basis] <= frame_q[work_q.info.basis] ^ work_q.data_mask;
+      frame_q[work_q.basis] <= frame_q[work_q.basis] ^ work_q.data_mask;
     end
   end
 
@@ -354,22 +486,29 @@ module sbq_frame #(
 `ifndef SYNTHESIS
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
 
-  a_final_handshake :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking)
-                   final_valid_i && !final_ready_o |=> final_valid_i && $stable(
-      final_i
-  ))
-  else $error("final result changed while waiting");
-
   a_expected_epoch :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-                   final_valid_i && final_ready_o |-> expect_q[final_i.info.rel] != '0)
+                   final_valid_i |-> expect_q[final_i.info.rel] != '0)
   else $error("final result for an epoch that was not reserved");
+
+  a_slot_free :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   final_valid_i |-> !waiting_q[final_i.info.rel][final_i.info.section])
+  else $error("final result for a section slot already waiting");
+
+  a_reserve_empty :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   reserve_valid_i |-> waiting_q[reserve_i.rel] == '0)
+  else $error("epoch reserved over waiting sections");
 
   a_section_count :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-                   state_q == PackDone |-> seen_q[work_rel] < expect_q[work_rel])
+                   state_q == PackDone |-> seen_q[work_rel_q] < expect_q[work_rel_q])
   else $error("more sections than the epoch holds");
+
+  a_one_first_due :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking) $onehot0(first_due))
+  else $error("two entries first in release order");
 `endif
 
 endmodule

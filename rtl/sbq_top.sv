@@ -658,66 +658,23 @@ module sbq_top #(
   // Frame and release
   // ===========================================================================
 
-  // The checker sends at most one final result per cycle and the frame packs
-  // one at a time, so a short queue absorbs the finals of one epoch.
-  localparam int unsigned FinalDepth = 4;
-
-  logic                              final_push_ready;
-  logic   [$clog2(FinalDepth+1)-1:0] final_count;
-  logic                              frame_valid;
-  logic                              frame_ready;
-  final_t                            frame_final;
-
-  logic                              body_valid;
-  logic   [           Cfg.REL_W-1:0] body_rel;
-  logic   [          Cfg.BEAT_W-1:0] body_beat;
-  logic   [               DataW-1:0] body_data;
-  logic                              done_valid;
-  logic   [           Cfg.REL_W-1:0] done_rel;
-  logic   [                     1:0] done_flip;
+  logic                  body_valid;
+  logic [ Cfg.REL_W-1:0] body_rel;
+  logic [Cfg.BEAT_W-1:0] body_beat;
+  logic [     DataW-1:0] body_data;
+  logic                  done_valid;
+  logic [ Cfg.REL_W-1:0] done_rel;
+  logic [           1:0] done_flip;
   // frame parity is kept for the testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [                     1:0] frame_parity;
+  logic [           1:0] frame_parity;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              rel_late;
-  logic                              rel_incomplete;
-  logic                              rel_overlap;
-  logic                              cmt_tvalid;
-  logic                              cmt_tready;
-  logic                              strobe;
-
-  // Only the section fields of a final result are queued, because the frame
-  // reads nothing else and the queue would otherwise hold every window field.
-  final_t                            final_section;
-
-  always_comb begin
-    final_section                   = final_result;
-    final_section.info.win          = '0;
-    final_section.info.deadline     = '0;
-    final_section.info.carry        = '0;
-    final_section.info.lo_target_en = 1'b0;
-    final_section.info.lo_target    = '0;
-    final_section.info.hi_target_en = 1'b0;
-    final_section.info.hi_target    = '0;
-    final_section.info.copies       = '0;
-    final_section.info.primary      = '0;
-  end
-
-  sbq_fifo #(
-      .Depth (FinalDepth),
-      .data_t(final_t)
-  ) u_final_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (core_rst_n),
-      .flush_i     (1'b0),
-      .push_valid_i(final_valid),
-      .push_ready_o(final_push_ready),
-      .push_data_i (final_section),
-      .pop_valid_o (frame_valid),
-      .pop_ready_i (frame_ready),
-      .pop_data_o  (frame_final),
-      .count_o     (final_count)
-  );
+  logic                  rel_late;
+  logic                  rel_incomplete;
+  logic                  rel_overlap;
+  logic                  cmt_tvalid;
+  logic                  cmt_tready;
+  logic                  strobe;
 
   sbq_frame #(
       .Cfg    (Cfg),
@@ -728,9 +685,8 @@ module sbq_top #(
       .rst_ni         (core_rst_n),
       .reserve_valid_i(epoch_valid),
       .reserve_i      (epoch),
-      .final_valid_i  (frame_valid),
-      .final_ready_o  (frame_ready),
-      .final_i        (frame_final),
+      .final_valid_i  (final_valid),
+      .final_i        (final_result),
       .body_valid_o   (body_valid),
       .body_rel_o     (body_rel),
       .body_beat_o    (body_beat),
@@ -856,11 +812,6 @@ module sbq_top #(
 
 `ifndef SYNTHESIS
   `SBQ_ASSERT_GUARD(clk_i, core_rst_n)
-
-  a_final_queue :
-  assert property (@(posedge clk_i) disable iff (!sbq_checking)
-                   final_valid |-> final_push_ready && 32'(final_count) < FinalDepth)
-  else $error("final result queue overflow");
 
   a_release_overlap :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) !rel_overlap)
