@@ -63,8 +63,8 @@ module sbq_ingest #(
   localparam int unsigned CreditW = sbq_clog2(Entries + 1);
   localparam int unsigned LimitW = LatencyW + 1;
 
-  localparam logic [SpacingW-1:0] RecordMax = SpacingW'(Cfg.R_MAX);
-  localparam logic [SpacingW-1:0] ClashSpan = SpacingW'(2 * Cfg.R_MAX - 1);
+  localparam logic [SpacingW-1:0] ReleaseGap = SpacingW'(Cfg.REL_GAP);
+  localparam logic [SpacingW-1:0] ClashSpan = SpacingW'(2 * Cfg.REL_GAP - 1);
   localparam logic [RoundW-1:0] RoundFirst = RoundW'(1);
 
   typedef enum logic [1:0] {
@@ -99,9 +99,9 @@ module sbq_ingest #(
     return (round == RoundLast) ? RoundFirst : round + 1'b1;
   endfunction
 
-  // |a - b| < R_MAX on the wrapping cycle count
+  // |a - b| < REL_GAP on the wrapping cycle count
   function automatic logic clash(logic [SpacingW-1:0] a, logic [SpacingW-1:0] b);
-    return (a - b + RecordMax - 1'b1) < ClashSpan;
+    return (a - b + ReleaseGap - 1'b1) < ClashSpan;
   endfunction
 
   // ===========================================================================

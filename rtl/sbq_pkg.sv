@@ -21,6 +21,7 @@ package sbq_pkg;
     int unsigned WIN_ENTRIES;
     int unsigned REL_ENTRIES;
     int unsigned R_MAX;
+    int unsigned REL_GAP;
     // derived widths
     int unsigned ROW_W;
     int unsigned COL_W;
@@ -53,6 +54,13 @@ package sbq_pkg;
     return 2 + 2 * (1 + dq_beats) + 2 * (1 + dq_beats + 2 * s_beats);
   endfunction
 
+  // Frame cycles of a four-section record at a distance: d + 5 per B or F
+  // section and 3d + 9 per A section, a slot read, a load and a done cycle
+  // included.
+  function automatic int unsigned sbq_frame_epoch(int unsigned d);
+    return 8 * d + 28;
+  endfunction
+
   function automatic sbq_cfg_t sbq_cfg(int unsigned d_max, int unsigned num_engines);
     sbq_cfg_t cfg;
     cfg.D_MAX       = d_max;
@@ -66,6 +74,7 @@ package sbq_pkg;
     cfg.WIN_ENTRIES = 16;
     cfg.REL_ENTRIES = 8;
     cfg.R_MAX       = sbq_record_beats(d_max);
+    cfg.REL_GAP     = (sbq_frame_epoch(d_max) > cfg.R_MAX) ? sbq_frame_epoch(d_max) : cfg.R_MAX;
     cfg.ROW_W       = sbq_clog2(d_max + 1);
     cfg.COL_W       = sbq_clog2(cfg.HALF);
     cfg.PLAQ_W      = sbq_clog2(cfg.VPL);

@@ -65,7 +65,7 @@ module sbq_release #(
   localparam int unsigned BodyAddrW = $clog2(BodyDepth);
   localparam int unsigned QueueW = $clog2(Entries + 1);
 
-  localparam logic [SpacingW-1:0] RecordMax = SpacingW'(Cfg.R_MAX);
+  localparam logic [SpacingW-1:0] ReleaseGap = SpacingW'(Cfg.REL_GAP);
 
   // ===========================================================================
   // Record length per distance and section count
@@ -243,7 +243,7 @@ module sbq_release #(
   logic                table_clash;
 
   function automatic logic clash(logic [SpacingW-1:0] diff);
-    return (diff < RecordMax) || (diff > (~RecordMax + SpacingW'(1)));
+    return (diff < ReleaseGap) || (diff > (~ReleaseGap + SpacingW'(1)));
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

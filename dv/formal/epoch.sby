@@ -15,7 +15,7 @@
 # the count invariant), at T_close + L (epoch_at_latency), and every
 # reservation keeps the rules that release_timing.sby assumes: the entry
 # offered as free and not in use, 2 to 2^31 - 1 cycles ahead, 2 or 4
-# sections at d = 3, and R_MAX = 14 cycles from every release still to fire.
+# sections at d = 3, and REL_GAP = 52 cycles from every release still to fire.
 #
 # The unbounded proof is split so that no task assumes what it proves:
 #   lemma          the distance rules of the harness, their operand swap and

@@ -48,7 +48,7 @@ module sbq_epoch_formal (
   localparam int unsigned Entries = Cfg.WIN_ENTRIES;
   localparam int unsigned RelEntries = Cfg.REL_ENTRIES;
   localparam int unsigned WinW = Cfg.WIN_W;
-  localparam logic [CycleW-1:0] RecordMax = CycleW'(Cfg.R_MAX);
+  localparam logic [CycleW-1:0] ReleaseGap = CycleW'(Cfg.REL_GAP);
   localparam logic [CycleW-1:0] Half = CycleW'(1) << (CycleW - 1);
 
   `SBQ_TYPEDEF_ALL(Cfg)
@@ -338,7 +338,7 @@ module sbq_epoch_formal (
       logic [CycleW-1:0] ahead;
       ahead = epoch.release_cycle - u_release.due_q[e];
       pending_apart[e] = !(u_release.used_q[e] && !u_release.fired_q[e]) ||
-          (ahead >= RecordMax && ahead <= ~RecordMax + CycleW'(1));
+          (ahead >= ReleaseGap && ahead <= ~ReleaseGap + CycleW'(1));
     end
   end
 
@@ -416,7 +416,7 @@ module sbq_epoch_formal (
 
   // Induction invariants of the spacing rule. Release entries in use, the
   // releases ingest keeps until they start, and the closing beat not yet
-  // reserved lie R_MAX apart, except an own release and its reserved entry.
+  // reserved lie REL_GAP apart, except an own release and its reserved entry.
   localparam int unsigned OwnEntries = RelEntries;
 
   // Both distances are written as the units under proof compute them, one
@@ -426,12 +426,12 @@ module sbq_epoch_formal (
   function automatic logic apart(logic [CycleW-1:0] first, logic [CycleW-1:0] second);
     logic [CycleW-1:0] diff;
     diff = first - second;
-    return diff >= RecordMax && diff <= ~RecordMax + CycleW'(1);
+    return diff >= ReleaseGap && diff <= ~ReleaseGap + CycleW'(1);
   endfunction
 
   // the same rule as ingest applies it to its own releases
   function automatic logic near(logic [CycleW-1:0] first, logic [CycleW-1:0] second);
-    return (first - second + RecordMax - CycleW'(1)) < CycleW'(2 * Cfg.R_MAX - 1);
+    return (first - second + ReleaseGap - CycleW'(1)) < CycleW'(2 * Cfg.REL_GAP - 1);
   endfunction
 
   logic [RelEntries-1:0] used_apart;

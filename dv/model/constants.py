@@ -114,6 +114,13 @@ def record_beats(d):
     return 2 + 2 * (1 + dq_beats) + 2 * (1 + dq_beats + 2 * s_beats)
 
 
+def release_gap(d_max):
+    """Least distance of two release cycles: the longer of the longest
+    record and the frame's cycles for a four-section record, both at
+    D_MAX."""
+    return max(record_beats(d_max), 8 * d_max + 28)
+
+
 @dataclass(frozen=True)
 class Cfg:
     """Mirror of sbq_pkg::sbq_cfg()."""
@@ -155,6 +162,10 @@ class Cfg:
     @property
     def R_MAX(self):
         return record_beats(self.D_MAX)
+
+    @property
+    def REL_GAP(self):
+        return release_gap(self.D_MAX)
 
     @property
     def LINK_MAX(self):

@@ -461,13 +461,13 @@ class Scoreboard:
             bench.fail(f"{ec.name}: release cycle {release} not after its "
                        f"close {ec.t_close}")
         for other in self.releases:
-            if abs(other - release) < self.cfg.R_MAX:
-                bench.fail(f"{ec.name}: release interval at {release} "
-                           f"overlaps the one at {other} (R_MAX "
-                           f"{self.cfg.R_MAX})")
+            if abs(other - release) < self.cfg.REL_GAP:
+                bench.fail(f"{ec.name}: release cycle {release} is within "
+                           f"REL_GAP {self.cfg.REL_GAP} of the one at "
+                           f"{other}")
         self.releases.append(release)
         self.releases = [r for r in self.releases
-                         if r > bench.cycle - 2 * self.cfg.R_MAX]
+                         if r > bench.cycle - 2 * self.cfg.REL_GAP]
         item = Expect(ec, release)
         self.queue.append(item)
         self.queue.sort(key=lambda e: e.release)

@@ -51,6 +51,11 @@ def record_beats(d):
     return 2 + 2 * (1 + dq) + 2 * (1 + dq + 2 * s)
 
 
+def release_gap(d):
+    """Least distance of two release cycles at D_MAX d."""
+    return max(record_beats(d), 8 * d + 28)
+
+
 def round_payload_beats(d):
     return ceil64(d * d - 1)
 
@@ -165,7 +170,7 @@ class Model:
     def __init__(self, dmax):
         self.dmax = dmax
         self.ring = 7 * dmax
-        self.r_max = record_beats(dmax)
+        self.gap = release_gap(dmax)
         self.exp_rounds = []
         self.exp_events = []
         self.exp_stats = {}
@@ -211,7 +216,7 @@ class Model:
     def own_check(self, cycle):
         """(overlap, full) of the own-release list for a T_close at cycle."""
         start = cycle + self.xcfg["L"]
-        overlap = any(abs(start - other) < self.r_max for _, other in self.own)
+        overlap = any(abs(start - other) < self.gap for _, other in self.own)
         live = sum(1 for inserted, other in self.own if inserted < cycle and other >= cycle)
         return overlap, live >= REL_ENTRIES
 
@@ -1022,7 +1027,7 @@ async def test_admission_holds(dut):
     held = [r for _, r in env.held[mark:]]
     assert held == [("first",)], held
 
-    # own releases: an abort header right after an epoch close waits R_MAX
+    # own releases: an abort header right after an epoch close waits REL_GAP
     while exp.index % 3 != 2:
         env.send(exp.round())
     await env.drain()
@@ -1034,7 +1039,7 @@ async def test_admission_holds(dut):
     close_cycle = env.accepted[done + 1][0]
     assert env.accepted[done + 1][3]
     abort_cycle = env.accepted[done + 2][0]
-    assert abort_cycle - close_cycle >= record_beats(dmax()), (close_cycle, abort_cycle)
+    assert abort_cycle - close_cycle >= release_gap(dmax()), (close_cycle, abort_cycle)
     assert any("own" in r for _, r in env.held)
 
     # apb fence: only a round-0 header waits

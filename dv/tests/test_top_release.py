@@ -106,9 +106,9 @@ class HoldWatch:
                   if e.kind == "epoch" and e.cycle > fall]
         releases = [ec.release for ec in closes if ec.release > k]
         release = k + stream.run.xcfg.latency
-        r_max = bench.cfg.R_MAX
+        gap = bench.cfg.REL_GAP
         entries = bench.cfg.REL_ENTRIES
-        if any(abs(release - r) < r_max for r in releases):
+        if any(abs(release - r) < gap for r in releases):
             self.counts["spacing"] += 1
             return
         taken = sum(1 for ec in closes if ec.t_close < k)
@@ -421,14 +421,14 @@ async def test_back_to_back_tight(dut):
         idle = sent[n][0].accepted[0] - sent[n - 1][-1].accepted[-1] - 1
         bench.log.info("experiment %d: round 0 header %d cycles after the "
                        "closing tlast before it", n, idle)
-    r_max = bench.cfg.R_MAX
+    gap = bench.cfg.REL_GAP
     held = 0
     for n, before, packets, xcfg in targets:
         final = before[-1].accepted[-1] + runs[n - 1].xcfg.latency
         closer = packets[xcfg.period - 1]
         offered = closer.accepted[-2] + 1
         accepted = closer.accepted[-1]
-        overlap = abs(offered + xcfg.latency - final) < r_max
+        overlap = abs(offered + xcfg.latency - final) < gap
         bench.log.info("experiment %d: epoch 0 close offered in %d, "
                        "accepted in %d, release %d against the final "
                        "release %d before it", n, offered, accepted,
@@ -965,11 +965,7 @@ async def test_rounds_back_to_back(dut):
 # =============================================================================
 
 # Tests that fail on the current RTL, with their known issues
-KNOWN_ISSUES = {
-    "test_rounds_back_to_back":
-        "the final result queue overflows when epochs close faster than "
-        "the frame packs their sections",
-}
+KNOWN_ISSUES = {}
 
 # The largest L drains for over a million cycles, so it runs in make
 # top-long. In CI test_budget_extremes releases a second experiment's records

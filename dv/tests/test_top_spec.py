@@ -421,7 +421,7 @@ async def test_restart_at_epoch_close(dut):
     own distance and L."""
     bench = await new_bench(dut, "test_restart_at_epoch_close", 3)
     bench.sb.full_limit = True
-    r_max = bench.cfg.R_MAX
+    gap = bench.cfg.REL_GAP
     plan = [p for p in RESTART_PLAN if max(p[0], p[1]) <= D_MAX]
     results = []
     for n, (d_old, d_new, latency, budget, offset) in enumerate(plan):
@@ -452,20 +452,20 @@ async def test_restart_at_epoch_close(dut):
         offered = max(second[0].at, t_close + 1)
         results.append((n, t_close, offered, header))
         bench.log.info("plan %d: epoch closed in %d, round 0 offered in %d, "
-                       "accepted in %d (R_MAX %d)", n, t_close, offered,
-                       header, r_max)
+                       "accepted in %d (REL_GAP %d)", n, t_close, offered,
+                       header, gap)
         runs = bench.stream.runs[-2:]
         shape = [(r.xcfg.d, r.state, r.abort_reason) for r in runs]
         if shape != [(d_old, "aborted", "restart"), (d_new, "closed", "")]:
             bench.fail(f"plan {n}: experiments {shape}")
-        if header - t_close < r_max:
+        if header - t_close < gap:
             bench.fail(f"plan {n}: restart header accepted {header - t_close} "
-                       f"cycles after the epoch close, within R_MAX {r_max}")
-        if header > t_close + r_max + 1 and header > offered:
+                       f"cycles after the epoch close, within REL_GAP {gap}")
+        if header > t_close + gap + 1 and header > offered:
             bench.fail(f"plan {n}: restart header offered in {offered} held "
                        f"until {header}, {header - t_close} cycles after the "
                        f"epoch close, where spacing holds it to "
-                       f"{t_close + r_max} and the registered header adds "
+                       f"{t_close + gap} and the registered header adds "
                        "one cycle")
     await exact_counters(bench, exact_drop=0)
     finish(bench)
