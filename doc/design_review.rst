@@ -22,8 +22,9 @@ review of the fixes of R33 to R39. R42 to R45 came from the work on the step
 rule, the control proof, the known-issue marks and the layout of the default
 engine, R46 from a reading of the scheduler after the fix of R41, and R47
 from the stuck-node test on the step rule. R48 came from the work on the
-weight table, and R49 from the two-core CI run. The last column names the test or run that covers each finding, or
-states that none exists yet.
+weight table, and R49 from the two-core CI run. R52 came from a run of rounds
+back to back at the shortest window period. The last column names the test
+or run that covers each finding, or states that none exists yet.
 
 A second review, of the step rule, the unit-by-unit layout and the
 circuit-level graph, gave C1 to C5 in their own table, and the derivation of
@@ -646,6 +647,31 @@ The findings are listed below in the order they were raised.
        ``libstdbuf``, and fails when that library is missing.
      - ``test_stuck_fuse``, an expected failure again with its log's 42,605
        assertion messages whole
+
+   * - R52
+     - ``D_MAX`` 3 two-engine build, d = 3, C = U = 1, ``BUDGET`` 160, ``L``
+       560, rounds 1 to 300 back to back at 3 % faults. Epochs close every
+       14 cycles (``R_MAX``), and the A windows of each epoch are released
+       not decoded about 7 cycles after the close, while the frame needs
+       48 cycles for the four sections of an epoch. The four-deep queue
+       between the checker and the frame overflows, and a window's result
+       is lost. The default build fails the same way at d = 11 (112 cycles
+       per epoch against 18).
+     - high
+     - The frame keeps one slot per release entry and section, so no final
+       result waits, and packs the waiting section of the record due first.
+       The release spacing rule keeps release cycles ``REL_GAP`` =
+       ``max(R_MAX, 8 * D_MAX + 28)`` apart, the frame's cycles for a
+       four-section record at ``D_MAX``. The last section of a record is
+       packed at most 158 cycles after its B or F deadline at ``D_MAX`` 17,
+       inside ``Tail`` (interface specification, section *Spacing*).
+     - * ``test_top_release.py::test_rounds_back_to_back`` at ``D_MAX`` 3
+         and 11, every record at exactly ``L`` and equal to the model, which
+         failed on the old RTL on both builds
+       * ``test_record.py::burst_newest_first``, every release entry full
+         and all final results newest record first
+       * ``test_record.py::spacing_query`` and the hold monitor of
+         ``test_top_release.py`` against ``REL_GAP``
 
 Review of the step rule and the circuit-level graph
 ===================================================

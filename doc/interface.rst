@@ -57,6 +57,10 @@ The table lists the parameters and the values derived from them.
      - 18
      - derived
      - beats of the longest commit record at ``D_MAX``
+   * - ``REL_GAP``
+     - 116
+     - derived
+     - ``max(R_MAX, 8 * D_MAX + 28)``, least distance of two release cycles
    * - ``REL_ENTRIES``
      - 8
      - fixed
@@ -537,17 +541,51 @@ Spacing
 -------
 
 Before accepting a beat that fixes a ``T_close``, ingest checks that the
-interval ``[T + L, T + L + R_MAX)`` for acceptance cycle ``T`` overlaps no
+interval ``[T + L, T + L + REL_GAP)`` for acceptance cycle ``T`` overlaps no
 pending release interval. The query to the release timer is made
 ``SpacingLead`` cycles ahead. The release timer learns of a release only when
 the scheduler allocates its entry, some cycles after ``T_close``, so ingest also
 keeps the releases it has fixed until they start (at most ``REL_ENTRIES``) and
 checks the interval against them. ``tready`` stays low in every cycle where
 either check fails or that list is full. Pending releases lie at fixed future
-cycles, so the hold ends. Two release intervals never overlap. Cycle numbers
-are compared modulo 2^22 in this check, so a record that the sink has held
-back for more than about 3 million cycles can cause a hold of up to
-``2 * R_MAX`` cycles that no pending release needs.
+cycles, so the hold ends. Two release cycles are therefore at least
+``REL_GAP`` apart, and two records never compete for the output. Cycle
+numbers are compared modulo 2^22 in this check, so a record that the sink has
+held back for more than about 3 million cycles can cause a hold of up to
+``2 * REL_GAP`` cycles that no pending release needs.
+
+``REL_GAP`` also paces record assembly. The frame keeps every final result in
+a slot of its own until it is packed, so no result ever waits on the frame,
+and it packs one section at a time, always the waiting section of the record
+due first. A B or F section takes ``d + 5`` cycles and an A section
+``3d + 9``, so a four-section record takes ``8d + 28``, which is at most
+``REL_GAP``. The bound that follows is given below for ``D_MAX`` 17, the
+largest build.
+
+.. list-table:: Record assembly bound at ``D_MAX`` = 17
+   :header-rows: 1
+
+   * - Item
+     - Cycles
+   * - abort of a copy still running at the deadline (``AbortCycles``)
+     - 16
+   * - checker pipeline to the frame's slot
+     - 8
+   * - the other 15 window entries picked ahead of it by the checker, 2
+       cycles each
+     - 30
+   * - one section already started when it arrives (``3d + 9``)
+     - 60
+   * - the B or F sections of its own record (``2 * (d + 5)``)
+     - 44
+   * - total after the deadline, against ``Tail``
+     - 158 of 240
+
+Records due earlier add no more than the ``REL_GAP`` between their release
+cycles. The A results of a record arrive by their own deadline plus the same
+54 cycles, ``BUDGET`` earlier than its B and F results, and ``BudgetMin``
+covers both A sections (120 cycles). Every record is therefore complete at
+least 82 cycles before its release cycle, at any round rate.
 
 Release entries
 ---------------

@@ -854,7 +854,7 @@ assumes and why its depth was chosen. The proofs are listed below.
      - 50 s
    * - ``epoch`` spacing_a to spacing_e
      - reservation at ``T_close + L`` into a free, unused entry with 2 or 4
-       sections at d = 3, 2 to 2^31 - 1 cycles ahead, ``R_MAX`` from every
+       sections at d = 3, 2 to 2^31 - 1 cycles ahead, ``REL_GAP`` from every
        pending release, entries in use and ingest's own releases pairwise apart
      - the same
      - smtbmc bitwuzla
@@ -1940,7 +1940,7 @@ with its reason.
 * The 22-bit scheduler times are checked by assertions and a bounded proof
   only, because no unbounded proof covers them.
 * Release spacing is compared modulo 2^22, so a record held back for three
-  million cycles can hold a closing beat up to ``2 * R_MAX`` cycles longer.
+  million cycles can hold a closing beat up to ``2 * REL_GAP`` cycles longer.
 * The largest ``L``, the configuration extremes and the wrap of the round
   index run only in ``make top-long``, because each takes over a million
   cycles, so no CI test at the top reaches the largest ``L`` or the wrap.
