@@ -506,6 +506,11 @@ module sbq_frame #(
                    state_q == PackDone |-> seen_q[work_rel_q] < expect_q[work_rel_q])
   else $error("more sections than the epoch holds");
 
+  a_pick_waiting :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   pick_any |-> waiting_q[pick_rel][pick_section])
+  else $error("section picked from an empty slot");
+
   a_one_first_due :
   assert property (@(posedge clk_i) disable iff (!sbq_checking) $onehot0(first_due))
   else $error("two entries first in release order");
