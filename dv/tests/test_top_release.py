@@ -106,9 +106,9 @@ class HoldWatch:
                   if e.kind == "epoch" and e.cycle > fall]
         releases = [ec.release for ec in closes if ec.release > k]
         release = k + stream.run.xcfg.latency
-        r_max = bench.cfg.R_MAX
+        gap = bench.cfg.REL_GAP
         entries = bench.cfg.REL_ENTRIES
-        if any(abs(release - r) < r_max for r in releases):
+        if any(abs(release - r) < gap for r in releases):
             self.counts["spacing"] += 1
             return
         taken = sum(1 for ec in closes if ec.t_close < k)
@@ -421,14 +421,14 @@ async def test_back_to_back_tight(dut):
         idle = sent[n][0].accepted[0] - sent[n - 1][-1].accepted[-1] - 1
         bench.log.info("experiment %d: round 0 header %d cycles after the "
                        "closing tlast before it", n, idle)
-    r_max = bench.cfg.R_MAX
+    gap = bench.cfg.REL_GAP
     held = 0
     for n, before, packets, xcfg in targets:
         final = before[-1].accepted[-1] + runs[n - 1].xcfg.latency
         closer = packets[xcfg.period - 1]
         offered = closer.accepted[-2] + 1
         accepted = closer.accepted[-1]
-        overlap = abs(offered + xcfg.latency - final) < r_max
+        overlap = abs(offered + xcfg.latency - final) < gap
         bench.log.info("experiment %d: epoch 0 close offered in %d, "
                        "accepted in %d, release %d against the final "
                        "release %d before it", n, offered, accepted,
@@ -924,6 +924,43 @@ async def test_budget_extremes(dut):
 
 
 # =============================================================================
+# Rounds back to back at the shortest window period
+# =============================================================================
+
+FAST_ROUNDS = 300
+FAST_BUDGET = 160
+FAST_LATENCY = 560
+
+
+@cocotb.test()
+async def test_rounds_back_to_back(dut):
+    """Rounds 1 to 300 at d = D_MAX, C = U = 1, BUDGET 160 and L 560, each
+    packet offered in the cycle after the one before, with 3 % data and
+    measurement faults. Epochs close as fast as admission allows and most
+    windows are released not decoded a few cycles after their close, so the
+    frame receives final results faster than it packs them. Every record is
+    complete, leaves exactly L after its close and agrees with the model."""
+    bench = await new_bench(dut, "test_rounds_back_to_back", 12)
+    bench.sb.allow_not_decoded = True
+    d = D_MAX
+    xcfg = scaled_cfg(d, c=1, u=1, budget=FAST_BUDGET, latency=FAST_LATENCY)
+    if not xcfg.valid(D_MAX):
+        bench.fail(f"stimulus: configuration {xcfg} not valid")
+    exp = generate(d, FAST_ROUNDS + 1, 0.03, seed=bench.seed)
+    await bench.configure(xcfg)
+    packets = bench.send_experiment(exp, xcfg, period=1)
+    await bench.drain()
+    idle = sum(b.accepted[0] - a.accepted[-1] - 1
+               for a, b in zip(packets, packets[1:]))
+    bench.log.info("%d records, %d cycles between packets in all",
+                   bench.sb.tally["records"], idle)
+    if bench.sb.tally["records"] != FAST_ROUNDS // 2 + 1:
+        bench.fail(f"{bench.sb.tally['records']} records, expected "
+                   f"{FAST_ROUNDS // 2 + 1}")
+    await bench.check_counters()
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
@@ -940,10 +977,12 @@ BUILDS = TopBuilds("test_top_release", {
                         "test_overflow_then_light_pair",
                         "test_core_reset_table_full", "test_holds_explained",
                         "test_reset_minimum_pulse", "test_apb_release_sweep",
-                        "test_latency_extremes", "test_budget_extremes"]),
+                        "test_latency_extremes", "test_budget_extremes",
+                        "test_rounds_back_to_back"]),
     "dmax5": (5, 4, ["test_chain_across_ba", "test_empty_beside_busy",
                      "test_back_to_back_tight", "test_holds_explained",
                      "test_restart_other_distance"]),
+    "default": (11, 4, ["test_rounds_back_to_back"]),
 }, known=KNOWN_ISSUES, long=LONG_TESTS)
 
 globals().update(BUILDS.pytest_functions())
