@@ -200,7 +200,7 @@ port below.
      - out
      - 1
      - APB error, set on an unmapped address, a refused retirement or a
-       refused table access, driven from a flop
+       refused table access, driven from flops
    * - ``irq_o``
      - out
      - 1
@@ -214,8 +214,10 @@ beat *accepted in cycle n* transferred at edge ``n``.
 Port timing
 -----------
 
-Every port except ``clk_i`` is synchronous to ``clk_i``, and the reset pins
-are timed as data inputs. The block is laid out with the port delays below,
+Every port except ``clk_i``, ``rst_ni`` and ``presetn_i`` is synchronous to
+``clk_i``. The reset pins may change in any cycle, because each of them
+reaches only the synchronizer of its reset controller (section *Resets*). The
+block is laid out with the port delays below,
 measured from the rising edge of ``clk_i`` at the block's clock pin. The
 surrounding logic must meet them, and in particular must hold every input for
 at least the minimum input delay after the edge. That figure covers the far
@@ -1522,7 +1524,7 @@ the cycle after the first completes.
        that completes it
      - completes with ``pslverr_o``, no engine is retired
    * - ``ENG_RETIRE`` write completing with the core open in the cycle before,
-       then the core reset pin falling
+       then the core fence rising
      - the engine is retired and ``STATUS.retired`` set, then the core reset
        returns the engine to service
    * - any other write, or a read, during a core reset or in the first cycle
@@ -1646,7 +1648,8 @@ A table access is refused in the cases below. It then completes with
 ``WT_ADDR`` as it was. Like any completed ``WT_DATA`` transfer it ends a pair,
 so a half 0 held before it is dropped. Each case is judged in the setup phase of the transfer, or in the
 last cycle in which the APB fence held it, like the refusal of
-``ENG_RETIRE``.
+``ENG_RETIRE``. The one exception is a write that completes in the cycle in
+which a round 0 latches its bank, which is refused in that cycle.
 
 .. list-table:: Refused table accesses
    :header-rows: 1
@@ -1661,7 +1664,8 @@ last cycle in which the APB fence held it, like the refusal of
      - its access phase was held by the APB fence or reset
    * - ``WT_DATA`` write
      - the count of its bank is not zero, or a round 0 latches its bank in
-       the cycle of its setup phase (the cycle after the round-0 header)
+       the cycle of its setup phase or in the cycle in which it completes
+       (the cycle after the round-0 header)
    * - ``WT_DATA`` write
      - a bit of ``pstrb_i`` is low
    * - ``WT_DATA`` write of half 0
@@ -1696,9 +1700,9 @@ half 1, so a bank with a half 1 still to come is not loaded.
      - taken, and the round 0 is rejected, because the write of half 0
        before it left the bank not loaded at the check
    * - write of half 0 to bank ``b`` set up in cycle ``t``
-     - taken after the check, and the round 0 latches the bank. The word's
-       bit is cleared and the write of half 1 that follows is refused while
-       the count is not zero, so the latched slab never changes
+     - refused in cycle ``t + 1``, in which it completes and the round 0
+       latches the bank, so the bank stays loaded and the latched slab never
+       changes
    * - write to bank ``b`` set up in cycle ``t + 1``, with the bank loaded
        at the check
      - refused, because the round 0 latches the bank in that cycle
@@ -1756,7 +1760,8 @@ acts in the cycles below.
    * - Cycle
      - Event
    * - ``f + 3``
-     - fence raised
+     - fence raised. A core fence closes the streams and ``flip_strobe_o``,
+       an APB fence holds APB transfers and ``irq_o`` low
    * - ``f + 3 + ResetFence``
      - internal reset asserted
    * - ``r + 3``
@@ -1764,12 +1769,21 @@ acts in the cycles below.
    * - ``r + 3 + ResetFence``
      - fence dropped, first cycle out of reset
 
-The core is *closed* from cycle ``f`` of its pin to the cycle before its fence
-drops, and *open* in every other cycle. The core pin closes the streams
-directly (``s_axis_syn_tready``, ``m_axis_cmt_tvalid`` and ``flip_strobe_o``
-are low while the core is closed), and ``presetn_i`` holds ``irq_o`` low,
-because at power-up a controller's own state is defined only once its pin has
-been low for ``2 + ResetFence`` cycles. While the core is closed, its levels
+A pin reaches the ports and the register file only through the flops of its
+controller, so a pin edge never changes a port or a kept register in the
+cycle in which it comes. The core is *closed* while its fence is up, from
+cycle ``f + 3`` to cycle ``r + 2 + ResetFence``, and *open* in every other
+cycle. While the core is closed, ``s_axis_syn_tready``, ``m_axis_cmt_tvalid``
+and ``flip_strobe_o`` are low. In cycles ``f`` to ``f + 2`` the core runs as
+if the pin were high, so both streams transfer, a record due then is
+presented with its strobe, and its events are counted. ``irq_o`` is low while
+the register file is fenced or in reset, from cycle ``f + 3`` of its pin.
+
+At power-up the state of a controller is defined only once its pin has been
+low for 3 cycles with the clock running, and its internal reset once the pin
+has been low for ``3 + ResetFence`` cycles. Until then ``s_axis_syn_tready``,
+``m_axis_cmt_tvalid``, ``flip_strobe_o`` and ``irq_o`` are not defined, and the
+far side must ignore them. While the core is closed, its levels
 (``ENG_RETIRED``, ``ENG_READY``, ``LIVE`` and the counts of ``WT_STATE``) are
 held in the register file at
 their last value and its events are dropped, with one exception given below.
@@ -1793,8 +1807,8 @@ last cycle in which the APB fence held it. The write then completes with
 the engine and its event could not be reported. Software writes it again once
 the core is open. A write that is not refused reaches a running core, so it
 retires the engine (unless the rule for the last enabled engine refuses it)
-and sets ``STATUS.retired``. That event is kept even when the core pin falls
-before the core reports it, in which case the core reset then returns the
+and sets ``STATUS.retired``. That event is kept even when the core fence
+rises before the core reports it, in which case the core reset then returns the
 engine to service. Every other access completes at once during a core reset
 and takes effect.
 

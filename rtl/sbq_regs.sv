@@ -71,7 +71,9 @@ module sbq_regs #(
     input  logic                                          wt_rvalid_i,
     input  logic    [   WordW-1:0]                        wt_rdata_i,
     input  logic    [ LoadedW-1:0]                        wt_loaded_i,
-    input  logic    [NumBanks-1:0][sbq_pkg::WtCountW-1:0] wt_count_i
+    input  logic    [NumBanks-1:0][sbq_pkg::WtCountW-1:0] wt_count_i,
+    // a round 0 latches the bank that WT_ADDR names, in this cycle
+    input  logic                                          wt_latched_i
 );
 
   // ===========================================================================
@@ -308,10 +310,10 @@ module sbq_regs #(
   // ===========================================================================
 
   // The read word and the error are loaded in the setup phase and in every
-  // access cycle held by the fence or the reset, and the ports are driven
-  // from them. These two flops have no reset and load in every cycle, so a
-  // transfer held through the reset picks up the reset values of its
-  // register in the last cycle of the fence.
+  // access cycle held by the fence, and the ports are driven from them. Both
+  // load in every cycle outside the internal reset, so a transfer held
+  // through the reset picks up the reset values of its register in the last
+  // cycle of the fence.
   //
   // A retirement can act only while the core is open, and the core pin can
   // fall at any time. An ENG_RETIRE write whose last captured cycle finds the
@@ -319,6 +321,10 @@ module sbq_regs #(
   //
   // A weight table read is judged in its setup phase and then waits for its
   // word with capture off, so the word taken from the table is kept.
+  //
+  // A table write is refused once more in the cycle in which it completes
+  // when a round 0 latches its bank then, because that latch comes from
+  // flops of ingest one cycle after the setup phase could see it.
   logic             capture;
   logic             retire_refused;
   logic             table_data;
@@ -326,6 +332,8 @@ module sbq_regs #(
   logic             error_now;
   logic [WordW-1:0] read_q;
   logic             error_q;
+  logic             table_write_q;
+  logic             latch_refused;
 
   assign capture        = psel_i & ~(penable_i & pready_o) & ~table_busy_q;
   assign retire_refused = pwrite_i && (paddr_i == AddrEngRetire) && !core_open_i;
@@ -333,15 +341,27 @@ module sbq_regs #(
   assign table_refused  = table_data && wt_refuse_i;
   assign error_now      = ~mapped | retire_refused | table_refused;
 
+  // read word, data only
   always_ff @(posedge clk_i) begin
     if (capture && !pwrite_i) read_q <= read_word;
     else if (wt_rvalid_i) read_q <= wt_rdata_i;
     else read_q <= '0;
-    error_q <= capture & error_now;
   end
 
-  assign prdata_o  = read_q;
-  assign pslverr_o = error_q & pready_o;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q       <= 1'b0;
+      table_write_q <= 1'b0;
+    end else begin
+      error_q       <= capture & error_now;
+      table_write_q <= capture & pwrite_i & table_data;
+    end
+  end
+
+  assign latch_refused = table_write_q & wt_latched_i;
+
+  assign prdata_o      = read_q;
+  assign pslverr_o     = (error_q | latch_refused) & pready_o;
 
   // ===========================================================================
   // Write decode
@@ -534,7 +554,7 @@ module sbq_regs #(
   assign table_start = psel_i && !penable_i && table_data && !pwrite_i && !wt_refuse_i &&
       !table_busy_q;
   assign table_end = access && (table_data || (pwrite_i && (paddr_i == AddrWtAddr)));
-  assign table_take = access && table_data && !error_q;
+  assign table_take = access && table_data && !error_q && !latch_refused;
   assign addr_write = write && (paddr_i == AddrWtAddr);
 
   assign wt_read_start_o = table_start;
@@ -658,11 +678,13 @@ module sbq_regs #(
 
   a_error_captured :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      psel_i && penable_i && pready_o |-> pslverr_o == $past(capture && error_now));
+      psel_i && penable_i && pready_o |->
+      pslverr_o == ($past(capture && error_now) || latch_refused));
 
-  // the table word comes in the cycle before a waiting read completes
+  // The table word comes in the cycle before a waiting read completes,
+  // unless the master abandoned the read as its reset pin fell.
   a_table_read_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on || !pin_rst_ni)
       table_busy_q && wt_rvalid_i |=> fence_i || (psel_i && penable_i && pready_o));
 
   // A master drops a transfer when its reset pin falls, which can leave the

@@ -9,7 +9,9 @@ module sbq_rst_sync #(
     input  logic clk_i,
     input  logic rst_ni,
     output logic rst_no,
-    output logic fence_o
+    output logic fence_o,
+    // internal reset released, for use as data
+    output logic run_o
 );
 
   // These flops have no reset because they make the reset. Every one of them
@@ -23,6 +25,7 @@ module sbq_rst_sync #(
   logic [ Fence-1:0] release_q;
   logic              fence_q;
   logic              reset_q;
+  logic              run_q;
 
   // ===========================================================================
   // Pin synchronizer
@@ -40,23 +43,28 @@ module sbq_rst_sync #(
 
   // The fence rises in the first cycle of a request and the internal reset
   // follows Fence cycles later. On release the internal reset ends first and
-  // the fence drops Fence cycles later.
+  // the fence drops Fence cycles later. run_q repeats the internal reset in a
+  // flop of its own, so that logic which needs the reset state as data never
+  // loads the net that resets the domain.
   always_ff @(posedge clk_i) begin
     if (request) begin
       assert_q  <= {assert_q[Fence-2:0], 1'b1};
       release_q <= '0;
       fence_q   <= 1'b1;
       reset_q   <= !assert_q[Fence-1];
+      run_q     <= !assert_q[Fence-1];
     end else begin
       assert_q  <= '0;
       release_q <= {release_q[Fence-2:0], 1'b1};
       fence_q   <= !release_q[Fence-1];
       reset_q   <= 1'b1;
+      run_q     <= 1'b1;
     end
   end
 
   assign rst_no  = reset_q;
   assign fence_o = fence_q;
+  assign run_o   = run_q;
 
   // ===========================================================================
   // Assertions
@@ -88,6 +96,9 @@ module sbq_rst_sync #(
 
   fence_held_in_reset :
   assert property (@(posedge clk_i) disable iff (!checks_on) fence_o && !rst_no |=> fence_o);
+
+  run_is_reset :
+  assert property (@(posedge clk_i) disable iff (!checks_on) run_o == rst_no);
 `endif
 
 endmodule

@@ -55,26 +55,32 @@ module sbq_top #(
   logic core_fence;
   logic apb_rst_n;
   logic apb_fence;
+  logic apb_run;
 
+  // the core's copy of its reset as data is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
   sbq_rst_sync u_core_rst (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .rst_no (core_rst_n),
-      .fence_o(core_fence)
+      .fence_o(core_fence),
+      .run_o  ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   sbq_rst_sync u_apb_rst (
       .clk_i  (clk_i),
       .rst_ni (presetn_i),
       .rst_no (apb_rst_n),
-      .fence_o(apb_fence)
+      .fence_o(apb_fence),
+      .run_o  (apb_run)
   );
 
-  // The raw pin also closes the core, because at power-up the reset
-  // controller needs a few cycles before its fence is defined.
+  // The pins reach the ports and the kept state only through the fences,
+  // which are flops on clk_i, so a pin edge never lands inside an aperture.
   logic core_open;
 
-  assign core_open = !core_fence && rst_ni;
+  assign core_open = !core_fence;
 
   // ===========================================================================
   // Registers and the crossing between the two reset domains
@@ -117,6 +123,7 @@ module sbq_top #(
   logic    [            3:0]               wt_loaded;
   logic    [            1:0][WtCountW-1:0] wt_count_core;
   logic    [            1:0][WtCountW-1:0] wt_count_apb_q;
+  logic                                    wt_latched;
 
   sbq_regs #(
       .Cfg     (Cfg),
@@ -156,7 +163,8 @@ module sbq_top #(
       .wt_rvalid_i     (wt_rvalid),
       .wt_rdata_i      (wt_rdata),
       .wt_loaded_i     (wt_loaded),
-      .wt_count_i      (wt_count_apb_q)
+      .wt_count_i      (wt_count_apb_q),
+      .wt_latched_i    (wt_latched)
   );
 
   // Configuration into the core is held while the register file is in its
@@ -169,15 +177,16 @@ module sbq_top #(
     if (!core_rst_n) begin
       xcfg_core_q   <= '0;
       eng_en_core_q <= '1;
-    end else if (apb_rst_n) begin
+    end else if (apb_run) begin
       xcfg_core_q   <= xcfg_apb;
       eng_en_core_q <= eng_en_apb;
     end
   end
 
   // The register file requests a retirement only when the core was open in
-  // the cycle before the write completed, so the core reset can follow no
-  // earlier than the retirement event.
+  // the cycle before the write completed. The fence can rise in the two
+  // cycles up to the request, but the internal reset follows it by
+  // ResetFence cycles, so the retirement and its event still come first.
   assign retire_core = retire_apb;
 
   // Levels from the core are held, and its events dropped, while the core is
@@ -196,7 +205,7 @@ module sbq_top #(
     end
   end
 
-  assign irq_o = apb_irq && presetn_i;
+  assign irq_o = apb_irq && !apb_fence;
 
   // The event of a requested retirement is kept when the core pin falls
   // before the core reports it, because the core reset that follows would
@@ -219,9 +228,9 @@ module sbq_top #(
     status_kept[StatusRetired] = retire_due_q[RetireEventDelay-1] && status_core[StatusRetired];
   end
 
-  assign status_apb         = ((core_fence || !rst_ni) ? '0 : status_core) | status_kept;
-  assign count_apb          = (core_fence || !rst_ni) ? '0 : count_core;
-  assign last_err_valid_apb = last_err_valid_core && !core_fence && rst_ni;
+  assign status_apb         = (core_fence ? '0 : status_core) | status_kept;
+  assign count_apb          = core_fence ? '0 : count_core;
+  assign last_err_valid_apb = last_err_valid_core && !core_fence;
 
   // ===========================================================================
   // Syndrome ingest
@@ -797,6 +806,7 @@ module sbq_top #(
       .apb_end_i       (wt_end),
       .apb_rvalid_o    (wt_rvalid),
       .apb_rdata_o     (wt_rdata),
+      .apb_latched_o   (wt_latched),
       .loaded_o        (wt_loaded),
       .latch_valid_i   (wt_latch_valid),
       .latch_bank_i    (wt_latch_bank),
@@ -879,8 +889,8 @@ module sbq_top #(
   // verilog_format: off
   a_retire_core_open :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-      |retire_core |-> !core_fence)
-  else $error("retirement requested while the core is fenced");
+      |retire_core |-> !$past(core_fence, RetireEventDelay))
+  else $error("retirement requested for a write set up while the core was fenced");
 
   a_retire_event_kept :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)

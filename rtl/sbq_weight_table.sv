@@ -26,6 +26,8 @@ module sbq_weight_table #(
     input  logic                apb_end_i,
     output logic                apb_rvalid_o,
     output logic    [WordW-1:0] apb_rdata_o,
+    // a round 0 latches the bank of the request in this cycle
+    output logic                apb_latched_o,
 
     // Loaded state, bit 2 * basis + bank
     output logic [NumBases*NumBanks-1:0] loaded_o,
@@ -100,6 +102,10 @@ module sbq_weight_table #(
 
   assign apb_refuse_o = !core_open_i || !slot_ok || apb_req_i.held ||
       (apb_req_i.write && !write_ok);
+
+  // A write judged in the cycle of the round-0 header completes in the latch
+  // cycle, and the register file refuses it then.
+  assign apb_latched_o = latch_valid_i && (latch_bank_i == apb_req_i.bank);
 
   // ===========================================================================
   // Held half and written bits
@@ -308,11 +314,10 @@ module sbq_weight_table #(
   assert property (@(posedge clk_i) disable iff (!apb_checking)
       apb_read_start_i |-> !pend_q && !issue_q && !apb_req_i.write);
 
-  // a stored word never changes a latched bank
+  // no write of either half reaches a latched bank or one latched now
   a_write_free_bank :
   assert property (@(posedge clk_i) disable iff (!checking)
-      write_high |-> count_q[apb_req_i.bank] == '0 &&
-      !(latch_valid_i && latch_bank_i == apb_req_i.bank));
+      write_low || write_high |-> count_q[apb_req_i.bank] == '0 && !apb_latched_o);
 
   a_write_high_held :
   assert property (@(posedge clk_i) disable iff (!apb_checking) write_high |-> stage_valid_q);

@@ -48,5 +48,9 @@ set_load 4 [all_outputs]
 # Exceptions
 # -----------------------------------------------------------------------------
 
-# None. The reset pins are timed as data inputs, because besides the
-# synchronizers they gate the APB status and irq_o combinationally.
+# The reset pins of the top are asynchronous and reach only the first flop of
+# their reset controllers, so no path from them is timed. In a unit the reset
+# ports carry an internal reset from a controller's flop and stay timed.
+if {[llength [get_ports -quiet presetn_i]] > 0} {
+  set_false_path -from [get_ports {rst_ni presetn_i}]
+}

@@ -41,7 +41,8 @@ module sbq_regs_syn (
     wt_rvalid_i,
     wt_rdata_i,
     wt_loaded_i,
-    wt_count_i
+    wt_count_i,
+    wt_latched_i
 );
 
   parameter int unsigned DMax = 11;
@@ -90,6 +91,7 @@ module sbq_regs_syn (
   input logic [WordW-1:0] wt_rdata_i;
   input logic [3:0] wt_loaded_i;
   input logic [1:0][sbq_pkg::WtCountW-1:0] wt_count_i;
+  input logic wt_latched_i;
 
   sbq_regs #(
       .Cfg     (Cfg),
@@ -129,7 +131,8 @@ module sbq_regs_syn (
       .wt_rvalid_i     (wt_rvalid_i),
       .wt_rdata_i      (wt_rdata_i),
       .wt_loaded_i     (wt_loaded_i),
-      .wt_count_i      (wt_count_i)
+      .wt_count_i      (wt_count_i),
+      .wt_latched_i    (wt_latched_i)
   );
 
 endmodule

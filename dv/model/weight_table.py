@@ -287,6 +287,8 @@ class WeightTable:
             return f"bank {bank} live"
         if (op.setup, bank) in self.latches:
             return f"bank {bank} latched in the setup cycle"
+        if (op.setup + 1, bank) in self.latches:
+            return f"bank {bank} latched in the completing cycle"
         if op.strb != 0xF:
             return f"pstrb {op.strb:x}"
         if not weights_valid(half, op.data):

@@ -66,6 +66,7 @@ module sbq_regs_tb #(
   logic           [31:0]                        wt_rdata;
   logic           [ 3:0]                        wt_loaded;
   logic           [ 1:0][sbq_pkg::WtCountW-1:0] wt_count;
+  logic                                         wt_latched;
   wt_disp_t       [ 1:0]                        wt_disp_addr;
   logic           [ 1:0][ sbq_pkg::WtWordW-1:0] wt_disp_rdata;
 
@@ -107,7 +108,8 @@ module sbq_regs_tb #(
       .wt_rvalid_i     (wt_rvalid),
       .wt_rdata_i      (wt_rdata),
       .wt_loaded_i     (wt_loaded),
-      .wt_count_i      (wt_count)
+      .wt_count_i      (wt_count),
+      .wt_latched_i    (wt_latched)
   );
 
   // The weight table with its core side idle: no latch, no release and no
@@ -130,6 +132,7 @@ module sbq_regs_tb #(
       .apb_end_i       (wt_end),
       .apb_rvalid_o    (wt_rvalid),
       .apb_rdata_o     (wt_rdata),
+      .apb_latched_o   (wt_latched),
       .loaded_o        (wt_loaded),
       .latch_valid_i   (1'b0),
       .latch_bank_i    (1'b0),

@@ -64,6 +64,7 @@ module sbq_weight_table_tb #(
   logic                                                   wt_rvalid;
   logic           [          31:0]                        wt_rdata;
   logic           [           1:0][sbq_pkg::WtCountW-1:0] wt_count;
+  logic                                                   wt_latched;
   wt_disp_t       [           1:0]                        wt_disp_addr;
   logic           [           1:0][ sbq_pkg::WtWordW-1:0] wt_disp_rdata;
 
@@ -105,7 +106,8 @@ module sbq_weight_table_tb #(
       .wt_rvalid_i     (wt_rvalid),
       .wt_rdata_i      (wt_rdata),
       .wt_loaded_i     (loaded_o),
-      .wt_count_i      (wt_count)
+      .wt_count_i      (wt_count),
+      .wt_latched_i    (wt_latched)
   );
 
   // ===========================================================================
@@ -134,6 +136,7 @@ module sbq_weight_table_tb #(
       .apb_end_i       (wt_end),
       .apb_rvalid_o    (wt_rvalid),
       .apb_rdata_o     (wt_rdata),
+      .apb_latched_o   (wt_latched),
       .loaded_o        (loaded_o),
       .latch_valid_i   (latch_valid_i),
       .latch_bank_i    (latch_bank_i),

@@ -54,7 +54,8 @@ module sbq_wrappers_tb #(
     // Reset controller
     input  logic pin_ni,
     output logic rst_no,
-    output logic fence_o
+    output logic fence_o,
+    output logic run_o
 );
 
   typedef logic [FifoWidth-1:0] fifo_word_t;
@@ -132,7 +133,8 @@ module sbq_wrappers_tb #(
       .clk_i  (clk_i),
       .rst_ni (pin_ni),
       .rst_no (rst_no),
-      .fence_o(fence_o)
+      .fence_o(fence_o),
+      .run_o  (run_o)
   );
 
 endmodule

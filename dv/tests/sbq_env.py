@@ -37,8 +37,10 @@ ROUND_MASK = (1 << ROUND_W) - 1
 # synchronizer, fence and the flop that drives the internal reset.
 RESET_GRACE = 3 + RESET_FENCE + 2
 
-# Cycles from a reset pin rising until the fence of its domain drops
-FENCE_DROP = 3 + RESET_FENCE
+# Cycles from a reset pin edge until the fence of its domain rises, and from
+# the pin rising until the fence drops
+FENCE_RISE = 3
+FENCE_DROP = FENCE_RISE + RESET_FENCE
 
 # =============================================================================
 # Register map
@@ -289,6 +291,8 @@ class ApbOp:
     err: int = None
     setup_cycle: int = None
     done_cycle: int = None
+    # the master drops the transfer in this cycle, as when its reset falls
+    abandon: int = None
 
 
 class ApbDriver:
@@ -320,6 +324,14 @@ class ApbDriver:
 
     def drive(self, k):
         dut = self.bench.dut
+        op = self.op
+        if op is not None and op.abandon is not None and k >= op.abandon:
+            self.op = None
+            self.phase = None
+            dut.psel_i.value = 0
+            dut.penable_i.value = 0
+            op.event.set()
+            return
         if self.phase == "setup":
             self.phase = "access"
             dut.penable_i.value = 1
@@ -1095,16 +1107,16 @@ class Bench:
                               or k <= rise + tail)
 
     def core_closed(self, k):
-        """The core is closed from its pin falling until the cycle before
-        its fence drops. The reset at power-up is left out, because a
-        controller's state is defined only once its pin has been low for a
-        while."""
+        """The core is closed while its fence is up, from FENCE_RISE cycles
+        after its pin falls until the cycle before the fence drops. The
+        reset at power-up is left out, because a controller's state is
+        defined only once its pin has been low for a while."""
         fall, rise = self.last_fall["core"], self.last_rise["core"]
         if fall is None or fall < 0:
             return False
         if self.pin_level["core"] == 0:
-            return k >= fall
-        return rise is not None and fall <= k < rise + FENCE_DROP
+            return k >= fall + FENCE_RISE
+        return rise is not None and fall + FENCE_RISE <= k < rise + FENCE_DROP
 
     def apb_fenced(self, k):
         """The register file is in reset or in its fence after the pin

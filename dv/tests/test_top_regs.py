@@ -85,8 +85,8 @@ def fenced(k, fall, rise):
 
 
 def core_closed(k, fall, rise):
-    """The core is closed in cycle k: its pin is low or its fence up."""
-    return fall <= k < rise + FENCE_RISE + RESET_FENCE
+    """The core is closed in cycle k: its fence is up."""
+    return fenced(k, fall, rise)
 
 
 def byte_mask(strb):
@@ -121,11 +121,13 @@ class PortWatch:
     """Checks every cycle what the specification fixes at the pins:
 
     * s_axis_syn_tready, m_axis_cmt_tvalid and flip_strobe_o are low in
-      every cycle with rst_ni low, and irq_o in every cycle with presetn_i
-      low;
+      every cycle in which the core is fenced or in reset, and irq_o in
+      every cycle in which the register file is, from FENCE_RISE cycles
+      after the pin falls until FENCE_RISE + RESET_FENCE cycles after it
+      rises;
     * pready_o is low exactly while the register file is fenced or in
-      reset, from FENCE_RISE cycles after presetn_i falls until
-      FENCE_RISE + RESET_FENCE cycles after it rises;
+      reset, except in the cycle after the setup phase of a WT_DATA read,
+      which waits for the table;
     * pslverr_o is high only in the completing cycle of an access to an
       unmapped address, or of an ENG_RETIRE write set up while the core
       was closed, and then high;
@@ -160,6 +162,7 @@ class PortWatch:
         self.core_rise = bench.last_rise["core"]
         self.core_level = 1
         self.closed_at = {}
+        self.table_read = False
         self.task = cocotb.start_soon(self._run())
 
     def cycle_now(self):
@@ -204,23 +207,6 @@ class PortWatch:
             self.irq.append(irq)
             self.held.append(held if rst else 0)
 
-            # pins that close the outputs directly
-            if not rst:
-                self.core_quiet_from = k + RESET_GRACE + 1
-                outputs = (int(dut.s_axis_syn_tready.value),
-                           int(dut.m_axis_cmt_tvalid.value),
-                           int(dut.flip_strobe_o.value))
-                if any(outputs):
-                    bench.fail(f"rst_ni low and (tready, tvalid, strobe) = "
-                               f"{outputs}")
-            if not presetn:
-                self.irq_en_from = None
-                if irq:
-                    bench.fail("irq_o high while presetn_i is low")
-            elif self.irq_en_from is None:
-                self.irq_en = 0
-                self.irq_en_from = k + RESET_GRACE
-
             # reset pins as seen by the domains behind them
             if presetn != self.apb_level:
                 self.apb_level = presetn
@@ -239,12 +225,35 @@ class PortWatch:
             self.closed_at[k] = core_closed(k, self.core_fall, core_rise)
             self.closed_at.pop(k - 4, None)
 
+            # the fences close the outputs
+            if not rst:
+                self.core_quiet_from = k + RESET_GRACE + 1
+            if self.closed_at[k]:
+                outputs = (int(dut.s_axis_syn_tready.value),
+                           int(dut.m_axis_cmt_tvalid.value),
+                           int(dut.flip_strobe_o.value))
+                if any(outputs):
+                    bench.fail(f"core fenced and (tready, tvalid, strobe) "
+                               f"= {outputs}")
+            if not presetn:
+                self.irq_en_from = None
+            elif self.irq_en_from is None:
+                self.irq_en = 0
+                self.irq_en_from = k + RESET_GRACE
+            if irq and fenced(k, self.apb_fall, apb_rise):
+                bench.fail("irq_o high while the register file is fenced")
+
             # APB completion in this cycle
             psel = int(dut.psel_i.value)
             penable = int(dut.penable_i.value)
             pready = int(dut.pready_o.value)
             pslverr = int(dut.pslverr_o.value)
             want_ready = not fenced(k, self.apb_fall, apb_rise)
+            table_read = psel and int(dut.paddr_i.value) == REG["WT_DATA"] \
+                and not int(dut.pwrite_i.value)
+            if want_ready and not pready and (table_read or self.table_read):
+                want_ready = 0
+            self.table_read = bool(table_read and not penable)
             if pready != want_ready:
                 bench.fail(f"pready_o {pready} in cycle {k}, APB reset pin "
                            f"low from {self.apb_fall} to {apb_rise - 1}")
@@ -1313,7 +1322,8 @@ async def test_last_err(dut):
 @cocotb.test()
 async def test_core_reset_regs(dut):
     """Core reset alone while a record is being sent and a packet is half
-    accepted: the streams and the strobe are low in every cycle of the pin,
+    accepted: the streams and the strobe are low in every cycle of the
+    core fence,
     every register keeps its value (STATUS, IRQ_EN and irq_o, counters and
     configuration included), accesses during the reset and in the first
     cycle after it complete at once, a round 0 offered in that cycle waits
@@ -1415,6 +1425,164 @@ async def test_core_reset_regs(dut):
     if not bench.watch.irq_at(bench.cycle - 1):
         bench.fail("irq_o low after a core reset with STATUS.drop enabled")
     bench.watch.check_live()
+
+
+async def trace_ports(bench, first, last, names):
+    """Levels of the named ports in every cycle from first to last."""
+    dut = bench.dut
+    trace = {name: {} for name in names}
+    while True:
+        await FallingEdge(dut.clk_i)
+        k = bench.watch.cycle_now()
+        await ReadOnly()
+        if k >= first:
+            for name in names:
+                trace[name][k] = int(getattr(dut, name).value)
+        if k >= last:
+            return trace
+
+
+def expect_levels(bench, what, trace, name, want):
+    """want maps a cycle to the level that the port must have in it."""
+    wrong = {k: trace[name][k] for k, level in want.items()
+             if trace[name][k] != level}
+    if wrong:
+        bench.fail(f"{what}: {name} differs in cycles {sorted(wrong)}, "
+                   f"seen {[trace[name][k] for k in sorted(want)]} for "
+                   f"cycles {sorted(want)}, expected "
+                   f"{[want[k] for k in sorted(want)]}")
+
+
+@cocotb.test()
+async def test_reset_pins_at_ports(dut):
+    """Each reset pin reaches the ports and the kept state only through its
+    controller, as section Resets gives it. The core pin falls in the
+    release cycle f of a record that the sink does not take: the strobe
+    pulses in f, m_axis_cmt_tvalid stays high and s_axis_syn_tready stays
+    high in f to f + 2, both are low from f + 3, and the late event of
+    cycle f is counted and kept. The APB pin falls with irq_o high: irq_o
+    stays high in f to f + 2 and is low from f + 3. After each reset an
+    access in its first open cycle completes at once with its pslverr."""
+    bench = await new_bench(dut, "test_reset_pins_at_ports", 17)
+    d = 3
+    xcfg = scaled_cfg(d)
+    await bench.configure(xcfg)
+    late = 1 << STATUS_BIT["late"]
+    await clear_sticky(bench, irq_en=late)
+    before = await bench.counters()
+    bench.send_experiment(generate(d, 2 * xcfg.period + 1, 0.02,
+                                   seed=bench.seed), xcfg)
+    while bench.syn.busy():
+        await bench.run_cycles(16)
+    due = [item.release for item in bench.sb.queue
+           if item.release > bench.cycle + 24]
+    if not due:
+        bench.fail("stimulus: no record due after the last packet")
+    fall = due[0]
+    length = 16
+    rise = fall + length
+    bench.sink.stalls.append((fall - 2, rise + 40))
+    bench.pulse_reset("core", fall, length)
+    names = ("s_axis_syn_tready", "m_axis_cmt_tvalid", "flip_strobe_o")
+    trace = await trace_ports(bench, fall - 1, fall + 6, names)
+    expect_levels(bench, "before the core fence rises", trace,
+                  "s_axis_syn_tready", {k: 1 for k in range(fall - 1,
+                                                            fall + 3)})
+    expect_levels(bench, "record presented in the cycle the pin fell",
+                  trace, "m_axis_cmt_tvalid",
+                  {k: int(k < fall + FENCE_RISE)
+                   for k in range(fall, fall + 7)})
+    expect_levels(bench, "strobe in the cycle the pin fell", trace,
+                  "flip_strobe_o", {fall: 1})
+    expect_levels(bench, "with the core fenced", trace, "s_axis_syn_tready",
+                  {k: 0 for k in range(fall + FENCE_RISE, fall + 7)})
+
+    # first open cycle after the core reset
+    open_at = rise + FENCE_RISE + RESET_FENCE
+    await bench.wait_cycle(open_at - 3)
+    bench.apb.max_gap = 0
+    retire = bench.apb_submit(REG["ENG_RETIRE"], True, 0, at=open_at)
+    stray = bench.apb_submit(0x064)
+    await stray.event.wait()
+    bench.apb.max_gap = 2
+    if (retire.setup_cycle, retire.err, stray.err) != (open_at, 0, 1):
+        bench.fail(f"ENG_RETIRE write set up in {retire.setup_cycle} with "
+                   f"pslverr {retire.err} and an unmapped read with "
+                   f"pslverr {stray.err}, the core open from {open_at}")
+    await bench.wait_core_ready()
+    after = await bench.counters()
+    if after["CNT_LATE"] != before["CNT_LATE"] + 1:
+        bench.fail(f"CNT_LATE {after['CNT_LATE']} after a late release in "
+                   f"the cycle the core pin fell, {before['CNT_LATE']} "
+                   "before")
+    if not (await bench.read("STATUS")) & late:
+        bench.fail("STATUS.late clear after a late release in the cycle "
+                   "the core pin fell")
+
+    # APB reset with irq_o high
+    await bench.run_cycles(8)
+    if not bench.watch.irq_at(bench.cycle - 1):
+        bench.fail("stimulus: irq_o low with STATUS.late enabled")
+    fall = bench.cycle + 12
+    rise = fall + length
+    bench.pulse_reset("apb", fall, length)
+    trace = await trace_ports(bench, fall - 1, fall + 6, ("irq_o",))
+    expect_levels(bench, "around the APB pin falling", trace, "irq_o",
+                  {k: int(k < fall + FENCE_RISE)
+                   for k in range(fall - 1, fall + 7)})
+    open_at = rise + FENCE_RISE + RESET_FENCE
+    await bench.wait_cycle(open_at - 3)
+    bench.apb.max_gap = 0
+    stray = bench.apb_submit(0x064, at=open_at)
+    status = bench.apb_submit(REG["STATUS"])
+    await status.event.wait()
+    bench.apb.max_gap = 2
+    seen = (stray.setup_cycle, stray.done_cycle, stray.err, status.err,
+            status.rdata)
+    if seen != (open_at, open_at + 1, 1, 0, 0):
+        bench.fail(f"(setup, done, pslverr) of an unmapped read and "
+                   f"(pslverr, value) of STATUS {seen}, the register file "
+                   f"open from {open_at}")
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_table_read_abandoned(dut):
+    """A WT_DATA read that is not refused, set up in cycle s and abandoned
+    by the master from s + 1 as presetn_i falls in s or s + 1, is dropped
+    with no completion, and the first transfers after the APB fence read
+    WT_ADDR 0 and WT_DATA 0 without an error."""
+    bench = await new_bench(dut, "test_table_read_abandoned", 19)
+    bench.apb_may_wait = lambda op, k: op.addr == REG["WT_DATA"]
+    length = 10
+    for lag in (0, 1):
+        op = await bench.access(REG["WT_ADDR"], True, 0x40A)
+        if op.err:
+            bench.fail("WT_ADDR write answered pslverr")
+        start = bench.cycle + 16
+        read = bench.apb_submit(REG["WT_DATA"], at=start)
+        read.abandon = start + 1
+        bench.pulse_reset("apb", start + lag, length)
+        await read.event.wait()
+        if read.setup_cycle != start or read.done_cycle is not None:
+            bench.fail(f"stimulus: WT_DATA read set up in "
+                       f"{read.setup_cycle}, done in {read.done_cycle}, "
+                       f"wanted a setup in {start} and no completion")
+        open_at = start + lag + length + FENCE_RISE + RESET_FENCE
+        await bench.wait_cycle(open_at - 3)
+        bench.apb.max_gap = 0
+        address = bench.apb_submit(REG["WT_ADDR"], at=open_at)
+        data = bench.apb_submit(REG["WT_DATA"])
+        await data.event.wait()
+        bench.apb.max_gap = 2
+        seen = (address.setup_cycle, address.rdata, address.err,
+                data.rdata, data.err, data.done_cycle - data.setup_cycle)
+        if seen != (open_at, 0, 0, 0, 0, 2):
+            bench.fail(f"presetn_i low from s + {lag}: (setup, value, "
+                       f"pslverr) of WT_ADDR and (value, pslverr, cycles) "
+                       f"of WT_DATA after the fence {seen}, the register "
+                       f"file open from {open_at}")
+    await bench.drain()
 
 
 async def caught_transfers(bench, make, fall, length):
@@ -1796,7 +1964,10 @@ BUILDS = TopBuilds("test_top_regs", {
                         "test_retire_core_reset",
                         "test_retire_apb_reset",
                         "test_core_levels_core_reset",
-                        "test_graph_circuit_rejected"]),
+                        "test_graph_circuit_rejected",
+                        "test_reset_pins_at_ports",
+                        "test_table_read_abandoned"]),
+    "default": (11, 4, ["test_table_read_abandoned"]),
 }, known=KNOWN_ISSUES)
 
 globals().update(BUILDS.pytest_functions())

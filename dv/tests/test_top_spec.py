@@ -51,8 +51,9 @@ LAST_ERR_THREE = 1 << 16
 
 class ClosedWatch:
     """s_axis_syn_tready, m_axis_cmt_tvalid and flip_strobe_o in every
-    cycle in which the core is closed, from the cycle its pin falls to the
-    cycle before its fence drops. The specification states no tolerance."""
+    cycle in which the core is closed, from the cycle its fence rises,
+    FENCE_RISE cycles after its pin falls, to the cycle before the fence
+    drops. The specification states no tolerance."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -73,8 +74,9 @@ class ClosedWatch:
         if self.fall is None:
             return False
         if self.level == 0:
-            return k >= self.fall
-        return self.fall <= k < self.rise + FENCE_RISE + RESET_FENCE
+            return k >= self.fall + FENCE_RISE
+        return self.fall + FENCE_RISE <= k < \
+            self.rise + FENCE_RISE + RESET_FENCE
 
     async def _run(self):
         dut = self.dut

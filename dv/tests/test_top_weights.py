@@ -103,7 +103,7 @@ class TableBench(Bench):
         return [(fall, rise) for fall, rise in self.pins[which]]
 
     def core_closed_at(self, k):
-        return any(fall <= k < rise + FENCE_DROP
+        return any(fall + FENCE_RISE <= k < rise + FENCE_DROP
                    for fall, rise in self.pulses("core"))
 
     def fence_of(self, k):
@@ -121,13 +121,14 @@ class TableBench(Bench):
             pulses = [p for p in self.pulses(which) if p[0] >= 0]
             while self.applied[which] < len(pulses):
                 fall, _ = pulses[self.applied[which]]
-                effect = fall + FENCE_RISE if which == "apb" else fall
+                # the core runs on until its fence rises
+                effect = fall + FENCE_RISE
                 if effect >= before:
                     break
                 if which == "apb":
                     self.table.apb_reset()
                 else:
-                    self.table.core_reset(fall)
+                    self.table.core_reset(effect - 1)
                 self.applied[which] += 1
 
     def sync(self, upto=None):
@@ -674,16 +675,17 @@ async def test_table_apb_caught(dut, kind):
 # =============================================================================
 
 # setup cycles of a table access relative to the core pin falling
-CORE_OFFSETS = [-1, 0, 1, RESET_LENGTH, RESET_LENGTH + FENCE_DROP - 1,
-                RESET_LENGTH + FENCE_DROP]
+CORE_OFFSETS = [-1, 0, FENCE_RISE - 1, FENCE_RISE, RESET_LENGTH,
+                RESET_LENGTH + FENCE_DROP - 1, RESET_LENGTH + FENCE_DROP]
 
 
 @cocotb.test()
 async def test_table_core_reset(dut):
     """WT_DATA reads and writes set up at offsets around a core reset alone:
-    one set up in the cycle before the pin falls completes normally (the
-    write is stored, the read returns the stored word and has its wait
-    state), every one set up while the core is closed is refused at once,
+    one set up before the core's fence rises, FENCE_RISE cycles after the
+    pin falls, completes normally (the write is stored, the read returns the
+    stored word and has its wait state), every one set up while the core is
+    closed is refused at once,
     and the first one set up in the first open cycle is taken with both
     counts at 0. WT_ADDR and WT_STATE accesses complete at once
     during the reset, and the loaded bits, the words and a half 0 held for
@@ -717,7 +719,7 @@ async def test_table_core_reset(dut):
                     bench.fail(f"access to 0x{other.addr:03x} set up in "
                                f"{other.setup_cycle}: done "
                                f"{other.done_cycle}, pslverr {other.err}")
-            closed = fall <= op.setup_cycle < rise + FENCE_DROP
+            closed = fall + FENCE_RISE <= op.setup_cycle < rise + FENCE_DROP
             outcomes.append((offset, "write" if write else "read", op.err))
             expect(bench, f"pslverr of a WT_DATA access {offset:+d} cycles "
                    "from the core pin falling", op.err, int(closed))
@@ -920,14 +922,14 @@ def expected_meet(half, offset):
     round 0, set up `offset` cycles from the round-0 header, from the
     interface specification's table of requests that meet on the table. The
     bank is checked, latched and counted in the cycle after the header, and
-    a write set up in that cycle or later is refused. A half 0 that
+    a write that completes in that cycle or later is refused. A half 0 that
     completes in the header cycle or earlier leaves the bank not loaded at
     the check, and the half 0 of a half 1 was taken before it, so the bank
     is loaded at the check only when the half 1 completed by then."""
     if not CIRCUIT_DECODE:
         return (0, 0)
     if half == 0:
-        return (int(offset >= 1), int(offset >= 0))
+        return (int(offset >= 0), int(offset >= 0))
     return (0, int(offset <= -1))
 
 
@@ -935,9 +937,11 @@ def expected_meet(half, offset):
 async def test_round0_meets_writes(dut):
     """A write of each half to the bank of a circuit-level round 0, set up
     from 3 cycles before to 3 after the round-0 header, on a bank loaded for
-    both bases, the two banks in turn. When the build takes circuit-level experiments, the write
-    is refused from the cycle after the header on, a half 0 taken up to the
-    header cycle and a half 1 taken from it on leave the round 0 rejected,
+    both bases, on both banks at every offset. When the build takes
+    circuit-level experiments, a write that completes in the latch cycle or
+    later is refused, a half 0 taken before the header cycle and a half 1
+    taken from it on leave the round 0 rejected, a latched bank stays
+    loaded,
     the count of a latched bank reads 1 while its experiment runs, and the
     closing record gives the bank back. Otherwise every round 0 is rejected
     and every write is taken. Every transfer is checked against the table
@@ -952,8 +956,7 @@ async def test_round0_meets_writes(dut):
     await clear_sticky(bench)
     outcomes = []
     for half in (0, 1):
-        for offset in range(-3, 4):
-            bank = (half + offset) & 1
+        for offset, bank in ((o, b) for o in range(-3, 4) for b in (0, 1)):
             await access(bench, "WEIGHT_BANK", True, bank)
             for basis in range(BASES):
                 if not (await state(bench)) >> (2 * basis + bank) & 1:
@@ -965,7 +968,8 @@ async def test_round0_meets_writes(dut):
             if half:
                 taken(bench, await access(bench, "WT_DATA", True, low),
                       "half 0 before the round 0")
-            exp = generate(d, 2, 0.0, seed=bench.seed + 2 * offset + half)
+            exp = generate(d, 2, 0.0,
+                           seed=bench.seed + 4 * offset + 2 * bank + half)
             headers = len(bench.round0s)
             start = bench.cycle + 32
             bench.send(packets_of(exp, period, label=f"half {half} {offset:+d}"),
@@ -986,20 +990,22 @@ async def test_round0_meets_writes(dut):
             if latched:
                 # the count reaches the register file two cycles late
                 await bench.run_cycles(4)
+                word = await state(bench)
                 expect(bench, f"live count of bank {bank} while the "
-                       "experiment runs",
-                       (await state(bench)) >> (8 + 4 * bank) & 0xF, 1)
+                       "experiment runs", word >> (8 + 4 * bank) & 0xF, 1)
+                expect(bench, f"bank {bank} loaded for both bases while "
+                       "the experiment runs", word >> bank & 0b101, 0b101)
             await bench.drain()
             bench.sync()
             outcome = (int(write.err), int(latched))
-            outcomes.append((half, offset) + outcome)
-            expect(bench, f"half {half} set up {offset:+d} cycles from the "
-                   "round 0 header: (refused, latched)", outcome,
-                   expected_meet(half, offset))
+            outcomes.append((bank, half, offset) + outcome)
+            expect(bench, f"bank {bank} half {half} set up {offset:+d} "
+                   "cycles from the round 0 header: (refused, latched)",
+                   outcome, expected_meet(half, offset))
             expect(bench, "live counts after the experiment",
                    (await state(bench)) >> 8, 0)
-    bench.log.info("half, offset, refused, latched: %s", outcomes)
-    latched_runs = sum(o[3] for o in outcomes)
+    bench.log.info("bank, half, offset, refused, latched: %s", outcomes)
+    latched_runs = sum(o[4] for o in outcomes)
     expect(bench, "experiments", bench.sb.tally["experiments"], latched_runs)
     bench.sync()
 
@@ -1254,8 +1260,9 @@ def test_model_refusals():
     live.written = {(b, 1, s) for b in range(BASES) for s in range(VPL)}
     assert live.round0(100, 1, 1) == ROUND0_LATCHED
     live.addr = addr_value(0, 1, 0, 0)
-    # the header cycle judges before the latch, which refuses from 101 on
-    assert not live.refusal(Access(WT_DATA, True, 0x1111_1111, setup=100))
+    # the latch in 101 refuses every write that completes from 101 on
+    assert not live.refusal(Access(WT_DATA, True, 0x1111_1111, setup=99))
+    assert live.refusal(Access(WT_DATA, True, 0x1111_1111, setup=100))
     assert live.access(Access(WT_DATA, True, 0x1111_1111, setup=101)).err
     assert live.access(Access(WT_DATA, True, 0x1111_1111, setup=102)).err
     live.release(200, 1)

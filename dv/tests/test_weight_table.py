@@ -184,6 +184,7 @@ class Bench:
         self.rejected = []
         self.disp_checks = deque()
         self.completed = []
+        self.latch_now = None
 
     async def start(self):
         dut = self.dut
@@ -351,6 +352,7 @@ class Bench:
         dut.disp_bank_i.value = banks
         dut.disp_slot_i.value = slots
         self.disp_mask = re
+        self.latch_now = latch_bank
 
         # APB
         if self.phase is None and self.queue:
@@ -405,7 +407,10 @@ class Bench:
         transfer.err = int(dut.pslverr_o.value)
         transfer.rdata = int(dut.prdata_o.value)
         if transfer.addr == WT_DATA:
-            expect_err = transfer.expect_err or transfer.held
+            # a write that completes in the cycle in which a round 0
+            # latches its bank is refused then
+            expect_err = transfer.expect_err or transfer.held or (
+                transfer.write and self.latch_now == model.addr[1])
             where = (f"cycle {self.cycle}: WT_DATA {'write' if transfer.write else 'read'}"
                      f" at {model.addr} set up in {transfer.setup}")
             assert transfer.err == int(expect_err), (
@@ -519,32 +524,35 @@ def expected_meet(half, offset):
     """(refused, latched) of a write whose setup phase is `offset` cycles
     from the round-0 header of cycle t, from the table of requests that meet
     on the table. The bank is checked, latched and counted in cycle t + 1,
-    and a write set up in that cycle or later is refused. A half 0
-    completes in cycle t + offset + 1 and clears its word's bit from the
-    next cycle, so the check sees it when it completes in cycle t or
-    earlier. The half 0 of a half 1 was written long before, so the bank is
-    loaded at the check only when the half 1 completed in cycle t or
-    earlier."""
+    and a write that completes in that cycle or later, so one set up in
+    cycle t or later, is refused. A half 0 completes in cycle
+    t + offset + 1 and clears its word's bit from the next cycle, so the
+    check sees it when it completes in cycle t or earlier. The half 0 of a
+    half 1 was written long before, so the bank is loaded at the check only
+    when the half 1 completed in cycle t or earlier, and a half 1 set up in
+    cycle t meets no latch."""
     if half == 0:
-        return (int(offset >= 1), int(offset >= 0))
+        return (int(offset >= 0), int(offset >= 0))
     return (0, int(offset <= -1))
 
 
 @cocotb.test()
 async def test_write_meets_latch(dut):
     """A write to the bank of a round 0 at every offset of its setup phase
-    from 4 cycles before to 4 after the round-0 header, of each half:
-    refused from the latch cycle on, and a latched slab never changes."""
+    from 4 cycles before to 4 after the round-0 header, of each half, on
+    both banks: refused when it completes in the latch cycle or later, the
+    latched bank stays loaded, and a latched slab never changes."""
     bench = await new_bench(dut, seed=3)
     model = bench.model
     outcomes = []
-    for half in (0, 1):
+    for bank, half in ((b, h) for b in (0, 1) for h in (0, 1)):
         for offset in range(-4, 5):
             await fresh_loaded(bench)
             slot = bench.rng.randrange(bench.slots)
             word = random_word(bench.rng)
             low, high = halves(word)
-            await bench.set_addr(0, 0, slot)
+            basis = bench.rng.randrange(2)
+            await bench.set_addr(basis, bank, slot)
             if half:
                 first = await bench.access(WT_DATA, True, low)
                 assert not first.err
@@ -552,7 +560,7 @@ async def test_write_meets_latch(dut):
             # at the earliest
             setup = bench.cycle + 6
             t = setup - offset
-            bench.at(t, "round0", 0)
+            bench.at(t, "round0", bank)
             while bench.cycle < setup - 1:
                 await bench.step()
             write = bench.submit(WT_DATA, True, high if half else low)
@@ -561,15 +569,22 @@ async def test_write_meets_latch(dut):
             assert write.setup == setup, (write.setup, setup)
             latched = any(c == t for c, _ in bench.latched)
             outcome = (int(write.err), int(latched))
-            outcomes.append((half, offset) + outcome)
+            outcomes.append((bank, half, offset) + outcome)
             assert outcome == expected_meet(half, offset), (
-                f"half {half}, setup at round 0 {offset:+d}: refused and "
-                f"latched {outcome}, expected {expected_meet(half, offset)}")
-            # the latched slab, read by a dispatch of the written slot
+                f"bank {bank} half {half}, setup at round 0 {offset:+d}: "
+                f"refused and latched {outcome}, expected "
+                f"{expected_meet(half, offset)}")
             if latched:
-                bench.at(bench.cycle + 2, "dispatch", 0, basis=0, slot=slot)
+                loaded, _, _ = await read_state(bench)
+                assert loaded >> bank & 0b101 == 0b101, (
+                    f"bank {bank} half {half}, setup at round 0 "
+                    f"{offset:+d}: WT_STATE.loaded 0x{loaded:x} while the "
+                    "bank is latched")
+                # the latched slab, read by a dispatch of the written slot
+                bench.at(bench.cycle + 2, "dispatch", bank, basis=basis,
+                         slot=slot)
                 await bench.run(4)
-    dut._log.info("half, offset, refused, latched: %s", outcomes)
+    dut._log.info("bank, half, offset, refused, latched: %s", outcomes)
 
 
 @cocotb.test()

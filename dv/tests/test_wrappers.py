@@ -100,6 +100,8 @@ async def record_pin(dut, pin):
         await FallingEdge(dut.clk_i)
         fence.append(int(dut.fence_o.value))
         reset.append(int(dut.rst_no.value))
+        assert int(dut.run_o.value) == reset[-1], \
+            f"edge {k}: run_o differs from rst_no"
     return fence, reset
 
 
