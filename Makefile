@@ -213,7 +213,7 @@ mutants-draw:
 
 # units at the default build, the top at the reduced layout build and at the
 # default build (full)
-SYN_UNITS ?= engine ingest round_buffer scheduler checker release frame handoff regs top full
+SYN_UNITS ?= engine ingest round_buffer scheduler checker release frame handoff regs weight_table top full
 SYN_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
 synth: $(addprefix synth-,$(SYN_UNITS)) synth-engine-d5
@@ -240,7 +240,7 @@ synth-%:
 # and correction units, each on its own. make pnr-<unit> with SBQ_DMAX and
 # SBQ_ENGINES lays out one unit at any build (make pnr-engine the engine
 # whole).
-PNR_UNITS        ?= engine scheduler ingest round_buffer checker handoff regs release frame
+PNR_UNITS        ?= engine scheduler ingest round_buffer checker handoff regs weight_table release frame
 PNR_ENGINE_UNITS ?= grow fuse peel engine_load engine_ctrl engine_corr
 PNR_CORES        ?= 4
 PNR_CHECK         = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt

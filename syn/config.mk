@@ -8,8 +8,8 @@
 
 # SBQ_UNIT names one target: engine, grow, fuse, peel, engine_load,
 # engine_ctrl, engine_corr, ingest, round_buffer, scheduler, checker, release,
-# frame, handoff, regs, top or full. The units default to the full-size build,
-# top to the reduced build and full to the default build.
+# frame, handoff, regs, weight_table, top or full. The units default to the
+# full-size build, top to the reduced build and full to the default build.
 SBQ_UNIT ?= engine
 
 ifeq ($(SBQ_UNIT),top)
