@@ -60,6 +60,10 @@ FORMAT_FILES = $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/asap7/*.sv dv/form
 # builds linted LINT_JOBS at a time, each into its own log, shown in order
 LINT_JOBS ?= $(JOBS)
 
+# The second Verilator pass reads the design without its assertions and
+# reports only a reset that is also used as data, with no waiver.
+LINT_RESETS = --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET
+
 lint:
 	@mkdir -p $(BUILD)/lint && rm -f $(BUILD)/lint/lint_*
 	@echo $(BUILDS) $(LINT_ONLY) | tr ' ' '\n' | xargs -P $(LINT_JOBS) -I{} sh -c ' \
@@ -67,6 +71,8 @@ lint:
 	  status=0; \
 	  { echo "lint D_MAX=$$d NUM_ENGINES=$$n"; \
 	    verilator --lint-only -Wall -Irtl $(LINT_CFG) -F $(FILELIST) \
+	      --top-module $(TOP) -GDMax=$$d -GNumEngines=$$n || status=1; \
+	    verilator $(LINT_RESETS) -Irtl -F $(FILELIST) \
 	      --top-module $(TOP) -GDMax=$$d -GNumEngines=$$n || status=1; \
 	    slang -q -Irtl -F $(FILELIST) --top $(TOP) \
 	      -G DMax=$$d -G NumEngines=$$n || status=1; } > $$log 2>&1; \

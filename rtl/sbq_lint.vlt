@@ -7,9 +7,11 @@
 // testbench model and the software header use.
 lint_off -rule UNUSEDPARAM -file "*sbq_pkg.sv"
 
-// Assertions are disabled through the asynchronous reset (disable iff), which
-// the linter reports as a synchronous use of the reset net.
-lint_off -rule SYNCASYNCNET
+// Assertions sample the internal resets in disable iff and $fell, which the
+// linter reports against the reset flop of each reset controller. The design
+// itself is checked for a reset used as data by a second pass of make lint,
+// which leaves the assertions out and takes no waiver.
+lint_off -rule SYNCASYNCNET -file "*sbq_rst_sync.sv" -match "*u_*_rst.reset_q'"
 
 // Field names such as far match words of the generated C++ model only.
 lint_off -rule SYMRSVDWORD
