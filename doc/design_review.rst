@@ -22,7 +22,8 @@ review of the fixes of R33 to R39. R42 to R45 came from the work on the step
 rule, the control proof, the known-issue marks and the layout of the default
 engine, R46 from a reading of the scheduler after the fix of R41, and R47
 from the stuck-node test on the step rule. R48 came from the work on the
-weight table, and R49 from the two-core CI run. The last column names the test or run that covers each finding, or
+weight table, and R49 from the two-core CI run. R50 to R57 came from a
+review of the circuit-level landings and of the laid-out block. The last column names the test or run that covers each finding, or
 states that none exists yet.
 
 A second review, of the step rule, the unit-by-unit layout and the
@@ -646,6 +647,75 @@ The findings are listed below in the order they were raised.
        ``libstdbuf``, and fails when that library is missing.
      - ``test_stuck_fuse``, an expected failure again with its log's 42,605
        assertion messages whole
+   * - R50
+     - ``pslverr_o`` is driven from a flop with no reset. It loads in every
+       cycle, but its value before the first load with defined inputs is
+       unknown, and control state must be reset under the coding rules.
+     - low
+     - The error flop, and the flop that marks a table write, are reset by
+       the register file's internal reset. The read word stays a data flop.
+     - ``test_top_regs.py::test_reset_pins_at_ports``, an access in the
+       first open cycle after a core reset alone and after an APB reset
+       alone, each with its ``pslverr``
+   * - R51
+     - A half 0 written to bank ``b`` and set up in the cycle of a
+       circuit-level round-0 header completes in the latch cycle. It is
+       taken after the check, so the round 0 latches the bank while the
+       word's written bit is cleared, and ``WT_STATE`` shows the bank not
+       loaded while an experiment uses it.
+     - medium
+     - A write that completes in the cycle in which a round 0 latches its
+       bank is refused then. The latch comes from flops of ingest and the
+       table, and the register file adds it to the error of the completing
+       cycle and withholds the take, so both halves are refused in that
+       cycle.
+     - ``test_weight_table.py::test_write_meets_latch`` and
+       ``test_top_weights.py::test_round0_meets_writes``, each half on both
+       banks at every offset from the header, with the bank loaded while it
+       is latched
+   * - R53
+     - A ``WT_DATA`` read set up in cycle ``s`` and abandoned by the master
+       as ``presetn_i`` falls in ``s`` or ``s + 1``. The table word arrives
+       with no access phase before the fence rises, and the assertion
+       ``a_table_read_done`` fails, while the read is dropped and the reset
+       proceeds correctly.
+     - low
+     - The assertion is disabled while the pin is low, like the other
+       checks of the register file that depend on the master. No other
+       assertion of the register file or the weight table lacks it.
+     - ``test_top_regs.py::test_table_read_abandoned`` on the ``D_MAX`` 3
+       two-engine and the default build, with the first transfers after
+       the fence reading ``WT_ADDR`` 0 and ``WT_DATA`` 0
+   * - R55
+     - ``rst_ni`` falls, from a source not timed to ``clk_i``, inside the
+       aperture of an edge in which the checker reports a window. The pin
+       gated the counter, status and ``LAST_ERR`` events, the streams,
+       ``flip_strobe_o``, the internal ``cmt_tready`` and the refusals of
+       ``ENG_RETIRE`` and the table combinationally, and ``presetn_i`` gated
+       ``irq_o``, so a counter could keep a mix of two values through the
+       core reset and a port could be seen differently on both sides.
+     - high
+     - The pins reach the ports and the register file only through the
+       fences, flops of the reset controllers on ``clk_i``. The streams and
+       the strobe close at ``f + 3``, ``irq_o`` is low while the register
+       file is fenced, and the reset pins are asynchronous inputs with no
+       timed path. The few cycles at power-up before a controller's state
+       is defined are a stated limit of the interface specification.
+     - ``test_top_regs.py::test_reset_pins_at_ports``, the ports in the
+       cycle a pin falls and the next six, and the late event of that cycle
+       counted
+   * - R57
+     - Verilator's ``SYNCASYNCNET`` was waived for every file, so a new use
+       of a reset as data in the design would pass lint. The waiver covered
+       the assertions and one use in the top, the configuration held for
+       the core loaded with the APB internal reset as its enable.
+     - low
+     - The top takes that enable from a flop of the APB controller that
+       repeats its internal reset. The waiver covers only the sampling of
+       the two internal resets by assertions, and ``make lint`` checks every
+       build once more without assertions and without a waiver for a reset
+       used as data.
+     - ``make lint`` on every build
 
 Review of the step rule and the circuit-level graph
 ===================================================
