@@ -899,11 +899,11 @@ async def test_write_round0_offsets(dut, bank):
     table of requests that meet on the table. The bank is checked, latched
     and counted in cycle t + 1 against the writes completed up to t. A
     half 0 set up in t - 1 or earlier leaves its word unwritten at the
-    check and rejects the round 0, and one set up in t is taken after the
-    check. A pair whose half 1 is set up in t - 1 or earlier is latched
+    check and rejects the round 0, and one set up in t completes in the
+    latch cycle and is refused. A pair whose half 1 is set up in t - 1 or earlier is latched
     whole, and one whose half 1 is set up in t or t + 1 is taken and
-    rejects the round 0 through its half 0. Any other write set up in
-    t + 1 or later is refused. Each experiment that starts is decoded at
+    rejects the round 0 through its half 0. Any other write that completes
+    in t + 1 or later is refused. Each experiment that starts is decoded at
     exactly L with the slab that its round 0 latched. The case runs on each
     bank."""
     bench = await new_bench(dut, "test_write_round0_offsets", 9 + bank)
@@ -967,7 +967,7 @@ async def test_write_round0_offsets(dut, bank):
     wanted = {("half 0", -3): (0, ROUND0_REJECT),
               ("half 0", -2): (0, ROUND0_REJECT),
               ("half 0", -1): (0, ROUND0_REJECT),
-              ("half 0", 0): (0, ROUND0_LATCHED),
+              ("half 0", 0): (1, ROUND0_LATCHED),
               ("half 0", 1): (1, ROUND0_LATCHED),
               ("half 0", 2): (1, ROUND0_LATCHED),
               ("half 0", 3): (1, ROUND0_LATCHED),

@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from sbq_env import (  # noqa: E402
-    REG, RESET_GRACE, STATUS_ALL, STATUS_BIT, generate, new_bench,
+    FENCE_RISE, REG, RESET_GRACE, STATUS_ALL, STATUS_BIT, generate, new_bench,
     scaled_cfg)
 from sbq_top_build import TopBuilds  # noqa: E402
 
@@ -41,13 +41,14 @@ def running_engines(dut):
 # =============================================================================
 
 @cocotb.test()
-@cocotb.parametrize(offset=[-3, -2, -1, 0, 1])
+@cocotb.parametrize(offset=[-3, -2, -1, 0, 1, 3, 4, 5])
 async def test_retire_busy_core_reset(dut, offset):
     """ENG_RETIRE of an engine that runs a copy of an A window, completing
     `offset` cycles after the core reset pin falls (before it when
-    negative). A write whose setup phase finds the pin low completes with
-    pslverr and retires nothing. Any earlier write reaches the running core,
-    so STATUS.retired is set although the core reset follows within three
+    negative). A write whose setup phase finds the core fence up, from
+    FENCE_RISE cycles after the pin falls, completes with pslverr and
+    retires nothing. Any earlier write reaches the running core, so
+    STATUS.retired is set although the core reset follows within a few
     cycles, and the core reset then returns the engine to service. A new
     experiment after the reset is decoded exactly, on every engine."""
     bench = await new_bench(dut, f"test_retire_busy_core_reset/offset={offset}",
@@ -87,7 +88,7 @@ async def test_retire_busy_core_reset(dut, offset):
     retired = await bench.read("ENG_RETIRED")
     status = await bench.read("STATUS")
     taken = (status >> STATUS_BIT["retired"]) & 1
-    refused = op.setup_cycle >= fall
+    refused = op.setup_cycle >= fall + FENCE_RISE
     want = (int(refused), 0, int(not refused))
     got = (op.err, retired, taken)
     bench.log.info("engine %d retired %d cycles from the pin falling, "
@@ -125,7 +126,7 @@ async def test_retire_busy_core_reset(dut, offset):
 # Builds
 # =============================================================================
 
-RETIRE_OFFSETS = [-3, -2, -1, 0, 1]
+RETIRE_OFFSETS = [-3, -2, -1, 0, 1, 3, 4, 5]
 
 EDGE_TESTS = [f"test_retire_busy_core_reset/offset={offset}"
               for offset in RETIRE_OFFSETS]

@@ -1131,9 +1131,9 @@ async def retire_around_reset(bench, which, offset, last):
 async def test_retire_core_reset(dut):
     """ENG_RETIRE of one engine written in each cycle from three cycles
     before a core reset pin falls to 14 cycles after it rises. A write set
-    up while the core is closed (its pin low or its fence up) completes with
-    pslverr and retires nothing. Any other write retires the engine and
-    sets STATUS.retired, and one done before the pin falls is returned to
+    up while the core is closed (its fence up) completes with pslverr and
+    retires nothing. Any other write retires the engine and sets
+    STATUS.retired, and one set up before the fence rises is returned to
     service by the core reset."""
     bench, _, last = await retire_bench(dut, "test_retire_core_reset", 12)
     outcomes = []
@@ -1151,7 +1151,7 @@ async def test_retire_core_reset(dut):
         refused = core_closed(op.setup_cycle, fall, rise)
         if refused:
             want = (1, 0, 0)
-        elif op.setup_cycle < fall:
+        elif op.setup_cycle < fall + FENCE_RISE:
             want = (0, 0, 1)
         else:
             want = (0, last, 1)

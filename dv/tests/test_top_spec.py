@@ -180,8 +180,8 @@ def sections_of_checked(bench):
 
 # Core pin fall relative to the release cycle of the first record, and the
 # pin length
-CLOSE_OFFSETS = [(-9, 8), (-1, 8), (0, 8), (1, 12), (2, 8), (5, 8),
-                 (9, 10), (10, 8), (13, 16)]
+CLOSE_OFFSETS = [(-9, 8), (-3, 8), (-2, 8), (-1, 8), (0, 8), (1, 12), (2, 8),
+                 (5, 8), (9, 10), (10, 8), (13, 16)]
 
 
 @cocotb.test()
@@ -189,10 +189,11 @@ async def test_reset_closed_outputs(dut):
     """A core reset pin falling at offsets from -9 to 13 cycles around the
     release cycle of the first record of a d = 3 experiment, while rounds
     are being sent and the sink stalls that record. The syndrome ready, the
-    commit valid and the strobe must be low in every cycle from the pin
-    falling until the fence drops, a strobe due before the pin fell must
-    come, and a record released before it may only be cut. After each
-    reset a new experiment runs exactly."""
+    commit valid and the strobe must be low in every cycle from the fence
+    rising, FENCE_RISE cycles after the pin falls, until the fence drops, a
+    strobe due before the fence rises must come, and a record released
+    before it may only be cut. After each reset a new experiment runs
+    exactly."""
     bench = await new_bench(dut, "test_reset_closed_outputs", 1)
     bench.sb.full_limit = True
     d = 3
@@ -219,7 +220,7 @@ async def test_reset_closed_outputs(dut):
         while bench.syn.busy():
             await bench.run_cycles(8)
         await bench.wait_core_ready()
-        if (release in bench.closed.strobes) != (offset > 0):
+        if (release in bench.closed.strobes) != (offset > -FENCE_RISE):
             bench.fail(f"offset {offset}: strobe cycles "
                        f"{bench.closed.strobes[-3:]}, release {release}, "
                        f"pin low from {fall}")
