@@ -80,7 +80,7 @@ turn.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every build, and Verible's formatter in verify mode |
+| `make lint` | Verilator `-Wall` and slang on every build, a second Verilator pass without assertions that fails on a reset used as data, and Verible's formatter in verify mode |
 | `make elab` | Yosys elaboration, failing on a latch, loop, undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs of `dv/formal` in `FORMAL_TASKS` |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
