@@ -60,6 +60,10 @@ FORMAT_FILES = $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/asap7/*.sv dv/form
 # builds linted LINT_JOBS at a time, each into its own log, shown in order
 LINT_JOBS ?= $(JOBS)
 
+# The second Verilator pass reads the design without its assertions and
+# reports only a reset that is also used as data, with no waiver.
+LINT_RESETS = --lint-only -DSYNTHESIS -Wno-lint -Wno-style -Wwarn-SYNCASYNCNET
+
 lint:
 	@mkdir -p $(BUILD)/lint && rm -f $(BUILD)/lint/lint_*
 	@echo $(BUILDS) $(LINT_ONLY) | tr ' ' '\n' | xargs -P $(LINT_JOBS) -I{} sh -c ' \
@@ -67,6 +71,8 @@ lint:
 	  status=0; \
 	  { echo "lint D_MAX=$$d NUM_ENGINES=$$n"; \
 	    verilator --lint-only -Wall -Irtl $(LINT_CFG) -F $(FILELIST) \
+	      --top-module $(TOP) -GDMax=$$d -GNumEngines=$$n || status=1; \
+	    verilator $(LINT_RESETS) -Irtl -F $(FILELIST) \
 	      --top-module $(TOP) -GDMax=$$d -GNumEngines=$$n || status=1; \
 	    slang -q -Irtl -F $(FILELIST) --top $(TOP) \
 	      -G DMax=$$d -G NumEngines=$$n || status=1; } > $$log 2>&1; \
@@ -213,7 +219,7 @@ mutants-draw:
 
 # units at the default build, the top at the reduced layout build and at the
 # default build (full)
-SYN_UNITS ?= engine ingest round_buffer scheduler checker release frame handoff regs top full
+SYN_UNITS ?= engine ingest round_buffer scheduler checker release frame handoff regs weight_table top full
 SYN_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
 synth: $(addprefix synth-,$(SYN_UNITS)) synth-engine-d5
@@ -240,7 +246,7 @@ synth-%:
 # and correction units, each on its own. make pnr-<unit> with SBQ_DMAX and
 # SBQ_ENGINES lays out one unit at any build (make pnr-engine the engine
 # whole).
-PNR_UNITS        ?= engine scheduler ingest round_buffer checker handoff regs release frame
+PNR_UNITS        ?= engine scheduler ingest round_buffer checker handoff regs weight_table release frame
 PNR_ENGINE_UNITS ?= grow fuse peel engine_load engine_ctrl engine_corr
 PNR_CORES        ?= 4
 PNR_CHECK         = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt

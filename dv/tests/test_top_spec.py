@@ -51,8 +51,9 @@ LAST_ERR_THREE = 1 << 16
 
 class ClosedWatch:
     """s_axis_syn_tready, m_axis_cmt_tvalid and flip_strobe_o in every
-    cycle in which the core is closed, from the cycle its pin falls to the
-    cycle before its fence drops. The specification states no tolerance."""
+    cycle in which the core is closed, from the cycle its fence rises,
+    FENCE_RISE cycles after its pin falls, to the cycle before the fence
+    drops. The specification states no tolerance."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -73,8 +74,9 @@ class ClosedWatch:
         if self.fall is None:
             return False
         if self.level == 0:
-            return k >= self.fall
-        return self.fall <= k < self.rise + FENCE_RISE + RESET_FENCE
+            return k >= self.fall + FENCE_RISE
+        return self.fall + FENCE_RISE <= k < \
+            self.rise + FENCE_RISE + RESET_FENCE
 
     async def _run(self):
         dut = self.dut
@@ -178,8 +180,8 @@ def sections_of_checked(bench):
 
 # Core pin fall relative to the release cycle of the first record, and the
 # pin length
-CLOSE_OFFSETS = [(-9, 8), (-1, 8), (0, 8), (1, 12), (2, 8), (5, 8),
-                 (9, 10), (10, 8), (13, 16)]
+CLOSE_OFFSETS = [(-9, 8), (-3, 8), (-2, 8), (-1, 8), (0, 8), (1, 12), (2, 8),
+                 (5, 8), (9, 10), (10, 8), (13, 16)]
 
 
 @cocotb.test()
@@ -187,10 +189,11 @@ async def test_reset_closed_outputs(dut):
     """A core reset pin falling at offsets from -9 to 13 cycles around the
     release cycle of the first record of a d = 3 experiment, while rounds
     are being sent and the sink stalls that record. The syndrome ready, the
-    commit valid and the strobe must be low in every cycle from the pin
-    falling until the fence drops, a strobe due before the pin fell must
-    come, and a record released before it may only be cut. After each
-    reset a new experiment runs exactly."""
+    commit valid and the strobe must be low in every cycle from the fence
+    rising, FENCE_RISE cycles after the pin falls, until the fence drops, a
+    strobe due before the fence rises must come, and a record released
+    before it may only be cut. After each reset a new experiment runs
+    exactly."""
     bench = await new_bench(dut, "test_reset_closed_outputs", 1)
     bench.sb.full_limit = True
     d = 3
@@ -217,7 +220,7 @@ async def test_reset_closed_outputs(dut):
         while bench.syn.busy():
             await bench.run_cycles(8)
         await bench.wait_core_ready()
-        if (release in bench.closed.strobes) != (offset > 0):
+        if (release in bench.closed.strobes) != (offset > -FENCE_RISE):
             bench.fail(f"offset {offset}: strobe cycles "
                        f"{bench.closed.strobes[-3:]}, release {release}, "
                        f"pin low from {fall}")
