@@ -1797,6 +1797,9 @@ listed below.
      - ``test_budget_extremes``: the largest ``BUDGET``, then the smallest
        ``L`` that ``BUDGET`` 200 allows
      - also the largest ``L`` of the ``LATENCY`` field ahead of both
+   * - ``test_rate_dmax`` (rate tests, ``D_MAX`` 11)
+     - round 0 and 60 rounds back to back at d = 11
+     - round 0 and 300 rounds, as ``test_rate_d3`` runs at d = 3 in CI
 
 The abort offsets left out meet no window state that CI misses. Offset 12
 is revealed in the same cycle as offset 1, and with the seven offsets kept
