@@ -676,6 +676,9 @@ by a reviewer who took no part in it.
      - * ``test_top_circuit.py::test_both_bases_overflow``, d = 5, an A
          window of each basis overflowing at once, every record at exactly
          ``L`` and equal to the model, no backstop
+       * ``test_top_dispatch.py::test_both_bases_one_cycle``, d = 11, both
+         A windows overflowing, checked on the engines' dispatch and slab
+         ports
        * ``test_scheduler.py::test_slab_both_bases`` and ``test_slab_need``
        * ``test_slab_feed.py``, the slab stream of each basis
    * - C2
@@ -754,15 +757,19 @@ by a reviewer who took no part in it.
        close at ``s + 10``, X is taken first on the tie, and the one issue
        stage waits for the X port, so ``A_k+1`` Z, whose port is free, is
        dispatched about 66 cycles late (165 at ``D_MAX`` 17). Found by
-       reading the issue stage; not reproduced.
+       reading the issue stage.
      - medium
      - none yet. A late dispatch gets a smaller limit, so the release stays
        exact and the window can overflow sooner or be released not decoded.
        The fix is an issue stage per basis, or a pick that passes over a
        window whose port is held by a slab stream.
-     - ``test_review_circuit.py::test_issue_holds_other_basis`` counts such
-       cycles at ``D_MAX`` 5 (none in three dense experiments). No test at
-       ``D_MAX`` 11 or 17
+     - * ``test_top_dispatch.py::test_stream_other_basis``, the case at
+         ``D_MAX`` 11 on the scheduler's and engines' ports, ``A_2`` Z within
+         ``PickLatency`` of its pick
+       * ``test_top_dispatch.py::test_dense_circuit_pool``, no ready window
+         behind the other basis's port in dense traffic at ``D_MAX`` 11
+       * ``test_review_circuit.py::test_issue_holds_other_basis`` at
+         ``D_MAX`` 5. No test at ``D_MAX`` 17
    * - C8
      - The top-level circuit tests kept every case as a strict expected
        failure for a rejected round 0 after circuit mode was enabled, so the

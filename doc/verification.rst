@@ -1085,10 +1085,12 @@ These bins were measured on a subset of the coverage run (``SBQ_COVERAGE=1``
 on ``test_top_circuit.py``, ``test_top_weights.py`` and
 ``test_engine_circuit.py`` without the long tests, the ``D_MAX`` 17 engine
 build and the ``D_MAX`` 11 top build, two workers), merged and listed by
-``check_coverage.py --bins``. Every bin was hit
-except ``cg_modes`` both, which no test reached. In ``test_mode_changes`` no
-engine was seen holding a circuit-level window while the phenomenological
-experiment that follows dispatched. The round-0 latch cycle refusal on bank 1
+``check_coverage.py --bins``. Every bin was hit except ``cg_modes`` both,
+which ``test_mode_changes`` does not reach. That bin is hit by
+``test_top_dispatch.py::test_both_graphs_in_flight`` on the ``D_MAX`` 5 build
+(measured on its own coverage build), where the first windows of each
+experiment are dispatched while engines still hold the last windows of the
+experiment of the other graph before it. The round-0 latch cycle refusal on bank 1
 is reached by the bank 1 case of ``test_write_round0_offsets``. The engine
 bench alone reaches every edge-class bin once its ``D_MAX`` 11 build is
 included. The full ``make
@@ -1717,7 +1719,8 @@ folder on the eight cores of this machine, with the layouts stopped. It took
 3,171 s (53 minutes, 259 minutes of processor time). The coverage suite took
 1,614 s and ended with 452 passed, 32 skipped and 3 expected failures, at
 98.6 % of lines (4,349 of 4,411), 98.8 % of branches (1,441 of 1,458) and 113
-of 114 cover points, the one unhit bin listed with its reason. Lint and elab
+of 114 cover points, the one unhit bin listed with its reason (that bin has
+since been hit, see the cover points above). Lint and elab
 passed beside it. Of the formal tasks, ``epoch`` ``prove_pipe`` failed its
 induction on ``spc_held_header``, because the harness did not yet state where
 the new round-0 bank check of ingest can be pending. With that fact added as
@@ -1838,13 +1841,17 @@ with its reason.
 * With one issue stage, a window waits for the read port of its basis while a
   slab stream holds it, and a ready window of the other basis waits behind it,
   so at d = 11 it can be dispatched about 66 cycles late with a smaller limit
-  (design review C7, found by reading and not reproduced at ``D_MAX`` 5).
+  (design review C7). ``test_top_dispatch.py::test_stream_other_basis``
+  reproduces it at ``D_MAX`` 11, where ``A_2`` Z is dispatched 59 cycles
+  after its close, and ``test_dense_circuit_pool`` sees a B window wait
+  behind the other basis's port in dense traffic.
 * A window picked for a port that a slab stream holds waits up to the stream's
   length plus 3 cycles, beyond the 4 cycles of ``PickLatency``, so it can be
   released not decoded near its latest dispatch cycle.
-* The top-level test of design review C1 runs at ``D_MAX`` 5 and checks that
-  both bases' A windows close on one beat and overflow, not that they are
-  dispatched in one cycle.
+* A windows of both bases that close on one beat are dispatched 7 cycles
+  apart at ``D_MAX`` 11, because one window is issued per pick, so
+  ``test_top_dispatch.py::test_both_bases_one_cycle`` fails its check of a
+  dispatch in one cycle. Their slab streams still run side by side.
 * The engine does not check that the first slab word comes no later than the
   first defect beat could, which its step count relies on; the slab stream's
   timing is checked at the stream's bench.

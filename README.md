@@ -136,7 +136,7 @@ of this tree. The verification report gives each of them in full.
 | Random engine windows | 8,000, 1,620 of them overflow, no failure | `make soak-engine` | 1.0 |
 | Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
 | Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions) | `make formal` | current |
-| Coverage | 98.6 % of lines, 98.8 % of branches, 113 of 114 cover points (the bin of both graphs in flight unhit, listed); suite 452 passed, 32 skipped, 3 expected failures | `make coverage` | current |
+| Coverage | 98.6 % of lines, 98.8 % of branches, 113 of 114 cover points (the bin of both graphs in flight, unhit in that run, is now hit by its own test); suite 452 passed, 32 skipped, 3 expected failures | `make coverage` | current |
 | Mutants | 30 killed, 2 proved equivalent, 2 waived, 2 left the table with their line (M18 and M27, in the removed neighbour unit), of 36 rows | `make mutants` | current |
 | Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | growth 45,700 cells, 45 macros, +139.9 ps; peeling 20,235 cells, 24 macros, +235 ps; correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-<unit> SBQ_DMAX=11` | current |
 | `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | before circuit mode |
