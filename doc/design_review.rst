@@ -791,6 +791,9 @@ by a reviewer who took no part in it, and C12 from the fix of C7.
      - * ``test_top_circuit.py::test_both_bases_overflow``, d = 5, an A
          window of each basis overflowing at once, every record at exactly
          ``L`` and equal to the model, no backstop
+       * ``test_top_dispatch.py::test_both_bases_one_cycle``, d = 11, both
+         A windows overflowing, checked on the engines' dispatch and slab
+         ports
        * ``test_scheduler.py::test_slab_both_bases`` and ``test_slab_need``
        * ``test_slab_feed.py``, the slab stream of each basis
    * - C2
