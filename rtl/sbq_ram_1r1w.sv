@@ -72,12 +72,22 @@ module sbq_ram_1r1w #(
   localparam int unsigned Shape = Choice / (MaxFold + 1);
   localparam int unsigned Fold = Choice % (MaxFold + 1);
 
-  // The macros are charged their tiles plus a word of flops for the read
-  // hold and multiplexer, and are used where that is the smaller area.
+  // Macro-shaped instances keep a write buffer of one macro word, its lane
+  // flags and word address, and a read overlay word (see Collision rule).
+  localparam int unsigned ShapeLanes = 1 << Fold;
+  localparam int unsigned ShapeWords = (Depth + ShapeLanes - 1) / ShapeLanes;
+  localparam int unsigned BufferBits = (Width + 1) * ShapeLanes + sbq_pkg::sbq_clog2(
+      ShapeWords
+  ) + Width + 2;
+
+  // The macros are charged their tiles, a word of flops for the read hold and
+  // multiplexer and the write buffer, and are used where that is the smaller
+  // area.
   localparam int unsigned FlopArea = Depth * Width * FlopBitArea;
   localparam int unsigned MacroArea = tiles(
       ShapeDepth[Shape], ShapeWidth[Shape], Fold
-  ) * ShapeArea[Shape] + Width * FlopBitArea;
+  ) * ShapeArea[Shape] + (Width + BufferBits) * FlopBitArea;
+  localparam bit MacroShape = MacroArea < FlopArea;
 
   // macros in the layout flow only (SBQ_ASAP7_MACROS), behavioral array in
   // simulation and elaboration
@@ -86,7 +96,129 @@ module sbq_ram_1r1w #(
 `else
   localparam bit MacroFlow = 1'b0;
 `endif
-  localparam bit UseMacro = MacroFlow && MacroArea < FlopArea;
+  localparam bit UseMacro = MacroFlow && MacroShape;
+
+  // storage geometry, folded for macro shapes in both branches
+  localparam int unsigned LaneBits = MacroShape ? Fold : 0;
+  localparam int unsigned Lanes = 1 << LaneBits;
+  localparam int unsigned LaneW = sbq_pkg::sbq_clog2(Lanes);
+  localparam int unsigned Words = (Depth + Lanes - 1) / Lanes;
+  localparam int unsigned WordW = sbq_pkg::sbq_clog2(Words);
+  localparam int unsigned RowBits = Lanes * Width;
+
+  // ===========================================================================
+  // Collision rule
+  // ===========================================================================
+
+  // Storage of a macro shape never reads and writes one macro word in a
+  // cycle. A write whose macro word is read in the same cycle is parked in
+  // the write buffer, and later writes to that word merge into it lane by
+  // lane. The buffer is written back in a cycle whose read is of another
+  // word and that has no other write for the storage. A read of the buffered
+  // word takes the buffered lanes from the overlay register, so every read
+  // returns its word as last written before its cycle, a write in the same
+  // cycle not included.
+
+  // Flop shapes leave the write lane and the buffer hit unused, and the
+  // macro branch leaves word address bits past its last row unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  WordW-1:0] read_word;
+  logic [  WordW-1:0] store_word;
+  logic [  LaneW-1:0] write_lane;
+  logic               buffer_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  LaneW-1:0] read_lane;
+  logic [  WordW-1:0] write_word;
+  logic               store_we;
+  logic [  Lanes-1:0] store_lanes;
+  logic [RowBits-1:0] store_wdata;
+  logic               overlay_select;
+  logic [  Width-1:0] overlay_word;
+
+  assign read_word  = WordW'(raddr_i >> LaneBits);
+  assign write_word = WordW'(waddr_i >> LaneBits);
+
+  if (LaneBits > 0) begin : g_lane_select
+    assign read_lane  = LaneW'(raddr_i);
+    assign write_lane = LaneW'(waddr_i);
+  end else begin : g_one_lane
+    assign read_lane  = '0;
+    assign write_lane = '0;
+  end
+
+  if (MacroShape) begin : g_buffer
+    logic               buffer_valid_q;
+    logic [  WordW-1:0] buffer_word_q;
+    logic [  Lanes-1:0] buffer_lanes_q;
+    logic [RowBits-1:0] buffer_data_q;
+    logic               overlay_select_q;
+    logic [  Width-1:0] overlay_q;
+    logic               read_meets_write;
+    logic               read_meets_buffer;
+    logic               write_meets_buffer;
+    logic               merge;
+    logic               park;
+    logic               direct;
+    logic               drain;
+    logic               buffer_valid_d;
+
+    // cases of this cycle
+    assign read_meets_write = re_i && we_i && read_word == write_word;
+    assign read_meets_buffer = re_i && buffer_valid_q && read_word == buffer_word_q;
+    assign write_meets_buffer = we_i && buffer_valid_q && write_word == buffer_word_q;
+
+    assign merge = write_meets_buffer;
+    assign park = we_i && !write_meets_buffer && read_meets_write;
+    assign direct = we_i && !write_meets_buffer && !read_meets_write;
+    assign drain = buffer_valid_q && !read_meets_buffer && !direct && !merge;
+
+    // No term holds the flag alone, so the flag is known after a cycle that
+    // neither writes nor reads the buffered word, even from X.
+    assign buffer_valid_d = park || merge || (buffer_valid_q && (read_meets_buffer || direct));
+
+    // storage write port
+    always_comb begin
+      store_we    = direct || drain;
+      store_word  = drain ? buffer_word_q : write_word;
+      store_lanes = drain ? buffer_lanes_q : Lanes'(1) << write_lane;
+      store_wdata = drain ? buffer_data_q : {Lanes{wdata_i}};
+    end
+
+    // The flag has no reset. A buffer left from power-up acts as arbitrary
+    // RAM content, which no client relies on, and it is written back in the
+    // first cycle that neither writes nor reads its word.
+    always_ff @(posedge clk_i) begin
+      buffer_valid_q <= buffer_valid_d;
+      if (park) begin
+        buffer_word_q  <= write_word;
+        buffer_lanes_q <= Lanes'(1) << write_lane;
+        buffer_data_q  <= {Lanes{wdata_i}};
+      end else if (merge) begin
+        buffer_lanes_q[write_lane]             <= 1'b1;
+        buffer_data_q[write_lane*Width+:Width] <= wdata_i;
+      end
+    end
+
+    // read overlay
+    assign buffer_hit = read_meets_buffer && buffer_lanes_q[read_lane];
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) overlay_select_q <= buffer_hit;
+      if (re_i && buffer_hit) overlay_q <= buffer_data_q[read_lane*Width+:Width];
+    end
+
+    assign overlay_select = overlay_select_q;
+    assign overlay_word   = overlay_q;
+
+  end else begin : g_no_buffer
+    assign store_we       = we_i;
+    assign store_word     = write_word;
+    assign store_lanes    = '1;
+    assign store_wdata    = wdata_i;
+    assign buffer_hit     = 1'b0;
+    assign overlay_select = 1'b0;
+    assign overlay_word   = '0;
+  end
 
   // ===========================================================================
   // Storage
@@ -94,75 +226,60 @@ module sbq_ram_1r1w #(
 
   if (!UseMacro) begin : g_flops
 
-    logic [Width-1:0] mem_q[Depth];
+    logic [RowBits-1:0] mem_q[Words];
+    logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
-      if (we_i) mem_q[waddr_i] <= wdata_i;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (store_we && store_lanes[lane]) begin
+          mem_q[store_word][lane*Width+:Width] <= store_wdata[lane*Width+:Width];
+        end
+      end
     end
 
-    // same-address read and write: the read returns the old word
     always_ff @(posedge clk_i) begin
-      if (re_i) rdata_o <= mem_q[raddr_i];
+      if (re_i) rdata_q <= mem_q[read_word][read_lane*Width+:Width];
     end
+
+    assign rdata_o = overlay_select ? overlay_word : rdata_q;
 
   end else begin : g_macro
 `ifdef SBQ_ASAP7_MACROS
-    localparam int unsigned Lanes = 1 << Fold;
-    localparam int unsigned LaneW = sbq_pkg::sbq_clog2(Lanes);
     localparam int unsigned TileDepth = ShapeDepth[Shape];
     localparam int unsigned TileWidth = ShapeWidth[Shape];
     localparam int unsigned TileAddrW = $clog2(TileDepth);
-    localparam int unsigned Words = (Depth + Lanes - 1) / Lanes;
     localparam int unsigned Rows = (Words + TileDepth - 1) / TileDepth;
-    localparam int unsigned Cols = (Width * Lanes + TileWidth - 1) / TileWidth;
+    localparam int unsigned Cols = (RowBits + TileWidth - 1) / TileWidth;
     localparam int unsigned RowW = sbq_pkg::sbq_clog2(Rows);
     localparam int unsigned WideW = Cols * TileWidth;
     localparam int unsigned Tiles = Rows * Cols;
-    // one AND-OR input per tile, and one for the held word
-    localparam int unsigned Terms = Tiles + 1;
+    // one AND-OR input per tile, one for the held word and one for the overlay
+    localparam int unsigned Terms = Tiles + 2;
 
-    // Word address bits past the last row and the pad bits of the last column
-    // are left unused.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [AddrW-1:0] write_word;
-    logic [AddrW-1:0] read_word;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic [ RowW-1:0] write_row;
     logic [ RowW-1:0] read_row;
-    logic [LaneW-1:0] read_lane;
     logic [WideW-1:0] wdata_wide;
     logic [WideW-1:0] wmask_wide;
     logic [Width-1:0] hold_word;
     logic             hold_select;
-    logic [Width-1:0] tile_words  [Tiles];
-    logic [Terms-1:0] read_terms  [Width];
-
-    assign write_word = waddr_i >> Fold;
-    assign read_word  = raddr_i >> Fold;
+    logic             overlay_term;
+    logic [Width-1:0] tile_words   [Tiles];
+    logic [Terms-1:0] read_terms   [Width];
 
     if (Rows > 1) begin : g_row_select
-      assign write_row = RowW'(write_word >> TileAddrW);
+      assign write_row = RowW'(store_word >> TileAddrW);
       assign read_row  = RowW'(read_word >> TileAddrW);
     end else begin : g_one_row
       assign write_row = '0;
       assign read_row  = '0;
     end
 
-    if (Fold > 0) begin : g_lane_select
-      assign read_lane = LaneW'(raddr_i);
-    end else begin : g_one_lane
-      assign read_lane = '0;
-    end
-
-    // write data copied into every lane, mask on the addressed lane
+    // write lanes to the bit mask
     always_comb begin
-      wdata_wide = '0;
+      wdata_wide = WideW'(store_wdata);
       wmask_wide = '0;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        wdata_wide[lane*Width+:Width] = wdata_i;
-        if (Fold == 0 || 32'(waddr_i[LaneW-1:0]) == lane) begin
-          wmask_wide[lane*Width+:Width] = '1;
-        end
+        wmask_wide[lane*Width+:Width] = {Width{store_lanes[lane]}};
       end
     end
 
@@ -170,7 +287,7 @@ module sbq_ram_1r1w #(
       logic tile_we;
       logic tile_re;
 
-      assign tile_we = we_i && (write_row == RowW'(r));
+      assign tile_we = store_we && (write_row == RowW'(r));
       assign tile_re = re_i && (read_row == RowW'(r));
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
@@ -191,18 +308,19 @@ module sbq_ram_1r1w #(
         logic [TileLanes-1:0] lane_select_q;
         logic [    Width-1:0] tile_word;
 
-        assign tile_waddr = TileAddrW'(write_word);
+        assign tile_waddr = TileAddrW'(store_word);
         assign tile_raddr = TileAddrW'(read_word);
         assign tile_wdata = wdata_wide[c*TileWidth+:TileWidth];
         assign tile_wmask = wmask_wide[c*TileWidth+:TileWidth];
 
         // Read selects of the lanes in this tile. Each tile has its own flops
         // beside its macro, and keep stops synthesis from merging them with
-        // the equal flops of the next tile.
+        // the equal flops of the next tile. A lane in the write buffer is
+        // read from the overlay instead.
         (* keep *)
         always_ff @(posedge clk_i) begin
           for (int unsigned lane = 0; lane < TileLanes; lane++) begin
-            lane_select_q[lane] <= tile_re && 32'(read_lane) == FirstLane + lane;
+            lane_select_q[lane] <= tile_re && !buffer_hit && 32'(read_lane) == FirstLane + lane;
           end
         end
 
@@ -273,10 +391,8 @@ module sbq_ram_1r1w #(
 
     // Read data and hold. A macro output is only defined after a read, so
     // the last read word is kept in flops to give the same hold as the array.
-    // The held word is one more input of the AND-OR behind the lane selects,
-    // which keeps the path from clock to read data short. A read of the word
-    // being written returns the old word, as in the flop array. The platform
-    // views leave that case open, and the macro models follow the flop array.
+    // The held word and the overlay are two more inputs of the AND-OR behind
+    // the lane selects, which keeps the path from clock to read data short.
     if (ReadAlways) begin : g_no_hold
       assign hold_select = 1'b0;
       assign hold_word   = '0;
@@ -293,11 +409,14 @@ module sbq_ram_1r1w #(
       assign hold_word   = hold_q;
     end
 
+    assign overlay_term = overlay_select && !hold_select;
+
     always_comb begin
       for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
         read_terms[bit_index][0] = hold_select && hold_word[bit_index];
+        read_terms[bit_index][1] = overlay_term && overlay_word[bit_index];
         for (int unsigned tile = 0; tile < Tiles; tile++) begin
-          read_terms[bit_index][1+tile] = tile_words[tile][bit_index];
+          read_terms[bit_index][2+tile] = tile_words[tile][bit_index];
         end
         rdata_o[bit_index] = |read_terms[bit_index];
       end
@@ -340,6 +459,13 @@ module sbq_ram_1r1w #(
   waddr_in_range :
   assert property (@(posedge clk_i) disable iff (!checks_on) we_i |-> 32'(waddr_i) < Depth)
   else $error("sbq_ram_1r1w: write address %0d outside depth %0d", waddr_i, Depth);
+
+  if (MacroShape) begin : g_collision_assert
+    storage_word_collision :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        !(re_i && store_we && read_word == store_word))
+    else $error("sbq_ram_1r1w: storage reads and writes macro word %0d in one cycle", read_word);
+  end
 `endif
 
 endmodule

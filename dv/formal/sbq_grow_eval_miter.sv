@@ -277,6 +277,7 @@ module sbq_grow_eval_miter
   logic [         3:0][SupDepth-1:0] owner_word_same;
   logic [VisBanks-1:0][VisDepth-1:0] visit_word_same;
   logic [         3:0]               support_rdata_same;
+  logic [         3:0]               owner_buffer_same;
   logic [VisBanks-1:0]               visit_rdata_same;
 
   for (genvar b = 0; b < 4; b++) begin : g_owner_same
@@ -284,6 +285,22 @@ module sbq_grow_eval_miter
       assign owner_word_same[b][w] = u_gold.g_sup_bank[b].u_ram.g_flops.mem_q[w] ==
           u_mutant.g_sup_bank[b].u_ram.g_flops.mem_q[w];
     end
+    // the support banks are macro-shaped at D_MAX 3, with a write buffer
+    assign owner_buffer_same[b] =
+        u_gold.g_sup_bank[b].u_ram.g_buffer.buffer_valid_q ==
+        u_mutant.g_sup_bank[b].u_ram.g_buffer.buffer_valid_q &&
+        u_gold.g_sup_bank[b].u_ram.g_buffer.buffer_word_q ==
+        u_mutant.g_sup_bank[b].u_ram.g_buffer.buffer_word_q &&
+        u_gold.g_sup_bank[b].u_ram.g_buffer.buffer_lanes_q ==
+        u_mutant.g_sup_bank[b].u_ram.g_buffer.buffer_lanes_q &&
+        u_gold.g_sup_bank[b].u_ram.g_buffer.buffer_data_q ==
+        u_mutant.g_sup_bank[b].u_ram.g_buffer.buffer_data_q &&
+        u_gold.g_sup_bank[b].u_ram.g_buffer.overlay_select_q ==
+        u_mutant.g_sup_bank[b].u_ram.g_buffer.overlay_select_q &&
+        u_gold.g_sup_bank[b].u_ram.g_buffer.overlay_q ==
+        u_mutant.g_sup_bank[b].u_ram.g_buffer.overlay_q &&
+        u_gold.g_sup_bank[b].u_ram.g_flops.rdata_q ==
+        u_mutant.g_sup_bank[b].u_ram.g_flops.rdata_q;
     assign support_rdata_same[b] = u_gold.sup_rdata[b] == u_mutant.sup_rdata[b];
   end
 
@@ -295,7 +312,7 @@ module sbq_grow_eval_miter
     assign visit_rdata_same[b] = u_gold.vis_rdata[b] == u_mutant.vis_rdata[b];
   end
 
-  assign support_same = (&owner_word_same) && (&support_rdata_same);
+  assign support_same = (&owner_word_same) && (&owner_buffer_same) && (&support_rdata_same);
   assign visited_same = &visit_word_same;
   assign all_same = regs_same && support_same && visited_same && (&visit_rdata_same) &&
       u_gold.vis_rdata_q == u_mutant.vis_rdata_q && u_gold.early_vis_q == u_mutant.early_vis_q;

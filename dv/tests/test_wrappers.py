@@ -242,6 +242,90 @@ async def ram_1r1w_random(dut):
     idle(dut)
 
 
+async def ram_1r1w_sequence(dut, ops, mem, events):
+    """Drive (re, raddr, we, waddr, data) per cycle against the reference memory.
+
+    A read returns its word as last written before its cycle and the read
+    data hold until the next read. The write buffer's cases are counted from
+    the wrapper's own signals, sampled before each edge.
+    """
+    buffer = dut.u_ram_1r1w.g_buffer
+    rdata = None
+    for cycle, (re, raddr, we, waddr, data) in enumerate(ops):
+        dut.dp_re_i.value = int(re)
+        dut.dp_raddr_i.value = raddr
+        dut.dp_we_i.value = int(we)
+        dut.dp_waddr_i.value = waddr
+        dut.dp_wdata_i.value = data
+        await Timer(CLK_NS / 4, unit="ns")
+        park = int(buffer.park.value)
+        events["park"] += park
+        events["lane"] += int(park and raddr != waddr)
+        events["merge"] += int(buffer.merge.value)
+        events["overlay"] += int(dut.u_ram_1r1w.buffer_hit.value)
+        events["drain"] += int(buffer.drain.value)
+        await FallingEdge(dut.clk_i)
+        if re:
+            rdata = mem.get(raddr)
+        if we:
+            mem[waddr] = data
+        if rdata is not None:
+            got = int(dut.dp_rdata_o.value)
+            assert got == rdata, f"cycle {cycle}: read data {got:#x}, reference {rdata:#x}"
+    idle(dut)
+    await FallingEdge(dut.clk_i)
+
+
+@cocotb.test(skip=bool(EDGE))
+async def ram_1r1w_collisions(dut):
+    """Same-word and same-macro-word writes under reads, back to back."""
+    await start(dut)
+    depth, width = sizes(dut)[:2]
+    rng = random.Random(23)
+    mem = {}
+    events = dict.fromkeys(("park", "lane", "merge", "overlay", "drain"), 0)
+
+    def data():
+        return rng.randrange(1 << width)
+
+    # Blocks of 64 words cover a macro word at every fold, at both ends of
+    # the depth.
+    blocks = [0, max(0, (depth - 64) & ~63)]
+    for base in blocks:
+        top = min(base + 64, depth)
+        span = list(range(base, top))
+        # one word read and written every cycle
+        for addr in (span[0], span[-1], span[len(span) // 2]):
+            ops = [(1, addr, 1, addr, data()) for _ in range(12)]
+            await ram_1r1w_sequence(dut, ops, mem, events)
+        # a write walk with the read one word behind, one ahead and on it
+        for lag in (1, -1, 0, 2):
+            ops = []
+            for addr in span:
+                raddr = min(max(addr - lag, base), top - 1)
+                ops.append((1, raddr, 1, addr, data()))
+            await ram_1r1w_sequence(dut, ops, mem, events)
+        # every word read back while its neighbours are rewritten
+        ops = [(1, addr, 1, span[(k + 1) % len(span)], data()) for k, addr in enumerate(span)]
+        ops += [(1, addr, 0, 0, 0) for addr in span]
+        await ram_1r1w_sequence(dut, ops, mem, events)
+        # random traffic in two small windows, with idle cycles and lone reads
+        ops = []
+        for _ in range(1500):
+            window = rng.choice([span[:8], span[8:16]])
+            re = rng.random() < 0.8
+            we = rng.random() < 0.7
+            ops.append((re, rng.choice(window), we, rng.choice(window), data()))
+        await ram_1r1w_sequence(dut, ops, mem, events)
+    dut._log.info("write buffer: %s", events)
+    assert events["park"] > 100 and events["merge"] > 100 and events["overlay"] > 100
+    assert events["drain"] > 100
+    # lane collisions on folded shapes, where a macro word holds several words
+    lanes = len(dut.u_ram_1r1w.g_buffer.buffer_lanes_q)
+    dut._log.info("%d lanes", lanes)
+    assert lanes == 1 or events["lane"] > 100, f"{lanes} lanes"
+
+
 @cocotb.test(skip=EDGE != "ram_1rw")
 async def ram_1rw_edge_address(dut):
     """A request one past the last word must fire the range assertion."""
@@ -406,7 +490,8 @@ PARAMETERS = {"RamDepth": RAM_DEPTH, "RamWidth": RAM_WIDTH, "FifoDepth": FIFO_DE
 # have lanes split across two tile columns.
 MODELS = sorted(str(path) for path in (sbq_runner.TB / "asap7").glob("*.sv"))
 MACRO_SIZES = [(RAM_DEPTH, RAM_WIDTH), (300, 70), (3000, 5), (2448, 18)]
-MACRO_CASES = ["ram_macro_branch", "ram_1rw_random", "ram_1r1w_random", "fifo_ram_random"]
+MACRO_CASES = ["ram_macro_branch", "ram_1rw_random", "ram_1r1w_random", "ram_1r1w_collisions",
+               "fifo_ram_random"]
 
 
 def run(**kwargs):

@@ -38,11 +38,11 @@ module sbq_fakeregfile_model #(
     if (wen_in) mem_q[waddr_in] <= (wdata_in & wmask_in) | (mem_q[waddr_in] & ~wmask_in);
   end
 
-  // The views define the output only after a read. Every other edge drives an
-  // unknown word, so that a wrapper relying on more fails in simulation. A
-  // read of the word written at the same edge returns the old word.
+  // The views define the output only after a read of a word that is not
+  // written at the same edge. Every other edge drives an unknown word, so
+  // that a wrapper relying on more fails in simulation.
   always_ff @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem_q[raddr_in];
+    if (ren_in && !(wen_in && raddr_in == waddr_in)) rdata_out <= mem_q[raddr_in];
     else rdata_out <= unknown_word();
   end
 
