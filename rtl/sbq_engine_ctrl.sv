@@ -640,6 +640,22 @@ module sbq_engine_ctrl #(
   assert property (@(posedge clk_i)
       slab_valid_i && !aborted_q |-> dispatch || state_q inside {StStart, StLoad});
 
+  // The load charge covers the slab only while the slab stream has begun by
+  // the first cycle in which a defect beat can be taken and runs without a
+  // gap.
+  slab_by_first_load_cycle :
+  assert property (@(posedge clk_i)
+      state_q == StStart && count_last_i |=>
+      state_q != StLoad || aborted_q || desc_q.graph != GraphCircuit ||
+      slab_count_q != '0 || slab_take)
+  else $error("first slab word later than the first defect beat could be taken");
+
+  slab_without_gap :
+  assert property (@(posedge clk_i)
+      state_q inside {StStart, StLoad} && !aborted_q && slab_count_q != '0 &&
+      slab_count_q != slab_need_q |-> slab_valid_i)
+  else $error("gap in the slab stream after %0d words", slab_count_q);
+
   aborted_result_at_once :
   assert property (@(posedge clk_i) abort_fire |=> result_valid_o && result_o.aborted);
 `endif
