@@ -615,6 +615,43 @@ in flight in the next cycle, and the table writes of decided unions (3
 cycles), the compression queue (4 cycles) and the engine's turnaround to
 peeling (2 cycles) follow.
 
+RAM wrappers
+============
+
+Every engine memory sits behind ``sbq_ram_1r1w`` (one read and one write
+port) or ``sbq_ram_1rw`` (one port). A read issued in cycle ``c`` returns its
+word in cycle ``c + 1``, and the read data are held until the next read. The
+read data of ``sbq_ram_1r1w`` for each case of cycle ``c`` are given below.
+
+.. list-table:: Read data of sbq_ram_1r1w in cycle c + 1
+   :header-rows: 1
+
+   * - Cycle ``c``
+     - Read data
+   * - read of a word that is not written in cycle ``c``
+     - the word
+   * - read of the word written in cycle ``c``
+     - the word before that write
+   * - no read
+     - the read data of the last read
+
+An array whose macro footprint is below that of flops is macro-shaped. In
+the layout flow it is built from fakeregfile macros, with ``2^f`` narrow
+words folded into one macro word and written through the bit mask, and in
+simulation from a flop array of the same macro words. The storage of a
+macro-shaped array never reads and writes one macro word in a cycle. A write
+whose macro word is read in the same cycle is held in a write buffer of one
+macro word, later writes to that word merge into it lane by lane, and the
+buffer is written back in a cycle that reads another word and has no other
+write. A read of a buffered word is served from the buffer. The buffer and
+its read overlay take ``(W + 1) * 2^f + W + 2`` flops and the word address,
+for a word width of ``W``.
+
+The macro gives its read data 218 ps after the clock. They pass an AND-OR
+with the tile selects, the held word and the overlay, which leaves about
+1.8 ns of the cycle to the logic behind the wrapper. Where a client reads
+across a group of macros, it registers the read data before use.
+
 Worked example
 ==============
 

@@ -654,7 +654,8 @@ The step rule of the decoding engine reference, the layout of the block unit
 by unit and the circuit-level graph were reviewed by a reviewer who took no
 part in them. C6 was found while the circuit-level graph was derived. C7 to
 C11 come from a reading of the finished feature, against its specification,
-by a reviewer who took no part in it.
+by a reviewer who took no part in it. C13 came from a probe assertion on the
+RAM wrapper's macro words, run across the CI suite.
 
 .. list-table:: Findings on the step rule and the circuit-level graph
    :header-rows: 1
@@ -796,3 +797,33 @@ by a reviewer who took no part in it.
      - low
      - The list was rewritten for this tree.
      - reading of the README
+   * - C13
+     - A probe assertion that no macro-shaped ``sbq_ram_1r1w`` reads and
+       writes one macro word in a cycle fired across ``make test``, most
+       often in the peeling unit's state banks, and also in the fusion
+       unit's link and root tables, the growth evaluator's support banks,
+       the growth feed's queue, the scheduler's record RAM and the
+       checker's copy RAMs. The platform views leave such a read undefined,
+       and with folded words a read of one lane while another lane of the
+       same macro word is written collides at the macro even where a client
+       forwards writes on full addresses, so silicon can differ from
+       simulation.
+     - high
+     - Every macro-shaped instance, in the flop branch and the macro
+       branch alike, parks a write whose macro word is read in the same
+       cycle in a one-word write buffer, merges later writes to that word
+       lane by lane, writes the buffer back in a cycle that reads another
+       word and has no other write, and serves reads of buffered lanes from
+       a registered overlay. The read data are unchanged. The buffer's
+       valid flag has no reset. A buffer left from power-up acts as
+       arbitrary RAM content, which no client relies on, and the flag
+       clears in the first cycle that neither writes nor reads its word, so
+       the wrapper behaves like the array through a core reset.
+     - * the wrapper's ``storage_word_collision`` assertion in every
+         macro-shaped instance, in every test of ``make test``
+       * ``test_wrappers.py::ram_1r1w_collisions``, same-word and lane
+         collisions back to back against a reference memory, on the flop
+         build and the four macro builds, whose fakeregfile model returns
+         an unknown word for a read of the word written at the same edge
+       * ``mutant_M12.sby`` prove, with the support banks' buffers in the
+         miter

@@ -1967,8 +1967,6 @@ with its reason.
   another seed has a few per cent chance of not showing d = 7 lower.
 * The scheduler's fast-corner hold slack, +17.8 ps (release 1.0 RTL), is
   positive but below the flow's 20 ps repair margin.
-* A same-word read and write of a 1R1W macro is undefined in the platform
-  views, so the wrappers assume the old word.
 * ``pslverr_o`` can pulse outside an access phase when a setup phase is
   abandoned as ``presetn_i`` falls, because its flop has no reset.
 * Not run on the current RTL: ``make sanity``, ``make engine-search``, ``make
