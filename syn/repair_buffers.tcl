@@ -7,7 +7,7 @@
 # at the fast corner, more than the resizer's default allowance of 20 % of
 # the instances, so repair stops with RSZ-0060. The allowance is raised for
 # every unit.
-set sbq_max_buffer_percent 50
+set ::sbq_max_buffer_percent 50
 
 if {[info procs repair_timing_helper_stock] == ""} {
   rename repair_timing_helper repair_timing_helper_stock
