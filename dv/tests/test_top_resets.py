@@ -14,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from sbq_env import (  # noqa: E402
-    CLOCK_PS, FENCE_DROP, REG, ApbDriver, base_seed, clear_sticky, generate,
+    CLOCK_PS, FENCE_DROP, FENCE_RISE, REG, base_seed, clear_sticky, generate,
     packets_of, scaled_cfg)
 from sbq_top_build import TopBuilds  # noqa: E402
 from model.experiment import scaled_rates  # noqa: E402
@@ -43,23 +43,11 @@ POWER_UP = 8
 # Bench with abandoned setup phases and a pslverr monitor
 # =============================================================================
 
-class AbandonDriver(ApbDriver):
-    """APB master that can drop psel_i after a setup phase, as a master
-    does when presetn_i falls. An abandoned transfer never completes."""
-
-    def drive(self, k):
-        op = self.op
-        if self.phase == "setup" and getattr(op, "abandon", False):
-            self.op = None
-            self.phase = None
-            op.abandoned = True
-            self.bench.abandoned.append(op.setup_cycle)
-            dut = self.bench.dut
-            dut.psel_i.value = 0
-            dut.penable_i.value = 0
-            op.event.set()
-            return
-        super().drive(k)
+def abandon(bench, op, setup):
+    """The master drops psel_i after the setup phase in `setup`, as it does
+    when presetn_i falls, so the transfer never completes."""
+    op.abandon = setup + 1
+    bench.abandoned.append(setup)
 
 
 class PslverrWatch:
@@ -102,7 +90,6 @@ async def new_bench(dut, name, salt):
     seed = base_seed(1) * 1000 + salt
     bench = TableBench(dut, seed, name)
     bench.abandoned = []
-    bench.apb = AbandonDriver(bench)
     bench.pslverr = PslverrWatch(bench)
     await bench._start(10)
     bench.apb.max_gap = 1
@@ -142,11 +129,12 @@ async def test_abandoned_table_read(dut, lead):
     rise = fall + RESET_LENGTH
     bench.pulse_reset("apb", fall, RESET_LENGTH)
     read = bench.apb_submit(WT_DATA, at=setup)
-    read.abandon = True
+    abandon(bench, read, setup)
     await read.event.wait()
-    if read.setup_cycle != setup:
-        bench.fail(f"stimulus: read set up in {read.setup_cycle}, wanted "
-                   f"{setup}")
+    if read.setup_cycle != setup or read.done_cycle is not None:
+        bench.fail(f"stimulus: read set up in {read.setup_cycle}, done in "
+                   f"{read.done_cycle}, wanted a setup in {setup} and no "
+                   "completion")
 
     bench.apb.max_gap = 0
     address = bench.apb_submit(WT_ADDR, at=rise + FENCE_DROP)
@@ -250,15 +238,15 @@ class Traffic:
 def expected_completion(kind, op, which, fall, rise):
     """(done cycle, pslverr) of a transfer to a register outside the table.
     An access phase in the APB fence waits for its end. pslverr is set for
-    an unmapped address, and for an ENG_RETIRE write judged while the core
-    is closed."""
+    an unmapped address, and for an ENG_RETIRE write set up while the core
+    fence is up."""
     first = rise + FENCE_DROP
     done = op.setup_cycle + 1
-    if which == "apb" and fall + 3 <= done < first:
+    if which == "apb" and fall + FENCE_RISE <= done < first:
         done = first
     if kind == "unmapped":
         return done, 1
-    closed = which == "core" and fall <= done - 1 < first
+    closed = which == "core" and fall + FENCE_RISE <= done - 1 < first
     return done, int(kind == "retire" and closed)
 
 
@@ -281,12 +269,22 @@ async def reset_then_access(bench, traffic, which, kind, offset, held):
     else:
         await traffic.load_until(fall - 8)
         if held in HELD_ERRORS:
-            error = bench.apb_submit(UNMAPPED, at=fall + HELD_ERRORS[held])
-            error.abandon = held == "abandoned"
+            setup = fall + HELD_ERRORS[held]
+            error = bench.apb_submit(UNMAPPED, at=setup)
+            if held == "abandoned":
+                abandon(bench, error, setup)
             await error.event.wait()
-            if held != "abandoned" and not error.err:
-                bench.fail(f"unmapped read set up in {error.setup_cycle} "
-                           "completed without pslverr")
+            if held == "abandoned":
+                done, err = None, None
+            else:
+                done, err = expected_completion("unmapped", error, which,
+                                                fall, rise)
+            if (error.setup_cycle, error.done_cycle, error.err) != \
+                    (setup, done, err):
+                bench.fail(f"unmapped read ({held}) set up in "
+                           f"{error.setup_cycle}, done in "
+                           f"{error.done_cycle} with pslverr {error.err}, "
+                           f"expected {setup}, {done} and {err}")
         bench.apb.max_gap = 0
         op = traffic.target(kind, None if held == "caught_error"
                             else first + offset)
@@ -392,10 +390,13 @@ def expected_pair(first, second):
     circuit-level round 0 naming it, from the table of requests that meet
     on the table. The check in the cycle after the header finds the bank
     loaded when half 0 comes after the header or half 1 has completed by
-    then. A latched bank refuses writes set up in the latch cycle and
-    later, and a half 1 whose half 0 was refused is refused too."""
+    then. A latched bank refuses every write that completes in the latch
+    cycle or later, and a half 1 whose half 0 was refused is refused too."""
     latched = first >= 0 or second <= -1
-    refused_first = latched and first >= 1
+    # A half 0 set up in the header cycle is refused as it completes in the
+    # latch cycle, not at its setup phase (interface specification, section
+    # Refusals).
+    refused_first = latched and first >= 0
     refused_second = refused_first or latched and second >= 1
     return (int(refused_first), int(refused_second), int(latched))
 
@@ -405,10 +406,11 @@ async def test_latch_cycle_writes(dut):
     """A pair of WT_DATA writes to a slot of the bank of a circuit-level
     round 0, half 0 set up from 3 cycles before to 3 after the round-0
     header and half 1 right after it, on both banks and alternating bases.
-    In the latch cycle (the one after the header) both halves are refused
-    and the bank stays loaded while the experiment runs. Every transfer and
-    WT_STATE read follows the weight table model, and the experiment's
-    records equal the model with the slab it latched."""
+    When the round 0 latches the bank, a half 0 set up in the header cycle
+    or later is refused with its half 1, and the bank stays loaded while the
+    experiment runs. Every transfer and WT_STATE read follows the weight
+    table model, and the experiment's records equal the model with the slab
+    it latched."""
     bench = await new_bench(dut, "test_latch_cycle_writes", 5)
     rng = bench.rng
     d = 3
@@ -457,7 +459,7 @@ async def test_latch_cycle_writes(dut):
                    f"0 header on bank {bank}, half 1 "
                    f"{second.setup_cycle - header:+d}: (refused, refused, "
                    "latched)", outcome, want)
-            if offset >= 1:
+            if offset >= 0:
                 expect(bench, f"loaded bits of bank {bank} for both bases "
                        "while its experiment runs", (running >> bank) & 0b101,
                        0b101)
