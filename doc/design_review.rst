@@ -690,9 +690,20 @@ by a reviewer who took no part in it, and C12 from the fix of C7.
      - high
      - One weight table per basis, holding both banks, read with that
        basis's round-buffer port at dispatch.
+       The scheduler keeps one issue stage, which issues one window per
+       pick. The pick of the second A window starts while the first one's
+       issue runs, so the two are dispatched at most a pick and an issue
+       apart (8 cycles) and their slab streams overlap. A second
+       issue stage would dispatch both in one cycle but would need a second
+       record read, launch and engine choice in one cycle, for a gain of 7
+       cycles inside ``PickLatency``.
      - * ``test_top_circuit.py::test_both_bases_overflow``, d = 5, an A
          window of each basis overflowing at once, every record at exactly
          ``L`` and equal to the model, no backstop
+       * ``test_top_dispatch.py::test_both_bases_one_cycle``, d = 11, both
+         A windows closed on one beat and overflowing, every copy taken in
+         one cycle on the engines' ports, Z within a pick and an issue of
+         X and inside X's slab stream, each stream without a gap
        * ``test_scheduler.py::test_slab_both_bases`` and ``test_slab_need``
        * ``test_slab_feed.py``, the slab stream of each basis
    * - C2
@@ -773,15 +784,26 @@ by a reviewer who took no part in it, and C12 from the fix of C7.
        dispatched about 66 cycles late (165 at ``D_MAX`` 17).
      - medium
      - Closed. The port of a basis is held from the pick result of a
-       circuit-level window to the end of its slab stream, and a pick passes
-       over every window whose port is held, so the issue stage never waits
-       for a slab stream. The issue stage asserts it.
+       circuit-level window to the end of its slab stream, and while its
+       defect stream keeps the round-buffer port busy. A pick passes over
+       every window whose port is held, so the issue stage never waits for
+       either stream. The issue stage asserts it, and the scheduler asserts
+       that every window is dispatched within ``PickLatency`` of the start
+       of its pick.
      - ``test_scheduler.py::test_other_basis_port``, A_0 X of a circuit-level
        experiment streaming its slab at ``D_MAX`` while A_0 X and Z of a
        second one become ready at 14 offsets, Z dispatched within
        ``PickLatency`` and 8 qualify cycles of its close, and the issue
        stage's assertion ``a_issue_port_unheld`` in every scheduler test.
-       Whether the test fails on the RTL before the fix was not settled
+       Whether the test fails on the RTL before the fix was not settled.
+       At the top, ``test_top_dispatch.py``: ``test_stream_other_basis``
+       (the case above at ``D_MAX`` 11) and ``test_dense_circuit_pool``,
+       which find no cycle in which a ready window waits behind the other
+       basis's port, and ``a_pick_latency`` in every top-level test. Their
+       first runs flagged waits that the specification allows: a patient
+       window waiting for a scrubbing engine to make its pair, and a pick
+       that starts a cycle after an engine is seen idle. The tests' model
+       now allows both
    * - C8
      - The top-level circuit tests kept every case as a strict expected
        failure for a rejected round 0 after circuit mode was enabled, so the

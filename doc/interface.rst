@@ -636,7 +636,11 @@ With the request taken in cycle ``t``, the stream runs as listed below.
 The port of a basis takes a new read request only when both its defect
 stream and its slab stream have ended. The two bases have their own tables
 and streams, so the A windows of both bases that become ready in one cycle
-load their slabs side by side, and neither waits for the other's stream. An
+load their slabs side by side, and neither waits for the other's stream.
+One window is issued per pick, and the next pick starts while the last
+window's issue runs, so those two windows are dispatched at most 8 cycles
+(a pick and an issue) apart, the second while the first one's slab stream
+runs. An
 engine whose copy is withdrawn or aborted is offered for a new window only
 after every stream it owns has ended.
 
@@ -705,18 +709,19 @@ of the last dispatch.
 
 A port is held by a slab stream from the cycle after the pick result of a
 circuit-level window of its basis until the scheduler sees the end of that
-window's stream, at most ``VPL + 8`` cycles. A pick passes over every window
-whose port is held, so a window of one basis never waits behind the other
-basis's stream, and a picked window never waits for a slab stream.
+window's stream, at most ``VPL + 8`` cycles. It is also held while the
+scheduler sees the round-buffer port busy with a defect stream. A pick
+passes over every window whose port is held, so a window of one basis never
+waits behind the other basis's stream, and a picked window never waits for
+a stream of its own basis.
 ``SlabWait`` covers that hold and a pick in flight at its end. A
 circuit-level window that a hold has passed over while it had
 ``PickLatency`` or more cycles to its latest dispatch cycle keeps
 ``SlabWait`` cycles more before it is released not decoded, so a slab stream
 never costs it its dispatch. A phenomenological window has no such room,
-and one that a hold passes over near its latest dispatch cycle (possible
-only while a circuit-level experiment is in flight) can be released not
-decoded. A pick that started with no
-idle engine is started again in the first cycle in which one is idle. A pick
+and one that a hold passes over near its latest dispatch cycle can be
+released not decoded. A pick that started with no idle engine is started
+again in the first cycle in which one is idle. A pick
 otherwise waits for windows whose dependencies have just been met, so that
 they share the idle engines, but not once a ready window is within
 ``PickLatency`` plus 8 cycles of its latest dispatch cycle. The earliest ready window is therefore dispatched

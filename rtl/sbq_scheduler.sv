@@ -753,6 +753,20 @@ module sbq_scheduler
       need_full
   ) && CycleW'(dispatch_o.limit) >= need_full && issue_deadline == deadline_full_q[issue_win]);
 
+  // PickLatency from the start of a pick to the dispatch of its window. A
+  // restarted pick reports the window of its last start.
+  logic [CycleW-1:0] pick_start_q;
+  logic [CycleW-1:0] issue_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (u_pick.pick_go) pick_start_q <= cycle_i;
+    if (pick_issue) issue_start_q <= pick_start_q;
+  end
+
+  a_pick_latency :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    fire |-> cycle_i - issue_start_q <= CycleW'(PickLatency));
+
   for (genvar e = 0; e < NumEngines; e++) begin : gen_engine_assert
     a_dispatch_enabled :
     assert property (@(posedge clk_i) disable iff (!sbq_checking)

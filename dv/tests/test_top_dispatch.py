@@ -55,6 +55,17 @@ QUALIFY = 8
 PICK_CYCLES = 6
 ALLOWED = QUALIFY + PICK_CYCLES + PICK_LATENCY
 
+# The scheduler samples the idle state of the engines and the state of the
+# ports a cycle after the ports show it. A pick in flight then runs out
+# before one that counts a newly idle engine or a newly free port starts,
+# and that pick is dispatched within PickLatency. An engine or port counts
+# as idle or free only once it has been so for this many cycles.
+SETTLE = 1 + PICK_CYCLES + PICK_LATENCY
+
+# dispatch cycles of two windows issued by consecutive picks: the second
+# pick starts while the first window's issue runs
+ISSUE_CYCLES = 2
+
 # slab stream of a circuit-level window, in words
 SLAB_WORDS = (D_MAX + 1) * ((D_MAX + 1) // 2)
 
@@ -210,6 +221,32 @@ class PortWatch:
                 return k
         return None
 
+    def settled(self, k):
+        """(port free, idle enabled engines) that held in every cycle of
+        the SETTLE cycles up to k."""
+        free = 0b11
+        idle = enabled_mask()
+        for j in range(k - SETTLE, k + 1):
+            _, port_free, port_idle = self.port(j)
+            free &= port_free
+            idle &= port_idle
+        return free, idle
+
+    def scrubbing(self, k):
+        """Enabled engines that have delivered the result of their last
+        dispatch before cycle k and are not idle in k, so still scrub."""
+        idle = self.port(k)[2]
+        engines = 0
+        for e in range(ENGINES):
+            if (idle >> e) & 1:
+                continue
+            taken = [j for j, n, *_ in self.log.engine_launches
+                     if n == e and j < k]
+            delivered = [j for j, n in self.log.results if n == e and j < k]
+            if taken and delivered and delivered[-1] > taken[-1]:
+                engines |= 1 << e
+        return engines
+
 
 # =============================================================================
 # Windows and their ready cycles from the ports
@@ -270,27 +307,42 @@ def name_launches(watch, xcfg, first_round=0):
     return named
 
 
-def held_behind_other_port(watch, named):
+def held_behind_other_port(watch, named, budget):
     """Cycles in which a ready window of one basis is not dispatched
     although its own port is free, the other basis's port is busy with a
-    stream, and an idle enabled engine is left over beyond the copies of
-    the other basis's next window, when that one is ready too. A window is
-    given QUALIFY, a pick ahead of it and PickLatency from its ready cycle
-    first. Returns (window, cycle) pairs."""
+    stream, and enough idle enabled engines are left over beyond the copies
+    of the other basis's next window, when that one is ready too. A window
+    is given QUALIFY, a pick ahead of it and PickLatency from its ready
+    cycle first, and the port and engines SETTLE cycles.
+
+    Enough is one engine, or two while an engine still scrubs and the
+    window is patient. The specification lets a window whose latest
+    dispatch cycle is at least WaitMargin ahead wait for scrubbing engines
+    until the smaller of its share and two engines are idle. A window
+    dispatched with the full BUDGET had its deadline at least BUDGET after
+    the dispatch, far more than its need, SlabWait and WaitMargin, so it
+    was patient throughout its wait. Returns (window, cycle) pairs."""
     held = []
     for launch in named:
         if launch.ready is None:
             continue
         own = launch.basis
         other = 1 - own
+        patient = launch.limit == budget
         for k in range(launch.ready + ALLOWED, launch.cycle):
-            _, free, idle = watch.port(k)
-            if not (free >> own) & 1 or (free >> other) & 1:
+            _, free_now, idle_now = watch.port(k)
+            free, idle = watch.settled(k)
+            if not (free >> own) & 1 or (free_now >> other) & 1:
                 continue
             ahead = [w for w in named if w.basis == other and
                      w.ready is not None and w.ready <= k <= w.cycle]
             copies = ahead[0].copies if ahead else 0
-            if bin(idle).count("1") - copies >= 1:
+            left = bin(idle).count("1") - copies
+            coming = bin(watch.scrubbing(k)).count("1")
+            enough = 1
+            if patient and bin(idle_now).count("1") - copies + coming >= 2:
+                enough = 2
+            if left >= enough:
                 held.append((launch.name, k))
     return held
 
@@ -468,7 +520,7 @@ async def test_stream_other_basis(dut):
             f"where QUALIFY, a pick ahead and PickLatency allow {ALLOWED}; "
             f"B_0 X holds the X port from {b0x.cycle} to {held_until} and "
             f"A_2 X is dispatched in {a2x.cycle}")
-    held = held_behind_other_port(watch, named)
+    held = held_behind_other_port(watch, named, xcfg.budget)
     if held:
         problems.append(f"{len(held)} cycles in which a ready window waits "
                         f"behind the other basis's port, first {held[:3]}, "
@@ -494,10 +546,13 @@ def streams_of(watch, launch):
 @cocotb.test()
 async def test_both_bases_one_cycle(dut):
     """Circuit mode at d = 11 with dense noise in both bases, so that A_0 X
-    and A_0 Z close on one beat and both overflow. On the engines' dispatch
-    ports every copy of both windows is taken in one cycle t, and each copy
-    receives its basis's slab words in cycles t + 3 to t + 74 without a
-    gap, so the two streams run side by side. Every record, overflow
+    and A_0 Z close on one beat and both overflow. One window is issued
+    per pick, and the pick of Z starts while the issue of X runs, so on
+    the engines' dispatch ports every copy of a window is taken in one
+    cycle t, Z within a pick and an issue of X. Each copy receives its
+    basis's slab words in cycles t + 3 to t + 74 without a gap, and Z is
+    dispatched while the X stream runs, so the two streams run side by
+    side and neither waits for the other's port. Every record, overflow
     sections included, equals the model at exactly L, and no engine
     reaches its cycle backstop."""
     bench = await new_bench(dut, "test_both_bases_one_cycle", 22)
@@ -546,12 +601,22 @@ async def test_both_bases_one_cycle(dut):
                     f"({len(beats)}), expected cycles {want[0]} to "
                     f"{want[-1]}")
     bench.log.info("A_0 dispatched on the engines' ports: %s", taken)
-    if taken["A_0X"] != taken["A_0Z"]:
+    if launches["A_0X"].ready != launches["A_0Z"].ready:
+        bench.fail(f"stimulus: A_0 X closed at the scheduler in "
+                   f"{launches['A_0X'].ready} and A_0 Z in "
+                   f"{launches['A_0Z'].ready}, not on one beat")
+    first, second = sorted(taken.values())
+    if second - first > PICK_CYCLES + ISSUE_CYCLES:
         problems.append(f"A_0 X dispatched in cycle {taken['A_0X']} and A_0 "
-                        f"Z in {taken['A_0Z']}, not in one cycle, though both "
-                        f"closed at the scheduler in {launches['A_0X'].ready} "
-                        f"with {watch.idle_at(launches['A_0X'].ready)} "
-                        "engines idle")
+                        f"Z in {taken['A_0Z']}, more than a pick and an "
+                        f"issue apart, though both closed at the scheduler "
+                        f"in {launches['A_0X'].ready} with "
+                        f"{watch.idle_at(launches['A_0X'].ready)} engines "
+                        "idle")
+    if second > first + SLAB_WORDS + 2:
+        problems.append(f"the second A_0 window was dispatched in cycle "
+                        f"{second}, after the first one's slab stream "
+                        f"ended in {first + SLAB_WORDS + 2}")
     if problems:
         bench.fail("; ".join(problems))
     experiments_decoded(bench, 1)
@@ -599,7 +664,7 @@ async def test_dense_circuit_pool(dut):
     watch.stop()
     named = name_launches(watch, xcfg)
     report_launches(bench, named)
-    held = held_behind_other_port(watch, named)
+    held = held_behind_other_port(watch, named, xcfg.budget)
     if held:
         bench.fail(f"{len(held)} cycles in which a ready window waits behind "
                    f"the other basis's port, first {held[:3]}")
