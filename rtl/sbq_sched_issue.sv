@@ -215,7 +215,7 @@ module sbq_sched_issue
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      held_o[b] = !rd_free[b] || fired_circuit_q[b] || slab_busy_q[b] ||
+      held_o[b] = fired_circuit_q[b] || slab_busy_q[b] ||
           (issue_state_q != IssIdle && issue_circuit && issue_basis == basis_e'(b));
     end
   end
