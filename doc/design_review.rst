@@ -700,7 +700,7 @@ by a reviewer who took no part in it, and C12 from the fix of C7.
      - * ``test_top_circuit.py::test_both_bases_overflow``, d = 5, an A
          window of each basis overflowing at once, every record at exactly
          ``L`` and equal to the model, no backstop
-       * ``test_top_dispatch.py::test_both_bases_one_cycle``, d = 11, both
+       * ``test_top_dispatch.py::test_both_bases_side_by_side``, d = 11, both
          A windows closed on one beat and overflowing, every copy taken in
          one cycle on the engines' ports, Z within a pick and an issue of
          X and inside X's slab stream, each stream without a gap
@@ -784,12 +784,12 @@ by a reviewer who took no part in it, and C12 from the fix of C7.
        dispatched about 66 cycles late (165 at ``D_MAX`` 17).
      - medium
      - Closed. The port of a basis is held from the pick result of a
-       circuit-level window to the end of its slab stream, and while its
-       defect stream keeps the round-buffer port busy. A pick passes over
-       every window whose port is held, so the issue stage never waits for
-       either stream. The issue stage asserts it, and the scheduler asserts
-       that every window is dispatched within ``PickLatency`` of the start
-       of its pick.
+       circuit-level window to the end of its slab stream, and a pick passes
+       over every window whose port is held, so the issue stage never waits
+       for a slab stream. The issue stage asserts it, and the scheduler
+       asserts that every window is dispatched within ``PickLatency`` of the
+       start of its pick. A defect stream is not a hold, because
+       ``PickLatency`` covers the wait for it.
      - ``test_scheduler.py::test_other_basis_port``, A_0 X of a circuit-level
        experiment streaming its slab at ``D_MAX`` while A_0 X and Z of a
        second one become ready at 14 offsets, Z dispatched within

@@ -709,11 +709,10 @@ of the last dispatch.
 
 A port is held by a slab stream from the cycle after the pick result of a
 circuit-level window of its basis until the scheduler sees the end of that
-window's stream, at most ``VPL + 8`` cycles. It is also held while the
-scheduler sees the round-buffer port busy with a defect stream. A pick
-passes over every window whose port is held, so a window of one basis never
-waits behind the other basis's stream, and a picked window never waits for
-a stream of its own basis.
+window's stream, at most ``VPL + 8`` cycles. A pick passes over every
+window whose port is held, so a window of one basis never waits behind the
+other basis's slab stream, and a picked window never waits for a slab
+stream.
 ``SlabWait`` covers that hold and a pick in flight at its end. A
 circuit-level window that a hold has passed over while it had
 ``PickLatency`` or more cycles to its latest dispatch cycle keeps

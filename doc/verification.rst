@@ -1846,9 +1846,11 @@ with its reason.
 * The path tasks of the control proof run one phenomenological experiment,
   so they have no slab stream in flight. The graph, the bank and the slab
   state are free inputs of the free-start tasks, which run outside CI.
-* The top-level test of design review C1 runs at ``D_MAX`` 5 and checks that
-  both bases' A windows close on one beat and overflow, not that they are
-  dispatched in one cycle.
+* The scheduler has one issue stage, so the A windows of both bases that
+  close on one beat are dispatched up to a pick and an issue apart, never in
+  one cycle. ``test_top_dispatch.py::test_both_bases_side_by_side`` checks that
+  bound and the overlap of the two slab streams on the engines' ports at
+  ``D_MAX`` 11.
 * The engine does not check that the first slab word comes no later than the
   first defect beat could, which its step count relies on; the slab stream's
   timing is checked at the stream's bench.

@@ -753,19 +753,27 @@ module sbq_scheduler
       need_full
   ) && CycleW'(dispatch_o.limit) >= need_full && issue_deadline == deadline_full_q[issue_win]);
 
-  // PickLatency from the start of a pick to the dispatch of its window. A
-  // restarted pick reports the window of its last start.
+  // PickLatency from the start of a pick to the dispatch of its window,
+  // less the cycles in which the issue waits for its own port to end a
+  // defect stream. The margin check bounds that wait, and a slab stream
+  // never causes one. A restarted pick reports the window of its last start.
   logic [CycleW-1:0] pick_start_q;
   logic [CycleW-1:0] issue_start_q;
+  logic [CycleW-1:0] port_wait_q;
 
   always_ff @(posedge clk_i) begin
     if (u_pick.pick_go) pick_start_q <= cycle_i;
-    if (pick_issue) issue_start_q <= pick_start_q;
+    if (pick_issue) begin
+      issue_start_q <= pick_start_q;
+      port_wait_q   <= '0;
+    end else if (u_issue.issue_ok && !u_issue.rd_free[u_issue.issue_basis]) begin
+      port_wait_q <= port_wait_q + 1'b1;
+    end
   end
 
   a_pick_latency :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    fire |-> cycle_i - issue_start_q <= CycleW'(PickLatency));
+    fire |-> cycle_i - issue_start_q - port_wait_q <= CycleW'(PickLatency));
 
   for (genvar e = 0; e < NumEngines; e++) begin : gen_engine_assert
     a_dispatch_enabled :

@@ -544,7 +544,7 @@ def streams_of(watch, launch):
 
 
 @cocotb.test()
-async def test_both_bases_one_cycle(dut):
+async def test_both_bases_side_by_side(dut):
     """Circuit mode at d = 11 with dense noise in both bases, so that A_0 X
     and A_0 Z close on one beat and both overflow. One window is issued
     per pick, and the pick of Z starts while the issue of X runs, so on
@@ -555,7 +555,7 @@ async def test_both_bases_one_cycle(dut):
     side and neither waits for the other's port. Every record, overflow
     sections included, equals the model at exactly L, and no engine
     reaches its cycle backstop."""
-    bench = await new_bench(dut, "test_both_bases_one_cycle", 22)
+    bench = await new_bench(dut, "test_both_bases_side_by_side", 22)
     require_decoded(bench)
     d = D_MAX
     slabs = (random_slab(bench.rng, 1, 3), random_slab(bench.rng, 1, 3))
@@ -761,7 +761,7 @@ async def test_both_graphs_in_flight(dut):
 BUILDS = TopBuilds("test_top_dispatch", {
     "dmax5": (5, 4, ["test_both_graphs_in_flight"]),
     "default": (11, 4, ["test_stream_other_basis",
-                        "test_both_bases_one_cycle",
+                        "test_both_bases_side_by_side",
                         "test_dense_circuit_pool",
                         "test_both_graphs_in_flight"]),
 }, known={})
