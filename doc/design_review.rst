@@ -789,12 +789,20 @@ probe assertion on the RAM wrapper's macro words, run across the CI suite.
      - high
      - One weight table per basis, holding both banks, read with that
        basis's round-buffer port at dispatch.
+       The scheduler keeps one issue stage, which issues one window per
+       pick. The pick of the second A window starts while the first one's
+       issue runs, so the two are dispatched at most a pick and an issue
+       apart (8 cycles) and their slab streams overlap. A second
+       issue stage would dispatch both in one cycle but would need a second
+       record read, launch and engine choice in one cycle, for a gain of 7
+       cycles inside ``PickLatency``.
      - * ``test_top_circuit.py::test_both_bases_overflow``, d = 5, an A
          window of each basis overflowing at once, every record at exactly
          ``L`` and equal to the model, no backstop
-       * ``test_top_dispatch.py::test_both_bases_one_cycle``, d = 11, both
-         A windows overflowing, checked on the engines' dispatch and slab
-         ports
+       * ``test_top_dispatch.py::test_both_bases_side_by_side``, d = 11, both
+         A windows closed on one beat and overflowing, every copy taken in
+         one cycle on the engines' ports, Z within a pick and an issue of
+         X and inside X's slab stream, each stream without a gap
        * ``test_scheduler.py::test_slab_both_bases`` and ``test_slab_need``
        * ``test_slab_feed.py``, the slab stream of each basis
    * - C2
@@ -877,7 +885,10 @@ probe assertion on the RAM wrapper's macro words, run across the CI suite.
      - Closed. The port of a basis is held from the pick result of a
        circuit-level window to the end of its slab stream, and a pick passes
        over every window whose port is held, so the issue stage never waits
-       for a slab stream. The issue stage asserts it.
+       for a slab stream. The issue stage asserts it, and the scheduler
+       asserts that every window is dispatched within ``PickLatency`` of the
+       start of its pick. A defect stream is not a hold, because
+       ``PickLatency`` covers the wait for it.
      - ``test_scheduler.py::test_other_basis_port``, A_0 X of a circuit-level
        experiment streaming its slab at ``D_MAX`` while A_0 X and Z of a
        second one become ready at 14 offsets, Z dispatched within
@@ -885,7 +896,11 @@ probe assertion on the RAM wrapper's macro words, run across the CI suite.
        RTL before the fix (Z 37 cycles late at the first offset) and passes
        after it. The issue stage's assertion ``a_issue_port_unheld`` holds in
        every scheduler test, and its formal twin ``issue_port_unheld`` in
-       ``control.sby`` task ``path_circuit_cover``, with both slab feeds
+       ``control.sby`` task ``path_circuit_cover``, with both slab feeds. At
+       the top, ``test_top_dispatch.py``: ``test_stream_other_basis`` (the
+       case above at ``D_MAX`` 11) and ``test_dense_circuit_pool``, which
+       find no cycle in which a ready window waits behind the other basis's
+       port, and ``a_pick_latency`` in every top-level test
    * - C8
      - The top-level circuit tests kept every case as a strict expected
        failure for a rejected round 0 after circuit mode was enabled, so the

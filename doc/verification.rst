@@ -1111,12 +1111,10 @@ These bins were measured on a subset of the coverage run (``SBQ_COVERAGE=1``
 on ``test_top_circuit.py``, ``test_top_weights.py`` and
 ``test_engine_circuit.py`` without the long tests, the ``D_MAX`` 17 engine
 build and the ``D_MAX`` 11 top build, two workers), merged and listed by
-``check_coverage.py --bins``. Every bin was hit except ``cg_modes`` both,
-which ``test_mode_changes`` does not reach. That bin is hit by
-``test_top_dispatch.py::test_both_graphs_in_flight`` on the ``D_MAX`` 5 build
-(measured on its own coverage build), where the first windows of each
-experiment are dispatched while engines still hold the last windows of the
-experiment of the other graph before it. The round-0 latch cycle refusal on bank 1
+``check_coverage.py --bins``. Every bin was hit
+except ``cg_modes`` both, which no test reached. In ``test_mode_changes`` no
+engine was seen holding a circuit-level window while the phenomenological
+experiment that follows dispatched. The round-0 latch cycle refusal on bank 1
 is reached by the bank 1 case of ``test_write_round0_offsets``. The engine
 bench alone reaches every edge-class bin once its ``D_MAX`` 11 build is
 included. The full ``make
@@ -1745,8 +1743,7 @@ folder on the eight cores of this machine, with the layouts stopped. It took
 3,171 s (53 minutes, 259 minutes of processor time). The coverage suite took
 1,614 s and ended with 452 passed, 32 skipped and 3 expected failures, at
 98.6 % of lines (4,349 of 4,411), 98.8 % of branches (1,441 of 1,458) and 113
-of 114 cover points, the one unhit bin listed with its reason (that bin has
-since been hit, see the cover points above). Lint and elab
+of 114 cover points, the one unhit bin listed with its reason. Lint and elab
 passed beside it. Of the formal tasks, ``epoch`` ``prove_pipe`` failed its
 induction on ``spc_held_header``, because the harness did not yet state where
 the new round-0 bank check of ingest can be pending. With that fact added as
@@ -1880,6 +1877,11 @@ with its reason.
 * The top-level test of design review C1 runs at ``D_MAX`` 5 and checks that
   both bases' A windows close on one beat and overflow, not that they are
   dispatched in one cycle.
+* The scheduler has one issue stage, so the A windows of both bases that
+  close on one beat are dispatched up to a pick and an issue apart, never in
+  one cycle. ``test_top_dispatch.py::test_both_bases_side_by_side`` checks that
+  bound and the overlap of the two slab streams on the engines' ports at
+  ``D_MAX`` 11.
 * The engine does not check that the first slab word comes no later than the
   first defect beat could, which its step count relies on; the slab stream's
   timing is checked at the stream's bench.
