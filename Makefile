@@ -297,14 +297,19 @@ gls:
 # decoding sanity: logical failure rates at d = 5 and 7, 1 % noise
 # -----------------------------------------------------------------------------
 
+# SANITY_WORKERS simulations share the trials, each trial on its own seed,
+# so the result does not depend on their number.
 SANITY_PERIODS ?= 400
+SANITY_WORKERS ?= 1
 
 sanity:
-	python3 dv/tests/sanity_run.py --periods $(SANITY_PERIODS)
+	python3 dv/tests/sanity_run.py --periods $(SANITY_PERIODS) \
+	  --workers $(SANITY_WORKERS)
 
 # circuit mode on the RTL, 0.4 % per edge, weight 2 in every field
 sanity-circuit-rtl:
-	python3 dv/tests/sanity_run.py --circuit --periods $(SANITY_PERIODS)
+	python3 dv/tests/sanity_run.py --circuit --periods $(SANITY_PERIODS) \
+	  --workers $(SANITY_WORKERS)
 
 # -----------------------------------------------------------------------------
 # circuit-level decoding sanity of the model alone, d = 5 and 7

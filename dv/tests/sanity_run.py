@@ -7,6 +7,7 @@ import json
 import os
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import cocotb
@@ -29,6 +30,7 @@ ENGINES = 4
 BUILD = "sanity_d7"
 SUMMARY = "sanity_summary.json"
 CIRCUIT_SUMMARY = "sanity_circuit_summary.json"
+CIRCUIT_TEST = "test_sanity_circuit"
 CIRCUIT_BANK = 0
 
 # A trial is one experiment of TRIAL commit periods (2d syndrome rounds
@@ -73,6 +75,7 @@ class Tally:
         self.broken = 0
         self.cycles = 0
         self.seconds = 0.0
+        self.failed_seeds = []
 
     def summary(self):
         periods = self.trials * self.trial
@@ -90,20 +93,23 @@ class Tally:
             "mismatch_sections": self.mismatch,
             "odd_residual_trials": self.odd, "broken_trials": self.broken,
             "cycles": self.cycles, "seconds": round(self.seconds, 1),
+            "failed_seeds": self.failed_seeds,
         }
 
 
 @cocotb.test()
 async def test_sanity(dut):
-    """At 1 % noise the RTL fails fewer trials at d = 7 than at d = 5."""
+    """Trials at 1 % noise, every record equal to the model."""
     periods, trial, trials, seed = run_size()
+    first, count = trial_range(trials)
     bench = await Bench.create(dut, seed, "test_sanity")
-    bench.log.info("sanity: %d trials of %d commit periods per distance, "
-                   "noise %.3f, seed %d", trials, trial, NOISE, seed)
+    bench.log.info("sanity: trials %d to %d of %d commit periods per "
+                   "distance, noise %.3f, seed %d", first, first + count - 1,
+                   trial, NOISE, seed)
 
     def items(d):
         out = []
-        for n in range(trials):
+        for n in range(first, first + count):
             basis = n & 1
             xcfg = scaled_cfg(d, init_basis=basis, readout_basis=basis)
             exp = generate(d, trial * 2 * d, NOISE,
@@ -112,25 +118,26 @@ async def test_sanity(dut):
             out.append((xcfg, exp))
         return out
 
-    await experiments(bench, items, trial, trials,
+    await experiments(bench, items, trial, count,
                       {"noise": NOISE, "trial_periods": trial,
-                       "seed": seed}, SUMMARY)
+                       "seed": seed, "first_trial": first}, SUMMARY)
 
 
 @cocotb.test()
 async def test_sanity_circuit(dut):
-    """Circuit mode, every edge faulted at 0.4 %: the RTL fails fewer
-    trials at d = 7 than at d = 5, every record equal to the model."""
+    """Trials in circuit mode, every edge faulted at 0.4 %, every record
+    equal to the model."""
     from test_top_circuit import (
         SANITY_RATE, CircuitBench, circuit_cfg, circuit_experiment,
         class_slab, load_slabs)
     from test_top_weights import access
     periods, trial, trials, seed = run_size()
+    first, count = trial_range(trials)
     bench = await CircuitBench.create(dut, seed, "test_sanity_circuit")
     bench.apb.max_gap = 1
-    bench.log.info("circuit sanity: %d trials of %d commit periods per "
-                   "distance, rate %.4f per edge, seed %d", trials, trial,
-                   SANITY_RATE, seed)
+    bench.log.info("circuit sanity: trials %d to %d of %d commit periods per "
+                   "distance, rate %.4f per edge, seed %d", first,
+                   first + count - 1, trial, SANITY_RATE, seed)
 
     # weight 2 in every field of bank 0, both bases, before any experiment
     await load_slabs(bench, CIRCUIT_BANK, (class_slab(),) * 2)
@@ -139,7 +146,7 @@ async def test_sanity_circuit(dut):
 
     def items(d):
         out = []
-        for n in range(trials):
+        for n in range(first, first + count):
             basis = n & 1
             xcfg = circuit_cfg(d, CIRCUIT_BANK, init_basis=basis,
                                readout_basis=basis)
@@ -148,10 +155,10 @@ async def test_sanity_circuit(dut):
             out.append((xcfg, cexp.exp))
         return out
 
-    await experiments(bench, items, trial, trials,
+    await experiments(bench, items, trial, count,
                       {"rate_per_edge": SANITY_RATE, "weight": 2,
-                       "trial_periods": trial, "seed": seed},
-                      CIRCUIT_SUMMARY)
+                       "trial_periods": trial, "seed": seed,
+                       "first_trial": first}, CIRCUIT_SUMMARY)
 
 
 def run_size():
@@ -162,10 +169,18 @@ def run_size():
     return periods, trial, trials, base_seed(1) * 1000 + 100
 
 
+def trial_range(trials):
+    """(first trial, trial count) of this simulation, all of them unless a
+    worker of a split run is given its share."""
+    first = int(os.environ.get("SBQ_SANITY_FIRST", "0"))
+    count = int(os.environ.get("SBQ_SANITY_COUNT", str(trials - first)))
+    return first, count
+
+
 async def experiments(bench, items, trial, trials, head, summary):
     """Runs items(d) for every distance, scores the records as received
-    and fails unless every record equals the model and d = 7 fails fewer
-    trials than d = 5."""
+    and fails unless every record equals the model. The rates of the
+    distances are compared on the merged summary of every worker."""
     bench.sb.allow_not_decoded = True
 
     # records as received, and model disagreements collected, not fatal
@@ -221,10 +236,6 @@ async def experiments(bench, items, trial, trials, head, summary):
         if tally.odd:
             bench.fail(f"d = {tally.d}: {tally.odd} trials without overflow "
                        "leave an odd readout-basis plaquette")
-    if not high.failures * low.trials < low.failures * high.trials:
-        bench.fail(f"logical failure rate at d = 7 ({high.failures} of "
-                   f"{high.trials}) is not lower than at d = 5 "
-                   f"({low.failures} of {low.trials})")
 
 
 def score(bench, run, records, tally):
@@ -253,6 +264,7 @@ def score(bench, run, records, tally):
     odd, logical = residual_syndrome(exp, committed)
     tally.failures += logical
     if logical:
+        tally.failed_seeds.append(run.tag.seed)
         bench.log.info("d = %d, experiment seed %d: logical failure",
                        tally.d, run.tag.seed)
     tally.odd += int(bool(odd) and clean)
@@ -270,6 +282,65 @@ def score(bench, run, records, tally):
 # Entry without pytest
 # =============================================================================
 
+def merge(parts):
+    """One summary from the summaries of the workers, in trial order."""
+    parts = sorted(parts, key=lambda part: part["first_trial"])
+    out = {k: v for k, v in parts[0].items()
+           if k not in ("distances", "first_trial", "model_disagreements")}
+    out["workers"] = len(parts)
+    out["model_disagreements"] = sum(p["model_disagreements"] for p in parts)
+    out["distances"] = []
+    for index, first in enumerate(parts[0]["distances"]):
+        entries = [p["distances"][index] for p in parts]
+        merged = {"d": first["d"]}
+        for key in first:
+            if key in ("d", "rate_per_trial", "rate_per_period"):
+                continue
+            if key == "failed_seeds":
+                merged[key] = [s for e in entries for s in e[key]]
+            elif key == "seconds":
+                merged[key] = round(sum(e[key] for e in entries), 1)
+            else:
+                merged[key] = sum(e[key] for e in entries)
+        tally = Tally(first["d"], out["trial_periods"])
+        tally.trials = merged["trials"]
+        tally.failures = merged["failures"]
+        rates = tally.summary()
+        merged["rate_per_trial"] = rates["rate_per_trial"]
+        merged["rate_per_period"] = rates["rate_per_period"]
+        out["distances"].append(merged)
+    return out
+
+
+def run_worker(args, name, first, count, folder):
+    """Runs one worker's trials in its own folder below the build folder.
+    Returns its results file and summary, each None when missing."""
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / name).unlink(missing_ok=True)
+    (folder / "results.xml").unlink(missing_ok=True)
+    try:
+        results = sbq_runner.run(
+            "sbq_top", sbq_runner.read_filelist("sbq.f"), "sanity_run", BUILD,
+            parameters={"DMax": D_MAX, "NumEngines": ENGINES},
+            testcase=[CIRCUIT_TEST if args.circuit else "test_sanity"],
+            seed=args.seed, test_dir=str(folder),
+            results_xml=str(folder / "results.xml"),
+            extra_env={"SBQ_DMAX": str(D_MAX), "SBQ_ENGINES": str(ENGINES),
+                       "SBQ_SEED": str(args.seed), "SBQ_BUILD": BUILD,
+                       "SBQ_SANITY_PERIODS": str(args.periods),
+                       "SBQ_SANITY_TRIAL": str(args.trial),
+                       "SBQ_SANITY_FIRST": str(first),
+                       "SBQ_SANITY_COUNT": str(count)})
+    except (SystemExit, RuntimeError) as error:
+        print(f"simulation of trials {first} to {first + count - 1} "
+              f"stopped: {error}")
+        return None, None
+    summary = folder / name
+    if not summary.exists():
+        return results, None
+    return results, json.loads(summary.read_text())
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Logical failure rates of the RTL at d = 5 and d = 7 "
@@ -280,6 +351,8 @@ def main():
     parser.add_argument("--trial", type=int, default=4,
                         help="commit periods per experiment (default 4)")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--workers", type=int, default=1,
+                        help="simulations that share the trials (default 1)")
     parser.add_argument("--circuit", action="store_true",
                         help="circuit-level graph and noise")
     args = parser.parse_args()
@@ -287,26 +360,58 @@ def main():
     name = CIRCUIT_SUMMARY if args.circuit else SUMMARY
     summary = sbq_runner.BUILD / BUILD / name
     summary.unlink(missing_ok=True)
-    results = sbq_runner.run(
-        "sbq_top", sbq_runner.read_filelist("sbq.f"), "sanity_run", BUILD,
-        parameters={"DMax": D_MAX, "NumEngines": ENGINES},
-        testcase=["test_sanity_circuit" if args.circuit else "test_sanity"],
-        seed=args.seed,
-        extra_env={"SBQ_DMAX": str(D_MAX), "SBQ_ENGINES": str(ENGINES),
-                   "SBQ_SEED": str(args.seed), "SBQ_BUILD": BUILD,
-                   "SBQ_SANITY_PERIODS": str(args.periods),
-                   "SBQ_SANITY_TRIAL": str(args.trial)})
-    tests, failed = get_results(results)
-    if summary.exists():
-        for entry in json.loads(summary.read_text())["distances"]:
-            print("d = {d}: logical failures {failures} of {trials} trials "
-                  "({periods} commit periods, {rounds} rounds), rate {rate} "
-                  "per trial, {overflow_sections} overflow sections, "
-                  "{cycles} cycles, {seconds} s".format(
-                      rate=entry["rate_per_trial"], **entry))
-    else:
-        print("no summary written")
-    return 1 if failed or not tests or not summary.exists() else 0
+
+    # Every trial keeps its own seed and basis whichever worker runs it, so
+    # the merged result does not depend on the worker count.
+    trials = -(-args.periods // args.trial)
+    workers = max(1, min(args.workers, trials))
+    bounds = [trials * k // workers for k in range(workers + 1)]
+    sbq_runner.compile_bench(
+        "sbq_top", sbq_runner.read_filelist("sbq.f"), BUILD,
+        parameters={"DMax": D_MAX, "NumEngines": ENGINES})
+    runs = sbq_runner.build_dir(BUILD) / "runs"
+    mode = "circuit" if args.circuit else "phen"
+
+    def share(k):
+        return run_worker(args, name, bounds[k], bounds[k + 1] - bounds[k],
+                          runs / f"{mode}_{k}")
+
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        done = list(pool.map(share, range(workers)))
+
+    failed = False
+    for k, (results, part) in enumerate(done):
+        tests, fails = get_results(results) if results else (0, 0)
+        if fails or not tests or part is None:
+            print(f"worker {k} (trials {bounds[k]} to {bounds[k + 1] - 1}) "
+                  f"failed, see {runs}")
+            failed = True
+    parts = [part for _, part in done if part is not None]
+    if len(parts) != workers:
+        print("no summary written" if not parts else
+              f"{workers - len(parts)} workers wrote no summary")
+        return 1
+
+    merged = merge(parts)
+    summary.write_text(json.dumps(merged, indent=1) + "\n")
+    for entry in merged["distances"]:
+        print("d = {d}: logical failures {failures} of {trials} trials "
+              "({periods} commit periods, {rounds} rounds), rate {rate} "
+              "per trial, {overflow_sections} overflow sections, "
+              "{cycles} cycles, {seconds} s".format(
+                  rate=entry["rate_per_trial"], **entry))
+        print(f"d = {entry['d']}: failing experiment seeds "
+              f"{entry['failed_seeds']}")
+    low, high = merged["distances"]
+    if merged["model_disagreements"]:
+        print(f"{merged['model_disagreements']} records differ from the model")
+        failed = True
+    if not high["failures"] * low["trials"] < low["failures"] * high["trials"]:
+        print(f"logical failure rate at d = 7 ({high['failures']} of "
+              f"{high['trials']}) is not lower than at d = 5 "
+              f"({low['failures']} of {low['trials']})")
+        failed = True
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
