@@ -133,15 +133,14 @@ elab:
 # formal: SymbiYosys proofs, every task must end in PASS
 # -----------------------------------------------------------------------------
 
-# file:task pairs, each with its own timeout in its .sby file. The longest
-# tasks start first, so that the last ones to finish are short and neither
-# job waits long on the other.
-FORMAL_TASKS ?= epoch:spacing_e epoch:spacing_c release_timing:prove epoch:spacing_d \
-                control:path_cover fuse_parity:bmc \
-                release_timing:bmc release_timing:one_due fuse_parity:bmc_pair \
-                control:path_hang_cover sched_order:prove \
-                epoch:lemma epoch:prove_count epoch:prove_pipe epoch:spacing_a epoch:spacing_b \
-                unpack_latency:prove
+# file:task pairs, each with its own timeout in its .sby file. The tasks
+# start in order of processor time, longest first, so that the last ones to
+# finish are short and neither job waits long on the other.
+FORMAL_TASKS ?= control:path_cover control:path_hang_cover release_timing:prove \
+                epoch:spacing_e epoch:spacing_c epoch:spacing_d epoch:spacing_b \
+                release_timing:bmc fuse_parity:bmc epoch:prove_pipe epoch:spacing_a \
+                fuse_parity:bmc_pair release_timing:one_due sched_order:prove \
+                epoch:prove_count epoch:lemma unpack_latency:prove
 FORMAL_JOBS  ?= 2
 
 # longer runs, outside CI

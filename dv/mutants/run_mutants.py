@@ -104,6 +104,18 @@ def run_equiv(row, script):
     return done.returncode == 0 and "Equivalence successfully proven!" in log.read_text()
 
 
+def proof_files(row):
+    """The eqy file, SymbiYosys miter and Yosys script that may prove a
+    row equivalent."""
+    return (ROOT / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy",
+            ROOT / "dv" / "formal" / f"mutant_{row['id']}.sby",
+            ROOT / "dv" / "mutants" / "equiv" / f"{row['id']}.ys")
+
+
+def has_proof(row):
+    return any(path.exists() for path in proof_files(row))
+
+
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -126,9 +138,7 @@ def run_one(row):
     log.write_text(output)
     if result.returncode == 0:
         # an equivalent mutant carries its proof, run on the real tree
-        proof = ROOT / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
-        miter = ROOT / "dv" / "formal" / f"mutant_{row['id']}.sby"
-        script = ROOT / "dv" / "mutants" / "equiv" / f"{row['id']}.ys"
+        proof, miter, script = proof_files(row)
         if script.exists():
             if run_equiv(row, script):
                 return row["id"], "equivalent (yosys equiv)", ""
@@ -186,6 +196,10 @@ def main():
                 and (not only or row["id"] in only)]
     active = [row for row in selected if not is_pending(row)]
     waiting = [row for row in selected if is_pending(row)]
+
+    # A row with a proof runs its test and then the proof, the longest job
+    # of the table, so those rows start first.
+    active.sort(key=lambda row: not has_proof(row))
 
     WORK.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -7,7 +7,7 @@ import os
 import uuid
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
@@ -40,6 +40,24 @@ VERILATOR_ARGS = [
     "-Wno-UNUSEDPARAM",
     "-Wno-UNUSEDSIGNAL",
 ]
+
+
+# The model's C++ is compiled at -O1 rather than Verilator's -Os. It
+# simulates as fast and compiles in about two thirds of the time, and the
+# suite spends most of its processor time in these compiles.
+MAKE_ARGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
+
+
+class Runner(Verilator):
+    """Verilator runner that passes MAKE_ARGS to the model's make."""
+
+    def _build_command(self):
+        commands = super()._build_command()
+        if commands[-1][0] != "make":
+            raise RuntimeError("unexpected Verilator build command: "
+                               f"{commands[-1]}")
+        commands[-1] = list(commands[-1]) + MAKE_ARGS
+        return commands
 
 
 def read_filelist(name):
@@ -82,7 +100,7 @@ def compile_bench(toplevel, sources, build_name, parameters=None,
         sources = with_cover_points(sources)
     with open(folder / "compile.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        get_runner("verilator").build(
+        Runner().build(
             sources=sources,
             includes=[str(RTL)],
             hdl_toplevel=toplevel,
@@ -115,7 +133,7 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         plusargs.append(f"+verilator+coverage+file+{data_file}")
     env = {"SBQ_ROOT": str(ROOT)}
     env.update(extra_env or {})
-    results = get_runner("verilator").test(
+    results = Runner().test(
         test_module=test_module,
         hdl_toplevel=toplevel,
         hdl_toplevel_lang="verilog",

@@ -242,10 +242,10 @@ def assertion_problems(text):
 
 
 def run_case(d_max):
-    from cocotb_tools.runner import get_results, get_runner
+    from cocotb_tools.runner import get_results
     build = f"engine_backstop_d{d_max}"
     params = {"DMax": d_max, "NumEngines": 4}
-    runner = get_runner("verilator")
+    runner = sbq_runner.Runner()
     runner.build(
         sources=[str(FORCE_VLT)] + eng.engine_sources(),
         includes=[str(sbq_runner.RTL)], hdl_toplevel="sbq_engine_tb",
