@@ -272,6 +272,35 @@ of 100 trials with no failure at d = 5 has a chance of about 5 %. The
 run was not repeated with another seed, and the seed was not chosen by its
 result.
 
+Both targets take ``SANITY_WORKERS`` (1 by default), the number of
+simulations of the one build that share the trials. Each simulation runs a
+contiguous range of trials, every trial keeps its seed and basis, and the
+range summaries are merged into the one summary file with the failing
+experiment seeds of each distance, so the result does not depend on the
+number of simulations. The comparison of the distances is made on the merged
+summary. The split was checked by short runs with 1 and with 4 simulations,
+whose figures are given below. The 400-period results above were taken
+before the split, with one simulation.
+
+.. list-table:: Decoding sanity runs with 1 and 4 simulations
+   :header-rows: 1
+
+   * - Run
+     - Periods per distance
+     - Failing seeds, d = 5
+     - Failing seeds, d = 7
+     - Overflow sections, d = 5 and 7
+   * - ``make sanity``
+     - 100
+     - 6124 in both runs
+     - 8114 in both runs
+     - 0 and 3 in both runs
+   * - ``make sanity-circuit-rtl``
+     - 40
+     - none in both runs
+     - none in both runs
+     - 11 and 8 in both runs
+
 Duplicate checker
 =================
 
@@ -1753,24 +1782,94 @@ both passed in 385 s and 369 s beside the mutants of that run
 (``make formal FORMAL_TASKS="epoch:spacing_c epoch:spacing_e"``). The
 eight-core run was not repeated after that change.
 
-On the two cores the ten top-level builds of the coverage suite take 3 to 5
-minutes each and the directed top-level tests most of the rest. The
-eight-core aim of 30 minutes and the two-core limit of 120 minutes set the
-cuts that the next section lists. An earlier eight-core run of the coverage
+The eight-core aim of 30 minutes and the two-core limit of 120 minutes set the
+cuts that the next sections list. An earlier eight-core run of the coverage
 suite alone, before those cuts and with lint, elab, formal and the mutants
 beside it, took 1,501 s. On release 1.0 RTL the eight-core run took 4,303 s
 beside other runs.
+
+Processor time
+--------------
+
+The processor time of each part of ``make ci`` was measured on the current
+RTL, so that the two-core time can be judged from it. The coverage suite ran
+with four pytest workers (``SBQ_COVERAGE=1 python3 -m pytest -n 4 --dist
+loadgroup --no-loadscope-reorder dv/tests``), with a plugin outside the tree
+that took the processor time of every item and every Verilator build. The
+machine was shared with other runs at a load of 11 to 45 on its eight cores,
+so wall times are inflated and processor times can be too. The figures are
+given below.
+
+.. list-table:: Processor time of make ci before the cuts
+   :header-rows: 1
+
+   * - Part
+     - Processor time (min)
+   * - coverage suite, Verilator builds of the ten top-level configurations
+     - 50.7
+   * - coverage suite, Verilator builds of the unit benches
+     - 22.8
+   * - coverage suite, simulation
+     - 32.5
+   * - ``make lint``
+     - 3.2
+   * - ``make elab``
+     - 3.3
+   * - ``make formal`` (the task times of `Formal proofs`_)
+     - about 24
+   * - ``make mutants`` (the two-core run of this section, 18 minutes)
+     - about 36
+
+The builds are compiled C++ for the most part. A top-level build took 196 s
+(``D_MAX`` 5, three engines) to 457 s (``D_MAX`` 5, eight engines), because
+Verilator writes the scheduling code of every engine instance apart, and a
+unit bench 20 s to 64 s, of which about 18 s are the simulator's run-time
+library. No simulation item took more than 75 s, and the longest (the abort
+sweep of the specification tests at ``D_MAX`` 3) was already cut for CI.
+Shorter random runs or thinner sweeps would therefore save little, and no
+top-level case was moved out of CI. The cuts are the following:
+
+- The model's C++ is compiled at ``-O1`` instead of Verilator's ``-Os``
+  (``OPT_FAST`` and ``OPT_GLOBAL`` of the model's make, passed by the runner
+  in ``dv/tests/sbq_runner.py``), in every bench, coverage and mutant build.
+  On a copy of the ``D_MAX`` 3 two-engine coverage build, compiled both ways
+  side by side, make took 195 s of processor time at ``-Os``, 128 s at
+  ``-O1`` and 90 s at ``-O0``. The abort sweep took 67 s on the first two
+  and 213 s at ``-O0``, so ``-O0`` was not taken.
+- The formal tasks start in order of processor time, the two ``control``
+  path tasks first.
+- The mutant rows with an equivalence proof start first, because the
+  SymbiYosys miter of M12 is the longest job of the table (about 15 minutes
+  of one core) and would otherwise run alone at the end.
+
+Every Verilator configuration is built once per run and shared by every file
+that uses it (the top-level configurations by every top-level file, the
+engine bench by the engine files), and a mutant build can share nothing,
+because its RTL differs. The run-time library is compiled again for every
+build, because the flags of its objects are set per model.
+
+In the coverage suite run again after the change, at a higher load of 14
+to 30, the top-level builds took 143 s to 309 s (40.6 minutes in all,
+against 50.7) and the unit-bench builds 21.8 minutes (against 22.8), so the
+gain on the small builds is lost in the load. ``make mutants`` with four jobs
+then passed (30 killed, 2 proved equivalent, 2 waived, M18 and M27 left the
+table) in 26.6 minutes and 32.9 minutes of processor time, the M12 miter
+ending last. The two-core time was not
+measured after the cuts. From the figures above ``make ci`` takes an
+estimated 160 to 170 minutes of processor time, or 80 to 85 minutes on two
+cores, where the M12 miter, the eight-engine builds and the run-time library
+of every build are the largest single items left.
 
 Cases outside CI
 ----------------
 
 ``make ci`` runs ``make lint``, ``make elab``, ``make formal``,
 ``make mutants`` and ``make coverage``. On fewer than ``CI_SIDE_CORES`` (six)
-cores they run in turn, each on every core. The formal tasks start longest
-first (``epoch`` ``spacing_e``, ``spacing_c``, ``release_timing`` prove and
-``epoch`` ``spacing_d``), so that the two jobs finish close together. The
-engine smoke tests run on the engine bench's ``D_MAX`` 17 model, which is
-therefore compiled once.
+cores they run in turn, each on every core. The formal tasks start in order
+of processor time (the ``control`` tasks path_cover and path_hang_cover,
+``release_timing`` prove and the ``epoch`` spacing tasks first), so that the
+two jobs finish close together. The engine smoke tests run on the engine
+bench's ``D_MAX`` 17 model, which is therefore compiled once.
 
 A few random runs and sweeps of the top-level tests run fewer cases in CI
 than in ``make top-long``. Every case that CI runs is the same case as in the
@@ -1976,9 +2075,9 @@ with its reason.
   whole (its circuit-level cases at d = 11 were run), ``make gls``, ``make
   synth`` of the tops, ``make pnr``, and ``make formal-deep``.
 * The two-core CI time was not measured on the current RTL. The eight-core
-  run used 259 minutes of processor time in 53 minutes, so a two-core run
-  can come close to the 120-minute limit; the previous landing took 86
-  minutes on two cores.
+  run used 259 minutes of processor time in 53 minutes, and the previous
+  landing took 86 minutes on two cores. After the cuts of `Processor time`_
+  the estimate is 80 to 85 minutes on two cores.
 * The eight-core CI run takes 53 minutes, against an aim of 30, because the
   coverage suite alone takes 27 minutes and the mutants, with the growth
   evaluator's equivalence proof of M12, follow it.
