@@ -1849,9 +1849,12 @@ because its RTL differs. The run-time library is compiled again for every
 build, because the flags of its objects are set per model.
 
 In the coverage suite run again after the change, at a higher load of 14
-to 30, the top-level builds took 143 s to 309 s (40.6 minutes in all,
-against 50.7) and the unit-bench builds 21.8 minutes (against 22.8), so the
-gain on the small builds is lost in the load. ``make mutants`` with four jobs
+to 30, the top-level builds took 143 s to 309 s (40.9 minutes in all,
+against 50.7) and the unit-bench builds 23.6 minutes (against 22.8), so the
+gain on the small builds is lost in the load. The suite took 97.4 minutes of
+processor time (against 106.6) and ended with 452 passed, 32 skipped and 3
+expected failures, at 98.6 % of lines, 98.8 % of branches and 113 of 114
+cover points, the figures of the run before. ``make mutants`` with four jobs
 then passed (30 killed, 2 proved equivalent, 2 waived, M18 and M27 left the
 table) in 26.6 minutes and 32.9 minutes of processor time, the M12 miter
 ending last. The two-core time was not
