@@ -12,6 +12,17 @@ BUILD       := build
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
+# Compiler cache of the simulation builds: Verilator's runtime library and
+# every unchanged C++ file of a mutant copy are compiled once per run. The
+# cache lies in the build folder, and paths below the tree are hashed
+# relative to it, so the mutant copies under build/ hit it too.
+ifneq ($(shell command -v ccache),)
+  export OBJCACHE         ?= ccache
+  export CCACHE_DIR       ?= $(CURDIR)/$(BUILD)/ccache
+  export CCACHE_BASEDIR   ?= $(CURDIR)
+  export CCACHE_NOHASHDIR ?= 1
+endif
+
 # Shipped builds, each with a top-level test in CI: D_MAX 3 to 17 and the
 # engine counts 2 to 8 at small D_MAX. The builds below them are linted in CI
 # but run too long for its top-level tests. make top-sweep runs 5:6, and
@@ -139,15 +150,14 @@ elab:
 # formal: SymbiYosys proofs, every task must end in PASS
 # -----------------------------------------------------------------------------
 
-# file:task pairs, each with its own timeout in its .sby file. The longest
-# tasks start first, so that the last ones to finish are short and neither
-# job waits long on the other.
-FORMAL_TASKS ?= epoch:spacing_e epoch:spacing_c release_timing:prove epoch:spacing_d \
-                control:path_cover control:path_circuit_cover fuse_parity:bmc \
-                release_timing:bmc release_timing:one_due fuse_parity:bmc_pair \
-                control:path_hang_cover sched_order:prove \
-                epoch:lemma epoch:prove_count epoch:prove_pipe epoch:spacing_a epoch:spacing_b \
-                unpack_latency:prove
+# file:task pairs, each with its own timeout in its .sby file. The tasks
+# start in order of processor time, longest first, so that the last ones to
+# finish are short and neither job waits long on the other.
+FORMAL_TASKS ?= control:path_cover control:path_hang_cover control:path_circuit_cover \
+                release_timing:prove epoch:spacing_e epoch:spacing_c epoch:spacing_d \
+                epoch:spacing_b release_timing:bmc fuse_parity:bmc epoch:prove_pipe \
+                epoch:spacing_a fuse_parity:bmc_pair release_timing:one_due sched_order:prove \
+                epoch:prove_count epoch:lemma unpack_latency:prove
 FORMAL_JOBS  ?= 2
 
 # longer runs, outside CI
