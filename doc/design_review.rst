@@ -650,48 +650,6 @@ The findings are listed below in the order they were raised.
        ``libstdbuf``, and fails when that library is missing.
      - ``test_stuck_fuse``, an expected failure again with its log's 42,605
        assertion messages whole
-   * - R54
-     - Round-0 packets back to back at d = 3, C = U = 2, each of one round
-       and each aborting the experiment before it. The header of a round 0
-       is admitted on four free window entries, its abort makes two F
-       windows, and its own round event follows 8 cycles later with two
-       entries free. The invariant that every event in process finds four
-       free entries failed, although that round event creates no window.
-     - low
-     - The invariant states the room that the event in process needs: four
-       entries at an A close, two at an end with no B window pending, none
-       otherwise. The order proof uses it as before.
-     - ``sched_order.sby`` task ``prove`` with the exact invariant, and
-       ``test_scheduler.py::test_restart_room``, 40 restarts with each round
-       0 sent 8 cycles after its abort and engines slow enough (300 cycles a
-       window) that the F windows fill the table. ``a_room_busy`` fails on
-       the old invariant and holds on the exact one
-
-
-   * - R52
-     - ``D_MAX`` 3 two-engine build, d = 3, C = U = 1, ``BUDGET`` 160, ``L``
-       560, rounds 1 to 300 back to back at 3 % faults. Epochs close every
-       14 cycles (``R_MAX``), and the A windows of each epoch are released
-       not decoded about 7 cycles after the close, while the frame needs
-       48 cycles for the four sections of an epoch. The four-deep queue
-       between the checker and the frame overflows, and a window's result
-       is lost. The default build fails the same way at d = 11 (112 cycles
-       per epoch against 18).
-     - high
-     - The frame keeps one slot per release entry and section, so no final
-       result waits, and packs the waiting section of the record due first.
-       The release spacing rule keeps release cycles ``REL_GAP`` =
-       ``max(R_MAX, 8 * D_MAX + 28)`` apart, the frame's cycles for a
-       four-section record at ``D_MAX``. The last section of a record is
-       packed at most 158 cycles after its B or F deadline at ``D_MAX`` 17,
-       inside ``Tail`` (interface specification, section *Spacing*).
-     - * ``test_top_release.py::test_rounds_back_to_back`` at ``D_MAX`` 3
-         and 11, every record at exactly ``L`` and equal to the model, which
-         failed on the old RTL on both builds
-       * ``test_record.py::burst_newest_first``, every release entry full
-         and all final results newest record first
-       * ``test_record.py::spacing_query`` and the hold monitor of
-         ``test_top_release.py`` against ``REL_GAP``
    * - R50
      - ``pslverr_o`` is driven from a flop with no reset. It loads in every
        cycle, but its value before the first load with defined inputs is
@@ -718,6 +676,30 @@ The findings are listed below in the order they were raised.
        ``test_top_weights.py::test_round0_meets_writes``, each half on both
        banks at every offset from the header, with the bank loaded while it
        is latched
+   * - R52
+     - ``D_MAX`` 3 two-engine build, d = 3, C = U = 1, ``BUDGET`` 160, ``L``
+       560, rounds 1 to 300 back to back at 3 % faults. Epochs close every
+       14 cycles (``R_MAX``), and the A windows of each epoch are released
+       not decoded about 7 cycles after the close, while the frame needs
+       48 cycles for the four sections of an epoch. The four-deep queue
+       between the checker and the frame overflows, and a window's result
+       is lost. The default build fails the same way at d = 11 (112 cycles
+       per epoch against 18).
+     - high
+     - The frame keeps one slot per release entry and section, so no final
+       result waits, and packs the waiting section of the record due first.
+       The release spacing rule keeps release cycles ``REL_GAP`` =
+       ``max(R_MAX, 8 * D_MAX + 28)`` apart, the frame's cycles for a
+       four-section record at ``D_MAX``. The last section of a record is
+       packed at most 158 cycles after its B or F deadline at ``D_MAX`` 17,
+       inside ``Tail`` (interface specification, section *Spacing*).
+     - * ``test_top_release.py::test_rounds_back_to_back`` at ``D_MAX`` 3
+         and 11, every record at exactly ``L`` and equal to the model, which
+         failed on the old RTL on both builds
+       * ``test_record.py::burst_newest_first``, every release entry full
+         and all final results newest record first
+       * ``test_record.py::spacing_query`` and the hold monitor of
+         ``test_top_release.py`` against ``REL_GAP``
    * - R53
      - A ``WT_DATA`` read set up in cycle ``s`` and abandoned by the master
        as ``presetn_i`` falls in ``s`` or ``s + 1``. The table word arrives
@@ -731,6 +713,22 @@ The findings are listed below in the order they were raised.
      - ``test_top_regs.py::test_table_read_abandoned`` on the ``D_MAX`` 3
        two-engine and the default build, with the first transfers after
        the fence reading ``WT_ADDR`` 0 and ``WT_DATA`` 0
+   * - R54
+     - Round-0 packets back to back at d = 3, C = U = 2, each of one round
+       and each aborting the experiment before it. The header of a round 0
+       is admitted on four free window entries, its abort makes two F
+       windows, and its own round event follows 8 cycles later with two
+       entries free. The invariant that every event in process finds four
+       free entries failed, although that round event creates no window.
+     - low
+     - The invariant states the room that the event in process needs: four
+       entries at an A close, two at an end with no B window pending, none
+       otherwise. The order proof uses it as before.
+     - ``sched_order.sby`` task ``prove`` with the exact invariant, and
+       ``test_scheduler.py::test_restart_room``, 40 restarts with each round
+       0 sent 8 cycles after its abort and engines slow enough (300 cycles a
+       window) that the F windows fill the table. ``a_room_busy`` fails on
+       the old invariant and holds on the exact one
    * - R55
      - ``rst_ni`` falls, from a source not timed to ``clk_i``, inside the
        aperture of an edge in which the checker reports a window. The pin
@@ -749,6 +747,25 @@ The findings are listed below in the order they were raised.
      - ``test_top_regs.py::test_reset_pins_at_ports``, the ports in the
        cycle a pin falls and the next six, and the late event of that cycle
        counted
+   * - R56
+     - The port constraints took the minimum input delay of 300 ps from the
+       far side's clock insertion at the slow corner and applied it in the
+       fast-corner hold check, while the outputs assumed a far side whose
+       clock is not late, and the output hold of 20 ps was written as
+       ``set_output_delay -min 20``, which checks a hold of -20 ps. No one
+       far side matched both, so one of the two port hold checks was
+       optimistic.
+     - medium
+     - Both minimum delays come from one model of the far side at the hold
+       corner: its clock arrives 60 ps after the edge at the block's clock
+       pin (every unit laid out has 63 ps or more), an input changes no
+       earlier than that plus a clock-to-output of 20 ps, and an output
+       holds until that plus a hold of 20 ps, written as a minimum output
+       delay of -80 ps. Hold repair may add buffers up to half the
+       instances, because units whose inputs are registered almost directly
+       need two or three hold buffers per input bit.
+     - the layouts of ``make pnr`` listed in the verification report,
+       section *Layout*, each checked at both corners with these delays
    * - R57
      - Verilator's ``SYNCASYNCNET`` was waived for every file, so a new use
        of a reset as data in the design would pass lint. The waiver covered
