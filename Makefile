@@ -68,6 +68,9 @@ ci:
 
 FORMAT_FILES = $(wildcard rtl/*.sv rtl/*.svh dv/tb/*.sv dv/tb/asap7/*.sv dv/formal/*.sv syn/*.sv)
 
+# synthesis tops, elaborated by slang at the layout build and the default one
+SYN_TOPS = $(wildcard syn/*_syn.sv)
+
 # builds linted LINT_JOBS at a time, each into its own log, shown in order
 LINT_JOBS ?= $(JOBS)
 
@@ -97,6 +100,13 @@ lint:
 	for file in $(FORMAT_FILES); do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || \
 	    { echo "Verible formatting differs: $$file"; status=1; }; \
+	done; \
+	for top in $(SYN_TOPS); do \
+	  for build in 5:2 11:4; do \
+	    slang -q -Irtl -F $(FILELIST) $$top --top $$(basename $$top .sv) \
+	      -G DMax=$${build%%:*} -G NumEngines=$${build##*:} || \
+	      { echo "synthesis top does not elaborate: $$top ($$build)"; status=1; }; \
+	  done; \
 	done; \
 	exit $$status
 

@@ -12,7 +12,6 @@ module sbq_frame_syn (
     reserve_valid_i,
     reserve_i,
     final_valid_i,
-    final_ready_o,
     final_i,
     body_valid_o,
     body_rel_o,
@@ -37,7 +36,6 @@ module sbq_frame_syn (
   input logic reserve_valid_i;
   input epoch_t reserve_i;
   input logic final_valid_i;
-  output logic final_ready_o;
   input final_t final_i;
   output logic body_valid_o;
   output logic [Cfg.REL_W-1:0] body_rel_o;
@@ -59,7 +57,6 @@ module sbq_frame_syn (
       .reserve_valid_i(reserve_valid_i),
       .reserve_i      (reserve_i),
       .final_valid_i  (final_valid_i),
-      .final_ready_o  (final_ready_o),
       .final_i        (final_i),
       .body_valid_o   (body_valid_o),
       .body_rel_o     (body_rel_o),

@@ -16,6 +16,7 @@ module sbq_scheduler_syn (
     rd_req_valid_o,
     rd_req_ready_i,
     rd_req_o,
+    slab_busy_i,
     rel_valid_o,
     rel_o,
     epoch_valid_o,
@@ -67,6 +68,7 @@ module sbq_scheduler_syn (
   input logic [sbq_pkg::CycleW-1:0] cycle_i;
   output logic [1:0] rd_req_valid_o;
   input logic [1:0] rd_req_ready_i;
+  input logic [1:0] slab_busy_i;
   output rb_rd_req_t [1:0] rd_req_o;
   output logic rel_valid_o;
   output rb_range_t rel_o;
@@ -120,6 +122,7 @@ module sbq_scheduler_syn (
       .cycle_i         (cycle_i),
       .rd_req_valid_o  (rd_req_valid_o),
       .rd_req_ready_i  (rd_req_ready_i),
+      .slab_busy_i     (slab_busy_i),
       .rd_req_o        (rd_req_o),
       .rel_valid_o     (rel_valid_o),
       .rel_o           (rel_o),
