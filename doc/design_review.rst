@@ -991,10 +991,17 @@ probe assertion on the RAM wrapper's macro words, run across the CI suite.
        lane by lane, writes the buffer back in a cycle that reads another
        word and has no other write, and serves reads of buffered lanes from
        a registered overlay. The read data are unchanged. The buffer's
-       valid flag has no reset. A buffer left from power-up acts as
-       arbitrary RAM content, which no client relies on, and the flag
-       clears in the first cycle that neither writes nor reads its word, so
-       the wrapper behaves like the array through a core reset.
+       valid flag is reset with the client's own reset (the weight table's
+       with the register file's, which clears its written bits), and a
+       write parked as that reset falls is dropped, because every client
+       treats its RAM as unwritten after its reset. A first version without
+       that reset left the flag unknown at gate level, where a RAM read in
+       every cycle never cleared it, and ``make gls`` failed on an unknown
+       ``s_axis_syn_tready``. The write decision lengthens the paths into
+       the macros' write pins, so ``make synth-full`` fails at -254.3 ps on
+       a path into a peeling state bank, and the short paths from the
+       buffer to the macros' inputs fail hold in the checker's layout. Both
+       are open.
      - * the wrapper's ``storage_word_collision`` assertion in every
          macro-shaped instance, in every test of ``make test``
        * ``test_wrappers.py::ram_1r1w_collisions``, same-word and lane

@@ -174,6 +174,7 @@ module sbq_checker #(
         .Width(CopyW)
     ) u_copy_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (read_en[e]),
         .raddr_i(read_addr),
         .rdata_o(rdata),

@@ -131,6 +131,7 @@ module sbq_fifo #(
         .Width(DataW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (ram_read),
         .raddr_i(ram_rptr_q),
         .rdata_o(ram_rdata),

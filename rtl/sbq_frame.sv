@@ -151,6 +151,7 @@ module sbq_frame #(
       .Width(SlotBits)
   ) u_slots (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (slot_re),
       .raddr_i(slot_raddr),
       .rdata_o(slot_rdata),

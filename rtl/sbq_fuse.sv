@@ -384,6 +384,7 @@ module sbq_fuse #(
         .Width(LinkW)
     ) u_link (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (issue_valid[p]),
         .raddr_i(issue_addr[p]),
         .rdata_o(link_rdata[p]),
@@ -397,6 +398,7 @@ module sbq_fuse #(
         .Width(RootW)
     ) u_root (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (issue_valid[p]),
         .raddr_i(issue_addr[p]),
         .rdata_o(root_rdata[p]),

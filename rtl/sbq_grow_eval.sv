@@ -338,6 +338,7 @@ module sbq_grow_eval #(
         .Width(WordW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (sup_re[b]),
         .raddr_i(sup_raddr[b]),
         .rdata_o(sup_rdata[b]),
@@ -353,6 +354,7 @@ module sbq_grow_eval #(
         .Width(VisW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (vis_re[b]),
         .raddr_i(vis_raddr[b]),
         .rdata_o(vis_rdata[b]),

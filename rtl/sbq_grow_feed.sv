@@ -101,6 +101,7 @@ module sbq_grow_feed #(
       .Width($bits(fuse_rec_t))
   ) u_queue (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (queue_re),
       .raddr_i(queue_raddr),
       .rdata_o(queue_rdata),

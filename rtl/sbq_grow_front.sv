@@ -120,6 +120,7 @@ module sbq_grow_front #(
         .Width($bits(front_rec_t))
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (front_re[b]),
         .raddr_i(front_raddr),
         .rdata_o(front_rdata[b]),

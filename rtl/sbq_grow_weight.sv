@@ -170,6 +170,7 @@ module sbq_grow_weight #(
         .Width(SlabWordW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (bank_re[b]),
         .raddr_i(bank_raddr[b]),
         .rdata_o(bank_rdata[b]),

@@ -57,6 +57,7 @@ module sbq_handoff #(
       .Width(MaskW)
   ) u_art_lo_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (1'b1),
       .raddr_i(art_win_i),
       .rdata_o(art_lo_rdata),
@@ -70,6 +71,7 @@ module sbq_handoff #(
       .Width(MaskW)
   ) u_art_hi_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (1'b1),
       .raddr_i(art_win_i),
       .rdata_o(art_hi_rdata),

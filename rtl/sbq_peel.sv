@@ -281,6 +281,7 @@ module sbq_peel #(
         .Width(StateW)
     ) u_state (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (bank_re[b]),
         .raddr_i(bank_raddr[b]),
         .rdata_o(bank_rdata[b]),
@@ -394,6 +395,7 @@ module sbq_peel #(
       .Width(EdgeW)
   ) u_list (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (list_re),
       .raddr_i(list_raddr),
       .rdata_o(list_rdata),
@@ -541,6 +543,7 @@ module sbq_peel #(
       .Width(EdgeW)
   ) u_leaf (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (leaf_re),
       .raddr_i(leaf_rd_q),
       .rdata_o(leaf_rdata),

@@ -10,6 +10,8 @@ module sbq_ram_1r1w #(
     localparam int unsigned AddrW      = sbq_pkg::sbq_clog2(Depth)
 ) (
     input  logic             clk_i,
+    // clears the write buffer's flag only
+    input  logic             rst_ni,
     input  logic             re_i,
     input  logic [AddrW-1:0] raddr_i,
     output logic [Width-1:0] rdata_o,
@@ -184,11 +186,17 @@ module sbq_ram_1r1w #(
       store_wdata = drain ? buffer_data_q : {Lanes{wdata_i}};
     end
 
-    // The flag has no reset. A buffer left from power-up acts as arbitrary
-    // RAM content, which no client relies on, and it is written back in the
-    // first cycle that neither writes nor reads its word.
+    // A write parked when the reset falls is dropped. Every client treats its
+    // RAM as unwritten after its own reset.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        buffer_valid_q <= 1'b0;
+      end else begin
+        buffer_valid_q <= buffer_valid_d;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      buffer_valid_q <= buffer_valid_d;
       if (park) begin
         buffer_word_q  <= write_word;
         buffer_lanes_q <= Lanes'(1) << write_lane;
@@ -211,6 +219,12 @@ module sbq_ram_1r1w #(
     assign overlay_word   = overlay_q;
 
   end else begin : g_no_buffer
+    // flop shapes keep no buffer, so their reset is unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic reset_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign reset_unused   = rst_ni;
     assign store_we       = we_i;
     assign store_word     = write_word;
     assign store_lanes    = '1;
@@ -429,7 +443,7 @@ module sbq_ram_1r1w #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // The wrapper sees no reset. The logic driving its ports holds the
+  // The storage sees no reset. The logic driving the ports holds the
   // simulator's random initial state until a reset pin held low from power-up
   // has passed its synchronous reset controller, so the checks start after
   // 16 clock edges.

@@ -286,6 +286,7 @@ module sbq_release #(
       .Width(DataW)
   ) u_body (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (body_re),
       .raddr_i(body_raddr),
       .rdata_o(body_rdata),

@@ -256,6 +256,7 @@ module sbq_round_buffer #(
         .Width(PlaqW)
     ) u_list (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (ram_re),
         .raddr_i(ram_raddr),
         .rdata_o(ram_rdata),

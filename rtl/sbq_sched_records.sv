@@ -66,6 +66,7 @@ module sbq_sched_records
         .ReadAlways(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (1'b1),
         .raddr_i(read_win_i),
         .rdata_o(ram_rdata[b]),

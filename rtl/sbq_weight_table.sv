@@ -233,6 +233,7 @@ module sbq_weight_table #(
         .Width(WtWordW)
     ) u_bank (
         .clk_i  (clk_i),
+        .rst_ni (apb_rst_ni),
         .re_i   (re),
         .raddr_i(raddr),
         .rdata_o(ram_rdata[b]),

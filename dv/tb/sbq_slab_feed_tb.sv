@@ -63,6 +63,7 @@ module sbq_slab_feed_tb
       .Width(WtWordW)
   ) u_table (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (re_o),
       .raddr_i(raddr),
       .rdata_o(rdata),

@@ -89,6 +89,7 @@ module sbq_wrappers_tb #(
       .Width(RamWidth)
   ) u_ram_1r1w (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (dp_re_i),
       .raddr_i(dp_raddr_i),
       .rdata_o(dp_rdata_o),
