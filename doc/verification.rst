@@ -17,12 +17,15 @@ it out on ASAP7 at 2,083 ps (480 MHz) at the slow and fast corners.
 Every figure in this report names the make target that measured it. It was
 taken on release 1.0 RTL unless it names another RTL. The current RTL is
 release 1.0 with the step rule of the decoding engine reference, the split
-scheduler with the fixes of design review R41 and R46, the RAM wrapper that
-merges the read lanes of each macro tile, the engine's control in a unit of
-its own, and the circuit-level graph: the weight table and its registers,
-the round-0 bank latch, the slab streams and the engines in circuit mode.
-The RTL before circuit mode is that of the previous landing, with the weight
-table and a round 0 in circuit mode rejected.
+scheduler, the engine's control in a unit of its own, the circuit-level graph
+(the weight table and its registers, the round-0 bank latch, the slab streams
+and the engines in circuit mode), and the fixes of design review C7, C12, C13
+and R50 to R57: a pick that passes over a port held by a slab stream, the
+RAM wrapper's write buffer, the frame's section slots with the release gap,
+the reset pins through the fences, the reset ``pslverr`` flop and the refusal
+of a table write in the latch cycle. The RTL before the review fixes is that
+of the previous landing, and the RTL before circuit mode that of the landing
+before it, with the weight table and a round 0 in circuit mode rejected.
 
 Runs
 ====
@@ -106,17 +109,62 @@ The runs on the current RTL are listed below.
      - Run
      - Outcome
    * - ``make ci`` (``.ci/run``)
-     - on a clean clone with an empty home folder, pinned to two cores,
-       before the last fix
-     - 5,131 s, fail on one item since fixed (see `CI time`_)
-   * - ``make ci`` (``.ci/run``)
      - on a clean clone with an empty home folder, on eight cores with
        nothing beside it
+     - pass, 1,793 s (see `CI time`_)
+   * - ``make ci`` (``.ci/run``)
+     - on a clean clone with an empty home folder, pinned to two cores
+     - pass, 4,189 s (see `CI time`_)
+   * - ``make sanity-circuit-rtl SANITY_PERIODS=4000 SANITY_WORKERS=3``
+     - yes
+     - pass, 17 logical failures at d = 5 and 12 at d = 7 over 4,000
+       commit periods, every record equal to the model
+   * - ``make pnr-<unit>``: the engine's control, correction and load
+       units (``SBQ_DMAX=11 SBQ_ENGINES=4``), and the weight table, register
+       file, frame, release timer, handoff, ingest, round buffer and checker
+       (``SBQ_DMAX=5 SBQ_ENGINES=2``)
+     - yes, before the reset of the RAM wrapper's buffer flag
+     - every unit routed with no DRC violation and positive slack at both
+       corners, but the checker, which failed on hold in clock tree
+       synthesis (see `Layout`_)
+   * - ``make synth-full``, ``make synth-weight_table SBQ_DMAX=5
+       SBQ_ENGINES=2``, ``make gls``
+     - yes
+     - SYNTH_OUTCOME (see `Synthesis`_ and `Gate-level run`_)
+   * - ``make pnr`` of the ``D_MAX`` 5 units and of the growth, fusion and
+       peeling units, the rest of ``make synth``, ``make sanity``, ``make
+       engine-search``, ``make top-sweep``, ``make top-long``, ``make
+       soak-engine``, ``make soak-engine-circuit``, ``make soak-top``,
+       ``make formal-deep``
+     - no
+     -
+
+The runs of the two landings before this one are listed below, on the RTL
+before the review fixes unless a row names another.
+
+.. list-table:: Runs on the RTL before the review fixes
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Make target
+     - Run
+     - Outcome
+   * - ``make ci`` (``.ci/run``)
+     - on a clean clone with an empty home folder, on eight cores with the
+       layouts stopped
+     - 3,171 s, fail on one formal task since fixed (see `CI time`_)
+   * - ``make ci`` (``.ci/run``)
+     - on the RTL before circuit mode, on a clean clone with an empty home
+       folder, pinned to two cores, before the last fix
+     - 5,131 s, fail on one item since fixed (see `CI time`_)
+   * - ``make ci`` (``.ci/run``)
+     - on the RTL before circuit mode, on a clean clone with an empty home
+       folder, on eight cores with nothing beside it
      - 3,466 s, fail on two formal time-outs since given more time (see
        `CI time`_)
    * - ``make sanity``
-     - on the RTL of the previous landing, before the fix of R46 and the
-       lint waiver of the engine
+     - on the RTL before circuit mode, before the fix of R46 and the lint
+       waiver of the engine
      - d = 7 lower than d = 5 (see `Decoding sanity`_)
    * - ``make engine-search``
      - on the RTL of the previous landing
@@ -239,38 +287,64 @@ the same build, with the run described in the decoding engine reference,
 section *Decoding sanity in circuit mode*. Every edge of the basis's
 circuit-level graph is faulted independently at 0.4 %, bank 0 holds weight 2
 in every field for both bases and is loaded over APB before the first
-experiment, and C = U = d at the scaled ``BUDGET``. There are 100 trials of
-four commit periods per distance (400 periods) with the seed rule of the
-phenomenological run. The target is a logical failure rate at d = 7 below the
-rate at d = 5, with every record equal to the model. The run took 1,426 s.
-Every record agreed with the model, the model's own records give the same
-failure counts, and no trial left a plaquette odd without an overflow. The
-target is not met.
+experiment, and C = U = d at the scaled ``BUDGET``. Trials are four commit
+periods each, with the seed rule of the phenomenological run. The target is
+a logical failure rate at d = 7 below the rate at d = 5, with every record
+equal to the model.
+
+On the current RTL, ``make sanity-circuit-rtl SANITY_PERIODS=4000
+SANITY_WORKERS=3`` ran 1,000 trials per distance (4,000 periods) in three
+simulations, in 100 minutes with 131 minutes of processor time beside other
+runs. Its tree lacked only the ``a_pick_latency`` assertion of the final
+RTL. Every record agreed with the model, and the model's own records give
+the same failure counts. The target is met. On the RTL before the review
+fixes, the 400-period run (100 trials per distance, one simulation, 1,426 s)
+gave no failure at d = 5 and 2 at d = 7, so its target was missed. At this
+rate the model expects about three failures at d = 5 and one at d = 7 in 400
+periods, so a 400-period run shows the target with a chance of about 78 %.
 
 .. list-table:: Logical failures in circuit mode at 0.4 % per edge
    :header-rows: 1
 
-   * - d
+   * - RTL
+     - d
      - Periods
      - Logical failures
      - Overflow sections
      - Cycles
-   * - 5
+   * - current
+     - 5
+     - 4,000
+     - 17
+     - 619
+     - 9,846,843
+   * - current
+     - 7
+     - 4,000
+     - 12
+     - 663
+     - 18,252,836
+   * - before the review fixes
+     - 5
      - 400
      - 0
      - 63
      - 986,281
-   * - 7
+   * - before the review fixes
+     - 7
      - 400
      - 2
      - 52
      - 1,828,280
 
-The model alone with a work limit of 65,535 gives 30 failures at d = 5 and 10
-at d = 7 in 1,000 trials at this rate (decoding engine reference), so a run
-of 100 trials with no failure at d = 5 has a chance of about 5 %. The
-run was not repeated with another seed, and the seed was not chosen by its
-result.
+The failing experiment seeds of the 4,000-period run are 6356, 6369, 6386,
+6391, 6507, 6560, 6624, 6750, 6789, 6800, 6813, 6904, 6943, 6948, 6953, 6965
+and 7019 at d = 5, and 8154, 8157, 8263, 8393, 8618, 8681, 8747, 8796, 8856,
+8928, 8957 and 9036 at d = 7. The model alone with a work limit of 65,535
+gives 30 failures at d = 5 and 10 at d = 7 in 1,000 trials at this rate
+(decoding engine reference), while the RTL runs at the scaled ``BUDGET``,
+where the overflow sections above end their windows early. No seed was
+chosen by its result.
 
 Both targets take ``SANITY_WORKERS`` (1 by default), the number of
 simulations of the one build that share the trials. Each simulation runs a
@@ -279,8 +353,7 @@ range summaries are merged into the one summary file with the failing
 experiment seeds of each distance, so the result does not depend on the
 number of simulations. The comparison of the distances is made on the merged
 summary. The split was checked by short runs with 1 and with 4 simulations,
-whose figures are given below. The 400-period results above were taken
-before the split, with one simulation.
+whose figures are given below.
 
 .. list-table:: Decoding sanity runs with 1 and 4 simulations
    :header-rows: 1
@@ -1268,6 +1341,50 @@ would have reported M12 as a survivor.
 Synthesis
 =========
 
+Current RTL
+-----------
+
+``make synth-full`` and ``make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2``
+were run on the current RTL, with the same settings as the runs of the next
+section. The full top fails: its worst path, at -254.3 ps with 31 levels,
+runs inside an engine from the growth evaluator's ``data_valid_q`` through
+the growth, frontier, feed and fusion units into the peeling unit's state
+bank, and ends in about ten levels of the RAM wrapper's write decision and
+lane mask in front of the macro's mask pins. 1,890 endpoints fail on that
+group, 106 on the same path into the wrapper's buffer word, and 4 into its
+lane flags. The write buffer of design review C13 lengthened this path, and
+it has not been shortened. The hold figures are taken with ideal clocks
+before placement, where the minimum output delay of -80 ps is not met by a
+flop driving an output directly, and are no sign-off figure. The results
+are given below.
+
+.. list-table:: Synthesis of the current RTL at 2,083 ps, slow corner, before placement
+   :header-rows: 1
+   :widths: 20 24 10 8 38
+
+   * - Target
+     - Make target
+     - Cells
+     - Macros
+     - Setup slack (ps)
+   * - full top, ``D_MAX`` 11, four engines
+     - ``make synth-full``
+     - 620,323 (69,522 flops)
+     - 486
+     - -254.3, growth evaluator to a peeling state-bank macro (worst
+       between units and worst internal), +339.7 at the ports
+       (``s_axis_syn_tlast`` to ``s_axis_syn_tready``)
+   * - weight table, ``D_MAX`` 5
+     - ``make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 2,114 (358 flops)
+     - 2
+     - +340.5 (``apb_req_i`` to ``apb_refuse_o``), +1,527.5 register to
+       register
+
+The full top had 294,120 cells at release 1.0. The circuit-level engines
+account for most of the growth: the six units of one engine hold 123,776
+cells, its growth unit 64,627 with 45 macros.
+
 Timing
 ------
 
@@ -1464,6 +1581,93 @@ of the control unit. Growth and peeling are below the aim of 300 ps, and
 
 Layout
 ======
+
+Current RTL
+-----------
+
+The units below were laid out on the current RTL with the port constraints
+of design review R56: a minimum input delay of 80 ps and a minimum output
+delay of -80 ps, from one model of the far side's clock at the hold corner.
+Hold repair may add buffers up to half the instances (``PRE_CTS_TCL`` and
+``PRE_GLOBAL_ROUTE_TCL`` of ``syn/config.mk``), because the engine's control
+unit, whose inputs are registered almost directly, stopped at the resizer's
+default of 20 % (``RSZ-0060``, 1,216 hold buffers, hold -17.0 ps left) in two
+first attempts, at a minimum input delay of 40 ps and of 80 ps. The runs had
+two or three cores each, beside the other runs of this landing. Every unit
+below is routed with no DRC violation and no unrouted net, with positive
+setup and hold slack at the WC and BC corners.
+
+.. list-table:: Layouts on the current RTL
+   :header-rows: 1
+
+   * - Unit
+     - Make target
+     - Cells
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+   * - control, ``D_MAX`` 11
+     - ``make pnr-engine_ctrl SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 6,988
+     - +173.6, +462.8
+     - +29.0, +36.0
+   * - correction, ``D_MAX`` 11
+     - ``make pnr-engine_corr SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 3,724
+     - +524.6, +996.8
+     - +29.3, +47.2
+   * - load, ``D_MAX`` 11
+     - ``make pnr-engine_load SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 2,702
+     - +82.7, +416.5
+     - +22.9, +37.3
+   * - weight table, ``D_MAX`` 5
+     - ``make pnr-weight_table SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 2,713
+     - +294.0, +514.3
+     - +31.3, +20.4
+   * - register file, ``D_MAX`` 5
+     - ``make pnr-regs SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 3,288
+     - +238.3, +486.8
+     - +25.7, +29.3
+   * - frame, ``D_MAX`` 5
+     - ``make pnr-frame SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 8,079
+     - +463.1, +1,054.6
+     - +38.7, +33.9
+   * - release timer, ``D_MAX`` 5
+     - ``make pnr-release SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 13,750
+     - +339.8, +1,029.2
+     - +49.7, +31.7
+   * - handoff, ``D_MAX`` 5
+     - ``make pnr-handoff SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 3,692
+     - +869.5, +1,151.6
+     - +25.2, +37.2
+   * - ingest, ``D_MAX`` 5
+     - ``make pnr-ingest SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 8,992
+     - +220.3, +476.8
+     - +34.8, +27.1
+   * - round buffer, ``D_MAX`` 5
+     - ``make pnr-round_buffer SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 7,511
+     - +777.4, +1,094.4
+     - +43.9, +20.4
+
+These layouts ran before the RAM wrapper's buffer flag was given its reset,
+the last RTL change of this landing, which adds an asynchronous reset to
+one flop of each macro-shaped instance. The checker (``make pnr-checker
+SBQ_DMAX=5 SBQ_ENGINES=2``) failed in clock tree synthesis: hold repair
+stopped at its allowance of half the instances with 7,465 hold buffers and
+-28.6 ps left, on the inputs of the copy RAMs' macros, which the wrapper's
+write buffer now drives from flops through one multiplexer against the
+macros' 50 ps hold time. The engine and the scheduler of the ``D_MAX`` 5
+two-engine build and the growth, fusion and peeling units of the default
+engine were not laid out on the current RTL, because each takes one to
+three hours and up to 15 GB on its own and this landing had no room for
+them after its RTL changes.
 
 Units of the D_MAX 5 two-engine build
 -------------------------------------
@@ -1759,27 +1963,35 @@ experiment released 3 records, each exactly ``L`` after its close and equal to
 the model. The run took 936 s, of which 515 s were simulation. No laid-out
 netlist of the top has been simulated.
 
-The APB read word and error flops of the register file have no reset. They
-load in every cycle from driven inputs and reach the ports only through an
-access phase (``pslverr_o`` is gated by ``pready_o``), so the gate-level run
-leaves reset with both known.
+The APB read word of the register file has no reset. It loads in every cycle
+from driven inputs and reaches the ports only through an access phase, so
+the gate-level run leaves reset with it known.
 
 CI time
 =======
 
 On the current RTL, ``.ci/run`` was run on a clean clone with an empty home
-folder on the eight cores of this machine, with the layouts stopped. It took
-3,171 s (53 minutes, 259 minutes of processor time). The coverage suite took
-1,614 s and ended with 452 passed, 32 skipped and 3 expected failures, at
-98.6 % of lines (4,349 of 4,411), 98.8 % of branches (1,441 of 1,458) and 113
-of 114 cover points, the one unhit bin listed with its reason. Lint and elab
-passed beside it. Of the formal tasks, ``epoch`` ``prove_pipe`` failed its
-induction on ``spc_held_header``, because the harness did not yet state where
-the new round-0 bank check of ingest can be pending. With that fact added as
-``inv_bank_pending`` (proved by ``prove_count`` and assumed by the others),
-``make formal`` passed whole on the final tree in 777 s beside the mutants.
-The mutants then gave 30 killed, 2 proved equivalent and 2 waived, with M18
-and M27 left the table. The two-core time was not measured on this tree.
+folder on the eight cores of this machine with nothing beside it. It passed
+in 1,793 s (30 minutes). The coverage suite took 727 s and ended with 470
+passed, 31 skipped and 4 expected failures, at 98.6 % of lines (4,446 of
+4,510), 98.9 % of branches (1,479 of 1,496) and 114 of 114 cover points.
+Lint, elab and every formal task passed beside it, and the mutants followed
+(30 killed, 2 proved equivalent, 2 waived, M18 and M27 out of the table).
+The same run pinned to two cores (``taskset -c 0,1``) on a clean clone with
+an empty home folder, while layouts and the circuit-mode sanity run used
+the other six cores, passed in 4,189 s (70 minutes): lint, elab, formal and
+the mutants in about 27 minutes and the coverage suite in 2,568 s with the
+same results. A lint run of about 3 minutes, not pinned, ran beside it
+during its mutants. Both runs were made on the tree before its last RTL
+change (the reset of the RAM wrapper's buffer flag), the check of the
+synthesis tops in ``make lint`` and the documents.
+
+The cuts of the next section and the compiler cache took the eight-core time
+from 53 minutes to 30. On the RTL before the review fixes the eight-core run,
+with the layouts stopped, took 3,171 s (53 minutes, 259 minutes of processor
+time), its coverage suite 1,614 s, and it failed on one formal task, ``epoch``
+``prove_pipe``, whose harness then stated where the round-0 bank check of
+ingest can be pending (``inv_bank_pending``).
 
 The runs below were made on the RTL before circuit mode.
 
@@ -1817,8 +2029,8 @@ beside other runs.
 Processor time
 --------------
 
-The processor time of each part of ``make ci`` was measured on the current
-RTL, so that the two-core time can be judged from it. The coverage suite ran
+The processor time of each part of ``make ci`` was measured on the RTL
+before the review fixes, so that the two-core time can be judged from it. The coverage suite ran
 with four pytest workers (``SBQ_COVERAGE=1 python3 -m pytest -n 4 --dist
 loadgroup --no-loadscope-reorder dv/tests``), with a plugin outside the tree
 that took the processor time of every item and every Verilator build. The
@@ -1868,26 +2080,25 @@ top-level case was moved out of CI. The cuts are the following:
   SymbiYosys miter of M12 is the longest job of the table (about 15 minutes
   of one core) and would otherwise run alone at the end.
 
+- Every C++ compile of a simulation build goes through ccache (``OBJCACHE``
+  of the model's make, set by the Makefile where ccache is found, and
+  installed by ``.ci/run``), with the cache in the build folder. The
+  simulator's run-time library is then compiled once per run instead of once
+  per build, and a mutant copy compiles only the files that its changed line
+  touches.
+
 Every Verilator configuration is built once per run and shared by every file
 that uses it (the top-level configurations by every top-level file, the
-engine bench by the engine files), and a mutant build can share nothing,
-because its RTL differs. The run-time library is compiled again for every
-build, because the flags of its objects are set per model.
+engine bench by the engine files).
 
-In the coverage suite run again after the change, at a higher load of 14
-to 30, the top-level builds took 143 s to 309 s (40.9 minutes in all,
-against 50.7) and the unit-bench builds 23.6 minutes (against 22.8), so the
-gain on the small builds is lost in the load. The suite took 97.4 minutes of
-processor time (against 106.6) and ended with 452 passed, 32 skipped and 3
-expected failures, at 98.6 % of lines, 98.8 % of branches and 113 of 114
-cover points, the figures of the run before. ``make mutants`` with four jobs
-then passed (30 killed, 2 proved equivalent, 2 waived, M18 and M27 left the
-table) in 26.6 minutes and 32.9 minutes of processor time, the M12 miter
-ending last. The two-core time was not
-measured after the cuts. From the figures above ``make ci`` takes an
-estimated 160 to 170 minutes of processor time, or 80 to 85 minutes on two
-cores, where the M12 miter, the eight-engine builds and the run-time library
-of every build are the largest single items left.
+In the coverage suite run again after the ``-O1`` change (before the compiler
+cache), at a higher load of 14 to 30, the top-level builds took 143 s to
+309 s (40.9 minutes in all, against 50.7) and the unit-bench builds 23.6
+minutes (against 22.8), so the gain on the small builds is lost in the load.
+The suite took 97.4 minutes of processor time (against 106.6). ``make
+mutants`` with four jobs took 26.6 minutes and 32.9 minutes of processor
+time, the M12 miter ending last. The runs of `CI time`_ on the current RTL
+include every cut of this section.
 
 Cases outside CI
 ----------------
@@ -1957,15 +2168,10 @@ Known issues
 Every missed target, failing test and feature not yet built is listed below
 with its reason.
 
-* In circuit mode at 0.4 % per edge, the RTL showed 0 logical failures at d =
-  5 and 2 at d = 7 over 400 commit periods (``make sanity-circuit-rtl``),
-  against the target of d = 7 below d = 5. Every record equalled the model,
-  and the model alone shows 30 against 10 over 4,000 periods, so 400 periods
-  at this rate are too few for the target (about a 78 % chance).
 * Synthesis of the circuit-mode units before placement is below the 300 ps
-  aim: growth +139.9 ps (its fusion-queue edge leaves through the edge
-  geometry unit without a register), peeling +235 ps; ``make synth`` of the
-  full top and ``make pnr`` have not run on the final RTL.
+  aim on the RTL before the review fixes: growth +139.9 ps (its fusion-queue
+  edge leaves through the edge geometry unit without a register), peeling
+  +235 ps. The units were not synthesized again on the current RTL.
 * A phenomenological window that a slab hold passes over near its latest
   dispatch cycle, while a circuit-level experiment is in flight, can be
   released not decoded (``test_scheduler.py::test_slab_hold_phen``, a strict
@@ -1976,17 +2182,11 @@ with its reason.
   so no experiment of the other graph is in flight beside it. The free-start
   ``control`` tasks, which allow both graphs, have not been run since the
   slab feeds were added.
-* The top-level test of design review C1 runs at ``D_MAX`` 5 and checks that
-  both bases' A windows close on one beat and overflow, not that they are
-  dispatched in one cycle.
 * The scheduler has one issue stage, so the A windows of both bases that
   close on one beat are dispatched up to a pick and an issue apart, never in
   one cycle. ``test_top_dispatch.py::test_both_bases_side_by_side`` checks that
   bound and the overlap of the two slab streams on the engines' ports at
   ``D_MAX`` 11.
-* The engine does not check that the first slab word comes no later than the
-  first defect beat could, which its step count relies on; the slab stream's
-  timing is checked at the stream's bench.
 * The circuit-level tests read out the basis that they initialized.
 * The unloaded-bank reject of a circuit-level round 0 is judged the cycle
   after the header, and a length drop in that cycle gives the bank back
@@ -1996,11 +2196,6 @@ with its reason.
 * A weight word needs every field but field 2 nonzero, even fields that no
   edge uses at the run-time ``d``, because the table is loaded before ``d`` is
   known.
-* The weight table has no synthesis top or layout of its own, so its RAM
-  mapping has not been through the flow.
-* A first half written in the round-0 cycle is taken, so its bank reads as not
-  loaded while the experiment that latched it runs, though no stored word
-  changes.
 * That a ``WT_DATA`` read ends a pair of halves, and that a second half is
   refused as the first write after an APB reset, are seen at the top only
   together with a ``WT_ADDR`` write, which ends a pair too.
@@ -2023,13 +2218,19 @@ with its reason.
   routing needs more than the 23.9 GB this machine has, so the paths between
   its units and the engine's lookup multiplexer are timed before placement
   only (``make synth-engine``).
-* ``make pnr`` has not run on the current RTL: the default engine's units and
-  the ``D_MAX`` 5 ingest, handoff and frame were laid out on the RTL before
-  circuit mode, and the other ``D_MAX`` 5 units on release 1.0 RTL. Layout of
-  the circuit-mode engine is the next run.
-* The worst path between two units was taken on the ``D_MAX`` 3 top only,
-  because the full top's synthesis (``make synth-full``) was not run on the
-  current RTL, and it leaves out the top's own registers and ports.
+* ``make pnr`` has run on the current RTL, before the reset of the RAM
+  wrapper's buffer flag, for the units of `Layout`_ only. The checker failed
+  on hold at its copy RAMs' macro inputs, which the write buffer drives from
+  flops through one multiplexer. The ``D_MAX`` 5 engine and scheduler and the
+  default engine's growth, fusion and peeling units were laid out only
+  before the review fixes or before circuit mode, with the old port
+  constraints.
+* ``make synth-full`` fails at -254.3 ps before placement on the current
+  RTL, on a path inside each engine from the growth evaluator through the
+  growth, frontier, feed and fusion units into a peeling state bank, which
+  ends in about ten levels of the RAM wrapper's write decision and lane mask
+  (design review C13). The top's ports are at +339.7 ps. The other units and
+  tops of ``make synth`` were not run on the current RTL.
 * The scheduler is 21,157 cells at ``D_MAX`` 5, two engines (release 1.0 RTL),
   against an aim of 15,000, because its 16 entries are compared in parallel.
 * The ``D_MAX`` 3 top is 89 % of the ``D_MAX`` 5 one (release 1.0 RTL),
@@ -2104,16 +2305,43 @@ with its reason.
   another seed has a few per cent chance of not showing d = 7 lower.
 * The scheduler's fast-corner hold slack, +17.8 ps (release 1.0 RTL), is
   positive but below the flow's 20 ps repair margin.
-* ``pslverr_o`` can pulse outside an access phase when a setup phase is
-  abandoned as ``presetn_i`` falls, because its flop has no reset.
 * Not run on the current RTL: ``make sanity``, ``make engine-search``, ``make
-  soak-engine``, ``make soak-top``, ``make top-sweep``, ``make top-long`` as a
-  whole (its circuit-level cases at d = 11 were run), ``make gls``, ``make
-  synth`` of the tops, ``make pnr``, and ``make formal-deep``.
-* The two-core CI time was not measured on the current RTL. The eight-core
-  run used 259 minutes of processor time in 53 minutes, and the previous
-  landing took 86 minutes on two cores. After the cuts of `Processor time`_
-  the estimate is 80 to 85 minutes on two cores.
-* The eight-core CI run takes 53 minutes, against an aim of 30, because the
-  coverage suite alone takes 27 minutes and the mutants, with the growth
-  evaluator's equivalence proof of M12, follow it.
+  soak-engine``, ``make soak-engine-circuit``, ``make soak-top``, ``make
+  top-sweep``, ``make top-long``, ``make formal-deep``, and ``make pnr`` and
+  ``make synth`` but for the runs named in `Runs`_. The RAM wrapper's
+  collision assertion therefore holds in every CI test but has not run in the
+  engine and top soaks.
+* The release gap ``REL_GAP`` is taken at ``D_MAX``, so an experiment at a
+  small ``d`` on a large build is held longer at its epoch-closing beats than
+  its own records need. This shows only at round rates far above one round
+  per microsecond.
+* The frame's bound on record assembly (every record complete at least 82
+  cycles before its release at ``D_MAX`` 17) is derived by reasoning from the
+  checker's and frame's pipelines, not proved, and the frame is in no proof.
+* The frame's section RAM, due registers and pick matrix, the wrapper's write
+  path, and the table refusal path from ingest through the weight table to
+  ``pslverr_o`` have been timed only where `Synthesis`_ and `Layout`_ name a
+  run on the current RTL.
+* Where a round 0 is counted differs from the interface specification's
+  errors table in three cases: a round 0 rejected at its header for an
+  invalid configuration sets ``reject`` only, whatever its length; a
+  circuit-level round 0 whose bank is not loaded and whose length error is in
+  its payload sets ``reject`` only; and a circuit-level round 0 with
+  ``tlast`` on its header sets ``drop`` only, never ``reject``, because the
+  bank check of the cycle after the header is not made.
+* At one round per 480 cycles with the reset values of ``L`` and ``BUDGET``,
+  a header can be held when windows use their full limits, because every
+  header waits for four free window entries: at d = 3 the four windows of a
+  close, each running 5,000 cycles, leave 14 of the 16 entries in use, and
+  the next header is held until about 1,700 cycles after its offer. No test
+  measures holds at that rate, so the specification gives no bound for it.
+* The longest delay from ``T_close`` to the dispatch of an A window whose
+  engines are idle (``27 + d^2`` cycles, interface specification, section
+  *Deadlines and limits*) is derived from the pipeline and was seen at d = 3
+  and 5 only. No test checks it.
+* The interface specification lists the ports that are undefined at power-up
+  until a reset pin has been low for three cycles, but not ``pslverr_o`` and
+  ``pready_o``, which the tests check only from cycle 8.
+* ``a_pick_latency`` leaves out the cycles in which an issue waits for its
+  own port to finish a defect stream, which the issue's margin bounds
+  instead.

@@ -21,11 +21,15 @@ run time.
  APB ─> regs (configuration, status, counters, irq, weight table) <─> core   flip_strobe_o, flip_o
 ```
 
-Release 1.0 is the last release. Its features are in the RTL and tested at
-the top level, and no data corruption or hang is known. This tree adds the
-first later feature, the circuit-level graph, decoded by the engines and
-tested at the top level. Its synthesis and layout on the final RTL have not
-been run (see the known issues).
+Release 1.0 is the last release. This tree adds the first later feature, the
+circuit-level graph, decoded by the engines and tested at the top level, and
+mends faults found since: a window's final result lost when epochs close
+faster than the frame packs their sections (present since release 1.0), a
+window held behind the other basis's slab stream, RAM macro words read and
+written in one cycle, reset pins that reached ports and kept registers
+without the reset controller, and two refusal and reset gaps of the
+registers. Its layout on the current RTL covers the units named under the
+measured results (see the known issues).
 
 ## Features
 
@@ -44,7 +48,8 @@ been run (see the known issues).
   bounds the engine's cycles and decides overflow.
 - Duplicate checker that compares two copies, votes on three and retires a
   faulty engine without changing output timing.
-- Every record and strobe released exactly `L` cycles after its closing beat.
+- Every record and strobe released exactly `L` cycles after its closing beat,
+  at any round rate, with release cycles at least `REL_GAP` apart.
 - APB4 registers with status, interrupt, counters and a C header
   (`sw/sbq_regs.h`), and separate core and register resets.
 
@@ -64,10 +69,11 @@ been run (see the known issues).
 
 The tools of CI are Verilator 5.052, slang, Verible, Yosys with `read_slang`,
 SymbiYosys with Yices and Bitwuzla, eqy, a C compiler for the register
-header's test, and Python 3.11 with cocotb 2.1, pytest, pytest-xdist and
-NumPy. `.ci/run` checks for the tools, installs the Python packages with the
-`pip` of the `python3` on the path (which must accept installs, as a virtual
-environment does) and runs the test command:
+header's test, ccache for the simulation builds, and Python 3.11 with cocotb
+2.1, pytest, pytest-xdist and NumPy. `.ci/run` checks for the tools, installs
+ccache from Debian's packages where it is missing and the Python packages
+with the `pip` of the `python3` on the path (which must accept installs, as a
+virtual environment does), and runs the test command:
 
 ```
 make ci
@@ -80,7 +86,7 @@ turn.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every build, a second Verilator pass without assertions that fails on a reset used as data, and Verible's formatter in verify mode |
+| `make lint` | Verilator `-Wall` and slang on every build, a second Verilator pass without assertions that fails on a reset used as data, slang on every synthesis top, and Verible's formatter in verify mode |
 | `make elab` | Yosys elaboration, failing on a latch, loop, undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs of `dv/formal` in `FORMAL_TASKS` |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
@@ -115,44 +121,59 @@ run needs Icarus Verilog 13.
 
 Each figure below names the make target that measured it and the RTL it was
 taken on: "1.0" for release 1.0, "before circuit mode" for the RTL of the
-landings after it up to the engines' circuit mode, and "current" for the RTL
-of this tree. The verification report gives each of them in full.
+landings after it up to the engines' circuit mode, "before the review fixes"
+for the RTL of the landing that brought circuit mode, "current" for the RTL
+of this tree, and "current before the buffer flag's reset" for this tree less
+its last RTL change, the reset of the RAM wrapper's write-buffer flag. The layouts before this tree used port constraints that
+have since changed (design review R56). The verification report gives each
+figure in full.
 
 | Figure | Result | Make target | RTL |
 |---|---|---|---|
 | Release timing | every record and strobe at exactly `T_close + L`, in every top-level test of both graphs | `make coverage` | current |
 | Model agreement | every record of a non-overflow window equal to the model, in both graphs | `make coverage` | current |
 | Circuit-level experiments at the top | every case of `test_top_circuit.py` at d = 3, 5 and 7 (both bases' A windows overflowing at once, diagonal chains across an A/B boundary, hooks at the boundaries, round 0 and the closing layer, mode, bank and distance changes, two `L` on one bank, partial loads, the round-0 write at every offset on both banks, each reset) equal to the model at exactly `L` | `make coverage` | current |
-| Circuit-level experiments at d = 11 | the random case, 44 of 44 windows duplicated at 0.1 % per edge, a stuck growth node retired 5 windows after the fault | `make top-long` (`test_top_circuit.py`) | current |
-| Circuit-level engine windows | 740 random windows at `D_MAX` 3, 5, 11 and 17 (200, 200, 300 and 40), every corrected edge and check value equal to the model, no cycle past the step count | `make soak-engine-circuit` | current |
+| Dispatch beside slab streams, `D_MAX` 11 | no ready window waits behind the other basis's port (design review C7 and dense traffic), both bases' A windows dispatched one pick apart with their slab streams side by side, no window released not decoded, `PickLatency` asserted in every test | `make coverage` (`test_top_dispatch.py`) | current |
+| Both graphs in flight, d = 5 and 11 | windows of a phenomenological and a circuit-level experiment in the engines at once, each way, every record equal to the model at exactly `L` | `make coverage` (`test_top_dispatch.py`) | current |
+| Rounds back to back, C = U = 1, `BUDGET` 160, `L` 560 | every record complete at exactly `L` and equal to the model at d = 3 (300 rounds) and d = 11 (60 rounds) | `make coverage` (`test_top_rate.py`, `test_top_release.py`) | current |
+| Circuit-level experiments at d = 11 | the random case, 44 of 44 windows duplicated at 0.1 % per edge, a stuck growth node retired 5 windows after the fault | `make top-long` (`test_top_circuit.py`) | before the review fixes |
+| Circuit-level engine windows | 740 random windows at `D_MAX` 3, 5, 11 and 17 (200, 200, 300 and 40), every corrected edge and check value equal to the model, no cycle past the step count | `make soak-engine-circuit` | before the review fixes |
 | Decoding sanity, 1 % noise, 400 periods | 6 logical failures at d = 5, 1 at d = 7, every record equal to the model | `make sanity` | before circuit mode |
-| Decoding sanity, circuit mode, 0.4 % per edge, 400 periods (target: d = 7 below d = 5) | 0 logical failures at d = 5, 2 at d = 7, every record equal to the model, 63 and 52 overflow sections (missed) | `make sanity-circuit-rtl` | current |
+| Decoding sanity, circuit mode, 0.4 % per edge, 400 periods (target: d = 7 below d = 5) | 0 logical failures at d = 5, 2 at d = 7, every record equal to the model, 63 and 52 overflow sections (missed) | `make sanity-circuit-rtl` | before the review fixes |
+| Decoding sanity, circuit mode, 0.4 % per edge, 4,000 periods (target: d = 7 below d = 5) | 17 logical failures at d = 5, 12 at d = 7, every record equal to the model, 619 and 663 overflow sections | `make sanity-circuit-rtl SANITY_PERIODS=4000 SANITY_WORKERS=3` | current |
 | Decoding sanity of the model alone, circuit mode, 0.4 % per edge, 4,000 periods | 30 logical failures at d = 5, 10 at d = 7 | `make sanity-circuit` | none |
-| Engine rates, `D_MAX` 17 build (target 2 cycles) | phenomenological: 2.00 cycles per frontier vertex, 0.86 to 1.18 per fusion, 1.15 to 1.45 per peeled edge; circuit mode: 2.00, 1.00 to 1.12 and 1.16 to 1.22 | `make coverage` (`test_step_costs`, `test_step_costs_circuit`) | current |
+| Engine rates, `D_MAX` 17 build (target 2 cycles) | phenomenological: 2.00 cycles per frontier vertex, 0.86 to 1.18 per fusion, 1.15 to 1.45 per peeled edge; circuit mode: 2.00, 1.00 to 1.12 and 1.16 to 1.22; the tests' target checks pass on the current RTL | `make coverage` (`test_step_costs`, `test_step_costs_circuit`) | before the review fixes |
 | Engine cycles against step count | 200 densest of 10,200 searched phenomenological windows at `D_MAX` 5, 11 and 17, none past its count, no backstop | `make engine-search` | before circuit mode |
 | Dense d = 11 experiments on four engines | every record at exactly `L` and equal to the model, no backstop, no retirement | `make coverage` (`test_top_dense.py`) | current |
 | Duplicated windows, d = 11, 0.1 % noise | 44 of 44 | `make soak-top` | 1.0 |
 | Stuck node to retirement, d = 11 (target 20 windows) | fusion 6, peeling 9, growth 22 windows | `make soak-top` | 1.0 |
 | Random engine windows | 8,000, 1,620 of them overflow, no failure | `make soak-engine` | 1.0 |
 | Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
-| Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions) | `make formal` | current |
-| Coverage | 98.6 % of lines, 98.8 % of branches, 113 of 114 cover points (the bin of both graphs in flight, unhit in that run, is now hit by its own test); suite 452 passed, 32 skipped, 3 expected failures | `make coverage` | current |
+| Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; a circuit-level experiment with both slab feeds covered to its last release) | `make formal` | current |
+| Coverage | 98.6 % of lines, 98.9 % of branches, 114 of 114 cover points; suite 470 passed, 31 skipped, 4 expected failures | `make coverage` | current |
 | Mutants | 30 killed, 2 proved equivalent, 2 waived, 2 left the table with their line (M18 and M27, in the removed neighbour unit), of 36 rows | `make mutants` | current |
-| Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | growth 45,700 cells, 45 macros, +139.9 ps; peeling 20,235 cells, 24 macros, +235 ps; correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-<unit> SBQ_DMAX=11` | current |
+| Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | growth 45,700 cells, 45 macros, +139.9 ps; peeling 20,235 cells, 24 macros, +235 ps; correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-<unit> SBQ_DMAX=11` | before the review fixes |
 | `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | before circuit mode |
+| Full top, `D_MAX` 11, four engines, slow corner before placement | 620,323 cells, 486 macros, -254.3 ps inside each engine (growth evaluator through fusion into a peeling state bank, ending in the RAM wrapper's write decision), +339.7 ps at the ports (fails) | `make synth-full` | current |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
+| Weight table, `D_MAX` 5, slow corner before placement | 2,114 cells, 2 macros, +340.5 ps | `make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2` | current |
 | Layout of the `D_MAX` 5 two-engine units | ingest 8,490 cells (setup +219.1 ps, hold +24.8 ps at worst), handoff 3,633 (+891.0, +37.3), frame 2,714, checker 11,326 (+810.3, +37.8), each routed with 0 DRC violations; the other units all routed, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | before circuit mode; the others 1.0 |
+| Layout of `D_MAX` 5 two-engine units with the port constraints of this tree | weight table 2,713 cells (setup +294.0 ps, hold +20.4 ps at worst), register file 3,288 (+238.3, +25.7), frame 8,079 (+463.1, +33.9), release timer 13,750 (+339.8, +31.7), handoff 3,692 (+869.5, +25.2), ingest 8,992 (+220.3, +27.1), round buffer 7,511 (+777.4, +20.4), each routed with 0 DRC violations; the checker failed on hold in clock tree synthesis (-28.6 ps at the copy RAMs' macro inputs after 7,465 hold buffers) | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current before the buffer flag's reset |
 | Layout of the default engine, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
-| Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the current RAM wrapper |
-| Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records at exactly `L`, equal to the model | `make gls` | 1.0 |
-| CI time | 53 minutes on eight cores with nothing beside it (coverage suite 1,614 s); the run failed on one formal task, whose harness was then given the new ingest state, and `make formal` passed whole on the final tree; two cores not measured | `.ci/run` | current |
+| Layout of default engine units with the port constraints of this tree | control 6,988 cells (setup +173.6 ps, hold +29.0 ps at worst), correction 3,724 (+524.6, +29.3), load 2,702 (+82.7, +22.9), each routed with 0 DRC violations | `make pnr-engine_ctrl`, `make pnr-engine_corr`, `make pnr-engine_load` with `SBQ_DMAX=11 SBQ_ENGINES=4` | current before the buffer flag's reset |
+| Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the RAM wrapper of circuit mode |
+GLS_ROW
+| CI time | 30 minutes (1,793 s) on eight cores with nothing beside it, coverage suite 727 s; 70 minutes (4,189 s) pinned to two cores with layouts on the other six | `.ci/run` | current |
 
 ## Known issues
 
 The verification report lists the known issues, each with its reason
-(section *Known issues*). The main ones of this tree are the following: the
-decoding sanity target of circuit mode was missed (0 logical failures at
-d = 5 against 2 at d = 7 over 400 periods, every record equal to the model),
-the circuit-mode units are below the 300 ps synthesis aim, `make synth` and
-`make pnr` have not run on the final RTL, and the stuck growth node is not
-retired within 20 windows.
+(section *Known issues*). The main ones of this tree are the following:
+a phenomenological window that a
+circuit-level slab stream passes over near its latest dispatch cycle can be
+released not decoded while experiments of both graphs are in flight (a
+strict expected failure of the scheduler bench); the circuit-mode units are
+below the 300 ps synthesis aim; `make pnr` has run on the current RTL for
+eleven units, with the checker failing on hold and the growth, fusion, peeling, engine and scheduler layouts not run, and `make synth-full` fails at -254.3 ps on a path that the RAM wrapper's new write buffer lengthened only; where a round 0 is counted differs from the
+interface specification in three cases of length and bank errors; and the
+stuck growth node is not retired within 20 windows.
