@@ -130,12 +130,17 @@ The runs on the current RTL are listed below.
    * - ``make synth-full``, ``make synth-weight_table SBQ_DMAX=5
        SBQ_ENGINES=2``, ``make gls``
      - yes
-     - SYNTH_OUTCOME (see `Synthesis`_ and `Gate-level run`_)
-   * - ``make pnr`` of the ``D_MAX`` 5 units and of the growth, fusion and
-       peeling units, the rest of ``make synth``, ``make sanity``, ``make
-       engine-search``, ``make top-sweep``, ``make top-long``, ``make
-       soak-engine``, ``make soak-engine-circuit``, ``make soak-top``,
-       ``make formal-deep``
+     - ``make synth-full`` fails at -254.3 ps, ``make synth-weight_table``
+       +340.5 ps (see `Synthesis`_), ``make gls`` passes (see `Gate-level
+       run`_)
+   * - ``make soak-engine-circuit``
+     - yes, before the reset of the RAM wrapper's buffer flag
+     - pass, 740 windows in 547 s, every corrected edge equal to the model
+   * - ``make pnr`` of the ``D_MAX`` 5 engine and scheduler and of the
+       growth, fusion and peeling units, the rest of ``make synth``, ``make
+       sanity``, ``make engine-search``, ``make top-sweep``, ``make
+       top-long``, ``make soak-engine``, ``make soak-top``, ``make
+       formal-deep``
      - no
      -
 
@@ -1953,6 +1958,14 @@ crossed from all nine macros of a table to one multiplexer.
 Gate-level run
 ==============
 
+On the current RTL, ``make gls`` passed: every control output was known 18
+cycles after the reset pins rose, and the d = 3 experiment ran to its end,
+releasing 3 records, each exactly ``L`` after its close and equal to the
+model, in 509 s of simulation. On the tree before the reset of the RAM
+wrapper's buffer flag the same run failed, because the unreset flag of an instance read in every
+cycle stayed unknown and ``s_axis_syn_tready`` became unknown at 3,496 ns
+(design review C13). The run on release 1.0 RTL is described below.
+
 The gate-level run was measured by ``make gls`` (under its name
 ``make gls-synth``) on the synthesized ``D_MAX`` 3 two-engine top, which the
 target synthesized again before its run. It runs in Icarus from unknown state
@@ -2306,10 +2319,10 @@ with its reason.
 * The scheduler's fast-corner hold slack, +17.8 ps (release 1.0 RTL), is
   positive but below the flow's 20 ps repair margin.
 * Not run on the current RTL: ``make sanity``, ``make engine-search``, ``make
-  soak-engine``, ``make soak-engine-circuit``, ``make soak-top``, ``make
-  top-sweep``, ``make top-long``, ``make formal-deep``, and ``make pnr`` and
-  ``make synth`` but for the runs named in `Runs`_. The RAM wrapper's
-  collision assertion therefore holds in every CI test but has not run in the
+  soak-engine``, ``make soak-top``, ``make top-sweep``, ``make top-long``,
+  ``make formal-deep``, and ``make pnr`` and ``make synth`` but for the runs
+  named in `Runs`_. The RAM wrapper's collision assertion holds in every CI
+  test and in ``make soak-engine-circuit``, but has not run in the other
   engine and top soaks.
 * The release gap ``REL_GAP`` is taken at ``D_MAX``, so an experiment at a
   small ``d`` on a large build is held longer at its epoch-closing beats than

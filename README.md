@@ -162,7 +162,7 @@ figure in full.
 | Layout of the default engine, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
 | Layout of default engine units with the port constraints of this tree | control 6,988 cells (setup +173.6 ps, hold +29.0 ps at worst), correction 3,724 (+524.6, +29.3), load 2,702 (+82.7, +22.9), each routed with 0 DRC violations | `make pnr-engine_ctrl`, `make pnr-engine_corr`, `make pnr-engine_load` with `SBQ_DMAX=11 SBQ_ENGINES=4` | current before the buffer flag's reset |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the RAM wrapper of circuit mode |
-GLS_ROW
+| Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records of a d = 3 experiment at exactly `L`, equal to the model | `make gls` | current |
 | CI time | 30 minutes (1,793 s) on eight cores with nothing beside it, coverage suite 727 s; 70 minutes (4,189 s) pinned to two cores with layouts on the other six | `.ci/run` | current |
 
 ## Known issues
