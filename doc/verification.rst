@@ -1999,6 +1999,16 @@ during its mutants. Both runs were made on the tree before its last RTL
 change (the reset of the RAM wrapper's buffer flag), the check of the
 synthesis tops in ``make lint`` and the documents.
 
+On the final tree, after those commits, ``.ci/run`` on eight cores with
+nothing beside it passed lint, elab, formal and the coverage suite (820 s,
+470 passed, 31 skipped, 4 expected failures, 98.6 % of lines, 4,450 of
+4,514, 98.9 % of branches, 1,481 of 1,498, 114 of 114 cover points) and
+failed in its mutants after 2,177 s: rows M19 and M23 could not be placed,
+because the reset port moved their lines and their text is not unique in
+its file. The table now points at their new lines, and ``make mutants`` on
+the final tree then passed in 14.6 minutes (30 killed, 2 proved equivalent,
+2 waived, M18 and M27 out of the table).
+
 The cuts of the next section and the compiler cache took the eight-core time
 from 53 minutes to 30. On the RTL before the review fixes the eight-core run,
 with the layouts stopped, took 3,171 s (53 minutes, 259 minutes of processor
