@@ -10,7 +10,7 @@ module sbq_ram_1r1w #(
     localparam int unsigned AddrW      = sbq_pkg::sbq_clog2(Depth)
 ) (
     input  logic             clk_i,
-    // clears the write buffer's flag only
+    // clears the write stage's and buffer's flags only
     input  logic             rst_ni,
     input  logic             re_i,
     input  logic [AddrW-1:0] raddr_i,
@@ -74,10 +74,12 @@ module sbq_ram_1r1w #(
   localparam int unsigned Shape = Choice / (MaxFold + 1);
   localparam int unsigned Fold = Choice % (MaxFold + 1);
 
-  // Macro-shaped instances keep a write buffer of one macro word, its lane
-  // flags and word address, and a read overlay word (see Collision rule).
+  // Macro-shaped instances keep a write stage of one word and a write buffer
+  // of one macro word with its lane flags and word address, and a read
+  // overlay word (see Collision rule).
   localparam int unsigned ShapeLanes = 1 << Fold;
   localparam int unsigned ShapeWords = (Depth + ShapeLanes - 1) / ShapeLanes;
+  localparam int unsigned StageBits = Width + AddrW + 1;
   localparam int unsigned BufferBits = (Width + 1) * ShapeLanes + sbq_pkg::sbq_clog2(
       ShapeWords
   ) + Width + 2;
@@ -88,7 +90,7 @@ module sbq_ram_1r1w #(
   localparam int unsigned FlopArea = Depth * Width * FlopBitArea;
   localparam int unsigned MacroArea = tiles(
       ShapeDepth[Shape], ShapeWidth[Shape], Fold
-  ) * ShapeArea[Shape] + (Width + BufferBits) * FlopBitArea;
+  ) * ShapeArea[Shape] + (Width + StageBits + BufferBits) * FlopBitArea;
   localparam bit MacroShape = MacroArea < FlopArea;
 
   // macros in the layout flow only (SBQ_ASAP7_MACROS), behavioral array in
@@ -113,13 +115,15 @@ module sbq_ram_1r1w #(
   // ===========================================================================
 
   // Storage of a macro shape never reads and writes one macro word in a
-  // cycle. A write whose macro word is read in the same cycle is parked in
-  // the write buffer, and later writes to that word merge into it lane by
-  // lane. The buffer is written back in a cycle whose read is of another
-  // word and that has no other write for the storage. A read of the buffered
-  // word takes the buffered lanes from the overlay register, so every read
-  // returns its word as last written before its cycle, a write in the same
-  // cycle not included.
+  // cycle, and its write port is driven from flops only. Every write is
+  // first held for a cycle in the write stage. From there it goes to the
+  // storage, or, when its macro word is read in that cycle, to the write
+  // buffer, which takes later writes to the same word lane by lane. The
+  // buffer is written to the storage in a cycle whose read is of another
+  // word and in which the stage has nothing for the storage. A read takes
+  // the lanes held in the stage and the buffer from the overlay register, so
+  // every read returns its word as last written before its cycle, a write in
+  // the same cycle not included.
 
   // Flop shapes leave the write lane and the buffer hit unused, and the
   // macro branch leaves word address bits past its last row unused.
@@ -149,45 +153,69 @@ module sbq_ram_1r1w #(
   end
 
   if (MacroShape) begin : g_buffer
+    logic               stage_valid_q;
+    logic [  WordW-1:0] stage_word_q;
+    logic [  LaneW-1:0] stage_lane_q;
+    logic [  Width-1:0] stage_data_q;
     logic               buffer_valid_q;
     logic [  WordW-1:0] buffer_word_q;
     logic [  Lanes-1:0] buffer_lanes_q;
     logic [RowBits-1:0] buffer_data_q;
     logic               overlay_select_q;
     logic [  Width-1:0] overlay_q;
-    logic               read_meets_write;
+    logic               read_meets_stage;
     logic               read_meets_buffer;
-    logic               write_meets_buffer;
+    logic               stage_meets_buffer;
+    logic               stage_hit;
     logic               merge;
     logic               park;
     logic               direct;
     logic               drain;
     logic               buffer_valid_d;
 
-    // cases of this cycle
-    assign read_meets_write = re_i && we_i && read_word == write_word;
-    assign read_meets_buffer = re_i && buffer_valid_q && read_word == buffer_word_q;
-    assign write_meets_buffer = we_i && buffer_valid_q && write_word == buffer_word_q;
+    // write stage
+    // The stage loads every cycle, without an enable, so that the client's
+    // write path ends at flops.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage_valid_q <= 1'b0;
+      end else begin
+        stage_valid_q <= we_i;
+      end
+    end
 
-    assign merge = write_meets_buffer;
-    assign park = we_i && !write_meets_buffer && read_meets_write;
-    assign direct = we_i && !write_meets_buffer && !read_meets_write;
+    always_ff @(posedge clk_i) begin
+      stage_word_q <= write_word;
+      stage_lane_q <= write_lane;
+      stage_data_q <= wdata_i;
+    end
+
+    // cases of this cycle
+    assign read_meets_stage = re_i && stage_valid_q && read_word == stage_word_q;
+    assign read_meets_buffer = re_i && buffer_valid_q && read_word == buffer_word_q;
+    assign stage_meets_buffer = stage_valid_q && buffer_valid_q && stage_word_q == buffer_word_q;
+
+    assign merge = stage_meets_buffer;
+    assign park = stage_valid_q && !stage_meets_buffer && read_meets_stage;
+    assign direct = stage_valid_q && !stage_meets_buffer && !read_meets_stage;
     assign drain = buffer_valid_q && !read_meets_buffer && !direct && !merge;
 
+    // A parked write finds the buffer empty or drained in the same cycle,
+    // because the read that parks it is of another word than the buffer's.
     // No term holds the flag alone, so the flag is known after a cycle that
     // neither writes nor reads the buffered word, even from X.
     assign buffer_valid_d = park || merge || (buffer_valid_q && (read_meets_buffer || direct));
 
-    // storage write port
+    // storage write port, from flops and the read address only
     always_comb begin
       store_we    = direct || drain;
-      store_word  = drain ? buffer_word_q : write_word;
-      store_lanes = drain ? buffer_lanes_q : Lanes'(1) << write_lane;
-      store_wdata = drain ? buffer_data_q : {Lanes{wdata_i}};
+      store_word  = drain ? buffer_word_q : stage_word_q;
+      store_lanes = drain ? buffer_lanes_q : Lanes'(1) << stage_lane_q;
+      store_wdata = drain ? buffer_data_q : {Lanes{stage_data_q}};
     end
 
-    // A write parked when the reset falls is dropped. Every client treats its
-    // RAM as unwritten after its own reset.
+    // A write in the stage or buffer when the reset falls is dropped. Every
+    // client treats its RAM as unwritten after its own reset.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         buffer_valid_q <= 1'b0;
@@ -198,21 +226,24 @@ module sbq_ram_1r1w #(
 
     always_ff @(posedge clk_i) begin
       if (park) begin
-        buffer_word_q  <= write_word;
-        buffer_lanes_q <= Lanes'(1) << write_lane;
-        buffer_data_q  <= {Lanes{wdata_i}};
+        buffer_word_q  <= stage_word_q;
+        buffer_lanes_q <= Lanes'(1) << stage_lane_q;
+        buffer_data_q  <= {Lanes{stage_data_q}};
       end else if (merge) begin
-        buffer_lanes_q[write_lane]             <= 1'b1;
-        buffer_data_q[write_lane*Width+:Width] <= wdata_i;
+        buffer_lanes_q[stage_lane_q]             <= 1'b1;
+        buffer_data_q[stage_lane_q*Width+:Width] <= stage_data_q;
       end
     end
 
-    // read overlay
-    assign buffer_hit = read_meets_buffer && buffer_lanes_q[read_lane];
+    // read overlay, the stage's lane ahead of the buffer's
+    assign stage_hit  = read_meets_stage && stage_lane_q == read_lane;
+    assign buffer_hit = stage_hit || (read_meets_buffer && buffer_lanes_q[read_lane]);
 
     always_ff @(posedge clk_i) begin
       if (re_i) overlay_select_q <= buffer_hit;
-      if (re_i && buffer_hit) overlay_q <= buffer_data_q[read_lane*Width+:Width];
+      if (re_i && buffer_hit) begin
+        overlay_q <= stage_hit ? stage_data_q : buffer_data_q[read_lane*Width+:Width];
+      end
     end
 
     assign overlay_select = overlay_select_q;
@@ -479,6 +510,11 @@ module sbq_ram_1r1w #(
     assert property (@(posedge clk_i) disable iff (!checks_on)
         !(re_i && store_we && read_word == store_word))
     else $error("sbq_ram_1r1w: storage reads and writes macro word %0d in one cycle", read_word);
+
+    buffer_not_lost :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        g_buffer.park && g_buffer.buffer_valid_q |-> g_buffer.drain)
+    else $error("sbq_ram_1r1w: write parked over an undrained buffer");
   end
 `endif
 
