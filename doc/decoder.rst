@@ -639,13 +639,16 @@ An array whose macro footprint is below that of flops is macro-shaped. In
 the layout flow it is built from fakeregfile macros, with ``2^f`` narrow
 words folded into one macro word and written through the bit mask, and in
 simulation from a flop array of the same macro words. The storage of a
-macro-shaped array never reads and writes one macro word in a cycle. A write
-whose macro word is read in the same cycle is held in a write buffer of one
-macro word, later writes to that word merge into it lane by lane, and the
-buffer is written back in a cycle that reads another word and has no other
-write. A read of a buffered word is served from the buffer. The buffer and
-its read overlay take ``(W + 1) * 2^f + W + 2`` flops and the word address,
-for a word width of ``W``.
+macro-shaped array never reads and writes one macro word in a cycle, and its
+write pins are driven from flops. Every write is held for one cycle in a
+write stage. From the stage it is written to the storage, or, when its macro
+word is read in that cycle, moved to a write buffer of one macro word, into
+which later writes to that word merge lane by lane. The buffer is written
+back in a cycle that reads another word and in which the stage has nothing
+for the storage. A read of a staged or buffered lane is served from a
+registered overlay, the stage ahead of the buffer. The stage, the buffer and
+the overlay take ``(W + 1) * 2^f + 2 * W + 3`` flops, the word address and
+the full address, for a word width of ``W``.
 
 The macro gives its read data 218 ps after the clock. They pass an AND-OR
 with the tile selects, the held word and the overlay, which leaves about

@@ -986,22 +986,26 @@ probe assertion on the RAM wrapper's macro words, run across the CI suite.
        simulation.
      - high
      - Every macro-shaped instance, in the flop branch and the macro
-       branch alike, parks a write whose macro word is read in the same
-       cycle in a one-word write buffer, merges later writes to that word
-       lane by lane, writes the buffer back in a cycle that reads another
-       word and has no other write, and serves reads of buffered lanes from
-       a registered overlay. The read data are unchanged. The buffer's
-       valid flag is reset with the client's own reset (the weight table's
-       with the register file's, which clears its written bits), and a
-       write parked as that reset falls is dropped, because every client
-       treats its RAM as unwritten after its reset. A first version without
-       that reset left the flag unknown at gate level, where a RAM read in
-       every cycle never cleared it, and ``make gls`` failed on an unknown
-       ``s_axis_syn_tready``. The write decision lengthens the paths into
-       the macros' write pins, so ``make synth-full`` fails at -254.3 ps on
-       a path into a peeling state bank, and the short paths from the
-       buffer to the macros' inputs fail hold in the checker's layout. Both
-       are open.
+       branch alike, holds each write for one cycle in a write stage and
+       writes it from there to the storage, or, when its macro word is read
+       in that cycle, parks it in a one-word write buffer. Later writes to
+       that word merge into the buffer lane by lane, the buffer is written
+       back in a cycle that reads another word and in which the stage has
+       nothing for the storage, and reads of staged or buffered lanes are
+       served from a registered overlay. The read data are unchanged. The
+       storage's write pins are driven from the stage and buffer flops, so
+       no client path and no input port reaches them through the write
+       decision. A first version parked the incoming write directly: its
+       decision lay on the client's write path, ``make synth-full`` failed at
+       -254.3 ps into a peeling state bank, and in the checker's layout the
+       copy RAMs' write data came from input ports and failed hold. The
+       stage's and buffer's valid flags are reset with the client's own
+       reset (the weight table's with the register file's, which clears its
+       written bits), and a staged or parked write is dropped as that reset
+       falls, because every client treats its RAM as unwritten after its
+       reset. A version without that reset left the flag unknown at gate
+       level, where a RAM read in every cycle never cleared it, and
+       ``make gls`` failed on an unknown ``s_axis_syn_tready``.
      - * the wrapper's ``storage_word_collision`` assertion in every
          macro-shaped instance, in every test of ``make test``
        * ``test_wrappers.py::ram_1r1w_collisions``, same-word and lane
