@@ -233,6 +233,69 @@ record of a non-overflow window is checked against the model. Each of those
 tests passes on release 1.0 RTL or is an expected failure listed as a known
 issue.
 
+Dispatch beside slab streams
+----------------------------
+
+The cases of ``test_top_dispatch.py`` run on the default build, and
+``test_both_graphs_in_flight`` also at ``D_MAX`` 5. Each case checks every
+record against the model at exactly ``T_close + L``. The cases are listed
+below.
+
+.. list-table:: Dispatch cases at the top
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Stimulus and check
+     - Outcome on the current RTL
+   * - ``test_stream_other_basis``
+     - design review C7 at d = 11: A_2 Z, whose port is free, is dispatched
+       within its allowance while the slab stream of B_0 X holds the X port
+     - pass
+   * - ``test_both_bases_side_by_side``
+     - both A_0 windows of a dense d = 11 experiment close on one beat and
+       are dispatched a pick and an issue apart, with their slab streams side
+       by side
+     - pass
+   * - ``test_dense_circuit_pool``
+     - a dense circuit-level experiment on four engines with no window
+       released not decoded and none waiting behind the other basis's port
+     - pass
+   * - ``test_both_graphs_in_flight``
+     - three experiments back to back, phenomenological, circuit-level and
+       phenomenological, with windows of both graphs in the engines at once
+     - pass
+   * - ``test_phen_behind_slab_hold``
+     - a phenomenological d = 3 A_0 X closes while the slab stream of a
+       circuit-level d = 11 F X holds the X port, with its room to its latest
+       dispatch cycle swept, against the same pair with a phenomenological
+       lead
+     - strict expected failure
+
+In ``test_phen_behind_slab_hold`` the lead experiment is one round and its
+closing packet, so both its F windows are ready at the close and take one
+engine each, and the target experiment has C = U = 1 and
+``L = 2 * BUDGET + Tail``, so that ``BUDGET`` sets the room of its A_0 windows.
+The target's close reaches the scheduler 36 cycles after the lead's F X is
+dispatched and 39 cycles before the X port is free again. On the current RTL
+at seed 1025, the target A_0 X is released not decoded behind the stream at
+margins of 28, 36 and 44 cycles from its close at the scheduler to its latest
+dispatch cycle. At 44 cycles that latest dispatch cycle lies 5 cycles after
+the end of the hold. At 56 and 132 cycles it is dispatched 9 cycles after the
+hold ends. Behind a phenomenological lead it is dispatched 17 cycles after
+its close and decoded at every margin. The case requires a decode wherever
+the margin is at least 26 cycles (the bench's allowance of 8 cycles for
+qualifying a window, a pick and ``PickLatency``), so a slab stream must never
+cost a phenomenological window its dispatch, as the interface specification
+already states for a circuit-level one. A_0 Z is released not decoded
+behind the Z hold at every margin of the sweep. Where A_0 X was dispatched
+(56 and 132 cycles), A_0 X was picked alone and took both idle engines, and
+the copy that A_0 Z withdraws scrubs for about 80 cycles before it is idle,
+which ``WaitMargin`` allows, so the case leaves A_0 Z out there. The taken
+cycle of A_0 X on the engines' ports is checked against the same 26 cycles
+from its close, or against a pick in flight and ``PickLatency`` from the end
+of the hold. The case runs in about 9 s.
+
 Limits of the checks
 --------------------
 
@@ -2200,7 +2263,9 @@ with its reason.
   released not decoded (``test_scheduler.py::test_slab_hold_phen``, a strict
   expected failure at margins 28 to 36, which passes on the scheduler before
   the hold), and a circuit-level window passed over by two slab streams in
-  turn can use more than its ``SlabWait``.
+  turn can use more than its ``SlabWait``. The top shows the first part as
+  well (``test_top_dispatch.py::test_phen_behind_slab_hold``, a strict
+  expected failure at ``D_MAX`` 11, see `Dispatch beside slab streams`_).
 * The path tasks of the control proof each run one experiment of one graph,
   so no experiment of the other graph is in flight beside it. The free-start
   ``control`` tasks, which allow both graphs, have not been run since the

@@ -6,6 +6,7 @@ import os
 import sys
 from dataclasses import dataclass, field
 from pathlib import Path
+from types import SimpleNamespace
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
@@ -21,7 +22,8 @@ from test_top_circuit import (  # noqa: E402
     DENSE_RATE, circuit_cfg, circuit_experiment, class_slab,
     expect, experiments_decoded, load_slabs, new_bench, offline, program,
     random_slab)
-from model.constants import BASIS_X, KIND_A, KIND_B, KIND_F  # noqa: E402
+from model.constants import (  # noqa: E402
+    BASIS_X, BASIS_Z, KIND_A, KIND_B, KIND_F)
 from model.experiment import (  # noqa: E402
     GRAPH_CIRCUIT, GRAPH_PHENOMENOLOGICAL, scaled_rates)
 from model.structs import Types  # noqa: E402
@@ -755,15 +757,291 @@ async def test_both_graphs_in_flight(dut):
 
 
 # =============================================================================
+# 5. Phenomenological windows behind a circuit-level slab stream
+# =============================================================================
+
+TAIL = spec_constant("Tail")
+
+# lead experiment: round 0 and its closing packet at d = D_MAX, so that its
+# two F windows are ready at the close
+LEAD_BUDGET = 400
+LEAD_RATE = {GRAPH_PHENOMENOLOGICAL: 0.002, GRAPH_CIRCUIT: 0.001}
+
+# target experiment: d = 3, C = U = 1, rounds 0 and 1 and the closing
+# packet, so that its A_0 windows close on round 1
+TARGET_D = 3
+TARGET_RATE = 0.02
+
+# Engines of the lead's F windows, one each. The other two are enabled once
+# both are dispatched and are left to the target experiment.
+LEAD_ENGINES = 0b0011
+
+# cycles from the dispatch of the lead's F Z to the target's round 1, which
+# puts its close at the scheduler about 36 cycles after the dispatch of
+# F X, with the two engines idle for SETTLE cycles by then
+TARGET_GAP = 20
+
+# Room of the target A_0 X from its T_close to its latest dispatch cycle
+# (BUDGET above its dispatch need, with L = 2 * BUDGET + Tail). The first
+# three put its latest dispatch cycle before the end of the X port's hold or
+# less than PickLatency after it, the others after it.
+HOLD_ROOMS = (36, 44, 52, 64, 140)
+
+
+def target_cfg(room, need):
+    budget = need + room
+    return sbq_env.scaled_cfg(TARGET_D, c=1, u=1, budget=budget,
+                              latency=2 * budget + TAIL,
+                              graph=GRAPH_PHENOMENOLOGICAL)
+
+
+def window_need(exp, xcfg, name):
+    """Dispatch need of one window of an experiment, from the model."""
+    cases = offline(SimpleNamespace(exp=exp), xcfg, ())
+    return {case.name: case for case in cases}[name].threshold
+
+
+@dataclass
+class HoldRun:
+    """One lead and target pair of the hold sweep."""
+    lead_graph: int
+    room: int
+    budget: int = None
+    latency: int = None
+    lead: int = None
+    target: int = None
+    fx: Launch = None
+    fz: Launch = None
+    hold_end: int = None
+    ready: int = None
+    t_close: int = None
+    latest: dict = field(default_factory=dict)
+    taken: int = None
+    copies: int = 0
+    limit: int = None
+    not_decoded: list = field(default_factory=list)
+
+    @property
+    def behind(self):
+        return self.lead_graph == GRAPH_CIRCUIT
+
+    @property
+    def name(self):
+        return f"{'behind' if self.behind else 'alone'} room {self.room}"
+
+    def margin(self, window="A_0X"):
+        return self.latest[window] - self.ready
+
+    def describe(self):
+        return (f"{self.name} (BUDGET {self.budget}, L {self.latency}): F X "
+                f"of the lead dispatched {self.fx.cycle}, X port free from "
+                f"{self.hold_end}, target ready {self.ready} (T_close "
+                f"{self.t_close}), latest {self.latest['A_0X']} (margin "
+                f"{self.margin()}), dispatched {self.taken} on "
+                f"{self.copies} engines with limit {self.limit}, not decoded "
+                f"{self.not_decoded or 'none'}")
+
+
+async def hold_pair(bench, watch, lead_graph, room, seed):
+    """A lead experiment of lead_graph at d = D_MAX, round 0 and closing,
+    then the phenomenological target at d = 3, whose round 1 closes its A_0
+    windows while the lead's F X loads."""
+    run = HoldRun(lead_graph, room)
+    lead_cfg = sbq_env.scaled_cfg(D_MAX, graph=lead_graph, weight_bank=0,
+                                  budget=LEAD_BUDGET,
+                                  latency=2 * LEAD_BUDGET + TAIL)
+    if lead_graph == GRAPH_CIRCUIT:
+        lead = circuit_experiment(D_MAX, 1, LEAD_RATE[lead_graph], seed).exp
+    else:
+        lead = sbq_env.generate(D_MAX, 1, LEAD_RATE[lead_graph], seed=seed)
+    target = sbq_env.generate(TARGET_D, 2, TARGET_RATE, seed=seed + 1)
+    need = window_need(target, target_cfg(room, LEAD_BUDGET), "A_0X")
+    tcfg = target_cfg(room, need)
+    run.budget = tcfg.budget
+    run.latency = tcfg.latency
+
+    # lead on two engines
+    await bench.write("ENG_EN", LEAD_ENGINES)
+    await program(bench, lead_cfg)
+    begin = bench.cycle
+    run.lead = len(bench.stream.runs)
+    run.target = run.lead + 1
+    sent = round_packets(lead, 0, len(lead.packets) - 1, 8, "lead")
+    bench.send(sent)
+    while len(sent[-1].accepted) < len(sent[-1].beats):
+        await bench.run_cycles(4)
+
+    # target round 0, then round 1 once both F windows are dispatched
+    await program(bench, tcfg)
+    opening = round_packets(target, 0, 0, 8, "target")
+    bench.send(opening)
+    await wait_for(bench, lambda: watch.launches_of(KIND_F, BASIS_Z, begin),
+                   "dispatch of the lead's F Z", step=1)
+    run.fz = watch.launches_of(KIND_F, BASIS_Z, begin)[0]
+    run.fx = watch.launches_of(KIND_F, BASIS_X, begin)[0]
+    bench.apb_submit(sbq_env.REG["ENG_EN"], True, enabled_mask())
+    closing = round_packets(target, 1, len(target.packets) - 1, 8, "target")
+    bench.send(closing, max(run.fz.cycle + TARGET_GAP,
+                            opening[-1].at + len(opening[-1].beats) + 1))
+    await bench.drain()
+
+    # the target at the scheduler's and the engines' ports
+    launches = [la for la in watch.launches_of(KIND_A, BASIS_X, run.fz.cycle)
+                if la.graph == GRAPH_PHENOMENOLOGICAL]
+    taken = [k for k, _, graph, basis, kind, _ in watch.log.engine_launches
+             if k > run.fz.cycle and graph == GRAPH_PHENOMENOLOGICAL and
+             basis == BASIS_X and kind == KIND_A]
+    if launches and taken:
+        run.taken = taken[0]
+        run.copies = launches[0].copies
+        run.limit = launches[0].limit
+    run.ready = next(k for k, kind, index in watch.log.closes
+                     if k > run.fz.cycle and kind == 0 and index == 1)
+    span = range(run.fx.cycle + 1, run.fx.cycle + 4 * SLAB_WORDS)
+    busy = next(k for k in span if not watch.port(k)[1] & 1)
+    run.hold_end = next(k for k in span if k > busy and
+                        watch.port(k)[1] & 1)
+
+    # windows released not decoded, and the latest dispatch cycles of the
+    # target's A windows from the specification's deadline and need
+    for ec, _, pred in bench.sb.checked:
+        if ec.run.number not in (run.lead, run.target):
+            continue
+        run.not_decoded += [case.name if ec.run.number == run.target else
+                            f"lead {case.name}" for case in pred.windows
+                            if case.not_decoded]
+        if ec.run.number == run.target and ec.epoch == 0:
+            run.t_close = ec.t_close
+            deadline = ec.t_close + tcfg.latency - TAIL - tcfg.budget
+            run.latest = {case.name: deadline - case.threshold
+                          for case in pred.windows}
+    bench.log.info("hold sweep: %s", run.describe())
+    for la in watch.launches_of(after=run.fx.cycle - 1):
+        if la.cycle < run.latest["A_0X"] + 2 * SLAB_WORDS:
+            bench.log.info("  %s %s_0%s dispatched %d on 0b%s, limit %d",
+                           "circuit" if la.graph == GRAPH_CIRCUIT else
+                           "phenomenological", KIND_NAME[la.kind],
+                           "XZ"[la.basis], la.cycle,
+                           format(la.engines, f"0{ENGINES}b"), la.limit)
+    return run
+
+
+def hold_problems(watch, run):
+    """Stimulus faults and failures of one pair."""
+    stimulus = []
+    problems = []
+    if run.fx.graph != run.lead_graph or run.fz.graph != run.lead_graph:
+        stimulus.append(f"{run.name}: the lead's F windows not of its graph")
+    if run.fx.copies != 1 or run.fz.copies != 1:
+        stimulus.append(f"{run.name}: the lead's F windows on engines "
+                        f"0b{run.fx.engines:b} and 0b{run.fz.engines:b}")
+    if bin(watch.settled(run.ready)[1]).count("1") < 2:
+        stimulus.append(f"{run.name}: fewer than two engines idle in the "
+                        f"{SETTLE} cycles up to the target's close at the "
+                        f"scheduler ({run.ready})")
+    if run.behind and not run.fx.cycle < run.ready < run.hold_end - ALLOWED:
+        stimulus.append(f"{run.name}: target ready in {run.ready}, not "
+                        f"{ALLOWED} cycles or more before the end of the X "
+                        f"port's hold from {run.fx.cycle} to {run.hold_end}")
+
+    # Every window is decoded where the dispatch rule leaves it room. A_0 Z
+    # is picked after A_0 X, and behind the Z hold it finds both engines
+    # taken by A_0 X when that one was picked alone. The copy it withdraws
+    # then scrubs before it is idle, which WaitMargin covers and
+    # PickLatency does not, so A_0 Z is left out in that case.
+    room = {"A_0X": ALLOWED, "A_0Z": ALLOWED + PICK_CYCLES + ISSUE_CYCLES}
+    lost = []
+    for window in run.not_decoded:
+        if window == "A_0Z" and run.behind and run.copies >= 2:
+            continue
+        if window not in room or run.margin(window) >= room[window]:
+            lost.append(window if window not in room else
+                        f"{window} (margin {run.margin(window)})")
+    if lost:
+        held = f"a slab stream holding the X port to {run.hold_end}" \
+            if run.behind else "no slab stream"
+        problems.append(f"{run.name}: released not decoded {lost}, behind "
+                        f"{held}, the target ready at the scheduler in "
+                        f"{run.ready} with its latest dispatch cycle in "
+                        f"{run.latest['A_0X']}")
+
+    # PickLatency from the close, or from the end of the hold
+    if run.taken is not None:
+        start = max(run.ready, run.hold_end) if run.behind else run.ready
+        allowed = SETTLE if run.behind else ALLOWED
+        if run.taken - start > allowed:
+            problems.append(f"{run.name}: target taken by the engines in "
+                            f"{run.taken}, {run.taken - start} cycles after "
+                            f"{start}, where {allowed} are allowed")
+    return stimulus, problems
+
+
+@cocotb.test()
+async def test_phen_behind_slab_hold(dut):
+    """Two experiments in flight at d = D_MAX and d = 3. The lead is one
+    round and its closing packet, so its F windows of both bases are ready
+    at the close and run on one engine each, and the other two engines are
+    enabled once both are dispatched. The phenomenological target follows
+    with C = U = 1 and L = 2 * BUDGET + Tail, and its round 1 closes A_0
+    while the lead's F X loads. BUDGET sets the room from the target's
+    T_close to its latest dispatch cycle. Each room runs behind a
+    phenomenological lead, which starts no stream, and behind a
+    circuit-level one, whose slab stream holds the X port for up to VPL + 8
+    cycles. The target A_0 X must be decoded wherever its margin from its
+    close at the scheduler to its latest dispatch cycle is at least
+    QUALIFY, a pick and PickLatency, so that a slab stream never costs it
+    its dispatch. It is taken by the engines within that allowance of its
+    close, or within SETTLE cycles of the end of the hold. Every other
+    window is decoded as well, except A_0 Z in the case given in
+    hold_problems, and every record equals the model at exactly L."""
+    bench = await new_bench(dut, "test_phen_behind_slab_hold", 25)
+    bench.sb.allow_not_decoded = True
+    slabs = (random_slab(bench.rng), random_slab(bench.rng))
+    await load_slabs(bench, 0, slabs)
+    await clear_sticky(bench)
+    watch = PortWatch(bench, dut).start()
+    runs = []
+    for n, room in enumerate(HOLD_ROOMS):
+        for graph in (GRAPH_PHENOMENOLOGICAL, GRAPH_CIRCUIT):
+            runs.append(await hold_pair(bench, watch, graph, room,
+                                        bench.seed + 10 * n))
+    watch.stop()
+
+    stimulus = []
+    problems = []
+    for run in runs:
+        found = hold_problems(watch, run)
+        stimulus += found[0]
+        problems += found[1]
+    if stimulus:
+        bench.fail("stimulus: " + "; ".join(stimulus))
+    if problems:
+        bench.fail("; ".join(problems))
+    experiments_decoded(bench, 2 * len(runs))
+    await bench.check_counters(exact_drop=0)
+    bench.sync()
+
+
+# =============================================================================
 # Builds
 # =============================================================================
+
+# Tests that fail on the current RTL, with their known issues
+KNOWN_ISSUES = {
+    "test_phen_behind_slab_hold": "a phenomenological A window that the X "
+    "slab stream of a circuit-level F window passes over is released not "
+    "decoded when its latest dispatch cycle falls less than PickLatency "
+    "after the hold ends, although it is decoded at the same margin with no "
+    "stream",
+}
 
 BUILDS = TopBuilds("test_top_dispatch", {
     "dmax5": (5, 4, ["test_both_graphs_in_flight"]),
     "default": (11, 4, ["test_stream_other_basis",
                         "test_both_bases_side_by_side",
                         "test_dense_circuit_pool",
-                        "test_both_graphs_in_flight"]),
-}, known={})
+                        "test_both_graphs_in_flight",
+                        "test_phen_behind_slab_hold"]),
+}, known=KNOWN_ISSUES)
 
 globals().update(BUILDS.pytest_functions())
