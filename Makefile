@@ -166,8 +166,9 @@ elab:
 FORMAL_TASKS ?= control:path_cover control:path_hang_cover control:path_circuit_cover \
                 release_timing:prove epoch:spacing_e epoch:spacing_c epoch:spacing_d \
                 epoch:spacing_b release_timing:bmc fuse_parity:bmc epoch:prove_pipe \
-                epoch:spacing_a fuse_parity:bmc_pair release_timing:one_due sched_order:prove \
-                epoch:prove_count epoch:lemma unpack_latency:prove
+                epoch:spacing_a fuse_parity:bmc_pair release_timing:one_due ram_1r1w:fold2 \
+                ram_1r1w:read_always sched_order:prove ram_1r1w:fold0 epoch:prove_count \
+                epoch:lemma unpack_latency:prove
 FORMAL_JOBS  ?= 2
 
 # longer runs, outside CI

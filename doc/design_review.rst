@@ -1010,3 +1010,5 @@ probe assertion on the RAM wrapper's macro words, run across the CI suite.
          an unknown word for a read of the word written at the same edge
        * ``mutant_M12.sby`` prove, with the support banks' buffers in the
          miter
+       * ``ram_1r1w.sby``, read data against a shadow array and no storage
+         collision, unbounded in three macro shapes of the flop branch

@@ -10,8 +10,9 @@ The cocotb benches run the RTL on Verilator from random initial state with
 every assertion on. The top-level benches compare every commit record with
 the model and its release cycle with ``T_close + L``, and the engine bench
 compares every corrected edge. SymbiYosys proves the release timing and the
-order of window launches at d = 3 with two engines, and the root-parity
-invariant on the fusion unit. The OpenROAD flow synthesizes the block and lays
+order of window launches at d = 3 with two engines, the root-parity
+invariant on the fusion unit, and the read data of the RAM wrapper's
+macro-shaped instances. The OpenROAD flow synthesizes the block and lays
 it out on ASAP7 at 2,083 ps (480 MHz) at the slow and fast corners.
 
 Every figure in this report names the make target that measured it. It was
@@ -977,6 +978,16 @@ assumes and why its depth was chosen. The proofs are listed below.
      - unbounded (k-induction, depth 2)
      - pass
      - 6 s
+   * - ``ram_1r1w`` fold0, fold2, read_always
+     - a read returns the word as last written before its cycle, for every
+       address written since the reset, and holds it while ``re_i`` is low,
+       and no macro word of the storage is read and written in one cycle
+     - RAM wrapper, flop branch, macro shapes 32 x 12 (fold 0), 96 x 4
+       (fold 2) and 64 x 6 with ``ReadAlways`` (fold 1)
+     - smtbmc bitwuzla
+     - unbounded (k-induction, depth 6)
+     - pass
+     - 4, 7 and 7 s (alone on one core)
    * - ``fuse_parity`` bmc
      - a root's parity and flag equal the XOR and OR of its cluster's defects
        and boundaries
