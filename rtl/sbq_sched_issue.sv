@@ -143,10 +143,12 @@ module sbq_sched_issue
   // Slab holds
   // ===========================================================================
 
-  // A port is held from the capture of a circuit-level window of its basis
-  // until the scheduler sees the end of that window's slab stream. The
-  // graph is taken from the record in the capture cycle, because that is
-  // the first cycle in which the next pick can start.
+  // A port is held for circuit-level windows from the capture of a
+  // circuit-level window of its basis until the scheduler sees the end of
+  // that window's slab stream. The graph is taken from the record in the
+  // capture cycle, because that is the first cycle in which the next pick
+  // can start. The round-buffer ready covers the defect stream only, so a
+  // phenomenological window is issued beside a running slab stream.
   logic       issue_circuit_q;
   logic       issue_circuit;
   logic [1:0] fired_circuit_q;
@@ -412,10 +414,12 @@ module sbq_sched_issue
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     (rd_req_valid_o & ~rd_req_ready_i) == '0);
 
-  // a window in issue never waits on a port that a slab stream holds
+  // A circuit-level window in issue never waits on a port that a slab stream
+  // holds, so its request always finds the slab feed free.
   a_issue_port_unheld :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-    issue_state_q == IssFire |-> !fired_circuit_q[issue_basis] && !slab_busy_q[issue_basis]);
+    issue_state_q == IssFire && issue_circuit_q |->
+      !fired_circuit_q[issue_basis] && !slab_busy_q[issue_basis] && !slab_busy_i[issue_basis]);
 
   a_no_issue_in_flight :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)

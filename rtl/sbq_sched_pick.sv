@@ -32,6 +32,7 @@ module sbq_sched_pick
     input  logic [   Entries-1:0]            basis_z_i,
     // ports held by slab streams
     input  logic [           1:0]            held_i,
+    input  logic [   Entries-1:0]            circuit_i,
     input  logic [   Entries-1:0][ EngW-1:0] first_engine_i,
     // engines
     input  logic [NumEngines-1:0]            avail_i,
@@ -97,11 +98,13 @@ module sbq_sched_pick
   logic               pick_valid;
   logic [Entries-1:0] held;
 
-  // A window whose port a slab stream holds is passed over, so that it
-  // never keeps a window of the other basis out of the issue stage.
+  // A circuit-level window whose port a slab stream holds is passed over,
+  // so that it never keeps a window of the other basis out of the issue
+  // stage. A phenomenological window needs only the defect stream of its
+  // port, which runs beside the slab stream.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      held[e] = held_i[basis_z_i[e]];
+      held[e] = held_i[basis_z_i[e]] && circuit_i[e];
     end
   end
 

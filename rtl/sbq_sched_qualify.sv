@@ -56,6 +56,7 @@ module sbq_sched_qualify
     output logic   [Entries-1:0][TimeW-1:0] latest_o,
     output logic   [Entries-1:0]            hopeless_o,
     output logic   [Entries-1:0]            late_o,
+    output logic   [Entries-1:0]            circuit_o,
     output logic   [Entries-1:0]            urgent_o,
     output logic   [Entries-1:0]            patient_o,
     output logic   [Entries-1:0]            expired_o,
@@ -352,6 +353,7 @@ module sbq_sched_qualify
   end
 
   assign late_o    = late_now;
+  assign circuit_o = circuit_q;
   assign urgent_o  = urgent_q;
   assign patient_o = ~waited_q;
   assign expired_o = expired_q;

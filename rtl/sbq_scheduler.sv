@@ -386,6 +386,7 @@ module sbq_scheduler
   logic [Entries-1:0][TimeW-1:0] latest;
   logic [Entries-1:0]            hopeless;
   logic [Entries-1:0]            late;
+  logic [Entries-1:0]            circuit;
   logic [Entries-1:0]            urgent;
   logic [Entries-1:0]            patient;
   logic [Entries-1:0]            expired;
@@ -432,6 +433,7 @@ module sbq_scheduler
       .latest_o          (latest),
       .hopeless_o        (hopeless),
       .late_o            (late),
+      .circuit_o         (circuit),
       .urgent_o          (urgent),
       .patient_o         (patient),
       .expired_o         (expired),
@@ -484,6 +486,7 @@ module sbq_scheduler
       .deadline_i     (pick_deadline),
       .basis_z_i      (pick_basis_z),
       .held_i         (port_held),
+      .circuit_i      (circuit),
       .first_engine_i (pick_first_engine),
       .avail_i        (pick_avail),
       .soon_i         (soon),

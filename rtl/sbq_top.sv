@@ -365,7 +365,6 @@ module sbq_top #(
   logic       [     NumEngines-1:0] dispatch_valid;
   dispatch_t                        dispatch;
   logic                             dispatch_bank;
-  logic       [                1:0] sched_rd_ready;
   logic       [                1:0] slab_busy;
   logic       [     NumEngines-1:0] abort;
   logic       [     NumEngines-1:0] eng_idle;
@@ -407,7 +406,7 @@ module sbq_top #(
       .win_free_o      (win_free),
       .cycle_i         (cycle),
       .rd_req_valid_o  (rd_req_valid),
-      .rd_req_ready_i  (sched_rd_ready),
+      .rd_req_ready_i  (rd_req_ready),
       .rd_req_o        (rd_req),
       .slab_busy_i     (slab_busy),
       .rel_valid_o     (rb_rel_valid),
@@ -509,9 +508,11 @@ module sbq_top #(
   // Slab streams to the engine copies
   // ===========================================================================
 
-  // A port takes a new request only when both its defect stream and its slab
-  // stream are free. Each basis reads its own table, so the windows of both
-  // bases load their slabs side by side.
+  // A port takes a circuit-level request only when both its defect stream
+  // and its slab stream are free, and a phenomenological one once its defect
+  // stream is free. The scheduler holds circuit-level windows off a port
+  // whose slab stream runs. Each basis reads its own table, so the windows
+  // of both bases load their slabs side by side.
   logic     [           1:0]                 slab_ready;
   logic     [           1:0]                 wt_disp_re;
   wt_disp_t [           1:0]                 wt_disp_addr;
@@ -521,8 +522,7 @@ module sbq_top #(
   logic     [NumEngines-1:0]                 slab_valid;
   slab_t                                     slab            [NumEngines];
 
-  assign sched_rd_ready = rd_req_ready & slab_ready;
-  assign slab_busy      = ~slab_ready;
+  assign slab_busy = ~slab_ready;
 
   for (genvar b = 0; b < 2; b++) begin : g_slab_feed
     sbq_slab_feed #(
@@ -866,8 +866,13 @@ module sbq_top #(
 
   a_request_port_free :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
-                   (rd_req_valid & ~sched_rd_ready) == '0)
-  else $error("read request while a defect or slab stream runs");
+                   (rd_req_valid & ~rd_req_ready) == '0)
+  else $error("read request while a defect stream runs");
+
+  a_request_slab_free :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+                   dispatch.graph == GraphCircuit |-> (rd_req_valid & ~slab_ready) == '0)
+  else $error("circuit-level read request while a slab stream runs");
 `endif
 
 endmodule

@@ -85,7 +85,6 @@ module sbq_control_formal (
   logic                        cfg_bank;
   logic       [           1:0] slab_busy;
   logic       [           1:0] slab_ready;
-  logic       [           1:0] sched_rd_ready;
   logic                        dispatch_bank;
   logic       [           1:0] rd_req_ready;
   logic       [           1:0] scrubbed;
@@ -272,7 +271,7 @@ module sbq_control_formal (
       .win_free_o      (win_free),
       .cycle_i         (cycle),
       .rd_req_valid_o  (rd_req_valid),
-      .rd_req_ready_i  (sched_rd_ready),
+      .rd_req_ready_i  (rd_req_ready),
       .rd_req_o        (rd_req),
       .slab_busy_i     (slab_busy),
       .rel_valid_o     (rb_rel_valid),
@@ -315,9 +314,10 @@ module sbq_control_formal (
   // Slab streams
   // ===========================================================================
 
-  // As in the top, a port takes a request only when its round-buffer port
-  // and its slab stream are both free, and the feed reads the bank that the
-  // window's experiment latched. Table words are not checked here.
+  // As in the top, a port takes a request once its round-buffer port is
+  // free, the scheduler keeps circuit-level requests off a running slab
+  // stream, and the feed reads the bank that the window's experiment
+  // latched. Table words are not checked here.
   logic     [           1:0][NumEngines-1:0] slab_owners;
   logic     [           1:0]                 wt_disp_re;
   wt_disp_t [           1:0]                 wt_disp_addr;
@@ -325,8 +325,7 @@ module sbq_control_formal (
   slab_t    [           1:0]                 slab_feed;
   logic     [NumEngines-1:0]                 slab_pending;
 
-  assign sched_rd_ready = rd_req_ready & slab_ready;
-  assign slab_busy      = ~slab_ready;
+  assign slab_busy = ~slab_ready;
 
   for (genvar b = 0; b < 2; b++) begin : g_slab_feed
     sbq_slab_feed #(
@@ -856,10 +855,13 @@ module sbq_control_formal (
       result_taken : assert (&taken_ok);
       result_once : assert (&once_ok);
 
-      // a request never meets a running slab stream on its port, and the
-      // issue stage never waits on a port that a slab stream holds
-      slab_take_free : assert ((rd_req_valid & rd_req_ready & ~slab_ready) == '0);
-      if (u_scheduler.u_issue.issue_state_q == 2'd2) begin
+      // a circuit-level request never meets a running slab stream on its
+      // port, and a circuit-level window in issue never waits on a port that
+      // a slab stream holds
+      if (dispatch.graph == GraphCircuit) begin
+        slab_take_free : assert ((rd_req_valid & rd_req_ready & ~slab_ready) == '0);
+      end
+      if (u_scheduler.u_issue.issue_state_q == 2'd2 && u_scheduler.u_issue.issue_circuit_q) begin
         issue_port_unheld :
         assert (!u_scheduler.u_issue.fired_circuit_q[u_scheduler.u_issue.issue_basis] &&
                 !u_scheduler.u_issue.slab_busy_q[u_scheduler.u_issue.issue_basis]);

@@ -374,6 +374,7 @@ class Bench:
         self.rd_busy_until = [0, 0]
         self.slab_busy_until = [0, 0]
         self.slab_streams = []        # (tick, basis, words)
+        self.beside_log = []          # windows dispatched beside their port's slab stream
         self.eligible_now = 0
         self.eligible_seen = 0
         self.partners_now = 0
@@ -612,13 +613,17 @@ class Bench:
                     length = self.rng.randint(2, 4)
                 else:
                     length = self.rng.randint(2, int(8 / self.rd_ready_prob))
-                # A circuit-level window also holds the port for its slab
-                # stream: reads from the cycle after the request, beats two
-                # cycles behind them.
+                # A circuit-level window also starts the slab stream of its
+                # port: reads from the cycle after the request, beats two
+                # cycles behind them. The round-buffer ready covers the
+                # defect stream only, so a circuit-level request must find
+                # the slab stream ended.
                 snap = self.dispatch_pending
                 if snap is not None and snap["graph"] == GRAPH_CIRCUIT:
+                    if self.tick < self.slab_busy_until[b]:
+                        self.error("circuit-level request while the slab "
+                                   "stream of its port runs")
                     words = (snap["d"] + 1) * ((self.d_max + 1) // 2)
-                    length = max(length, words + 2)
                     self.slab_streams.append((self.tick, b, words))
                     self.slab_busy_until[b] = self.tick + words + 3
                 self.rd_busy_until[b] = self.tick + 1 + length
@@ -796,7 +801,9 @@ class Bench:
                  "cross_lo_layer", "cross_hi_en", "cross_hi_layer", "art_lo",
                  "art_hi", "limit", "d", "w_space", "w_time", "graph", "bank"]
         snap = {name: int(getattr(dut, f"dsp_{name}_o").value) for name in names}
-        snap.update(copies=copies, tick=self.tick, now=self.now,
+        # whether the slab stream of the window's own port still runs
+        beside = self.tick < self.slab_busy_until[snap["basis"] & 1]
+        snap.update(copies=copies, tick=self.tick, now=self.now, beside=beside,
                     rd_valid=int(dut.rd_req_valid_o.value),
                     rd_ready=list(self.rd_ready),
                     first=int(dut.rd_first_o.value),
@@ -822,6 +829,8 @@ class Bench:
             self.error(f"dispatch of window {win} without its launch")
             return
         self.dispatch_log.append((snap["now"], w, copies))
+        if snap["beside"]:
+            self.beside_log.append(w)
         want = w.descriptor()
         for name in ("layers", "lower_open", "upper_open", "space_lo", "space_hi",
                      "time_lo", "time_hi", "cross_lo_en", "cross_lo_layer",
@@ -2354,16 +2363,20 @@ async def run_slab_hold(bench, graph, margin, hold):
     held = bool(hold and lead.launches and lead.launches[0][1] and
                 (not target.launches or
                  signed32(target.launches[0][0] - lead.launches[0][0]) > 0))
-    return bool(target.launches and target.launches[0][1]), held
+    beside = any(w is target for w in bench.beside_log)
+    return bool(target.launches and target.launches[0][1]), held, beside
 
 
 async def slab_hold_sweep(dut, graph):
     bench = await start(dut, 48 + graph, engine_time=lambda w, e: 40)
     outcome = {}
+    beside = []
     for margin in range(-16, 64, 2):
-        alone, _ = await run_slab_hold(bench, graph, margin, False)
-        behind, held = await run_slab_hold(bench, graph, margin, True)
+        alone, _, _ = await run_slab_hold(bench, graph, margin, False)
+        behind, held, next_to = await run_slab_hold(bench, graph, margin, True)
         outcome[margin] = (alone, behind, held)
+        if next_to:
+            beside.append(margin)
         if bench.errors:
             break
     dut._log.info("target decoded by margin, alone and behind a slab stream: " +
@@ -2378,6 +2391,15 @@ async def slab_hold_sweep(dut, graph):
     if wrong:
         bench.error(f"the target was released not decoded behind a slab stream, "
                     f"at margins {wrong}")
+    # A phenomenological target needs no slab stream, so it goes out beside
+    # the lead's stream. A circuit-level one never does.
+    dut._log.info(f"target dispatched beside the lead's slab stream at margins {beside}")
+    if graph == GRAPH_PHEN and not beside:
+        bench.error("the phenomenological target never went out beside the lead's "
+                    "slab stream")
+    if graph == GRAPH_CIRCUIT and beside:
+        bench.error(f"circuit-level target dispatched beside a slab stream of its "
+                    f"port at margins {beside}")
     bench.check_all()
 
 
@@ -2394,7 +2416,8 @@ async def test_slab_hold_circuit(dut):
 @cocotb.test()
 async def test_slab_hold_phen(dut):
     """The same for a phenomenological window behind the slab stream of a
-    circuit-level experiment still in flight."""
+    circuit-level experiment still in flight. The target needs no slab
+    stream, so it is never passed over and goes out beside the stream."""
     if int(dut.NumEngines.value) != 4:
         return
     await slab_hold_sweep(dut, GRAPH_PHEN)
@@ -2456,11 +2479,7 @@ TWO_ENGINE_TESTS = [
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own, marked as an expected failure, so that the
 # other tests of the build must still pass.
-KNOWN_ISSUES = {
-    "test_slab_hold_phen": "a phenomenological window that a slab hold passes "
-                           "over near its latest dispatch cycle keeps no room "
-                           "for the wait and is released not decoded",
-}
+KNOWN_ISSUES = {}
 
 
 def build(name, engines, cycle_start, tests, known=False):
@@ -2472,7 +2491,7 @@ def build(name, engines, cycle_start, tests, known=False):
     names = "|".join(KNOWN_ISSUES)
     if known:
         test_filter = rf"\.({names})$"
-    elif tests is None and not only:
+    elif tests is None and not only and KNOWN_ISSUES:
         test_filter = rf"^(?!.*\.({names})(/|$))"
     else:
         test_filter = None
