@@ -33,6 +33,7 @@ module sbq_sched_pick
     // ports held by slab streams
     input  logic [           1:0]            held_i,
     input  logic [   Entries-1:0]            circuit_i,
+    input  logic [   Entries-1:0]            behind_i,
     input  logic [   Entries-1:0][ EngW-1:0] first_engine_i,
     // engines
     input  logic [NumEngines-1:0]            avail_i,
@@ -100,11 +101,12 @@ module sbq_sched_pick
 
   // A circuit-level window whose port a slab stream holds is passed over,
   // so that it never keeps a window of the other basis out of the issue
-  // stage. A phenomenological window needs only the defect stream of its
-  // port, which runs beside the slab stream.
+  // stage, and so is one behind a window passed over earlier. A
+  // phenomenological window needs only the defect stream of its port, which
+  // runs beside the slab stream.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      held[e] = held_i[basis_z_i[e]] && circuit_i[e];
+      held[e] = (held_i[basis_z_i[e]] && circuit_i[e]) || behind_i[e];
     end
   end
 

@@ -57,6 +57,7 @@ module sbq_sched_qualify
     output logic   [Entries-1:0]            hopeless_o,
     output logic   [Entries-1:0]            late_o,
     output logic   [Entries-1:0]            circuit_o,
+    output logic   [Entries-1:0]            behind_o,
     output logic   [Entries-1:0]            urgent_o,
     output logic   [Entries-1:0]            patient_o,
     output logic   [Entries-1:0]            expired_o,
@@ -291,6 +292,7 @@ module sbq_sched_qualify
   logic [Entries-1:0] circuit_q;
   logic [Entries-1:0] late_held_q;
   logic [Entries-1:0] passed_q;
+  logic [Entries-1:0] pass_new;
   logic [Entries-1:0] late_now;
   logic [  TimeW-1:0] held_start;
   logic [  TimeW-1:0] late_start;
@@ -345,10 +347,55 @@ module sbq_sched_qualify
               latest_q[w] == (circuit_q[w] ? cycle_held_q : cycle_ahead_q);
           urgent_q[w] <= urgent_q[w] || latest_q[w] == cycle_urgent_q;
           waited_q[w] <= waited_q[w] || latest_q[w] == cycle_wait_q;
-          passed_q[w] <= ready_i[w] && circuit_q[w] &&
-              (passed_q[w] || (!late_q[w] && held_i[entry_i[w].basis]));
+          passed_q[w] <= passed_q[w] ? ready_i[w] : pass_new[w];
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Pass order
+  // ===========================================================================
+
+  // Windows that a hold has passed over go out on their port in the order
+  // they were passed over, and ahead of every circuit-level window of their
+  // basis that no hold has passed over. A window that joins while another
+  // one waits would otherwise start a second stream in front of it, which
+  // SlabWait does not cover. Windows passed over in one cycle go in deadline
+  // order. A waiting window leaves the order once it is picked or runs out
+  // of room.
+  logic [Entries-1:0]              pass_wait;
+  logic [        1:0][Entries-1:0] pass_wait_basis;
+  logic [Entries-1:0][Entries-1:0] ahead_q;
+
+  always_comb begin
+    pass_wait_basis = '0;
+    for (int w = 0; w < Entries; w++) begin
+      pass_new[w] = !passed_q[w] && ready_i[w] && circuit_q[w] && !late_q[w] &&
+          held_i[entry_i[w].basis];
+      pass_wait[w] = passed_q[w] && ready_i[w] && !late_held_q[w] && !hopeless_q[w];
+      pass_wait_basis[entry_i[w].basis][w] = pass_wait[w];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+    end else begin
+      for (int w = 0; w < Entries; w++) begin
+        if (pass_new[w]) begin
+          ahead_q[w] <= pass_wait_basis[entry_i[w].basis];
+        end else begin
+          ahead_q[w] <= ahead_q[w] & pass_wait;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      behind_o[w] = circuit_q[w] && (passed_q[w] ? |(ahead_q[w] & pass_wait) :
+          |pass_wait_basis[entry_i[w].basis]);
     end
   end
 

@@ -387,6 +387,7 @@ module sbq_scheduler
   logic [Entries-1:0]            hopeless;
   logic [Entries-1:0]            late;
   logic [Entries-1:0]            circuit;
+  logic [Entries-1:0]            behind;
   logic [Entries-1:0]            urgent;
   logic [Entries-1:0]            patient;
   logic [Entries-1:0]            expired;
@@ -434,6 +435,7 @@ module sbq_scheduler
       .hopeless_o        (hopeless),
       .late_o            (late),
       .circuit_o         (circuit),
+      .behind_o          (behind),
       .urgent_o          (urgent),
       .patient_o         (patient),
       .expired_o         (expired),
@@ -487,6 +489,7 @@ module sbq_scheduler
       .basis_z_i      (pick_basis_z),
       .held_i         (port_held),
       .circuit_i      (circuit),
+      .behind_i       (behind),
       .first_engine_i (pick_first_engine),
       .avail_i        (pick_avail),
       .soon_i         (soon),
@@ -777,6 +780,37 @@ module sbq_scheduler
   a_pick_latency :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     fire |-> cycle_i - issue_start_q - port_wait_q <= CycleW'(PickLatency));
+
+  // Pass order. A circuit-level window that starts a slab stream leaves no
+  // window of its basis waiting that a hold passed over before it was
+  // passed over itself, or before its pick when no hold passed it over. A
+  // window that a hold passes over therefore waits for that hold and then
+  // only for the streams of windows passed over no later than it, and a
+  // window passed over alone goes out within the SlabWait of its room.
+  logic [ CycleW-1:0] pass_cycle_q       [Entries];
+  logic [ CycleW-1:0] issue_pass_cycle_q;
+  logic [Entries-1:0] passed_before;
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < Entries; w++) begin
+      if (u_qualify.pass_new[w]) pass_cycle_q[w] <= cycle_i;
+    end
+    if (pick_issue) begin
+      issue_pass_cycle_q <= u_qualify.passed_q[pick_win] ? pass_cycle_q[pick_win] : cycle_i;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < Entries; w++) begin
+      passed_before[w] = u_qualify.pass_wait[w] && WinW'(w) != issue_win &&
+          entry[w].basis == u_issue.issue_basis &&
+          $signed(pass_cycle_q[w] - issue_pass_cycle_q) < 0;
+    end
+  end
+
+  a_passed_first :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    fire && u_issue.issue_circuit_q |-> passed_before == '0);
 
   for (genvar e = 0; e < NumEngines; e++) begin : gen_engine_assert
     a_dispatch_enabled :

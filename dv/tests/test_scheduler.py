@@ -2423,6 +2423,124 @@ async def test_slab_hold_phen(dut):
     await slab_hold_sweep(dut, GRAPH_PHEN)
 
 
+async def run_slab_cut(bench, margin, hold):
+    """Design review C12, a second stream. A circuit-level A_0 X of a lead
+    experiment and A_0 X of a target experiment wait with every engine
+    disabled, as in run_slab_hold, and the engines come back `margin` cycles
+    before the target's latest dispatch cycle. While the lead's slab stream
+    holds the X port and has passed the target over, A_0 X of a third
+    experiment, the cutter, becomes ready with a deadline 4 cycles before the
+    target's and 40 cycles more room. The Z windows of the lead and the
+    cutter have more defects than their BUDGET allows, and other Z windows
+    finish in 2 cycles. Without `hold` the
+    lead and the cutter are phenomenological and start no stream. Returns
+    whether the target and the cutter were decoded and whether the cutter
+    went out before the target."""
+    await reset(bench)
+    # Z windows finish at once, so that the X windows find idle engines
+    bench.engine_time = lambda w, e: 40 if w.basis == 0 else 2
+    latency = scaled(3)[1]
+    gap = 40
+    cut_at = 6
+    ahead = 4
+    graph = GRAPH_CIRCUIT if hold else GRAPH_PHEN
+    # The target carries 22 X and 24 Z defects and a BUDGET of its X need,
+    # so its Z window is hopeless, and the lead's deadline is one cycle
+    # before the target's.
+    target_budget = NEED_BASE + COST_SLAB[GRAPH_CIRCUIT] * 18 + COST_LOAD * 22
+    other_budget = NEED_BASE + COST_SLAB[GRAPH_CIRCUIT] * 18 + 8
+    first = bench.experiment(5, c=1, u=1, budget=other_budget, graph=graph, bank=1,
+                             latency=latency + gap - 1 + other_budget - target_budget)
+    second = bench.experiment(5, c=1, u=1, latency=latency, budget=target_budget,
+                              graph=GRAPH_CIRCUIT, bank=0)
+    at = bench.add_rounds(first, 2, 4, start=bench.tick + 60)
+    for event in bench.events[-2:]:
+        event["counts"] = [0, 12]
+    bench.add_end(first, "closing", at)
+    at = bench.add_rounds(second, 2, 4, start=at + gap - 8)
+    for event in bench.events[-2:]:
+        event["counts"] = [11, 12]
+    bench.add_end(second, "closing", at + 4)
+    state = {}
+
+    def hook(bench, state=state):
+        if "on" not in state and len(second.rounds) == second.p:
+            windows, _ = second.build()
+            target = [w for w in windows if w.kind == KIND_A and w.basis == 0][0]
+            state["on"] = (target.latest() - margin) & MASK32
+            state["window"] = target
+            # the cutter closes cut_at cycles after the engines come back,
+            # with its deadline `ahead` cycles before the target's
+            close = (state["on"] + cut_at) & MASK32
+            cutter = bench.experiment(
+                5, c=1, u=1, budget=other_budget, graph=graph, bank=1,
+                latency=signed32(target.deadline - ahead - close) + TAIL + other_budget)
+            state["cutter"] = cutter
+            tick = bench.tick + signed32(close - bench.now)
+            bench.events.append(dict(at=tick - 8, kind=EVT_ROUND, exp=cutter,
+                                     counts=[0, 12]))
+            bench.events.append(dict(at=tick, kind=EVT_ROUND, exp=cutter,
+                                     counts=[0, 12]))
+            bench.add_end(cutter, "closing", tick + 4)
+        on = "on" in state and signed32(bench.now - state["on"]) >= 0
+        bench.eng_en = 0b1111 if on or bench.tick < 50 else 0
+
+    await run_until_idle(bench, hook=hook)
+    target = state["window"]
+    windows, _ = state["cutter"].build()
+    cutter = [w for w in windows if w.kind == KIND_A and w.basis == 0][0]
+    lead = [w for w in first.build()[0] if w.kind == KIND_A and w.basis == 0][0]
+    if not (signed32(cutter.deadline - target.deadline) == -ahead and
+            signed32(lead.deadline - target.deadline) < 0 and
+            signed32(lead.latest() - target.latest()) > 0):
+        bench.error(f"stimulus: deadlines lead {lead.deadline:#x}, target "
+                    f"{target.deadline:#x}, cutter {cutter.deadline:#x}")
+    for w in [lead, target, cutter]:
+        if not w.launches:
+            bench.error(f"{w.name()} not launched")
+    decoded = [bool(w.launches and w.launches[0][1]) for w in (target, cutter)]
+    first_out = bool(decoded[1] and (not decoded[0] or signed32(
+        cutter.launches[0][0] - target.launches[0][0]) < 0))
+    return decoded[0], decoded[1], first_out
+
+
+@cocotb.test()
+async def test_slab_hold_twice(dut):
+    """A circuit-level window that a slab stream has passed over is not
+    passed over again by the stream of a window that joined the port's
+    queue after it, so it is decoded behind the streams wherever it is
+    decoded without them, and the later window still has room for its
+    own wait."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    bench = await start(dut, 51, engine_time=lambda w, e: 40)
+    outcome = {}
+    for margin in range(-8, 64, 4):
+        alone, _, _ = await run_slab_cut(bench, margin, False)
+        behind, cutter, cut_first = await run_slab_cut(bench, margin, True)
+        outcome[margin] = (alone, behind, cutter, cut_first)
+        if bench.errors:
+            break
+    dut._log.info("target decoded alone and behind the streams, cutter decoded "
+                  "and dispatched first, by margin: " +
+                  " ".join(f"{m}:{int(a)}{int(b)}{int(c)}{int(f)}"
+                           for m, (a, b, c, f) in outcome.items()))
+    if len({alone for alone, _, _, _ in outcome.values()}) < 2:
+        bench.error("stimulus: the sweep does not cross the target's latest cycle")
+    wrong = [m for m, (alone, behind, _, _) in outcome.items() if alone and not behind]
+    if wrong:
+        bench.error(f"the target was released not decoded behind two slab "
+                    f"streams, at margins {wrong}")
+    cut = [m for m, (_, behind, _, first) in outcome.items() if behind and first]
+    if cut:
+        bench.error(f"the cutter's stream went ahead of the target passed over "
+                    f"before it, at margins {cut}")
+    lost = [m for m, (alone, _, cutter, _) in outcome.items() if alone and not cutter]
+    if lost:
+        bench.error(f"the cutter was released not decoded at margins {lost}")
+    bench.check_all()
+
+
 @cocotb.test()
 async def test_restart_room(dut):
     """Round-0 packets back to back, each of one round and each aborting
