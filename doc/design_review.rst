@@ -953,26 +953,42 @@ probe assertion on the RAM wrapper's macro words, run across the CI suite.
      - reading of the README
 
    * - C12
-     - A circuit-level window picked while a slab stream of its own basis
+     - (a) A circuit-level window picked while a slab stream of its own basis
        holds the port waits up to the stream's length plus 3 cycles, past
        the 4 port cycles of ``PickLatency``. Near its latest dispatch cycle
        the issue is then cancelled and the window released not decoded,
-       though it would have been dispatched without the stream.
+       though it would have been dispatched without the stream. (b) The
+       first fix passed phenomenological windows over as well, so one behind
+       the stream of a circuit-level experiment in flight was released not
+       decoded near its latest dispatch cycle. (c) A circuit-level window
+       that one stream had passed over was passed over again by the stream
+       of a window of its basis that joined the queue during the first
+       stream with an earlier deadline, and used more than its ``SlabWait``.
      - medium
-     - The pick passes over a held port (C7). A circuit-level window's
-       latest dispatch cycle lies ``SlabWait`` (``VPL + 14``) cycles before
-       its deadline less its need, and a window that a hold passed over
-       while it had room keeps those cycles, so a slab stream never decides
-       whether it is decoded. A phenomenological window behind the stream
-       of a circuit-level experiment in flight gets no such room.
-     - ``test_scheduler.py::test_slab_hold_circuit``, a sweep of margins
+     - The pick passes over a held port (C7), for circuit-level windows
+       only. A phenomenological window needs only its defect stream, and its
+       port takes its request beside a running slab stream. A circuit-level
+       window's latest dispatch cycle lies ``SlabWait`` (``VPL + 14``) cycles
+       before its deadline less its need, and a window that a hold passed
+       over while it had room keeps those cycles. Passed-over windows are
+       picked on their port in the order in which they were passed over,
+       ahead of the circuit-level windows that no hold passed over, so a
+       window that no other passed-over window precedes is dispatched within
+       its ``SlabWait``. Windows passed over together still wait for each
+       other's streams, which ``SlabWait`` does not cover (a known issue).
+     - ``test_scheduler.py``: ``test_slab_hold_circuit``, a sweep of margins
        before the target's latest dispatch cycle with and without a d = 5
        slab stream of an earlier window on the port, where the target must
        be decoded behind the stream wherever it is decoded without it. It
-       fails on the RTL before the fix (margins -4 and -2) and passes after
-       it. ``test_slab_hold_phen``, the same for a phenomenological target,
-       passes before the fix and fails after it at margins 28 to 36, and is
-       a known issue
+       fails on the RTL before (a)'s fix (margins -4 and -2).
+       ``test_slab_hold_phen``, the same for a phenomenological target,
+       which must also go out beside the stream, fails before (b)'s fix at
+       margins 28 to 36. ``test_slab_hold_twice``, the same with a third
+       window that becomes ready during the stream, 4 cycles ahead of the
+       target's deadline, fails before (c)'s fix at margins 20 to 40. All
+       three pass after the fixes. The assertions ``a_passed_first`` and
+       ``a_issue_port_unheld`` hold in every scheduler test, and
+       ``a_request_slab_free`` in every top-level test
    * - C13
      - A probe assertion that no macro-shaped ``sbq_ram_1r1w`` reads and
        writes one macro word in a cycle fired across ``make test``, most

@@ -671,10 +671,14 @@ With the request taken in cycle ``t``, the stream runs as listed below.
    * - ``t + 3`` to ``t + words + 2``
      - slab beats to every copy, in ascending ``p``
    * - ``t + words + 3``
-     - first cycle in which the port can take the next request
+     - first cycle in which the port can take the next circuit-level request
 
-The port of a basis takes a new read request only when both its defect
-stream and its slab stream have ended. The two bases have their own tables
+The port of a basis takes the read request of a circuit-level window only
+when both its defect stream and its slab stream have ended, and that of a
+phenomenological window once its defect stream has ended, whatever its slab
+stream does. The two streams reach the engines on separate inputs, so a
+phenomenological window can load on other engines while the slab stream of
+an earlier circuit-level window of its basis runs. The two bases have their own tables
 and streams, so the A windows of both bases that become ready in one cycle
 load their slabs side by side, and neither waits for the other's stream.
 One window is issued per pick, and the next pick starts while the last
@@ -750,21 +754,35 @@ of the last dispatch.
 A port is held by a slab stream from the cycle after the pick result of a
 circuit-level window of its basis until the scheduler sees the end of that
 window's stream, at most ``VPL + 8`` cycles. A pick passes over every
-window whose port is held, so a window of one basis never waits behind the
-other basis's slab stream, and a picked window never waits for a slab
-stream.
-``SlabWait`` covers that hold and a pick in flight at its end. A
+circuit-level window whose port is held, so a window of one basis never
+waits behind the other basis's slab stream, and a picked window never waits
+for a slab stream. A hold never passes over a phenomenological window,
+which needs only the defect stream of its port, and ``PickLatency`` covers
+its wait for that stream as it does without a hold.
+
+``SlabWait`` covers one hold and a pick in flight at its end. A
 circuit-level window that a hold has passed over while it had
 ``PickLatency`` or more cycles to its latest dispatch cycle keeps
-``SlabWait`` cycles more before it is released not decoded, so a slab stream
-never costs it its dispatch. A phenomenological window has no such room,
-and one that a hold passes over near its latest dispatch cycle can be
-released not decoded. A pick that started with no idle engine is started
+``SlabWait`` cycles more before it is released not decoded. Windows that
+holds have passed over are picked on their port in the order in which they
+were passed over, windows passed over in one cycle in deadline order, and
+ahead of every circuit-level window of their basis that no hold has passed
+over. Such a window therefore waits for the hold that passed it over and
+then only for the slab streams of the windows of its basis passed over no
+later than it. A window that no other passed-over window of its basis
+precedes is dispatched within its ``SlabWait``, so a slab stream never costs
+it its dispatch. A window passed over after another window of its basis,
+or in the same cycle as one with an earlier deadline, also waits for that
+window's stream, because the slab streams of one basis follow each other and
+``SlabWait`` covers one of them.
+
+A pick that started with no idle engine is started
 again in the first cycle in which one is idle. A pick
 otherwise waits for windows whose dependencies have just been met, so that
 they share the idle engines, but not once a ready window is within
 ``PickLatency`` plus 8 cycles of its latest dispatch cycle. The earliest ready window is therefore dispatched
-whenever an engine is idle and its port is not held with ``PickLatency`` or
+whenever an engine is idle and it is neither held nor behind a window passed
+over before it, with ``PickLatency`` or
 more cycles to its latest dispatch cycle, whatever other windows become ready
 meanwhile. The F windows of an aborted experiment carry the
 abort flag. A window that returns to the queue (its last copy withdrawn, or

@@ -20,12 +20,20 @@ release 1.0 with the step rule of the decoding engine reference, the split
 scheduler, the engine's control in a unit of its own, the circuit-level graph
 (the weight table and its registers, the round-0 bank latch, the slab streams
 and the engines in circuit mode), and the fixes of design review C7, C12, C13
-and R50 to R57: a pick that passes over a port held by a slab stream, the
-RAM wrapper's write buffer, the frame's section slots with the release gap,
+and R50 to R57: a pick that passes over the circuit-level windows of a port
+held by a slab stream and takes them in the order the holds passed them over,
+the RAM wrapper's write buffer, the frame's section slots with the release gap,
 the reset pins through the fences, the reset ``pslverr`` flop and the refusal
 of a table write in the latch cycle. The RTL before the review fixes is that
 of the previous landing, and the RTL before circuit mode that of the landing
 before it, with the weight table and a round 0 in circuit mode rejected.
+The last two scheduler changes of C12 (holds that pass over circuit-level
+windows only, and the pass order) came after the runs of this report. On
+them only the scheduler bench, ``make formal`` tasks ``control``
+path_cover, path_hang_cover, path_circuit_cover and ``sched_order`` prove,
+and the CI builds of ``test_top_dispatch.py`` and ``test_top_circuit.py``
+were run, and every other figure marked current was taken on the scheduler
+before them.
 
 Runs
 ====
@@ -1015,8 +1023,9 @@ assumes and why its depth was chosen. The proofs are listed below.
      - pass, with the expected failure at step 626
      - 66 s and 65 s
    * - ``control`` path_circuit_cover
-     - the same assertions, with no request on a port whose slab stream runs
-       and no issue waiting on a held port, on the one trace of the same
+     - the same assertions, with no circuit-level request on a port whose
+       slab stream runs and no circuit-level issue waiting on a held port,
+       on the one trace of the same
        experiment in circuit mode (weight bank 1) with L = 704 and
        BUDGET = 232 and engines that finish after their slab, until
        ``path_reached`` fails at the release of epoch 1 after a window passed
@@ -1059,7 +1068,8 @@ every A window can be dispatched. A circuit-level window needs its slab load
 and ``SlabWait`` on top, 30 cycles at d = 3, so the circuit-level path and
 the free-start tasks run at ``BUDGET`` 232 and ``L`` = 704. The harness
 contains both slab feeds as the top connects them: a port takes a request
-only when its round-buffer port and its slab stream are free, each feed reads
+once its round-buffer port is free, the scheduler keeps a circuit-level
+request off a running slab stream, each feed reads
 the bank of its window's experiment, and an engine finishes only after the
 last word of its slab. From free inputs the first dispatch is reachable at
 step 21 and a release only at step 611, out of reach of a bmc. The bmc from
@@ -2195,12 +2205,12 @@ with its reason.
   aim on the RTL before the review fixes: growth +139.9 ps (its fusion-queue
   edge leaves through the edge geometry unit without a register), peeling
   +235 ps. The units were not synthesized again on the current RTL.
-* A phenomenological window that a slab hold passes over near its latest
-  dispatch cycle, while a circuit-level experiment is in flight, can be
-  released not decoded (``test_scheduler.py::test_slab_hold_phen``, a strict
-  expected failure at margins 28 to 36, which passes on the scheduler before
-  the hold), and a circuit-level window passed over by two slab streams in
-  turn can use more than its ``SlabWait``.
+* A circuit-level window that a slab hold passes over together with another
+  window of its basis with an earlier deadline waits for that window's slab
+  stream as well, so it can use more than its ``SlabWait`` and be released
+  not decoded near its latest dispatch cycle. The slab streams of one basis
+  follow each other, and ``SlabWait`` covers one of them (design review
+  C12). No test reaches this case.
 * The path tasks of the control proof each run one experiment of one graph,
   so no experiment of the other graph is in flight beside it. The free-start
   ``control`` tasks, which allow both graphs, have not been run since the

@@ -6,9 +6,10 @@
 # release timer as built, with two abstract engines that finish at a free
 # cycle after the last word of their slab or one cycle after an abort and
 # may never finish on their own, with free results. As in the top, a port
-# takes a request only when its round-buffer port and its slab stream are
-# free, and the feed reads the weight bank that the window's experiment
-# latched (table words are tied to zero). Assumed: round events of d = 3
+# takes a request once its round-buffer port is free, the scheduler keeps a
+# circuit-level request off a running slab stream, and the feed reads the
+# weight bank that the window's experiment latched (table words are tied to
+# zero). Assumed: round events of d = 3
 # rounds at least two cycles apart (two-beat packets sent back to back), C
 # and U free from 1 to 3 and either graph and weight bank per experiment,
 # BUDGET 232 and L = 704 (2 * BUDGET + Tail, the least legal L for it), an
@@ -22,9 +23,10 @@
 # the B dispatch after their crossing masks, every handed-off mask written
 # once into a held B or F slot, every counted copy's result taken once by the
 # checker, one final result per launch after its copies, every launched
-# window's final result by its deadline plus 16 cycles, no request on a port
-# whose slab stream runs, no issue waiting on a port that a slab stream holds
-# (issue_port_unheld, as a_issue_port_unheld in the issue stage), and the
+# window's final result by its deadline plus 16 cycles, no circuit-level
+# request on a port whose slab stream runs, no circuit-level issue waiting on
+# a port that a slab stream holds (issue_port_unheld, as a_issue_port_unheld
+# in the issue stage), and the
 # scheduler's table times in 22 bits equal to their full values where they
 # are read.
 #

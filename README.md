@@ -169,10 +169,7 @@ figure in full.
 
 The verification report lists the known issues, each with its reason
 (section *Known issues*). The main ones of this tree are the following:
-a phenomenological window that a
-circuit-level slab stream passes over near its latest dispatch cycle can be
-released not decoded while experiments of both graphs are in flight (a
-strict expected failure of the scheduler bench); the circuit-mode units are
+the circuit-mode units are
 below the 300 ps synthesis aim; `make pnr` has run on the current RTL for
 eleven units, with the checker failing on hold and the growth, fusion, peeling, engine and scheduler layouts not run, and `make synth-full` fails at -254.3 ps on a path that the RAM wrapper's new write buffer lengthened only; where a round 0 is counted differs from the
 interface specification in three cases of length and bank errors; and the
