@@ -29,11 +29,11 @@ of the previous landing, and the RTL before circuit mode that of the landing
 before it, with the weight table and a round 0 in circuit mode rejected.
 The last two scheduler changes of C12 (holds that pass over circuit-level
 windows only, and the pass order) came after the runs of this report. On
-them only the scheduler bench, ``make formal`` tasks ``control``
-path_cover, path_hang_cover, path_circuit_cover and ``sched_order`` prove,
-and the CI builds of ``test_top_dispatch.py`` and ``test_top_circuit.py``
-were run, and every other figure marked current was taken on the scheduler
-before them.
+them only the scheduler bench, the ``make formal`` tasks of ``control``,
+``sched_order`` and ``epoch``, the CI builds of ``test_top_dispatch.py`` and
+``test_top_circuit.py``, and the scheduler's mutant rows (M02, M09, M11, M31
+and M33, all killed) were run, and every other figure marked current was
+taken on the scheduler before them.
 
 Runs
 ====
