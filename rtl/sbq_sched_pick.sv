@@ -101,9 +101,9 @@ module sbq_sched_pick
 
   // A circuit-level window whose port a slab stream holds is passed over,
   // so that it never keeps a window of the other basis out of the issue
-  // stage, and so is one behind a window passed over earlier. A
-  // phenomenological window needs only the defect stream of its port, which
-  // runs beside the slab stream.
+  // stage. It is also passed over while a window of its basis that a hold
+  // passed over before it still waits. A phenomenological window needs only
+  // the defect stream of its port, which runs beside the slab stream.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       held[e] = (held_i[basis_z_i[e]] && circuit_i[e]) || behind_i[e];
