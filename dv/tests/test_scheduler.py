@@ -374,6 +374,7 @@ class Bench:
         self.rd_busy_until = [0, 0]
         self.slab_busy_until = [0, 0]
         self.slab_streams = []        # (tick, basis, words)
+        self.beside_log = []          # windows dispatched beside their port's slab stream
         self.eligible_now = 0
         self.eligible_seen = 0
         self.partners_now = 0
@@ -612,13 +613,17 @@ class Bench:
                     length = self.rng.randint(2, 4)
                 else:
                     length = self.rng.randint(2, int(8 / self.rd_ready_prob))
-                # A circuit-level window also holds the port for its slab
-                # stream: reads from the cycle after the request, beats two
-                # cycles behind them.
+                # A circuit-level window also starts the slab stream of its
+                # port: reads from the cycle after the request, beats two
+                # cycles behind them. The round-buffer ready covers the
+                # defect stream only, so a circuit-level request must find
+                # the slab stream ended.
                 snap = self.dispatch_pending
                 if snap is not None and snap["graph"] == GRAPH_CIRCUIT:
+                    if self.tick < self.slab_busy_until[b]:
+                        self.error("circuit-level request while the slab "
+                                   "stream of its port runs")
                     words = (snap["d"] + 1) * ((self.d_max + 1) // 2)
-                    length = max(length, words + 2)
                     self.slab_streams.append((self.tick, b, words))
                     self.slab_busy_until[b] = self.tick + words + 3
                 self.rd_busy_until[b] = self.tick + 1 + length
@@ -796,7 +801,9 @@ class Bench:
                  "cross_lo_layer", "cross_hi_en", "cross_hi_layer", "art_lo",
                  "art_hi", "limit", "d", "w_space", "w_time", "graph", "bank"]
         snap = {name: int(getattr(dut, f"dsp_{name}_o").value) for name in names}
-        snap.update(copies=copies, tick=self.tick, now=self.now,
+        # whether the slab stream of the window's own port still runs
+        beside = self.tick < self.slab_busy_until[snap["basis"] & 1]
+        snap.update(copies=copies, tick=self.tick, now=self.now, beside=beside,
                     rd_valid=int(dut.rd_req_valid_o.value),
                     rd_ready=list(self.rd_ready),
                     first=int(dut.rd_first_o.value),
@@ -822,6 +829,8 @@ class Bench:
             self.error(f"dispatch of window {win} without its launch")
             return
         self.dispatch_log.append((snap["now"], w, copies))
+        if snap["beside"]:
+            self.beside_log.append(w)
         want = w.descriptor()
         for name in ("layers", "lower_open", "upper_open", "space_lo", "space_hi",
                      "time_lo", "time_hi", "cross_lo_en", "cross_lo_layer",
@@ -2354,16 +2363,20 @@ async def run_slab_hold(bench, graph, margin, hold):
     held = bool(hold and lead.launches and lead.launches[0][1] and
                 (not target.launches or
                  signed32(target.launches[0][0] - lead.launches[0][0]) > 0))
-    return bool(target.launches and target.launches[0][1]), held
+    beside = any(w is target for w in bench.beside_log)
+    return bool(target.launches and target.launches[0][1]), held, beside
 
 
 async def slab_hold_sweep(dut, graph):
     bench = await start(dut, 48 + graph, engine_time=lambda w, e: 40)
     outcome = {}
+    beside = []
     for margin in range(-16, 64, 2):
-        alone, _ = await run_slab_hold(bench, graph, margin, False)
-        behind, held = await run_slab_hold(bench, graph, margin, True)
+        alone, _, _ = await run_slab_hold(bench, graph, margin, False)
+        behind, held, next_to = await run_slab_hold(bench, graph, margin, True)
         outcome[margin] = (alone, behind, held)
+        if next_to:
+            beside.append(margin)
         if bench.errors:
             break
     dut._log.info("target decoded by margin, alone and behind a slab stream: " +
@@ -2378,6 +2391,15 @@ async def slab_hold_sweep(dut, graph):
     if wrong:
         bench.error(f"the target was released not decoded behind a slab stream, "
                     f"at margins {wrong}")
+    # A phenomenological target needs no slab stream, so it goes out beside
+    # the lead's stream. A circuit-level one never does.
+    dut._log.info(f"target dispatched beside the lead's slab stream at margins {beside}")
+    if graph == GRAPH_PHEN and not beside:
+        bench.error("the phenomenological target never went out beside the lead's "
+                    "slab stream")
+    if graph == GRAPH_CIRCUIT and beside:
+        bench.error(f"circuit-level target dispatched beside a slab stream of its "
+                    f"port at margins {beside}")
     bench.check_all()
 
 
@@ -2394,10 +2416,129 @@ async def test_slab_hold_circuit(dut):
 @cocotb.test()
 async def test_slab_hold_phen(dut):
     """The same for a phenomenological window behind the slab stream of a
-    circuit-level experiment still in flight."""
+    circuit-level experiment still in flight. The target needs no slab
+    stream, so it is never passed over and goes out beside the stream."""
     if int(dut.NumEngines.value) != 4:
         return
     await slab_hold_sweep(dut, GRAPH_PHEN)
+
+
+async def run_slab_cut(bench, margin, hold):
+    """Design review C12, a second stream. A circuit-level A_0 X of a lead
+    experiment and A_0 X of a target experiment wait with every engine
+    disabled, as in run_slab_hold, and the engines come back `margin` cycles
+    before the target's latest dispatch cycle. While the lead's slab stream
+    holds the X port and has passed the target over, A_0 X of a third
+    experiment, the cutter, becomes ready with a deadline 4 cycles before the
+    target's and 40 cycles more room. The Z windows of the lead and the
+    cutter have more defects than their BUDGET allows, and other Z windows
+    finish in 2 cycles. Without `hold` the
+    lead and the cutter are phenomenological and start no stream. Returns
+    whether the target and the cutter were decoded and whether the cutter
+    went out before the target."""
+    await reset(bench)
+    # Z windows finish at once, so that the X windows find idle engines
+    bench.engine_time = lambda w, e: 40 if w.basis == 0 else 2
+    latency = scaled(3)[1]
+    gap = 40
+    cut_at = 6
+    ahead = 4
+    graph = GRAPH_CIRCUIT if hold else GRAPH_PHEN
+    # The target carries 22 X and 24 Z defects and a BUDGET of its X need,
+    # so its Z window is hopeless, and the lead's deadline is one cycle
+    # before the target's.
+    target_budget = NEED_BASE + COST_SLAB[GRAPH_CIRCUIT] * 18 + COST_LOAD * 22
+    other_budget = NEED_BASE + COST_SLAB[GRAPH_CIRCUIT] * 18 + 8
+    first = bench.experiment(5, c=1, u=1, budget=other_budget, graph=graph, bank=1,
+                             latency=latency + gap - 1 + other_budget - target_budget)
+    second = bench.experiment(5, c=1, u=1, latency=latency, budget=target_budget,
+                              graph=GRAPH_CIRCUIT, bank=0)
+    at = bench.add_rounds(first, 2, 4, start=bench.tick + 60)
+    for event in bench.events[-2:]:
+        event["counts"] = [0, 12]
+    bench.add_end(first, "closing", at)
+    at = bench.add_rounds(second, 2, 4, start=at + gap - 8)
+    for event in bench.events[-2:]:
+        event["counts"] = [11, 12]
+    bench.add_end(second, "closing", at + 4)
+    state = {}
+
+    def hook(bench, state=state):
+        if "on" not in state and len(second.rounds) == second.p:
+            windows, _ = second.build()
+            target = [w for w in windows if w.kind == KIND_A and w.basis == 0][0]
+            state["on"] = (target.latest() - margin) & MASK32
+            state["window"] = target
+            # the cutter closes cut_at cycles after the engines come back,
+            # with its deadline `ahead` cycles before the target's
+            close = (state["on"] + cut_at) & MASK32
+            cutter = bench.experiment(
+                5, c=1, u=1, budget=other_budget, graph=graph, bank=1,
+                latency=signed32(target.deadline - ahead - close) + TAIL + other_budget)
+            state["cutter"] = cutter
+            tick = bench.tick + signed32(close - bench.now)
+            bench.events.append(dict(at=tick - 8, kind=EVT_ROUND, exp=cutter,
+                                     counts=[0, 12]))
+            bench.events.append(dict(at=tick, kind=EVT_ROUND, exp=cutter,
+                                     counts=[0, 12]))
+            bench.add_end(cutter, "closing", tick + 4)
+        on = "on" in state and signed32(bench.now - state["on"]) >= 0
+        bench.eng_en = 0b1111 if on or bench.tick < 50 else 0
+
+    await run_until_idle(bench, hook=hook)
+    target = state["window"]
+    windows, _ = state["cutter"].build()
+    cutter = [w for w in windows if w.kind == KIND_A and w.basis == 0][0]
+    lead = [w for w in first.build()[0] if w.kind == KIND_A and w.basis == 0][0]
+    if not (signed32(cutter.deadline - target.deadline) == -ahead and
+            signed32(lead.deadline - target.deadline) < 0 and
+            signed32(lead.latest() - target.latest()) > 0):
+        bench.error(f"stimulus: deadlines lead {lead.deadline:#x}, target "
+                    f"{target.deadline:#x}, cutter {cutter.deadline:#x}")
+    for w in [lead, target, cutter]:
+        if not w.launches:
+            bench.error(f"{w.name()} not launched")
+    decoded = [bool(w.launches and w.launches[0][1]) for w in (target, cutter)]
+    first_out = bool(decoded[1] and (not decoded[0] or signed32(
+        cutter.launches[0][0] - target.launches[0][0]) < 0))
+    return decoded[0], decoded[1], first_out
+
+
+@cocotb.test()
+async def test_slab_hold_twice(dut):
+    """A circuit-level window that a slab stream has passed over is not
+    passed over again by the stream of a window that joined the port's
+    queue after it, so it is decoded behind the streams wherever it is
+    decoded without them, and the later window still has room for its
+    own wait."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    bench = await start(dut, 51, engine_time=lambda w, e: 40)
+    outcome = {}
+    for margin in range(-8, 64, 4):
+        alone, _, _ = await run_slab_cut(bench, margin, False)
+        behind, cutter, cut_first = await run_slab_cut(bench, margin, True)
+        outcome[margin] = (alone, behind, cutter, cut_first)
+        if bench.errors:
+            break
+    dut._log.info("target decoded alone and behind the streams, cutter decoded "
+                  "and dispatched first, by margin: " +
+                  " ".join(f"{m}:{int(a)}{int(b)}{int(c)}{int(f)}"
+                           for m, (a, b, c, f) in outcome.items()))
+    if len({alone for alone, _, _, _ in outcome.values()}) < 2:
+        bench.error("stimulus: the sweep does not cross the target's latest cycle")
+    wrong = [m for m, (alone, behind, _, _) in outcome.items() if alone and not behind]
+    if wrong:
+        bench.error(f"the target was released not decoded behind two slab "
+                    f"streams, at margins {wrong}")
+    cut = [m for m, (_, behind, _, first) in outcome.items() if behind and first]
+    if cut:
+        bench.error(f"the cutter's stream went ahead of the target passed over "
+                    f"before it, at margins {cut}")
+    lost = [m for m, (alone, _, cutter, _) in outcome.items() if alone and not cutter]
+    if lost:
+        bench.error(f"the cutter was released not decoded at margins {lost}")
+    bench.check_all()
 
 
 @cocotb.test()
@@ -2456,11 +2597,7 @@ TWO_ENGINE_TESTS = [
 # Tests that fail on the current RTL, with their known issues. They run in a
 # pytest function of their own, marked as an expected failure, so that the
 # other tests of the build must still pass.
-KNOWN_ISSUES = {
-    "test_slab_hold_phen": "a phenomenological window that a slab hold passes "
-                           "over near its latest dispatch cycle keeps no room "
-                           "for the wait and is released not decoded",
-}
+KNOWN_ISSUES = {}
 
 
 def build(name, engines, cycle_start, tests, known=False):
@@ -2472,7 +2609,7 @@ def build(name, engines, cycle_start, tests, known=False):
     names = "|".join(KNOWN_ISSUES)
     if known:
         test_filter = rf"\.({names})$"
-    elif tests is None and not only:
+    elif tests is None and not only and KNOWN_ISSUES:
         test_filter = rf"^(?!.*\.({names})(/|$))"
     else:
         test_filter = None
