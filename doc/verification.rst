@@ -276,34 +276,29 @@ below.
      - pass
    * - ``test_phen_behind_slab_hold``
      - a phenomenological d = 3 A_0 X closes while the slab stream of a
-       circuit-level d = 11 F X holds the X port, with its room to its latest
+       circuit-level d = 11 F X runs, with its room to its latest
        dispatch cycle swept, against the same pair with a phenomenological
        lead
-     - strict expected failure
+     - pass
 
 In ``test_phen_behind_slab_hold`` the lead experiment is one round and its
 closing packet, so both its F windows are ready at the close and take one
 engine each, and the target experiment has C = U = 1 and
 ``L = 2 * BUDGET + Tail``, so that ``BUDGET`` sets the room of its A_0 windows.
 The target's close reaches the scheduler 36 cycles after the lead's F X is
-dispatched and 39 cycles before the X port is free again. On the current RTL
-at seed 1025, the target A_0 X is released not decoded behind the stream at
-margins of 28, 36 and 44 cycles from its close at the scheduler to its latest
-dispatch cycle. At 44 cycles that latest dispatch cycle lies 5 cycles after
-the end of the hold. At 56 and 132 cycles it is dispatched 9 cycles after the
-hold ends. Behind a phenomenological lead it is dispatched 17 cycles after
-its close and decoded at every margin. The case requires a decode wherever
-the margin is at least 26 cycles (the bench's allowance of 8 cycles for
-qualifying a window, a pick and ``PickLatency``), so a slab stream must never
-cost a phenomenological window its dispatch, as the interface specification
-already states for a circuit-level one. A_0 Z is released not decoded
-behind the Z hold at every margin of the sweep. Where A_0 X was dispatched
-(56 and 132 cycles), A_0 X was picked alone and took both idle engines, and
-the copy that A_0 Z withdraws scrubs for about 80 cycles before it is idle,
-which ``WaitMargin`` allows, so the case leaves A_0 Z out there. The taken
-cycle of A_0 X on the engines' ports is checked against the same 26 cycles
-from its close, or against a pick in flight and ``PickLatency`` from the end
-of the hold. The case runs in about 9 s.
+dispatched and 39 cycles before the X slab stream ends. The case requires a
+decode wherever the margin from the close at the scheduler to the latest
+dispatch cycle is at least 26 cycles (the bench's allowance of 8 cycles for
+qualifying a window, a pick and ``PickLatency``), and checks the taken cycle
+of A_0 X on the engines' ports against the same 26 cycles. On the current
+RTL at seed 1025, behind the stream and behind a phenomenological lead
+alike, both target A_0 windows are decoded at every margin of the sweep (28,
+36, 44, 56 and 132 cycles), and A_0 X is dispatched 17 cycles after its
+close, beside the running slab stream. On the scheduler before the slab hold
+was limited to circuit-level windows, A_0 X was released not decoded behind
+the stream at margins of 28, 36 and 44 cycles, and A_0 Z at every margin.
+The bench's port monitor takes a port as free when neither its defect stream
+nor its slab stream runs. The case runs in about 9 s.
 
 Limits of the checks
 --------------------

@@ -151,7 +151,10 @@ class PortWatch:
             k = self.cycle()
             try:
                 req = int(sched.rd_req_valid_o.value)
-                ready = int(sched.rd_req_ready_i.value)
+                # a port is free for every window when neither its
+                # defect stream nor its slab stream runs
+                ready = int(sched.rd_req_ready_i.value) & \
+                    ~int(sched.slab_busy_i.value) & 0b11
                 valid = int(sched.dispatch_valid_o.value)
                 idle = int(sched.idle_i.value)
                 enabled = int(sched.eng_en_i.value) & \
@@ -1027,13 +1030,7 @@ async def test_phen_behind_slab_hold(dut):
 # =============================================================================
 
 # Tests that fail on the current RTL, with their known issues
-KNOWN_ISSUES = {
-    "test_phen_behind_slab_hold": "a phenomenological A window that the X "
-    "slab stream of a circuit-level F window passes over is released not "
-    "decoded when its latest dispatch cycle falls less than PickLatency "
-    "after the hold ends, although it is decoded at the same margin with no "
-    "stream",
-}
+KNOWN_ISSUES = {}
 
 BUILDS = TopBuilds("test_top_dispatch", {
     "dmax5": (5, 4, ["test_both_graphs_in_flight"]),
