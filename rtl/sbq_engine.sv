@@ -238,7 +238,11 @@ module sbq_engine #(
   assign find_valid      = find_to_peel_q ? peel_find_valid : grow_find_valid;
   assign find_vtx        = find_to_peel_q ? peel_find_vtx : grow_find_vtx;
   assign grow_find_ready = find_ready && !find_to_peel_q;
-  assign peel_find_ready = find_ready && find_to_peel_q;
+
+  // Peeling takes the fusion unit's ready without the term of a fusion entry
+  // in the same cycle, because growth sends none while peeling owns the port.
+  // This keeps the growth feed off the peeling unit's state-bank addresses.
+  assign peel_find_ready = fuse_ready && find_to_peel_q;
 
   sbq_fuse #(
       .Cfg        (Cfg),
@@ -432,6 +436,10 @@ module sbq_engine #(
 
   peel_find_owned :
   assert property (@(posedge clk_i) peel_find_valid |-> find_to_peel_q);
+
+  // the peeling side's ready leaves out fusion entries
+  grow_fuse_owned :
+  assert property (@(posedge clk_i) fuse_valid |-> !find_to_peel_q);
 
   // slab words are charged at no more than a defect entry
   initial assert (CostSlab <= CostLoad);
