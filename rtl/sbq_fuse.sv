@@ -378,6 +378,20 @@ module sbq_fuse #(
   // Root table, one copy per read port
   // ===========================================================================
 
+  // Landed words are compared with a registered copy of the tag, which keeps
+  // the tag port off the link-follow path into the table addresses. The tag
+  // changes only after a clear, when no read is in flight, so the copy is
+  // current for every landing.
+  logic [sbq_pkg::TagW-1:0] read_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_tag_q <= '0;
+    end else begin
+      read_tag_q <= tag_i;
+    end
+  end
+
   for (genvar p = 0; p < Ports; p++) begin : g_port
     sbq_ram_1r1w #(
         .Depth(Depth),
@@ -425,11 +439,11 @@ module sbq_fuse #(
       side = side_q[land_q[p].job][land_q[p].side];
       side.state = SideHave;
       side.root = 1'b1;
-      if (link_q[p].tag == tag_i && !link_q[p].is_self) begin
+      if (link_q[p].tag == read_tag_q && !link_q[p].is_self) begin
         side.root = 1'b0;
       end
       side.parent_addr = land_parent[p];
-      side.data = (root_q[p].tag == tag_i) ? root_q[p].data : RootReset;
+      side.data = (root_q[p].tag == read_tag_q) ? root_q[p].data : RootReset;
       side = side_snoop(side, update_old_q);
       side = side_snoop(side, update_prev_q);
       land_side[p] = side_snoop(side, update_q);
@@ -867,6 +881,16 @@ module sbq_fuse #(
   ) || $past(
       clear_i
   ) || clear_i);
+
+  // landed words are compared with the current tag
+  logic [Ports-1:0] landing;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) landing[p] = land_q[p].valid;
+  end
+
+  read_tag_current :
+  assert property (@(posedge clk_i) landing != '0 |-> read_tag_q == tag_i);
 
   comp_count_in_range :
   assert property (@(posedge clk_i) 32'(comp_count_q) <= CompDepth);

@@ -275,6 +275,20 @@ module sbq_peel #(
   // State banks
   // ===========================================================================
 
+  // Read words are compared with a registered copy of the tag, which keeps
+  // the tag port off the chain path into the bank addresses. The tag changes
+  // only after a clear, when no read is in flight, so the copy is current
+  // for every read word used.
+  logic [sbq_pkg::TagW-1:0] read_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_tag_q <= '0;
+    end else begin
+      read_tag_q <= tag_i;
+    end
+  end
+
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     sbq_ram_1r1w #(
         .Depth(BankDepth),
@@ -301,7 +315,7 @@ module sbq_peel #(
     // address matches are found a cycle ahead.
     always_comb begin
       bank_state[b] = '0;
-      if (bank_rdata_q[b].tag == tag_i) begin
+      if (bank_rdata_q[b].tag == read_tag_q) begin
         bank_state[b] = '{
             degree: bank_rdata_q[b].degree,
             dxor: bank_rdata_q[b].dxor,
@@ -836,6 +850,11 @@ module sbq_peel #(
 
   start_in_build_phase :
   assert property (@(posedge clk_i) start_i |-> phase_q == PhBuild);
+
+  // read words are compared with the current tag
+  read_tag_current :
+  assert property (@(posedge clk_i)
+      (walk_land_q || build_q || decide_q) && !clear_i |-> read_tag_q == tag_i);
 `endif
 
 endmodule
