@@ -132,7 +132,24 @@ The runs on the current RTL are listed below.
      - yes
      - ``make synth-full`` fails at -254.3 ps, ``make synth-weight_table``
        +340.5 ps (see `Synthesis`_), ``make gls`` passes (see `Gate-level
-       run`_)
+       run`_), each before the RAM wrapper's write stage and the engine's
+       timing changes
+   * - ``make synth-engine``, ``make synth-grow``, ``make synth-fuse``,
+       ``make synth-peel``
+     - yes
+     - pass, the engine at +94.4 ps and its growth, fusion and peeling units
+       at +139.9, +233.3 and +54.8 ps (see `Synthesis`_)
+   * - ``test_engine.py``, ``test_engine_circuit.py``,
+       ``test_engine_smoke.py``, ``test_engine_meet.py``,
+       ``test_engine_backstop.py``, ``test_fuse.py``, ``test_peel.py`` and
+       ``test_top_circuit.py``, as ``make test`` runs them
+     - yes, pinned to two cores
+     - pass: the engine, fusion and peeling benches 46 passed and 12
+       skipped (the long runs outside CI), ``test_top_circuit.py`` 20
+       passed and 3 skipped (its long cases)
+   * - ``make formal`` tasks ``fuse_parity:bmc`` and ``fuse_parity:bmc_pair``
+     - yes
+     - pass, to depths 15 and 13
    * - ``make soak-engine-circuit``
      - yes, before the reset of the RAM wrapper's buffer flag
      - pass, 740 windows in 547 s, every corrected edge equal to the model
@@ -1388,7 +1405,66 @@ are given below.
 
 The full top had 294,120 cells at release 1.0. The circuit-level engines
 account for most of the growth: the six units of one engine hold 123,776
-cells, its growth unit 64,627 with 45 macros.
+cells, its growth unit 64,627 with 45 macros. These runs were made before
+the RAM wrapper's write stage and the engine's timing changes below.
+
+``make synth-engine`` times the default engine whole, with the paths between
+its units. With the RAM wrapper's write stage it failed as the full top
+did, at -168.7 ps with 32 levels on 994 endpoints. The fusion unit's
+``find_ready_o`` gives a fusion entry priority over a find of the same
+cycle, and the peeling unit took that ready, so the growth feed's entry
+reached the peeling walk, the state-bank read addresses and the RAM
+wrapper's drain decision, which compares the read address with the buffered
+word. Growth sends no entry while peeling owns the lookup port, so peeling
+now takes the fusion unit's ``fuse_ready_o`` (assertion
+``grow_fuse_owned``). The units' own runs then failed on their tag port,
+which reached the table addresses through the tag compare of a landed word:
+the fusion unit at -459.4 ps and the peeling unit at -77.3 ps. Both units
+now compare read words with a registered copy of the tag, which changes only
+in the clear cycle of a dispatch, when no read is in flight (assertion
+``read_tag_current``). Neither change adds a cycle, so the step costs and
+every result are unchanged. The results on the current RTL are given below.
+
+.. list-table:: Synthesis of the engine and its units on the current RTL, slow corner, before placement
+   :header-rows: 1
+   :widths: 20 24 14 8 34
+
+   * - Target
+     - Make target
+     - Cells
+     - Macros
+     - Setup slack (ps)
+   * - engine, ``D_MAX`` 11
+     - ``make synth-engine``
+     - 125,878 (13,470 flops)
+     - 105
+     - +94.4, fusion landing register to a root-table macro (21 levels)
+   * - growth unit
+     - ``make synth-grow``
+     - 66,002 (7,197 flops)
+     - 45
+     - +139.9 port to port (``layers_i`` to ``fuse_edge_o``), +225.5
+       register to register
+   * - fusion unit
+     - ``make synth-fuse``
+     - 25,551 (2,599 flops)
+     - 36
+     - +233.3, fusion landing register to a link-table macro
+   * - peeling unit
+     - ``make synth-peel``
+     - 24,365 (2,448 flops)
+     - 24
+     - +54.8 input to register (``tree_edge_i`` to a state-bank macro),
+       +524.0 register to register
+
+Inside the engine the growth, fusion and peeling units hold 66,072, 25,389
+and 24,187 cells. Every engine endpoint below +300 ps is reached by the
+fusion unit's link follow, where a landed link issues the next read in the
+same cycle and its address passes the RAM wrapper's write decision. The
+worst path between two units of the engine runs from the growth evaluator
+to the fusion unit's job state, at +360.5 ps with 30 levels. ``make
+synth-engine`` took 8.5 minutes pinned to two cores beside other runs, with
+a peak of 1.3 GB.
 
 Timing
 ------
@@ -1853,7 +1929,7 @@ six instances and the multiplexer of the fusion unit's lookup port, a few
 gates that no unit's layout holds. Each unit's SDC gives every port a third
 of the period, so a path between two units fits the clock when each side
 meets its own budget, and ``make synth-engine`` times the engine whole
-before placement, which has not been run on the current RTL. The runs were made on the current RTL, four cores each
+before placement (see `Synthesis`_). The runs were made on the current RTL, four cores each
 for the growth, fusion and peeling units and two for the others, with other
 layouts, other builds and a pinned CI run beside them. The results are
 given below.
@@ -2248,12 +2324,19 @@ with its reason.
   default engine's growth, fusion and peeling units were laid out only
   before the review fixes or before circuit mode, with the old port
   constraints.
-* ``make synth-full`` fails at -254.3 ps before placement on the current
-  RTL, on a path inside each engine from the growth evaluator through the
-  growth, frontier, feed and fusion units into a peeling state bank, which
-  ends in about ten levels of the RAM wrapper's write decision and lane mask
-  (design review C13). The top's ports are at +339.7 ps. The other units and
-  tops of ``make synth`` were not run on the current RTL.
+* ``make synth-full`` failed at -254.3 ps before placement, before the
+  RAM wrapper's write stage and the engine's timing changes, on a path
+  inside each engine from the growth evaluator through the growth, frontier,
+  feed and fusion units into a peeling state bank, which ended in about ten
+  levels of the RAM wrapper's write decision and lane mask (design review
+  C13). The top's ports were at +339.7 ps. That path is now cut, and the
+  engine alone passes at +94.4 ps, but the full top and the other units and
+  tops of ``make synth`` have not been run on the current RTL.
+* The engine and its growth, fusion and peeling units are below the aim of
+  +300 ps before placement (+94.4, +139.9, +233.3 and +54.8 ps). The
+  engine's worst paths and those of the fusion and peeling units end in
+  about ten levels of the RAM wrapper's write decision, which depends on the
+  read address of the same cycle.
 * The scheduler is 21,157 cells at ``D_MAX`` 5, two engines (release 1.0 RTL),
   against an aim of 15,000, because its 16 entries are compared in parallel.
 * The ``D_MAX`` 3 top is 89 % of the ``D_MAX`` 5 one (release 1.0 RTL),
