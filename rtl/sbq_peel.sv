@@ -171,6 +171,8 @@ module sbq_peel #(
   state_t                  bank_state         [Banks];
 
   // build
+  logic                    tree_q;
+  fuse_edge_t              tree_edge_q;
   logic                    build_fetch_q;
   fuse_edge_t              build_fetch_edge_q;
   logic                    build_q;
@@ -258,7 +260,7 @@ module sbq_peel #(
       done_q <= 1'b0;
       unique case (phase_q)
         PhBuild: if (start_i) phase_q <= PhWalk;
-        PhWalk:  if (walk_done && !build_fetch_q && !build_q) phase_q <= PhPeel;
+        PhWalk:  if (walk_done && !tree_q && !build_fetch_q && !build_q) phase_q <= PhPeel;
         default: begin
           if (peel_done) begin
             phase_q <= PhBuild;
@@ -365,12 +367,12 @@ module sbq_peel #(
     logic       active;
     unique case (phase_q)
       PhBuild: begin
-        active    = tree_valid_i && !clear_i;
-        x_bank    = bank_of(tree_edge_i.x);
-        far_bank  = bank_of(tree_edge_i.far);
-        x_index   = index_of(tree_edge_i.x);
-        far_index = index_of(tree_edge_i.far);
-        use_far   = !tree_edge_i.far_boundary;
+        active    = tree_q && !clear_i;
+        x_bank    = bank_of(tree_edge_q.x);
+        far_bank  = bank_of(tree_edge_q.far);
+        x_index   = index_of(tree_edge_q.x);
+        far_index = index_of(tree_edge_q.far);
+        use_far   = !tree_edge_q.far_boundary;
       end
       PhWalk: begin
         active    = walk_fire;
@@ -418,25 +420,33 @@ module sbq_peel #(
       .wdata_i(tree_edge_i)
   );
 
-  // both degrees are written two cycles after the tree edge arrives
+  // Both degrees are written three cycles after the tree edge arrives. The
+  // edge is registered before its state reads, which keeps the port off the
+  // bank addresses. Peeling starts two cycles after the last tree edge at
+  // the earliest, so every edge is read in the build phase.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tree_count_q       <= '0;
+      tree_q             <= 1'b0;
+      tree_edge_q        <= '0;
       build_fetch_q      <= 1'b0;
       build_fetch_edge_q <= '0;
       build_q            <= 1'b0;
       build_edge_q       <= '0;
     end else if (clear_i) begin
       tree_count_q  <= '0;
+      tree_q        <= 1'b0;
       build_fetch_q <= 1'b0;
       build_q       <= 1'b0;
     end else begin
-      build_fetch_q <= tree_valid_i;
+      tree_q        <= tree_valid_i;
+      build_fetch_q <= tree_q;
       build_q       <= build_fetch_q;
       if (tree_valid_i) begin
-        tree_count_q       <= tree_count_q + ListW'(1);
-        build_fetch_edge_q <= tree_edge_i;
+        tree_count_q <= tree_count_q + ListW'(1);
+        tree_edge_q  <= tree_edge_i;
       end
+      if (tree_q) build_fetch_edge_q <= tree_edge_q;
       if (build_fetch_q) build_edge_q <= build_fetch_edge_q;
     end
   end
@@ -791,7 +801,7 @@ module sbq_peel #(
 
   // tree list and queues
   tree_in_build_phase :
-  assert property (@(posedge clk_i) tree_valid_i && !clear_i |-> phase_q == PhBuild);
+  assert property (@(posedge clk_i) (tree_valid_i || tree_q) && !clear_i |-> phase_q == PhBuild);
 
   tree_list_fits :
   assert property (@(posedge clk_i) tree_valid_i && !clear_i |-> 32'(tree_count_q) < ListDepth);
@@ -843,7 +853,7 @@ module sbq_peel #(
 
   scrub_when_idle :
   assert property (@(posedge clk_i)
-      scrub_valid_i |-> phase_q == PhBuild && !build_fetch_q && !build_q && !init_valid_i);
+      scrub_valid_i |-> phase_q == PhBuild && !tree_q && !build_fetch_q && !build_q && !init_valid_i);
 
   pend_within_outstanding :
   assert property (@(posedge clk_i) 32'(pend_count) <= 32'(outstanding_q));
