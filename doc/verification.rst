@@ -138,7 +138,7 @@ The runs on the current RTL are listed below.
        ``make synth-peel``
      - yes
      - pass, the engine at +94.4 ps and its growth, fusion and peeling units
-       at +139.9, +233.3 and +54.8 ps (see `Synthesis`_)
+       at +139.9, +233.3 and +222.7 ps (see `Synthesis`_)
    * - ``test_engine.py``, ``test_engine_circuit.py``,
        ``test_engine_smoke.py``, ``test_engine_meet.py``,
        ``test_engine_backstop.py``, ``test_fuse.py``, ``test_peel.py`` and
@@ -1422,8 +1422,14 @@ which reached the table addresses through the tag compare of a landed word:
 the fusion unit at -459.4 ps and the peeling unit at -77.3 ps. Both units
 now compare read words with a registered copy of the tag, which changes only
 in the clear cycle of a dispatch, when no read is in flight (assertion
-``read_tag_current``). Neither change adds a cycle, so the step costs and
-every result are unchanged. The results on the current RTL are given below.
+``read_tag_current``). The peeling unit's run was then at +54.8 ps, from
+``tree_edge_i`` to a state-bank read address, so the unit registers each tree
+edge before the state reads of its degree build. Peeling starts two cycles
+after the last tree edge at the earliest, so every edge is still read in the
+build phase (assertion ``tree_in_build_phase``), and the walk reads no state
+before the last degree is written. None of these changes adds a cycle, so the
+step costs and every result are unchanged. The results on the current RTL
+are given below.
 
 .. list-table:: Synthesis of the engine and its units on the current RTL, slow corner, before placement
    :header-rows: 1
@@ -1436,7 +1442,7 @@ every result are unchanged. The results on the current RTL are given below.
      - Setup slack (ps)
    * - engine, ``D_MAX`` 11
      - ``make synth-engine``
-     - 125,878 (13,470 flops)
+     - 125,865 (13,502 flops)
      - 105
      - +94.4, fusion landing register to a root-table macro (21 levels)
    * - growth unit
@@ -1452,19 +1458,20 @@ every result are unchanged. The results on the current RTL are given below.
      - +233.3, fusion landing register to a link-table macro
    * - peeling unit
      - ``make synth-peel``
-     - 24,365 (2,448 flops)
+     - 24,447 (2,480 flops)
      - 24
-     - +54.8 input to register (``tree_edge_i`` to a state-bank macro),
-       +524.0 register to register
+     - +222.7 input to register (``basis_i`` to the chain candidates),
+       +568.8 register to register
 
-Inside the engine the growth, fusion and peeling units hold 66,072, 25,389
-and 24,187 cells. Every engine endpoint below +300 ps is reached by the
-fusion unit's link follow, where a landed link issues the next read in the
-same cycle and its address passes the RAM wrapper's write decision. The
-worst path between two units of the engine runs from the growth evaluator
-to the fusion unit's job state, at +360.5 ps with 30 levels. ``make
-synth-engine`` took 8.5 minutes pinned to two cores beside other runs, with
-a peak of 1.3 GB.
+Inside the engine the growth, fusion and peeling units hold 65,969, 25,389
+and 24,365 cells. Of the 4,396 engine endpoints below +300 ps, all but 78
+are reached by the fusion unit's link follow, where a landed link issues the
+next read in the same cycle and its address passes the RAM wrapper's write
+decision. The other 78 are weight-store macros of the growth unit, reached
+from its mode register at +264.1 ps. The worst path between two units of
+the engine runs from the growth evaluator to the fusion unit's job state, at
++361.2 ps with 30 levels. ``make synth-engine`` took 7.5 to 10 minutes
+pinned to one or two cores beside other runs, with a peak of 1.3 GB.
 
 Timing
 ------
@@ -2333,10 +2340,10 @@ with its reason.
   engine alone passes at +94.4 ps, but the full top and the other units and
   tops of ``make synth`` have not been run on the current RTL.
 * The engine and its growth, fusion and peeling units are below the aim of
-  +300 ps before placement (+94.4, +139.9, +233.3 and +54.8 ps). The
-  engine's worst paths and those of the fusion and peeling units end in
-  about ten levels of the RAM wrapper's write decision, which depends on the
-  read address of the same cycle.
+  +300 ps before placement (+94.4, +139.9, +233.3 and +222.7 ps). The
+  worst paths of the engine and of the fusion unit are the link follow,
+  which ends in about ten levels of the RAM wrapper's write decision,
+  because that decision depends on the read address of the same cycle.
 * The scheduler is 21,157 cells at ``D_MAX`` 5, two engines (release 1.0 RTL),
   against an aim of 15,000, because its 16 entries are compared in parallel.
 * The ``D_MAX`` 3 top is 89 % of the ``D_MAX`` 5 one (release 1.0 RTL),
