@@ -305,6 +305,88 @@ cycle of A_0 X on the engines' ports is checked against the same 26 cycles
 from its close, or against a pick in flight and ``PickLatency`` from the end
 of the hold. The case runs in about 9 s.
 
+The scheduler bench (``test_scheduler.py``, ``D_MAX`` 5, four engines) runs
+the two dispatch cases below beside its directed slab cases.
+
+.. list-table:: Dispatch cases on the scheduler bench
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Stimulus and check
+     - Outcome on the current RTL
+   * - ``test_slab_random``
+     - 500 random cases per seed, each of two or three experiments of both
+       graphs back to back at d = 3 and 5, with random engine times, verdict
+       delays, ``BUDGET`` margins and round periods, and every engine
+       disabled up to four times and brought back near the latest dispatch
+       cycle of a ready window, most often one picked right behind a
+       circuit-level window of its basis
+     - strict expected failure
+   * - ``test_slab_dropped_issue``
+     - B_0 and F_1 of both bases of a circuit-level d = 5 experiment become
+       ready together, every engine is disabled at a sweep of cuts after
+       that and comes back 20 cycles before the latest dispatch cycle of
+       B_0 X, which must be dispatched first and decoded
+     - strict expected failure
+
+Every case of ``test_slab_random`` starts from a core reset with seeds of its
+own, so ``SBQ_SLAB_SEED`` (2 in CI) and ``SBQ_SLAB_CASE`` run one case alone.
+A window whose need fits its ``BUDGET`` must be decoded when its room to its
+latest dispatch cycle is at least its allowance. The room counts from the
+cycle in which the window can be picked: 14 cycles after its dependencies are
+met (8 to qualify it and a pick in flight), or the cycle after the scheduler
+saw an idle engine that no other window's pick had taken, or, after a
+withdrawn copy, the cycle after that copy's engine was idle again. The
+allowance is ``PickLatency``, plus 8 cycles for each window picked ahead of
+it and for each window that became ready while it waited. A circuit-level
+window's latest dispatch cycle holds ``SlabWait`` and a phenomenological
+one's holds no slab wait, so a phenomenological window whose wait overlaps a
+hold of its port must also be dispatched within its allowance plus 4 cycles
+of scrub. A window that ran twice, or that met an abort of an engine that may
+still own a stream, is not judged. The stated limit of ``SlabWait`` is kept
+out by detection: a circuit-level window is not judged when another
+circuit-level window of its basis was passed over no more than 14 cycles
+after it and dispatched while it waited. Slab streams of one basis must not
+overlap, and every launch, dispatch, final and ring release is checked as in
+the other cases of the bench.
+
+A seed holds about 8,100 windows. It judges about 2,960 of them, 370 within
+8 cycles of their allowance and 300 passed over by a hold, and leaves out 84
+for the stated limit and 260 for aborts and second runs. A seed takes 24 s to
+38 s on one core of a shared machine. The results are given below.
+
+.. list-table:: Results of test_slab_random
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - RTL
+     - Seeds failing
+     - Failures
+   * - before the last two scheduler changes of C12
+     - every seed run (1 to 8)
+     - phenomenological windows held behind slab streams of their port (C12
+       (b)): 83 dispatched up to 83 cycles after they could be picked, and
+       6 released not decoded with 12 to 23 cycles of room (seed 7 case 20:
+       A_1 Z of a phenomenological d = 5 experiment, 12 cycles of room,
+       behind the Z stream of a circuit-level F_0). No failure of C12 (c) was
+       seen.
+   * - current
+     - 2, 3, 4, 9, 11, 14, 15, 16, 17, 20 and 21 of 1 to 22
+     - circuit-level windows released not decoded with 12 to 24 cycles of
+       room after every engine was disabled while they were ready (seed 2
+       case 106: B_0 X of a d = 3 experiment, 16 cycles of room, B_0 Z of the
+       same deadline dispatched in its place), one phenomenological window
+       dispatched 29 cycles after it could be picked against 24 (seed 3 case
+       115), and the scheduler's assertion ``a_pick_latency`` (seed 21 case
+       350, which fires on the RTL before the C12 changes too)
+
+The first class is reduced to ``test_slab_dropped_issue``: on the current
+RTL B_0 X is released not decoded, and a window with a later deadline or of
+the other basis dispatched first, at cuts 8 to 14, and on the RTL before the
+C12 changes it is dispatched first and decoded at every cut. The case takes
+about 1 s.
+
 Limits of the checks
 --------------------
 
@@ -2284,7 +2366,21 @@ with its reason.
   stream as well, so it can use more than its ``SlabWait`` and be released
   not decoded near its latest dispatch cycle. The slab streams of one basis
   follow each other, and ``SlabWait`` covers one of them (design review
-  C12). No test reaches this case.
+  C12). ``test_slab_random`` meets such windows and leaves them out of its
+  check, so no test measures their wait.
+* A circuit-level window whose pick or issue is dropped, because every
+  engine was disabled before its dispatch, is later passed by windows with
+  later deadlines or of the other basis and released not decoded with more
+  than ``PickLatency`` to its latest dispatch cycle
+  (``test_scheduler.py::test_slab_dropped_issue`` and ``test_slab_random``,
+  strict expected failures). The RTL before the last two scheduler changes
+  of C12 dispatches it first.
+* The scheduler's assertion ``a_pick_latency`` fires in ``test_slab_random``
+  at seed 21, case 350, where every engine comes back after 264 cycles off
+  and a circuit-level X window is dispatched 14 cycles later, on the current RTL
+  and on the RTL before the C12 changes. A phenomenological window of seed 3,
+  case 115, is dispatched 29 cycles after it could be picked against an
+  allowance of 24, and neither case has been reduced.
 * The path tasks of the control proof each run one experiment of one graph,
   so no experiment of the other graph is in flight beside it. The free-start
   ``control`` tasks, which allow both graphs, have not been run since the

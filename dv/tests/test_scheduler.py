@@ -658,15 +658,28 @@ class Bench:
     # monitors
     # -------------------------------------------------------------------------
 
-    def find_window(self, basis, kind, first_round, deadline):
+    def find_window(self, basis, kind, first_round, deadline, launch=None):
+        found = []
         for exp in reversed(self.experiments):
             windows, _ = exp.build()
             for w in windows:
                 if (w.basis == basis and w.kind == kind and
                         exp.index(w.commit_lo) == first_round and
                         w.deadline == deadline):
-                    return w
-        return None
+                    found.append(w)
+        # Windows of two experiments can match on all of these when random
+        # L and round times meet. The other fields of the launch and a
+        # window still waiting for its launch then decide.
+        if len(found) > 1 and launch is not None:
+            room = signed32(deadline - self.now + 1)
+            for keep in (
+                    lambda w: w.exp.d == launch["d"],
+                    lambda w: w.exp.index(w.commit_hi) == launch["last"],
+                    lambda w: launch["limit"] in (0, min(w.exp.budget, room)),
+                    lambda w: w.finals == 0 and (
+                        w.win is None or w.win in self.pending_relaunch)):
+                found = [w for w in found if keep(w)] or found
+        return found[0] if found else None
 
     def on_epoch(self):
         dut = self.dut
@@ -719,7 +732,9 @@ class Bench:
         first = int(dut.ln_first_round_o.value)
         deadline = int(dut.ln_deadline_o.value)
         copies = int(dut.ln_copies_o.value)
-        w = self.find_window(basis, kind, first, deadline)
+        w = self.find_window(basis, kind, first, deadline, dict(
+            d=int(dut.ln_d_o.value), last=int(dut.ln_last_round_o.value),
+            limit=int(dut.ln_limit_o.value)))
         if w is None:
             self.error(f"launch of unknown window {win}: basis {basis} kind "
                        f"{kind} first {first} deadline {deadline}")
@@ -2568,6 +2583,443 @@ async def test_restart_room(dut):
 
 
 # =============================================================================
+# Slab stream stress
+# =============================================================================
+
+# Allowances from the cycle in which a window's dependencies are met, as the
+# dispatch cases at the top take them: 8 cycles to qualify the window, a
+# pick already in flight, then PickLatency. Every other window picked in
+# between costs a pick and an issue, and a window far from its latest
+# dispatch cycle may wait for an engine that scrubs.
+QUALIFY_CYCLES = 8
+PICK_CYCLES = 6
+ISSUE_SLOT = 8
+SCRUB_WAIT = 4
+
+# cases of one run of test_slab_random, each from a reset
+SLAB_CASES = int(os.environ.get("SBQ_SLAB_CASES", "500"))
+
+
+def slab_case(bench, rng):
+    """Queue two or three experiments back to back, of both graphs, with
+    BUDGET a random margin above the need of an empty window plus its slab
+    wait, and L a random margin above 2 * BUDGET + Tail, so that A windows
+    are ready near their latest dispatch cycle and B and F windows are when
+    their A neighbours run to their limits."""
+    half = (bench.d_max + 1) // 2
+    count = rng.randint(2, 3)
+    graphs = [rng.randint(0, 1) for _ in range(count)]
+    if len(set(graphs)) == 1:
+        graphs[rng.randrange(count)] ^= 1
+    at = bench.tick + 4
+    cases = []
+    shapes = set()
+    for graph in graphs:
+        # Distinct d, C and U keep the windows of two experiments apart on
+        # the launch port, where their deadlines can meet.
+        d, c, u = rng.choice([3, 5]), rng.randint(1, 2), rng.randint(1, 2)
+        while (d, c, u) in shapes:
+            d, c, u = rng.choice([3, 5]), rng.randint(1, 2), rng.randint(1, 2)
+        shapes.add((d, c, u))
+        words = (d + 1) * half if graph == GRAPH_CIRCUIT else 0
+        wait = bench.vpl + SLAB_WAIT_EXTRA if graph == GRAPH_CIRCUIT else 0
+        budget = NEED_BASE + COST_SLAB[graph] * words + wait + rng.randint(-8, 64)
+        latency = 2 * budget + TAIL + rng.randint(0, 24)
+        exp = bench.experiment(d, c=c, u=u, latency=latency, budget=budget,
+                               init_basis=rng.randint(0, 1),
+                               readout_basis=rng.randint(0, 1),
+                               graph=graph, bank=rng.randint(0, 1))
+        period = rng.choice([4, 6, 10, 16, 30])
+        rounds = rng.randint(1, 3 * exp.p + 1)
+        at = bench.add_rounds(exp, rounds, period, start=at)
+        kind = rng.choice(["closing", "abort"]) if rounds > 1 else "closing"
+        end = at - period + rng.choice([3, 3, period, period + 40])
+        bench.add_end(exp, kind, end)
+        at = end + rng.randint(4, 80)
+        cases.append(f"exp{exp.ordinal} {'PC'[graph]} d {d} C {exp.c} U {exp.u} "
+                     f"BUDGET {budget} L {latency} rounds {rounds}/{period} {kind}")
+    return "; ".join(cases)
+
+
+def slab_ready_windows(bench):
+    """Windows whose dependencies are met and that are not launched yet."""
+    ready = []
+    for exp in bench.experiments:
+        windows, _ = exp.build()
+        for w in windows:
+            if w.launches:
+                continue
+            if w.kind == KIND_A:
+                met = True
+            elif w.alone:
+                met = exp.end is not None
+            else:
+                met = w.lo_neighbour.finals and (
+                    w.kind == KIND_F or w.hi_neighbour.finals)
+            if met:
+                ready.append(w)
+    return ready
+
+
+def slab_target(bench, rng, ready):
+    """A window and a time, from now, at which the engines come back so
+    that it is picked right behind a circuit-level window of its basis,
+    whose slab stream then holds its port, with a room near the least that
+    the oracle requires. None when no window of the pile fits."""
+    order = sorted(ready, key=lambda w: (signed32(w.deadline - bench.now), w.basis))
+    latest = {w: signed32(w.latest() - bench.now) for w in order}
+    options = []
+    for w in order:
+        for ahead in range(1, len(order)):
+            back = latest[w] - PICK_LATENCY - ISSUE_SLOT * ahead - rng.randint(-4, 32)
+            alive = [v for v in order if latest[v] - back >= PICK_LATENCY]
+            if w not in alive:
+                continue
+            i = alive.index(w)
+            if (i == ahead and alive[i - 1].exp.graph == GRAPH_CIRCUIT and
+                    alive[i - 1].basis == w.basis):
+                options.append((w, back))
+    return rng.choice(options) if options else None
+
+
+def judge_slab_case(bench, idle):
+    """Failures of the slab oracles in the case just run, and counts of the
+    windows judged. idle holds the idle and enabled engines of every tick."""
+    base = bench.cycle_base
+    failures = []
+    counts = dict(windows=0, hopeless=0, contended=0, limit=0, judged=0,
+                  tight=0, passed=0, passed_tight=0, phen_held=0,
+                  phen_held_tight=0, beside=0)
+
+    def rel(cycle):
+        return signed32(cycle - base)
+
+    windows = [w for exp in bench.experiments for w in exp.build()[0]]
+    finals = {}
+    for now, w in bench.final_log:
+        finals.setdefault(w, rel(now))
+    launches = [(rel(t), w, c) for w in windows for t, c in w.launches]
+
+    # An aborted engine is offered again only once the streams it owns
+    # have ended, which the bench's idle engines do not show, so aborts
+    # that can meet a stream are kept.
+    dispatches = {}
+    taken = []
+    for now, w, copies in bench.dispatch_log:
+        dispatches.setdefault(w, []).append(rel(now))
+        taken.append((rel(now), w, copies))
+    drops = []
+    for t, _, v in bench.aborts:
+        t = rel(t)
+        last = [x for x in dispatches.get(v, []) if x <= t]
+        if v is None or not last or t - last[-1] < v.slab_words() + 8:
+            drops.append(t)
+
+    # slab streams of one basis never overlap
+    for b in (0, 1):
+        streams = sorted((t, n) for t, x, n in bench.slab_streams if x == b)
+        for (t1, n1), (t2, _) in zip(streams, streams[1:]):
+            if t2 < t1 + n1 + 3:
+                failures.append(f"basis {'XZ'[b]} slab streams at ticks {t1} "
+                                f"({n1} words) and {t2} overlap")
+
+    # A port is held from before the dispatch of a circuit-level window
+    # (its pick result and issue) to the end of its stream as the
+    # scheduler sees it.
+    holds = {0: [], 1: []}
+    for now, w, _ in bench.dispatch_log:
+        if w.exp.graph == GRAPH_CIRCUIT:
+            t = rel(now)
+            holds[w.basis].append((t - 3, t + w.slab_words() + 4, w))
+
+    def ready(w):
+        exp = w.exp
+        if w.kind == KIND_A:
+            return rel(exp.rounds[(w.k + 1) * exp.p - 1]["cycle"])
+        if w.alone:
+            return rel(exp.end["cycle"])
+        if w.lo_neighbour not in finals:
+            return None
+        t = finals[w.lo_neighbour] + 1
+        if w.kind == KIND_B:
+            if w.hi_neighbour not in finals:
+                return None
+            return max(t, finals[w.hi_neighbour] + 1)
+        return max(t, rel(exp.end["cycle"]))
+
+    info = {}
+    for w in windows:
+        r = ready(w)
+        if r is None or not w.launches:
+            continue
+        launch = rel(w.launches[0][0])
+        first = None
+        for start, end, v in holds[w.basis]:
+            if v is not w and start <= launch - 3 and end >= r:
+                p = max(r, start)
+                if first is None or p < first[0]:
+                    first = (p, v)
+        info[w] = dict(ready=r, launch=launch, decoded=bool(w.launches[0][1]),
+                       passed=first if w.exp.graph == GRAPH_CIRCUIT else None)
+
+    for w, s in info.items():
+        counts["windows"] += 1
+        r, launch = s["ready"], s["launch"]
+        if w.need() > w.exp.budget:
+            counts["hopeless"] += 1
+            continue
+
+        # A window that found no idle engine is judged from the cycle after
+        # the scheduler sampled the first idle engine, where a pick that
+        # started with none starts again. The engines of another window's
+        # pick are taken from its pick result, up to 3 cycles before its
+        # dispatch. A window that met a kept abort, or ran twice, is not
+        # judged.
+        contended = (len(w.launches) > 1 or
+                     any(r - ABORT_CYCLES <= t < launch for t in drops))
+        start = r + QUALIFY_CYCLES + PICK_CYCLES
+        waits = [t for t in range(r, launch) if not idle.get(t, 1) & ~sum(
+            c for d, v, c in taken if v is not w and t <= d <= t + 3)]
+        if waits:
+            start = max(start, waits[-1] + 2)
+
+        # A copy withdrawn while the window waits means that the engines
+        # ran short, so the window is judged from the cycle after the
+        # scheduler saw that copy's engine idle again.
+        for t, e, _ in bench.drops:
+            t = rel(t)
+            if r - ABORT_CYCLES <= t < launch:
+                back = next((x for x in range(t + 1, t + 400)
+                             if (idle.get(x, 0) >> e) & 1), t + 400)
+                start = max(start, back + 1)
+
+        # Windows picked ahead of this one: launched while it waited, or
+        # ahead of it in deadline order and launched with its decision or
+        # later, where a pick of theirs may have been dropped.
+        def ahead(v):
+            return (signed32(v.deadline - w.deadline), v.basis) <= (0, w.basis)
+
+        others = sum(1 for t, v, _ in launches if v is not w and (
+            start <= t < launch or
+            (launch <= t <= launch + ISSUE_SLOT and ahead(v))))
+        others += sum(1 for v, sv in info.items() if v is not w and ahead(v) and
+                      sv["ready"] <= launch and sv["launch"] > launch + ISSUE_SLOT)
+
+        # The stated limit: a window that another window of its basis
+        # precedes in the pass order waits for that window's stream too.
+        # Windows passed over within a qualify and a pick of each other are
+        # taken as passed over together.
+        limit = None
+        if s["passed"] is not None:
+            p, hold = s["passed"]
+            for u, su in info.items():
+                if (u is w or u is hold or su["passed"] is None or
+                        u.basis != w.basis):
+                    continue
+                if (su["passed"][0] <= p + QUALIFY_CYCLES + PICK_CYCLES and
+                        su["decoded"] and p < su["launch"] < launch):
+                    limit = u
+
+        # A pick that no urgent window needs waits for windows that become
+        # ready while this one can be picked, a qualify each.
+        near = sum(1 for v, sv in info.items() if v is not w and
+                   start - QUALIFY_CYCLES <= sv["ready"] < launch)
+        room = rel(w.latest()) - start
+        allowance = PICK_LATENCY + ISSUE_SLOT * others + QUALIFY_CYCLES * near
+        held = [(a, e, v.name()) for a, e, v in holds[w.basis]
+                if v is not w and a <= launch and e >= r]
+        around = sorted((t, v.name(), c) for t, v, c in launches
+                        if r - 16 <= t <= launch + 12)
+        text = (f"{w.name()} ready {r} pickable {start} latest {rel(w.latest())} "
+                f"room {room} allowance {allowance} ({others} picked ahead, "
+                f"{near} ready meanwhile), "
+                f"need {w.need()} BUDGET {w.exp.budget}, launched {launch} "
+                f"{'decoded' if s['decoded'] else 'not decoded'}, holds {held}, "
+                f"launches {around}")
+        if contended:
+            counts["contended"] += 1
+        elif limit is not None:
+            counts["limit"] += 1
+        elif room >= allowance:
+            counts["judged"] += 1
+            counts["tight"] += room < allowance + ISSUE_SLOT
+            if s["passed"] is not None:
+                counts["passed"] += 1
+                counts["passed_tight"] += any(
+                    a <= start < e and room < allowance + e - start
+                    for a, e, v in holds[w.basis] if v is not w)
+            if w.exp.graph == GRAPH_PHEN and held:
+                counts["phen_held"] += 1
+                # held when it could be picked, with too little room to wait
+                # for the end of the hold
+                counts["phen_held_tight"] += any(
+                    a <= start < e and room < allowance + e - start
+                    for a, e, v in holds[w.basis] if v is not w)
+            if not s["decoded"]:
+                failures.append(f"must be decoded: {text}")
+
+        # a phenomenological window never waits for a slab stream
+        if w.exp.graph == GRAPH_PHEN and s["decoded"] and not contended and held:
+            counts["beside"] += any(v is w for v in bench.beside_log)
+            bound = allowance + SCRUB_WAIT
+            if launch - 1 - start > bound:
+                failures.append(f"phenomenological window dispatched "
+                                f"{launch - 1 - start} cycles after it could be "
+                                f"picked, past {bound}: {text}")
+    return failures, counts
+
+
+@cocotb.test()
+async def test_slab_random(dut):
+    """Random traffic of both graphs and both bases with slab streams of
+    every length on four engines. Every window with room for its need,
+    PickLatency and its waits (SlabWait for a circuit-level window) and an
+    idle engine throughout is decoded, no phenomenological window waits
+    for a slab stream, and the slab streams of one basis never overlap.
+    SBQ_SLAB_SEED picks the seed."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    seed = int(os.environ.get("SBQ_SLAB_SEED", "2"))
+    only = os.environ.get("SBQ_SLAB_CASE")
+    bench = await start(dut, 7200 + seed)
+    totals = {}
+    for case in range(SLAB_CASES):
+        if only is not None and case != int(only):
+            continue
+        # each case has seeds of its own, so that it runs alone the same
+        rng = random.Random(f"slab {seed} {case}")
+        await reset(bench)
+        bench.rng = random.Random(f"bench {seed} {case}")
+        bench.rd_ready_prob = 1.0
+        times = {}
+
+        def final_delay(w):
+            # Half of the verdicts come late, up to the 54 cycles after the
+            # deadline that record assembly allows, so that B and F windows
+            # become ready near their own latest dispatch cycles while the
+            # engines are free.
+            if rng.random() < 0.5:
+                return rng.randint(1, 12)
+            return rng.randint(1, max(1, signed32(w.deadline - bench.now) + 54))
+
+        def engine_time(w, e, times=times):
+            # a copy runs short, long or to its work limit
+            if w not in times:
+                roll = rng.random()
+                times[w] = (rng.randint(8, 40) if roll < 0.6 else
+                            rng.randint(40, 160) if roll < 0.85 else 1 << 20)
+            return times[w]
+
+        bench.final_delay = final_delay
+
+        bench.engine_time = engine_time
+        stimulus = slab_case(bench, rng)
+
+        # Every engine is disabled a few times, so that windows pile up and
+        # are picked in a row once the engines come back. Each time, the
+        # engines come back a random margin before the latest dispatch
+        # cycle of a window picked at random among the ready ones.
+        span = bench.events[-1]["at"] + 200 - bench.tick
+        starts = sorted(bench.tick + rng.randint(0, span)
+                        for _ in range(rng.randint(1, 4)))
+        off = []
+        full = (1 << bench.engines) - 1
+        idle = {}
+
+        def hook(bench, idle=idle, starts=starts, off=off, full=full):
+            if starts and bench.tick >= starts[0]:
+                starts.pop(0)
+                if not off or off[-1][1] <= bench.tick:
+                    off.append([bench.tick, bench.tick + rng.randint(20, 250), None])
+            if off and off[-1][1] == bench.tick and off[-1][2] is None:
+                ready = slab_ready_windows(bench)
+                target = slab_target(bench, rng, ready) if ready else None
+                if target is None and ready:
+                    w = rng.choice(ready)
+                    target = (w, signed32(w.latest() - bench.now) - rng.randint(8, 60))
+                if target is not None:
+                    off[-1][1] = bench.tick + max(0, min(target[1], 300))
+                    off[-1][2] = target[0].name()
+                else:
+                    off[-1][2] = "none"
+            bench.eng_en = 0 if off and off[-1][0] <= bench.tick < off[-1][1] else full
+            idle[bench.tick] = sum(1 << e for e, eng in enumerate(bench.eng)
+                                   if eng["state"] == "idle") & bench.eng_en
+
+        before = len(bench.errors)
+        await run_until_idle(bench, limit=30000, hook=hook)
+        failures, counts = judge_slab_case(bench, idle)
+        stimulus += f"; engines off {[tuple(x) for x in off]}"
+        for text in failures:
+            bench.error(text)
+        try:
+            bench.check_all()
+        except AssertionError:
+            pass
+        for key, value in counts.items():
+            totals[key] = totals.get(key, 0) + value
+        if len(bench.errors) > before:
+            bench.errors[before:] = [f"seed {seed} case {case} ({stimulus}): {text}"
+                                     for text in bench.errors[before:]]
+            dut._log.error(f"seed {seed} case {case}: {stimulus}")
+    dut._log.info(f"seed {seed}, {SLAB_CASES} cases: {totals}")
+    if bench.errors:
+        raise AssertionError("\n".join(bench.errors[:40]))
+
+
+@cocotb.test()
+async def test_slab_dropped_issue(dut):
+    """A circuit-level d = 5 experiment whose A windows have no room, so
+    that B_0 and F_1 of both bases become ready together as the A results
+    come back not decoded. Every engine is disabled `cut` cycles after the
+    last of them becomes ready, which drops the pick or issue in flight at
+    some cuts, and the engines come back 20 cycles before the latest
+    dispatch cycle of B_0 X. B_0 X, the earliest ready window, must then be
+    dispatched first and decoded at every cut."""
+    if int(dut.NumEngines.value) != 4:
+        return
+    bench = await start(dut, 53, engine_time=lambda w, e: 40)
+    full = (1 << bench.engines) - 1
+    outcome = {}
+    for cut in range(0, 20, 2):
+        await reset(bench)
+        bench.engine_time = lambda w, e: 40
+        bench.rd_ready_prob = 1.0
+        bench.counts = lambda d, heavy=False: [1, 1]
+        exp = bench.experiment(5, c=2, u=2, graph=GRAPH_CIRCUIT, bank=1,
+                               budget=199, latency=653)
+        at = bench.add_rounds(exp, 8, 4, start=bench.tick + 4)
+        bench.add_end(exp, "closing", at)
+        state = {}
+
+        def hook(bench, exp=exp, state=state, cut=cut):
+            windows = exp.build()[0]
+            later = [w for w in windows if w.kind != KIND_A]
+            if "ready" not in state and len(later) == 4 and all(
+                    w.lo_neighbour.finals for w in later):
+                b0x = [w for w in later if w.kind == KIND_B and w.basis == 0][0]
+                state.update(ready=bench.tick, window=b0x,
+                             back=bench.tick + signed32(b0x.latest() - bench.now) - 20)
+            off = "ready" in state and state["ready"] + cut <= bench.tick < state["back"]
+            bench.eng_en = 0 if off else full
+
+        await run_until_idle(bench, hook=hook)
+        x = state["window"]
+        order = [w.name() for _, w, _ in bench.dispatch_log if w.kind != KIND_A]
+        outcome[cut] = (bool(x.launches and x.launches[0][1]), order)
+    dut._log.info("B_0 X decoded and dispatch order by cut: " +
+                  " ".join(f"{c}:{int(d)} {'/'.join(o)}" for c, (d, o) in outcome.items()))
+    lost = [c for c, (decoded, _) in outcome.items() if not decoded]
+    if lost:
+        bench.error(f"B_0 X released not decoded 20 cycles before its latest "
+                    f"dispatch cycle, at cuts {lost}")
+    late = [c for c, (_, order) in outcome.items() if order and order[0] != x.name()]
+    if late:
+        bench.error(f"another window dispatched ahead of B_0 X at cuts {late}")
+    bench.check_all()
+
+
+# =============================================================================
 # Builds
 # =============================================================================
 
@@ -2594,21 +3046,29 @@ TWO_ENGINE_TESTS = [
     "test_random"]
 
 
-# Tests that fail on the current RTL, with their known issues. They run in a
-# pytest function of their own, marked as an expected failure, so that the
-# other tests of the build must still pass.
-KNOWN_ISSUES = {}
+# Tests that fail on the current RTL, with their known issues. Each runs in
+# a pytest item of its own, marked as a strict expected failure, so that the
+# other tests of the build must still pass and a fixed issue fails the run
+# until its entry is removed.
+KNOWN_ISSUES = {
+    "test_slab_dropped_issue":
+        "a circuit-level window whose pick or issue was dropped while the "
+        "engines were disabled is later passed by windows with later "
+        "deadlines or of the other basis, and is released not decoded with "
+        "more than PickLatency to its latest dispatch cycle",
+    "test_slab_random":
+        "windows released not decoded with room for PickLatency after a "
+        "dropped pick or issue, as in test_slab_dropped_issue",
+}
 
 
-def build(name, engines, cycle_start, tests, known=False):
-    if known and not KNOWN_ISSUES:
-        pytest.skip("no known failures on this build")
+def build(name, engines, cycle_start, tests, known=None):
     only = os.environ.get("SBQ_SCHEDULER_TESTS")
     if only:
         tests = only.split(",")
     names = "|".join(KNOWN_ISSUES)
     if known:
-        test_filter = rf"\.({names})$"
+        test_filter = rf"\.({known})$"
     elif tests is None and not only and KNOWN_ISSUES:
         test_filter = rf"^(?!.*\.({names})(/|$))"
     else:
@@ -2628,10 +3088,11 @@ def test_scheduler_e4():
     build("scheduler_e4", 4, 0xFFFFF000, ALL_TESTS)
 
 
-@pytest.mark.xfail(strict=True, reason="; ".join(
-    f"{name}: {text}" for name, text in KNOWN_ISSUES.items()))
-def test_scheduler_e4_known():
-    build("scheduler_e4", 4, 0xFFFFF000, None, known=True)
+@pytest.mark.parametrize("known", [
+    pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=text))
+    for name, text in KNOWN_ISSUES.items()])
+def test_scheduler_e4_known(known):
+    build("scheduler_e4", 4, 0xFFFFF000, None, known=known)
 
 
 def test_scheduler_e2():
