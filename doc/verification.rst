@@ -34,7 +34,9 @@ them only the scheduler bench, the ``make formal`` tasks of ``control``,
 ``sched_order`` and ``epoch``, the CI builds of ``test_top_dispatch.py`` and
 ``test_top_circuit.py``, and the scheduler's mutant rows (M02, M09, M11, M31
 and M33, all killed) were run, and every other figure marked current was
-taken on the scheduler before them.
+taken on the scheduler before them, but for the engine soaks (``make
+soak-engine`` and ``make soak-engine-circuit``), which ran on this tree and
+whose bench holds no scheduler.
 
 Runs
 ====
@@ -159,14 +161,18 @@ The runs on the current RTL are listed below.
    * - ``make formal`` tasks ``fuse_parity:bmc`` and ``fuse_parity:bmc_pair``
      - yes
      - pass, to depths 15 and 13
+   * - ``make soak-engine``
+     - yes, pinned to two cores
+     - pass, no failure in 8,000 windows, 1,846 of them overflowed, 817 s
+       (see `Random windows`_)
    * - ``make soak-engine-circuit``
-     - yes, before the reset of the RAM wrapper's buffer flag
-     - pass, 740 windows in 547 s, every corrected edge equal to the model
+     - yes, pinned to two cores
+     - pass, 4,499 windows compared in 315 s, every corrected edge equal to
+       the model (see `Circuit-level windows`_)
    * - ``make pnr`` of the ``D_MAX`` 5 engine and scheduler and of the
        growth, fusion and peeling units, the rest of ``make synth``, ``make
        sanity``, ``make engine-search``, ``make top-sweep``, ``make
-       top-long``, ``make soak-engine``, ``make soak-top``, ``make
-       formal-deep``
+       top-long``, ``make soak-top``, ``make formal-deep``
      - no
      -
 
@@ -805,15 +811,61 @@ Random windows
 --------------
 
 ``make soak-engine`` ran 2,000 random windows at each ``D_MAX`` of 3, 5, 11
-and 17 (seeds 101 to 108) in 1,066 s, with stream bubbles, dispatch delays,
-aborts, core resets and noise up to overflow. Of the 8,000 windows 1,620 overflowed.
-Every window was checked per corrected edge against the model, with no
-failure.
+and 17 on the current RTL, in runs of 250 windows on seeds 101 to 108 at
+each ``D_MAX``, with stream bubbles, dispatch delays, aborts, core resets and
+noise up to overflow. It took 817 s on two workers pinned to two cores. Every
+window was checked per corrected edge against the model, with no failure.
+The RAM wrapper's assertions, the storage-word collision and write-buffer
+checks of every macro-shaped instance included, are compiled into each
+engine build (``--assert``, without ``SYNTHESIS``), and none fired. The
+figures per ``D_MAX`` are given in the table below. Aborted windows and
+windows cut by a core reset are not counted among the windows.
 
-An independent review of the engine ran 15,500 windows at ``D_MAX`` 3, 5 and
-11 on other seeds with no failure, on an RTL before release 1.0. The
-``make soak-engine`` figures above are of release 1.0 RTL, and the soak was
-not run on the RTL with the step rule.
+.. list-table:: Random engine windows on the current RTL
+   :header-rows: 1
+   :widths: 16 16 16 16 16 20
+
+   * - ``D_MAX``
+     - Windows
+     - Overflowed
+     - Aborted
+     - Core resets
+     - Failures
+   * - 3
+     - 2,000
+     - 258
+     - 38
+     - 10
+     - 0
+   * - 5
+     - 2,000
+     - 308
+     - 37
+     - 5
+     - 0
+   * - 11
+     - 2,000
+     - 545
+     - 60
+     - 17
+     - 0
+   * - 17
+     - 2,000
+     - 735
+     - 52
+     - 16
+     - 0
+   * - all
+     - 8,000
+     - 1,846
+     - 187
+     - 48
+     - 0
+
+On release 1.0 RTL the same run took 1,066 s, and 1,620 of its 8,000
+windows overflowed, with no failure. An independent review of the engine
+ran 15,500 windows at ``D_MAX`` 3, 5 and 11 on other seeds with no failure,
+on an RTL before release 1.0.
 
 Dense windows
 -------------
@@ -1044,6 +1096,36 @@ bench that swaps two weight fields in every slab beat (AD with BD, UL with UR,
 or TD with HD) while the model keeps the true slab, 24, 16 and 23 of the 40
 windows of ``test_circuit_random_kinds`` at ``D_MAX`` 5 disagreed with the
 model.
+
+On the current RTL ``make soak-engine-circuit`` (seed 2, every stop-sweep
+limit) passed in 315 s on two workers pinned to two cores, with the RAM
+wrapper's assertions compiled in as in `Random windows`_ and none fired.
+All 11 tests of the file's circuit-level list passed at each ``D_MAX``, and
+every window matched the model per corrected edge, within its step count.
+The windows compared are given in the table below, stop-sweep runs included.
+
+.. list-table:: Circuit-level engine soak on the current RTL
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - ``D_MAX``
+     - Windows of the random tests
+     - Windows compared
+   * - 3
+     - 200
+     - 920
+   * - 5
+     - 200
+     - 1,424
+   * - 11
+     - 300
+     - 1,578
+   * - 17
+     - 40
+     - 577
+   * - all
+     - 740
+     - 4,499
 
 Formal proofs
 =============
@@ -2594,11 +2676,10 @@ with its reason.
 * The scheduler's fast-corner hold slack, +17.8 ps (release 1.0 RTL), is
   positive but below the flow's 20 ps repair margin.
 * Not run on the current RTL: ``make sanity``, ``make engine-search``, ``make
-  soak-engine``, ``make soak-top``, ``make top-sweep``, ``make top-long``,
-  ``make formal-deep``, and ``make pnr`` and ``make synth`` but for the runs
-  named in `Runs`_. The RAM wrapper's collision assertion holds in every CI
-  test and in ``make soak-engine-circuit``, but has not run in the other
-  engine and top soaks.
+  soak-top``, ``make top-sweep``, ``make top-long``, ``make formal-deep``,
+  and ``make pnr`` and ``make synth`` but for the runs named in `Runs`_. The
+  RAM wrapper's collision assertion holds in every CI test and in both
+  engine soaks, but has not run in ``make soak-top``.
 * The release gap ``REL_GAP`` is taken at ``D_MAX``, so an experiment at a
   small ``d`` on a large build is held longer at its epoch-closing beats than
   its own records need. This shows only at round rates far above one round

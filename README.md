@@ -137,7 +137,7 @@ figure in full.
 | Both graphs in flight, d = 5 and 11 | windows of a phenomenological and a circuit-level experiment in the engines at once, each way, every record equal to the model at exactly `L` | `make coverage` (`test_top_dispatch.py`) | current |
 | Rounds back to back, C = U = 1, `BUDGET` 160, `L` 560 | every record complete at exactly `L` and equal to the model at d = 3 (300 rounds) and d = 11 (60 rounds) | `make coverage` (`test_top_rate.py`, `test_top_release.py`) | current |
 | Circuit-level experiments at d = 11 | the random case, 44 of 44 windows duplicated at 0.1 % per edge, a stuck growth node retired 5 windows after the fault | `make top-long` (`test_top_circuit.py`) | before the review fixes |
-| Circuit-level engine windows | 740 random windows at `D_MAX` 3, 5, 11 and 17 (200, 200, 300 and 40), every corrected edge and check value equal to the model, no cycle past the step count | `make soak-engine-circuit` | before the review fixes |
+| Circuit-level engine windows | 4,499 windows compared at `D_MAX` 3, 5, 11 and 17 (920, 1,424, 1,578 and 577, from 200, 200, 300 and 40 random windows and every stop-sweep limit), every corrected edge and check value equal to the model, no cycle past the step count, no assertion fired, 315 s | `make soak-engine-circuit` | current |
 | Decoding sanity, 1 % noise, 400 periods | 6 logical failures at d = 5, 1 at d = 7, every record equal to the model | `make sanity` | before circuit mode |
 | Decoding sanity, circuit mode, 0.4 % per edge, 400 periods (target: d = 7 below d = 5) | 0 logical failures at d = 5, 2 at d = 7, every record equal to the model, 63 and 52 overflow sections (missed) | `make sanity-circuit-rtl` | before the review fixes |
 | Decoding sanity, circuit mode, 0.4 % per edge, 4,000 periods (target: d = 7 below d = 5) | 17 logical failures at d = 5, 12 at d = 7, every record equal to the model, 619 and 663 overflow sections | `make sanity-circuit-rtl SANITY_PERIODS=4000 SANITY_WORKERS=3` | current |
@@ -147,7 +147,7 @@ figure in full.
 | Dense d = 11 experiments on four engines | every record at exactly `L` and equal to the model, no backstop, no retirement | `make coverage` (`test_top_dense.py`) | current |
 | Duplicated windows, d = 11, 0.1 % noise | 44 of 44 | `make soak-top` | 1.0 |
 | Stuck node to retirement, d = 11 (target 20 windows) | fusion 6, peeling 9, growth 22 windows | `make soak-top` | 1.0 |
-| Random engine windows | 8,000, 1,620 of them overflow, no failure | `make soak-engine` | 1.0 |
+| Random engine windows | 8,000, 1,846 of them overflow, no failure, no assertion fired, 817 s | `make soak-engine` | current |
 | Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
 | Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; a circuit-level experiment with both slab feeds covered to its last release) | `make formal` | current |
 | Coverage | 98.6 % of lines, 98.9 % of branches, 114 of 114 cover points; suite 470 passed, 31 skipped, 4 expected failures | `make coverage` | current |
