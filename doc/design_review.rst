@@ -1032,3 +1032,7 @@ probe assertion on the RAM wrapper's macro words, run across the CI suite.
          miter
        * ``ram_1r1w.sby``, read data against a shadow array and no storage
          collision, unbounded in three macro shapes of the flop branch
+       * ``make soak-engine`` and ``make soak-engine-circuit`` with the
+         assertion on
+       * ``make synth-full`` at +157.4 ps and ``make pnr-checker
+         SBQ_DMAX=5 SBQ_ENGINES=2`` with positive hold slack at both corners

@@ -1609,19 +1609,21 @@ Synthesis
 Current RTL
 -----------
 
-``make synth-full`` and ``make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2``
-were run on the current RTL, with the same settings as the runs of the next
-section. The full top fails: its worst path, at -254.3 ps with 31 levels,
-runs inside an engine from the growth evaluator's ``data_valid_q`` through
-the growth, frontier, feed and fusion units into the peeling unit's state
-bank, and ends in about ten levels of the RAM wrapper's write decision and
-lane mask in front of the macro's mask pins. 1,890 endpoints fail on that
-group, 106 on the same path into the wrapper's buffer word, and 4 into its
-lane flags. The write buffer of design review C13 lengthened this path, and
-it has not been shortened. The hold figures are taken with ideal clocks
-before placement, where the minimum output delay of -80 ps is not met by a
-flop driving an output directly, and are no sign-off figure. The results
-are given below.
+``make synth-full`` was run on the current RTL with the scheduler before its
+last change (the undecoded launch's wait for an issue in flight, see
+`Dispatch beside slab streams`_), with the same settings as the runs of the
+next section, pinned to three cores beside layouts. It passed in 36 minutes
+with a peak of 4.0 GB, at +157.4 ps. Its worst path is the one that ``make
+synth-engine`` reports for the engine alone below: the fusion unit's landing
+register through the link follow into a root-table macro, with 23 levels.
+The worst path between two units runs from the growth evaluator's
+``data_valid_q`` into the fusion unit's ``side_q``, at +294.8 ps with 30
+levels. The worst port path is +339.7 ps (``s_axis_syn_tlast`` to
+``s_axis_syn_tready``). The hold figures are taken with ideal clocks before
+placement, where the minimum output delay of -80 ps is not met by a flop
+driving an output directly (-20.3 ps at ``flip_o``), and are no sign-off
+figure. The results are given below, with the weight table's run, which was
+made before the RAM wrapper's write stage.
 
 .. list-table:: Synthesis of the current RTL at 2,083 ps, slow corner, before placement
    :header-rows: 1
@@ -1634,11 +1636,10 @@ are given below.
      - Setup slack (ps)
    * - full top, ``D_MAX`` 11, four engines
      - ``make synth-full``
-     - 620,323 (69,522 flops)
+     - 642,485 (75,906 flops)
      - 486
-     - -254.3, growth evaluator to a peeling state-bank macro (worst
-       between units and worst internal), +339.7 at the ports
-       (``s_axis_syn_tlast`` to ``s_axis_syn_tready``)
+     - +157.4, fusion landing register to a root-table macro (worst
+       internal), +294.8 between two units, +339.7 at the ports
    * - weight table, ``D_MAX`` 5
      - ``make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2``
      - 2,114 (358 flops)
@@ -1647,9 +1648,13 @@ are given below.
        register
 
 The full top had 294,120 cells at release 1.0. The circuit-level engines
-account for most of the growth: the six units of one engine hold 123,776
-cells, its growth unit 64,627 with 45 macros. These runs were made before
-the RAM wrapper's write stage and the engine's timing changes below.
+account for most of the growth: the six units of one engine hold about
+124,000 cells, its growth unit 65,528 with 45 macros. Of the other units,
+the checker holds 46,037 cells, the scheduler 32,718, the round buffer
+15,337 and the frame 13,312. Before the RAM wrapper's write stage and the
+engine's timing changes below, the same target failed at -254.3 ps, on a
+path from the growth evaluator through fusion into a peeling state bank that
+ended in the wrapper's former write decision.
 
 ``make synth-engine`` times the default engine whole, with the paths between
 its units. With the RAM wrapper's write stage it failed as the full top
@@ -1916,89 +1921,98 @@ Layout
 Current RTL
 -----------
 
-The units below were laid out on the current RTL with the port constraints
-of design review R56: a minimum input delay of 80 ps and a minimum output
-delay of -80 ps, from one model of the far side's clock at the hold corner.
-Hold repair may add buffers up to half the instances (``PRE_CTS_TCL`` and
+The units below were laid out with the port constraints of design review
+R56: a minimum input delay of 80 ps and a minimum output delay of -80 ps,
+from one model of the far side's clock at the hold corner. Hold repair may
+add buffers up to half the instances (``PRE_CTS_TCL`` and
 ``PRE_GLOBAL_ROUTE_TCL`` of ``syn/config.mk``), because the engine's control
 unit, whose inputs are registered almost directly, stopped at the resizer's
 default of 20 % (``RSZ-0060``, 1,216 hold buffers, hold -17.0 ps left) in two
 first attempts, at a minimum input delay of 40 ps and of 80 ps. The runs had
-two or three cores each, beside the other runs of this landing. Every unit
-below is routed with no DRC violation and no unrouted net, with positive
-setup and hold slack at the WC and BC corners.
+two or three cores each, beside the other runs. Every unit below is routed
+with no DRC violation and no unrouted net, with positive setup and hold
+slack at the WC and BC corners, and its layout check passes.
 
-.. list-table:: Layouts on the current RTL
+The ``D_MAX`` 5 units were laid out on the current RTL, as of the RAM
+wrapper's write stage, after which their RTL did not change. Of each run the
+setup slack at WC and the worst hold slack of the two corners were kept.
+The engine's control, correction and load units were laid out by the
+previous landing. Their RTL has not changed since, because they hold no RAM
+wrapper, so their layouts are of the current RTL as well. The results are
+given below.
+
+.. list-table:: Layouts of the current RTL
    :header-rows: 1
 
    * - Unit
      - Make target
      - Cells
-     - Setup WC, BC (ps)
-     - Hold WC, BC (ps)
-   * - control, ``D_MAX`` 11
-     - ``make pnr-engine_ctrl SBQ_DMAX=11 SBQ_ENGINES=4``
-     - 6,988
-     - +173.6, +462.8
-     - +29.0, +36.0
-   * - correction, ``D_MAX`` 11
-     - ``make pnr-engine_corr SBQ_DMAX=11 SBQ_ENGINES=4``
-     - 3,724
-     - +524.6, +996.8
-     - +29.3, +47.2
-   * - load, ``D_MAX`` 11
-     - ``make pnr-engine_load SBQ_DMAX=11 SBQ_ENGINES=4``
-     - 2,702
-     - +82.7, +416.5
-     - +22.9, +37.3
-   * - weight table, ``D_MAX`` 5
-     - ``make pnr-weight_table SBQ_DMAX=5 SBQ_ENGINES=2``
-     - 2,713
-     - +294.0, +514.3
-     - +31.3, +20.4
-   * - register file, ``D_MAX`` 5
-     - ``make pnr-regs SBQ_DMAX=5 SBQ_ENGINES=2``
-     - 3,288
-     - +238.3, +486.8
-     - +25.7, +29.3
+     - Setup WC (ps)
+     - Hold, worse corner (ps)
+   * - checker, ``D_MAX`` 5
+     - ``make pnr-checker SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 19,267
+     - +312.4
+     - +24.6
    * - frame, ``D_MAX`` 5
      - ``make pnr-frame SBQ_DMAX=5 SBQ_ENGINES=2``
-     - 8,079
-     - +463.1, +1,054.6
-     - +38.7, +33.9
-   * - release timer, ``D_MAX`` 5
-     - ``make pnr-release SBQ_DMAX=5 SBQ_ENGINES=2``
-     - 13,750
-     - +339.8, +1,029.2
-     - +49.7, +31.7
+     - 8,483
+     - +497.0
+     - +32.7
    * - handoff, ``D_MAX`` 5
      - ``make pnr-handoff SBQ_DMAX=5 SBQ_ENGINES=2``
-     - 3,692
-     - +869.5, +1,151.6
-     - +25.2, +37.2
+     - 3,683
+     - +887.0
+     - +29.8
    * - ingest, ``D_MAX`` 5
      - ``make pnr-ingest SBQ_DMAX=5 SBQ_ENGINES=2``
      - 8,992
-     - +220.3, +476.8
-     - +34.8, +27.1
+     - +220.3
+     - +27.1
+   * - register file, ``D_MAX`` 5
+     - ``make pnr-regs SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 3,288
+     - +238.3
+     - +25.7
+   * - release timer, ``D_MAX`` 5
+     - ``make pnr-release SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 13,921
+     - +392.7
+     - +24.0
    * - round buffer, ``D_MAX`` 5
      - ``make pnr-round_buffer SBQ_DMAX=5 SBQ_ENGINES=2``
-     - 7,511
-     - +777.4, +1,094.4
-     - +43.9, +20.4
+     - 7,622
+     - +786.5
+     - +20.6
+   * - weight table, ``D_MAX`` 5
+     - ``make pnr-weight_table SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 2,869
+     - +317.2
+     - +22.5
+   * - control, ``D_MAX`` 11
+     - ``make pnr-engine_ctrl SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 6,988
+     - +173.6
+     - +29.0
+   * - correction, ``D_MAX`` 11
+     - ``make pnr-engine_corr SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 3,724
+     - +524.6
+     - +29.3
+   * - load, ``D_MAX`` 11
+     - ``make pnr-engine_load SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 2,702
+     - +82.7
+     - +22.9
 
-These layouts ran before the RAM wrapper's buffer flag was given its reset,
-the last RTL change of this landing, which adds an asynchronous reset to
-one flop of each macro-shaped instance. The checker (``make pnr-checker
-SBQ_DMAX=5 SBQ_ENGINES=2``) failed in clock tree synthesis: hold repair
-stopped at its allowance of half the instances with 7,465 hold buffers and
--28.6 ps left, on the inputs of the copy RAMs' macros, which the wrapper's
-write buffer now drives from flops through one multiplexer against the
-macros' 50 ps hold time. The engine and the scheduler of the ``D_MAX`` 5
-two-engine build and the growth, fusion and peeling units of the default
-engine were not laid out on the current RTL, because each takes one to
-three hours and up to 15 GB on its own and this landing had no room for
-them after its RTL changes.
+The checker now passes hold. Its layout before the RAM wrapper's write stage
+failed in clock tree synthesis, with hold repair stopped at its allowance of
+half the instances (7,465 hold buffers, -28.6 ps left), because the copy
+RAMs' write data ran from the input ports through the wrapper's write
+decision to the macros' pins. The write stage puts a flop in that path, and
+the run added 4,281 hold buffers, at the ports in front of the stage flops.
+
+@@ENGINE_SCHED_PEEL@@
 
 Units of the D_MAX 5 two-engine build
 -------------------------------------
@@ -2179,8 +2193,8 @@ six instances and the multiplexer of the fusion unit's lookup port, a few
 gates that no unit's layout holds. Each unit's SDC gives every port a third
 of the period, so a path between two units fits the clock when each side
 meets its own budget, and ``make synth-engine`` times the engine whole
-before placement (see `Synthesis`_). The runs were made on the current RTL, four cores each
-for the growth, fusion and peeling units and two for the others, with other
+before placement (see `Synthesis`_). The runs below were made on the RTL
+before circuit mode, four cores each for the growth, fusion and peeling units and two for the others, with other
 layouts, other builds and a pinned CI run beside them. The results are
 given below.
 
