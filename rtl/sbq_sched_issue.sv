@@ -52,6 +52,8 @@ module sbq_sched_issue
     // slab streams and the ports they hold
     input  logic       [           1:0]            slab_busy_i,
     output logic       [           1:0]            held_o,
+    output logic       [           1:0]            issue_held_o,
+    output logic       [           1:0]            issue_drop_o,
     // engines
     output logic       [NumEngines-1:0]            dispatch_valid_o,
     output dispatch_t                              dispatch_o,
@@ -215,10 +217,13 @@ module sbq_sched_issue
   assign issue_circuit = (issue_state_q == IssCapture) ? record_i.graph == GraphCircuit :
       issue_circuit_q;
 
+  // The hold of a circuit-level issue in flight is reported apart, because
+  // a cancel ends it without a slab stream.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      held_o[b] = fired_circuit_q[b] || slab_busy_q[b] ||
-          (issue_state_q != IssIdle && issue_circuit && issue_basis == basis_e'(b));
+      issue_held_o[b] = issue_state_q != IssIdle && issue_circuit && issue_basis == basis_e'(b);
+      issue_drop_o[b] = issue_cancel && issue_held_o[b];
+      held_o[b] = fired_circuit_q[b] || slab_busy_q[b] || issue_held_o[b];
     end
   end
   assign fire_o = fire;

@@ -48,6 +48,7 @@ module sbq_sched_pick
     output logic                             issue_o,
     output logic                             preempt_o,
     output logic [   Entries-1:0]            in_pick_o,
+    output logic [   Entries-1:0]            blind_o,
     output logic [   Entries-1:0]            onehot_o,
     output logic [      WinW-1:0]            win_o,
     output logic [     TimeW-1:0]            deadline_o,
@@ -162,6 +163,7 @@ module sbq_sched_pick
   end
 
   assign in_pick_o = pick_busy_q ? pick_cand_q : '0;
+  assign blind_o   = (pick_go && avail_i == '0) ? pick_cand : '0;
 
   // ===========================================================================
   // Tree

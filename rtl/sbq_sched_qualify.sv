@@ -27,6 +27,7 @@ module sbq_sched_qualify
     input  logic   [Entries-1:0]            wait_i,
     input  logic   [Entries-1:0]            qualify_i,
     input  logic   [Entries-1:0]            ready_i,
+    input  logic   [Entries-1:0]            picked_i,
     // handoff
     input  logic   [Entries-1:0]            lo_ok_i,
     input  logic   [Entries-1:0]            hi_ok_i,
@@ -40,8 +41,11 @@ module sbq_sched_qualify
     input  logic   [  DistW-1:0]            d_i,
     // candidates of the pick in flight
     input  logic   [Entries-1:0]            in_pick_i,
-    // ports held by slab streams
+    input  logic   [Entries-1:0]            blind_i,
+    // ports held by slab streams, by the issue alone, and issues cancelled
     input  logic   [        1:0]            held_i,
+    input  logic   [        1:0]            issue_held_i,
+    input  logic   [        1:0]            issue_drop_i,
     // qualify
     output logic                            busy_o,
     output logic                            take_o,
@@ -347,7 +351,7 @@ module sbq_sched_qualify
               latest_q[w] == (circuit_q[w] ? cycle_held_q : cycle_ahead_q);
           urgent_q[w] <= urgent_q[w] || latest_q[w] == cycle_urgent_q;
           waited_q[w] <= waited_q[w] || latest_q[w] == cycle_wait_q;
-          passed_q[w] <= passed_q[w] ? ready_i[w] : pass_new[w];
+          passed_q[w] <= passed_q[w] ? pass_keep[w] : pass_new[w] && !issue_drop_i[entry_i[w].basis];
         end
       end
     end
@@ -362,19 +366,48 @@ module sbq_sched_qualify
   // basis that no hold has passed over. A window that joins while another
   // one waits would otherwise start a second stream in front of it, which
   // SlabWait does not cover. Windows passed over in one cycle go in deadline
-  // order. A waiting window leaves the order once it is picked or runs out
-  // of room.
+  // order. A waiting window leaves the order once it is dispatched or runs
+  // out of room.
   logic [Entries-1:0]              pass_wait;
+  logic [Entries-1:0]              pass_keep;
+  logic [Entries-1:0]              pass_issue_q;
+  logic [Entries-1:0]              demoted_q;
+  logic [Entries-1:0]              ordered;
   logic [        1:0][Entries-1:0] pass_wait_basis;
   logic [Entries-1:0][Entries-1:0] ahead_q;
 
+  // A window keeps its place while its own issue runs, so that a cancelled
+  // issue returns it to the order where it was. A hold whose issue is
+  // cancelled starts no slab stream, so the windows that it alone passed
+  // over leave the order again, and none of them stays ahead of the
+  // cancelled window.
   always_comb begin
     pass_wait_basis = '0;
     for (int w = 0; w < Entries; w++) begin
       pass_new[w] = !passed_q[w] && ready_i[w] && circuit_q[w] && !late_q[w] &&
           held_i[entry_i[w].basis];
-      pass_wait[w] = passed_q[w] && ready_i[w] && !late_held_q[w] && !hopeless_q[w];
+      pass_keep[w] = (ready_i[w] || picked_i[w]) &&
+          !(pass_issue_q[w] && issue_drop_i[entry_i[w].basis]);
+      ordered[w] = passed_q[w] && !demoted_q[w];
+      pass_wait[w] = ordered[w] && (ready_i[w] || picked_i[w]) && !late_held_q[w] && !hopeless_q[w];
       pass_wait_basis[entry_i[w].basis][w] = pass_wait[w];
+    end
+  end
+
+  // A window that a pick finds with no idle engine waits for an engine, not
+  // for a slab stream, so it leaves the order and goes by deadline from then
+  // on. It keeps its SlabWait room. Left in the order, it would keep every
+  // window of its basis that joined later out of the pick for as long as
+  // the engines stay away.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_issue_q <= '0;
+      demoted_q    <= '0;
+    end else begin
+      for (int w = 0; w < Entries; w++) begin
+        pass_issue_q[w] <= issue_held_i[entry_i[w].basis] && (pass_issue_q[w] || pass_new[w]);
+        demoted_q[w]    <= passed_q[w] && (demoted_q[w] || blind_i[w]);
+      end
     end
   end
 
@@ -394,7 +427,7 @@ module sbq_sched_qualify
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
-      behind_o[w] = circuit_q[w] && (passed_q[w] ? |(ahead_q[w] & pass_wait) :
+      behind_o[w] = circuit_q[w] && (ordered[w] ? |(ahead_q[w] & pass_wait) :
           |pass_wait_basis[entry_i[w].basis]);
     end
   end

@@ -383,6 +383,8 @@ module sbq_scheduler
   logic [ CycleW-1:0]            need;
   logic [ CycleW-1:0]            need_wait;
   logic [        1:0]            port_held;
+  logic [        1:0]            issue_held;
+  logic [        1:0]            issue_drop;
   logic [Entries-1:0][TimeW-1:0] latest;
   logic [Entries-1:0]            hopeless;
   logic [Entries-1:0]            late;
@@ -395,6 +397,7 @@ module sbq_scheduler
   logic [   WinW-1:0]            undecoded_win;
   logic                          pick_port;
   logic [Entries-1:0]            in_pick;
+  logic [Entries-1:0]            blind;
 
   sbq_sched_qualify #(
       .Cfg        (Cfg),
@@ -411,6 +414,7 @@ module sbq_scheduler
       .wait_i            (wait_mask),
       .qualify_i         (qualify_state),
       .ready_i           (ready_mask),
+      .picked_i          (picked_mask),
       .lo_ok_i           (lo_ok_i),
       .hi_ok_i           (hi_ok_i),
       .art_lo_i          (art_lo_i),
@@ -421,7 +425,10 @@ module sbq_scheduler
       .graph_i           (record.graph),
       .d_i               (DistW'(record.section.d)),
       .in_pick_i         (in_pick),
+      .blind_i           (blind),
       .held_i            (port_held),
+      .issue_held_i      (issue_held),
+      .issue_drop_i      (issue_drop),
       .busy_o            (qualify_busy),
       .take_o            (qualify_take),
       .win_o             (qualify_win),
@@ -501,6 +508,7 @@ module sbq_scheduler
       .issue_o        (pick_issue),
       .preempt_o      (preempt),
       .in_pick_o      (in_pick),
+      .blind_o        (blind),
       .onehot_o       (pick_onehot),
       .win_o          (pick_win),
       .deadline_o     (pick_win_deadline),
@@ -553,6 +561,8 @@ module sbq_scheduler
       .rd_req_o        (rd_req_o),
       .slab_busy_i     (slab_busy_i),
       .held_o          (port_held),
+      .issue_held_o    (issue_held),
+      .issue_drop_o    (issue_drop),
       .dispatch_valid_o(dispatch_valid_o),
       .dispatch_o      (dispatch_o),
       .dispatch_bank_o (dispatch_bank_o),
@@ -796,7 +806,7 @@ module sbq_scheduler
       if (u_qualify.pass_new[w]) pass_cycle_q[w] <= cycle_i;
     end
     if (pick_issue) begin
-      issue_pass_cycle_q <= u_qualify.passed_q[pick_win] ? pass_cycle_q[pick_win] : cycle_i;
+      issue_pass_cycle_q <= u_qualify.ordered[pick_win] ? pass_cycle_q[pick_win] : cycle_i;
     end
   end
 

@@ -3050,16 +3050,7 @@ TWO_ENGINE_TESTS = [
 # a pytest item of its own, marked as a strict expected failure, so that the
 # other tests of the build must still pass and a fixed issue fails the run
 # until its entry is removed.
-KNOWN_ISSUES = {
-    "test_slab_dropped_issue":
-        "a circuit-level window whose pick or issue was dropped while the "
-        "engines were disabled is later passed by windows with later "
-        "deadlines or of the other basis, and is released not decoded with "
-        "more than PickLatency to its latest dispatch cycle",
-    "test_slab_random":
-        "windows released not decoded with room for PickLatency after a "
-        "dropped pick or issue, as in test_slab_dropped_issue",
-}
+KNOWN_ISSUES = {}
 
 
 def build(name, engines, cycle_start, tests, known=None):
@@ -3088,11 +3079,15 @@ def test_scheduler_e4():
     build("scheduler_e4", 4, 0xFFFFF000, ALL_TESTS)
 
 
-@pytest.mark.parametrize("known", [
-    pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=text))
-    for name, text in KNOWN_ISSUES.items()])
-def test_scheduler_e4_known(known):
-    build("scheduler_e4", 4, 0xFFFFF000, None, known=known)
+# The item exists only while an issue is listed, so that no empty
+# parameter set is reported as a skip.
+if KNOWN_ISSUES:
+
+    @pytest.mark.parametrize("known", [
+        pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=text))
+        for name, text in KNOWN_ISSUES.items()])
+    def test_scheduler_e4_known(known):
+        build("scheduler_e4", 4, 0xFFFFF000, None, known=known)
 
 
 def test_scheduler_e2():
