@@ -786,8 +786,10 @@ The step rule of the decoding engine reference, the layout of the block unit
 by unit and the circuit-level graph were reviewed by a reviewer who took no
 part in them. C6 was found while the circuit-level graph was derived. C7 to
 C11 come from a reading of the finished feature, against its specification,
-by a reviewer who took no part in it, C12 from the fix of C7, and C13 from a
-probe assertion on the RAM wrapper's macro words, run across the CI suite.
+by a reviewer who took no part in it, C12 from the fix of C7, C13 from a
+probe assertion on the RAM wrapper's macro words, run across the CI suite,
+and C14 from a random stress of the dispatch beside slab streams on the
+scheduler bench.
 
 .. list-table:: Findings on the step rule and the circuit-level graph
    :header-rows: 1
@@ -1032,3 +1034,23 @@ probe assertion on the RAM wrapper's macro words, run across the CI suite.
          miter
        * ``ram_1r1w.sby``, read data against a shadow array and no storage
          collision, unbounded in three macro shapes of the flop branch
+   * - C14
+     - Seed 2, case 106 of ``test_slab_random``: every engine is disabled
+       while a circuit-level B_0 X of a d = 3 experiment is in its pick or
+       issue. (a) The cancelled issue came back behind the windows of its
+       basis that its own hold had passed over, though no slab stream
+       followed, and those windows went out first. (b) A passed-over window
+       that waited through the disabled engines kept every later window of
+       its basis out of the pick, an earlier deadline included. B_0 X was
+       released not decoded with 16 cycles of room, and B_0 Z of the same
+       deadline was dispatched in its place.
+     - medium
+     - A cancelled issue clears the pass state of the windows that its hold
+       alone passed over, and the cancelled window keeps its own place in
+       the pass order while its issue runs. A passed-over window that a pick
+       finds with no idle engine leaves the pass order and is picked by
+       deadline, keeping its ``SlabWait`` room.
+     - ``test_scheduler.py``: ``test_slab_dropped_issue``, a sweep of cuts
+       after B_0 and F_1 of both bases become ready, fails at cuts 8 to 14
+       before the fix and passes after it. ``test_slab_random`` at seeds 1
+       to 22, and ``a_passed_first`` in every scheduler test

@@ -776,6 +776,16 @@ or in the same cycle as one with an earlier deadline, also waits for that
 window's stream, because the slab streams of one basis follow each other and
 ``SlabWait`` covers one of them.
 
+A hold ends without a slab stream when the issue of its window is cancelled,
+because an engine of the window was disabled or taken before the dispatch.
+The windows that such a hold passed over are then no longer passed over, and
+none of them goes ahead of the cancelled window, which returns to the queue
+with the place in the pass order that it had before its pick. A passed-over
+window that a pick finds with no idle engine leaves the pass order and is
+picked by deadline from then on. It keeps its ``SlabWait`` cycles, but it
+waits for an engine rather than a slab stream, so the order no longer keeps
+later windows of its basis behind it.
+
 A pick that started with no idle engine is started
 again in the first cycle in which one is idle. A pick
 otherwise waits for windows whose dependencies have just been met, so that
