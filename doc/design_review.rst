@@ -788,8 +788,8 @@ part in them. C6 was found while the circuit-level graph was derived. C7 to
 C11 come from a reading of the finished feature, against its specification,
 by a reviewer who took no part in it, C12 from the fix of C7, C13 from a
 probe assertion on the RAM wrapper's macro words, run across the CI suite,
-and C14 from a random stress of the dispatch beside slab streams on the
-scheduler bench.
+and C14 and C15 from a random stress of the dispatch beside slab streams on
+the scheduler bench.
 
 .. list-table:: Findings on the step rule and the circuit-level graph
    :header-rows: 1
@@ -1054,3 +1054,20 @@ scheduler bench.
        after B_0 and F_1 of both bases become ready, fails at cuts 8 to 14
        before the fix and passes after it. ``test_slab_random`` at seeds 1
        to 22, and ``a_passed_first`` in every scheduler test
+   * - C15
+     - Seed 21, case 350 of ``test_slab_random``: every engine comes back
+       after 264 cycles off, and ``a_pick_latency`` fires on the dispatch of
+       a circuit-level X window 13 cycles after its pick started. Five
+       windows that had run out of room while the engines were away were
+       released not decoded in the cycles in which the issue could fire,
+       because that release and a dispatch share the launch toward the
+       checker, and each release delayed the dispatch by a cycle. The RTL
+       before C12 fails the same way.
+     - medium
+     - A window released not decoded is chosen only while the issue stage
+       is idle and the pick leaves the record port free, so it never meets
+       a fire cycle. The dispatch no longer waits for such a release, and
+       the assertion ``a_undecoded_apart`` states the invariant.
+     - ``test_slab_random`` at seed 21 fails before the fix and passes after
+       it, and ``a_pick_latency`` and ``a_undecoded_apart`` hold in every
+       scheduler test

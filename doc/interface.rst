@@ -749,7 +749,8 @@ below its need. Its section carries a limit of 0. The time is counted from
 the cycle after the one in which the scheduler samples the idle and enable
 state of the engines. ``PickLatency`` covers the 6 cycles of the pick, the 2
 of the issue and 4 for a round-buffer port still busy with the defect stream
-of the last dispatch.
+of the last dispatch. A window released not decoded leaves toward the
+checker only while no issue runs, so such releases never delay a dispatch.
 
 A port is held by a slab stream from the cycle after the pick result of a
 circuit-level window of its basis until the scheduler sees the end of that

@@ -211,7 +211,7 @@ module sbq_sched_issue
   assign issue_ok     = issue_state_q == IssFire && !margin_q[CycleW] &&
                         (issue_copies_q & ~avail_i) == '0;
   assign issue_cancel = issue_state_q == IssFire && !issue_ok;
-  assign fire = issue_ok && rd_free[issue_basis] && !undecoded_i;
+  assign fire = issue_ok && rd_free[issue_basis];
 
   assign idle_o = issue_state_q == IssIdle;
   assign issue_circuit = (issue_state_q == IssCapture) ? record_i.graph == GraphCircuit :
@@ -429,6 +429,12 @@ module sbq_sched_issue
   a_no_issue_in_flight :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     pick_issue_i |-> issue_state_q == IssIdle);
+
+  // A not-decoded launch is chosen only while the issue stage is idle and
+  // the pick leaves the record port alone, so it never meets a fire cycle.
+  a_undecoded_apart :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    undecoded_i |-> issue_state_q == IssIdle);
 `endif
 
 endmodule

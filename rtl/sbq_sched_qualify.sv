@@ -42,6 +42,8 @@ module sbq_sched_qualify
     // candidates of the pick in flight
     input  logic   [Entries-1:0]            in_pick_i,
     input  logic   [Entries-1:0]            blind_i,
+    // issue stage idle
+    input  logic                            issue_idle_i,
     // ports held by slab streams, by the issue alone, and issues cancelled
     input  logic   [        1:0]            held_i,
     input  logic   [        1:0]            issue_held_i,
@@ -447,13 +449,18 @@ module sbq_sched_qualify
   // cycle, so its state changes with the launch, and it is kept out of the
   // next choice and the pick. A candidate of the pick in flight waits for
   // its result, because the pick started while the window still had room.
+  // A launch shares the checker port with the dispatch, so it waits while
+  // an issue runs. Taken in the issue's fire cycle, it would delay the
+  // dispatch past PickLatency, once for every window that expired while
+  // the engines were away.
   logic [Entries-1:0] undecoded_hold;
   logic [Entries-1:0] undecoded_cand;
 
-  assign undecoded_hold     = undecoded_o ? Entries'(1) << undecoded_win_o : '0;
-  assign undecoded_cand     = expired_q & ready_i & ~undecoded_hold & ~in_pick_i;
+  assign undecoded_hold = undecoded_o ? Entries'(1) << undecoded_win_o : '0;
+  assign undecoded_cand = expired_q & ready_i & ~undecoded_hold & ~in_pick_i;
   assign undecoded_choice_o = lowest(undecoded_cand);
-  assign undecoded_launch_o = |undecoded_cand && !pick_port_i && !read_stage_q.valid;
+  assign undecoded_launch_o = |undecoded_cand && !pick_port_i && !read_stage_q.valid &&
+      issue_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -303,6 +303,7 @@ module sbq_scheduler
   logic    [   WinW-1:0]           undecoded_win_q;
   logic                            fire;
   logic                            issue_cancel;
+  logic                            issue_idle;
 
   // Windows the checker sends back, with every copy delivered but none it
   // could use, queue again like a window left with no copy.
@@ -426,6 +427,7 @@ module sbq_scheduler
       .d_i               (DistW'(record.section.d)),
       .in_pick_i         (in_pick),
       .blind_i           (blind),
+      .issue_idle_i      (issue_idle),
       .held_i            (port_held),
       .issue_held_i      (issue_held),
       .issue_drop_i      (issue_drop),
@@ -467,7 +469,6 @@ module sbq_scheduler
   logic [NumEngines-1:0]            pick_copies;
   logic [      EngW-1:0]            pick_primary;
   logic [NumEngines-1:0][      1:0] pick_rank;
-  logic                             issue_idle;
 
   always_comb begin
     for (int w = 0; w < Entries; w++) begin
