@@ -788,7 +788,7 @@ part in them. C6 was found while the circuit-level graph was derived. C7 to
 C11 come from a reading of the finished feature, against its specification,
 by a reviewer who took no part in it, C12 from the fix of C7, C13 from a
 probe assertion on the RAM wrapper's macro words, run across the CI suite,
-and C14 and C15 from a random stress of the dispatch beside slab streams on
+and C14 to C16 from a random stress of the dispatch beside slab streams on
 the scheduler bench.
 
 .. list-table:: Findings on the step rule and the circuit-level graph
@@ -1071,3 +1071,20 @@ the scheduler bench.
      - ``test_slab_random`` at seed 21 fails before the fix and passes after
        it, and ``a_pick_latency`` and ``a_undecoded_apart`` hold in every
        scheduler test
+   * - C16
+     - Seed 3, case 115 of ``test_slab_random``: a phenomenological F_1 Z
+       of a d = 5 experiment, more than ``WaitMargin`` from its latest
+       dispatch cycle, was dispatched 29 cycles after it could be picked
+       against the bench's 24. Two picks found one engine idle and one
+       scrubbing and ended without a dispatch, as the share rule asks of a
+       window with that room, and between them a circuit-level F_2 X of
+       the other basis with an earlier deadline was picked as its port hold
+       ended. The bench allowed 4 cycles of scrub for such a wait, not the
+       pick in flight, and the specification gave no bound.
+     - low
+     - None in the RTL, which follows the share rule. The interface
+       specification states that a window waiting for scrubbing engines can
+       be dispatched up to a pick after they are idle, and the bench judges
+       such a window from the end of a pick started after the last cycle in
+       which it saw fewer than two engines idle and one scrubbing.
+     - ``test_slab_random`` at seed 3, and seeds 1 to 22

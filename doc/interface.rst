@@ -788,7 +788,11 @@ waits for an engine rather than a slab stream, so the order no longer keeps
 later windows of its basis behind it.
 
 A pick that started with no idle engine is started
-again in the first cycle in which one is idle. A pick
+again in the first cycle in which one is idle. A pick whose window waits
+for scrubbing engines ends without a dispatch, and the next pick starts
+after it, so that window can be dispatched up to a pick (6 cycles) later
+than the cycle in which the engines it waits for are idle. ``WaitMargin``
+covers that delay. A pick
 otherwise waits for windows whose dependencies have just been met, so that
 they share the idle engines, but not once a ready window is within
 ``PickLatency`` plus 8 cycles of its latest dispatch cycle. The earliest ready window is therefore dispatched

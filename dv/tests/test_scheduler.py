@@ -50,6 +50,7 @@ TAIL = spec_constant("interface.rst", "Tail")
 DISPATCH_SLACK = spec_constant("interface.rst", "DispatchSlack")
 ABORT_CYCLES = spec_constant("interface.rst", "AbortCycles")
 PICK_LATENCY = spec_constant("interface.rst", "PickLatency")
+SCRUB_DIVISOR = spec_constant("interface.rst", "ScrubDivisor")
 COST_START = spec_constant("decoder.rst", "CostStart")
 COST_LOAD = spec_constant("decoder.rst", "CostLoad")
 COST_FINISH = spec_constant("decoder.rst", "CostFinish")
@@ -2596,6 +2597,14 @@ PICK_CYCLES = 6
 ISSUE_SLOT = 8
 SCRUB_WAIT = 4
 
+
+def wait_margin(bench):
+    """WaitMargin of the build: PickLatency, two scrub slices, AbortCycles
+    and 64."""
+    slice_cycles = -(-(3 * bench.d_max + 1) * bench.vpl // SCRUB_DIVISOR)
+    return PICK_LATENCY + 2 * slice_cycles + ABORT_CYCLES + 64
+
+
 # cases of one run of test_slab_random, each from a reset
 SLAB_CASES = int(os.environ.get("SBQ_SLAB_CASES", "500"))
 
@@ -2682,9 +2691,10 @@ def slab_target(bench, rng, ready):
     return rng.choice(options) if options else None
 
 
-def judge_slab_case(bench, idle):
+def judge_slab_case(bench, idle, scrubbing):
     """Failures of the slab oracles in the case just run, and counts of the
-    windows judged. idle holds the idle and enabled engines of every tick."""
+    windows judged. idle holds the idle and enabled engines of every tick,
+    scrubbing the enabled engines that scrub."""
     base = bench.cycle_base
     failures = []
     counts = dict(windows=0, hopeless=0, contended=0, limit=0, judged=0,
@@ -2778,10 +2788,26 @@ def judge_slab_case(bench, idle):
         contended = (len(w.launches) > 1 or
                      any(r - ABORT_CYCLES <= t < launch for t in drops))
         start = r + QUALIFY_CYCLES + PICK_CYCLES
-        waits = [t for t in range(r, launch) if not idle.get(t, 1) & ~sum(
-            c for d, v, c in taken if v is not w and t <= d <= t + 3)]
+
+        def free(t):
+            return idle.get(t, 1) & ~sum(
+                c for d, v, c in taken if v is not w and t <= d <= t + 3)
+
+        waits = [t for t in range(r, launch) if not free(t)]
         if waits:
             start = max(start, waits[-1] + 2)
+
+        # A window WaitMargin or more from its latest dispatch cycle waits
+        # for scrubbing engines until two are idle. A pick that finds them
+        # scrubbing dispatches nothing and runs out, so the window is judged
+        # from the end of a pick started in the cycle after the last such
+        # sample.
+        margin = wait_margin(bench)
+        scrub_waits = [t for t in range(r, launch)
+                       if rel(w.latest()) - t >= margin and scrubbing.get(t, 0)
+                       and popcount(free(t)) < 2]
+        if scrub_waits:
+            start = max(start, scrub_waits[-1] + 2 + PICK_CYCLES)
 
         # A copy withdrawn while the window waits means that the engines
         # ran short, so the window is judged from the cycle after the
@@ -2925,8 +2951,10 @@ async def test_slab_random(dut):
         off = []
         full = (1 << bench.engines) - 1
         idle = {}
+        scrubbing = {}
 
-        def hook(bench, idle=idle, starts=starts, off=off, full=full):
+        def hook(bench, idle=idle, scrubbing=scrubbing, starts=starts, off=off,
+                 full=full):
             if starts and bench.tick >= starts[0]:
                 starts.pop(0)
                 if not off or off[-1][1] <= bench.tick:
@@ -2945,10 +2973,12 @@ async def test_slab_random(dut):
             bench.eng_en = 0 if off and off[-1][0] <= bench.tick < off[-1][1] else full
             idle[bench.tick] = sum(1 << e for e, eng in enumerate(bench.eng)
                                    if eng["state"] == "idle") & bench.eng_en
+            scrubbing[bench.tick] = sum(1 << e for e, eng in enumerate(bench.eng)
+                                        if eng["state"] == "scrub") & bench.eng_en
 
         before = len(bench.errors)
         await run_until_idle(bench, limit=30000, hook=hook)
-        failures, counts = judge_slab_case(bench, idle)
+        failures, counts = judge_slab_case(bench, idle, scrubbing)
         stimulus += f"; engines off {[tuple(x) for x in off]}"
         for text in failures:
             bench.error(text)
