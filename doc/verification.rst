@@ -334,13 +334,13 @@ the two dispatch cases below beside its directed slab cases.
        disabled up to four times and brought back near the latest dispatch
        cycle of a ready window, most often one picked right behind a
        circuit-level window of its basis
-     - strict expected failure
+     - pass at seeds 1 to 22
    * - ``test_slab_dropped_issue``
      - B_0 and F_1 of both bases of a circuit-level d = 5 experiment become
        ready together, every engine is disabled at a sweep of cuts after
        that and comes back 20 cycles before the latest dispatch cycle of
        B_0 X, which must be dispatched first and decoded
-     - strict expected failure
+     - pass
 
 Every case of ``test_slab_random`` starts from a core reset with seeds of its
 own, so ``SBQ_SLAB_SEED`` (2 in CI) and ``SBQ_SLAB_CASE`` run one case alone.
@@ -355,18 +355,22 @@ it and for each window that became ready while it waited. A circuit-level
 window's latest dispatch cycle holds ``SlabWait`` and a phenomenological
 one's holds no slab wait, so a phenomenological window whose wait overlaps a
 hold of its port must also be dispatched within its allowance plus 4 cycles
-of scrub. A window that ran twice, or that met an abort of an engine that may
-still own a stream, is not judged. The stated limit of ``SlabWait`` is kept
+of scrub. A window ``WaitMargin`` or more from its latest dispatch cycle
+that saw fewer than two engines idle and one scrubbing is judged from the
+end of a pick started in the cycle after the last such sample, because that
+pick ends without a dispatch. A window that ran twice, or that met an abort
+of an engine that may still own a stream, is not judged. The stated limit of ``SlabWait`` is kept
 out by detection: a circuit-level window is not judged when another
 circuit-level window of its basis was passed over no more than 14 cycles
 after it and dispatched while it waited. Slab streams of one basis must not
 overlap, and every launch, dispatch, final and ring release is checked as in
 the other cases of the bench.
 
-A seed holds about 8,100 windows. It judges about 2,960 of them, 370 within
-8 cycles of their allowance and 300 passed over by a hold, and leaves out 84
-for the stated limit and 260 for aborts and second runs. A seed takes 24 s to
-38 s on one core of a shared machine. The results are given below.
+A seed holds about 8,100 windows. On the current RTL it judges 2,879 to
+3,170 of them (3,010 on average over seeds 1 to 22), about 410 within 8
+cycles of their allowance and 300 passed over by a hold, and leaves out
+about 90 for the stated limit and 250 for aborts and second runs. A seed
+takes 27 s to 35 s on a shared machine. The results are given below.
 
 .. list-table:: Results of test_slab_random
    :header-rows: 1
@@ -383,7 +387,7 @@ for the stated limit and 260 for aborts and second runs. A seed takes 24 s to
        A_1 Z of a phenomenological d = 5 experiment, 12 cycles of room,
        behind the Z stream of a circuit-level F_0). No failure of C12 (c) was
        seen.
-   * - current
+   * - before design review C14 and C15, with the bench before C16
      - 2, 3, 4, 9, 11, 14, 15, 16, 17, 20 and 21 of 1 to 22
      - circuit-level windows released not decoded with 12 to 24 cycles of
        room after every engine was disabled while they were ready (seed 2
@@ -392,12 +396,17 @@ for the stated limit and 260 for aborts and second runs. A seed takes 24 s to
        dispatched 29 cycles after it could be picked against 24 (seed 3 case
        115), and the scheduler's assertion ``a_pick_latency`` (seed 21 case
        350, which fires on the RTL before the C12 changes too)
+   * - current
+     - none of 1 to 22
+     - none
 
-The first class is reduced to ``test_slab_dropped_issue``: on the current
-RTL B_0 X is released not decoded, and a window with a later deadline or of
-the other basis dispatched first, at cuts 8 to 14, and on the RTL before the
-C12 changes it is dispatched first and decoded at every cut. The case takes
-about 1 s.
+The first class is reduced to ``test_slab_dropped_issue``: on the RTL before
+the fix of C14, B_0 X is released not decoded, and a window with a later
+deadline or of the other basis dispatched first, at cuts 8 to 14. On the RTL
+before the C12 changes and on the current RTL it is dispatched first and
+decoded at every cut. The case takes about 1 s. The second class is design
+review C15, and the third is C16, a bench allowance that left out the pick
+in flight of a window waiting for scrubbing engines.
 
 Limits of the checks
 --------------------
@@ -2446,19 +2455,13 @@ with its reason.
   follow each other, and ``SlabWait`` covers one of them (design review
   C12). ``test_slab_random`` meets such windows and leaves them out of its
   check, so no test measures their wait.
-* A circuit-level window whose pick or issue is dropped, because every
-  engine was disabled before its dispatch, is later passed by windows with
-  later deadlines or of the other basis and released not decoded with more
-  than ``PickLatency`` to its latest dispatch cycle
-  (``test_scheduler.py::test_slab_dropped_issue`` and ``test_slab_random``,
-  strict expected failures). The RTL before the last two scheduler changes
-  of C12 dispatches it first.
-* The scheduler's assertion ``a_pick_latency`` fires in ``test_slab_random``
-  at seed 21, case 350, where every engine comes back after 264 cycles off
-  and a circuit-level X window is dispatched 14 cycles later, on the current RTL
-  and on the RTL before the C12 changes. A phenomenological window of seed 3,
-  case 115, is dispatched 29 cycles after it could be picked against an
-  allowance of 24, and neither case has been reduced.
+* A pick whose earliest window waits for scrubbing engines ends without a
+  dispatch, as the share rule asks, and the other windows of that pick wait
+  for the next pick. A window with a later deadline but a need larger by
+  about ``WaitMargin`` can have its latest dispatch cycle within
+  ``PickLatency`` while the earliest one waits, and can then be released not
+  decoded with an engine idle. This was found by reading the pick. No test
+  builds the case, and ``test_slab_random`` at seeds 1 to 22 did not meet it.
 * The path tasks of the control proof each run one experiment of one graph,
   so no experiment of the other graph is in flight beside it. The free-start
   ``control`` tasks, which allow both graphs, have not been run since the

@@ -172,5 +172,7 @@ The verification report lists the known issues, each with its reason
 the circuit-mode units are
 below the 300 ps synthesis aim; `make pnr` has run on the current RTL for
 eleven units, with the checker failing on hold and the growth, fusion, peeling, engine and scheduler layouts not run, and `make synth-full` fails at -254.3 ps on a path that the RAM wrapper's new write buffer lengthened only; where a round 0 is counted differs from the
-interface specification in three cases of length and bank errors; and the
+interface specification in three cases of length and bank errors; a pick
+that waits for scrubbing engines for its earliest window can, by reading,
+cost a later-deadline window with a much larger need its dispatch; and the
 stuck growth node is not retired within 20 windows.
