@@ -299,6 +299,7 @@ module sbq_sched_qualify
   logic [Entries-1:0] late_held_q;
   logic [Entries-1:0] passed_q;
   logic [Entries-1:0] pass_new;
+  logic [Entries-1:0] pass_keep;
   logic [Entries-1:0] late_now;
   logic [  TimeW-1:0] held_start;
   logic [  TimeW-1:0] late_start;
@@ -371,7 +372,6 @@ module sbq_sched_qualify
   // order. A waiting window leaves the order once it is dispatched or runs
   // out of room.
   logic [Entries-1:0]              pass_wait;
-  logic [Entries-1:0]              pass_keep;
   logic [Entries-1:0]              pass_issue_q;
   logic [Entries-1:0]              demoted_q;
   logic [Entries-1:0]              ordered;
