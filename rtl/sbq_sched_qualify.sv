@@ -450,9 +450,7 @@ module sbq_sched_qualify
   // next choice and the pick. A candidate of the pick in flight waits for
   // its result, because the pick started while the window still had room.
   // A launch shares the checker port with the dispatch, so it waits while
-  // an issue runs. Taken in the issue's fire cycle, it would delay the
-  // dispatch past PickLatency, once for every window that expired while
-  // the engines were away.
+  // an issue runs rather than push the dispatch past PickLatency.
   logic [Entries-1:0] undecoded_hold;
   logic [Entries-1:0] undecoded_cand;
 
