@@ -20,21 +20,24 @@ taken on release 1.0 RTL unless it names another RTL. The current RTL is
 release 1.0 with the step rule of the decoding engine reference, the split
 scheduler, the engine's control in a unit of its own, the circuit-level graph
 (the weight table and its registers, the round-0 bank latch, the slab streams
-and the engines in circuit mode), and the fixes of design review C7, C12, C13
-and R50 to R57: a pick that passes over the circuit-level windows of a port
-held by a slab stream and takes them in the order the holds passed them over,
-the RAM wrapper's write buffer, the frame's section slots with the release gap,
+and the engines in circuit mode), and the fixes of design review C7, C12 to
+C15 and R50 to R57: a pick that passes over the circuit-level windows of a
+port held by a slab stream and takes them in the order the holds passed them
+over, a cancelled issue that passes nothing over, a not-decoded release that
+waits for the issue, the RAM wrapper's write buffer, the frame's section slots with the release gap,
 the reset pins through the fences, the reset ``pslverr`` flop and the refusal
 of a table write in the latch cycle. The RTL before the review fixes is that
 of the previous landing, and the RTL before circuit mode that of the landing
 before it, with the weight table and a round 0 in circuit mode rejected.
 The last two scheduler changes of C12 (holds that pass over circuit-level
-windows only, and the pass order) came after the runs of this report. On
-them only the scheduler bench, the ``make formal`` tasks of ``control``,
-``sched_order`` and ``epoch``, the CI builds of ``test_top_dispatch.py`` and
-``test_top_circuit.py``, and the scheduler's mutant rows (M02, M09, M11, M31
-and M33, all killed) were run, and every other figure marked current was
-taken on the scheduler before them.
+windows only, and the pass order) and the fixes of C14 and C15 came after
+the runs of this report. On the current scheduler only the scheduler bench
+(``test_slab_random`` at seeds 1 to 22 among them), ``make lint``,
+``make elab``, every task of ``make formal``, the CI builds of
+``test_top_dispatch.py`` and ``test_top_circuit.py``, and the scheduler's
+mutant rows (M02, M09, M11, M31 and M33, all killed) were run, and every
+other figure marked current was taken on the scheduler before the C12
+changes.
 
 Runs
 ====
