@@ -786,8 +786,10 @@ The step rule of the decoding engine reference, the layout of the block unit
 by unit and the circuit-level graph were reviewed by a reviewer who took no
 part in them. C6 was found while the circuit-level graph was derived. C7 to
 C11 come from a reading of the finished feature, against its specification,
-by a reviewer who took no part in it, C12 from the fix of C7, and C13 from a
-probe assertion on the RAM wrapper's macro words, run across the CI suite.
+by a reviewer who took no part in it, C12 from the fix of C7, C13 from a
+probe assertion on the RAM wrapper's macro words, run across the CI suite,
+and C14 to C16 from a random stress of the dispatch beside slab streams on
+the scheduler bench.
 
 .. list-table:: Findings on the step rule and the circuit-level graph
    :header-rows: 1
@@ -1036,3 +1038,57 @@ probe assertion on the RAM wrapper's macro words, run across the CI suite.
          assertion on
        * ``make synth-full`` at +157.4 ps and ``make pnr-checker
          SBQ_DMAX=5 SBQ_ENGINES=2`` with positive hold slack at both corners
+   * - C14
+     - Seed 2, case 106 of ``test_slab_random``: every engine is disabled
+       while a circuit-level B_0 X of a d = 3 experiment is in its pick or
+       issue. (a) The cancelled issue came back behind the windows of its
+       basis that its own hold had passed over, though no slab stream
+       followed, and those windows went out first. (b) A passed-over window
+       that waited through the disabled engines kept every later window of
+       its basis out of the pick, an earlier deadline included. B_0 X was
+       released not decoded with 16 cycles of room, and B_0 Z of the same
+       deadline was dispatched in its place.
+     - medium
+     - A cancelled issue clears the pass state of the windows that its hold
+       alone passed over, and the cancelled window keeps its own place in
+       the pass order while its issue runs. A passed-over window that a pick
+       finds with no idle engine leaves the pass order and is picked by
+       deadline, keeping its ``SlabWait`` room.
+     - ``test_scheduler.py``: ``test_slab_dropped_issue``, a sweep of cuts
+       after B_0 and F_1 of both bases become ready, fails at cuts 8 to 14
+       before the fix and passes after it. ``test_slab_random`` at seeds 1
+       to 22, and ``a_passed_first`` in every scheduler test
+   * - C15
+     - Seed 21, case 350 of ``test_slab_random``: every engine comes back
+       after 264 cycles off, and ``a_pick_latency`` fires on the dispatch of
+       a circuit-level X window 13 cycles after its pick started. Five
+       windows that had run out of room while the engines were away were
+       released not decoded in the cycles in which the issue could fire,
+       because that release and a dispatch share the launch toward the
+       checker, and each release delayed the dispatch by a cycle. The RTL
+       before C12 fails the same way.
+     - medium
+     - A window released not decoded is chosen only while the issue stage
+       is idle and the pick leaves the record port free, so it never meets
+       a fire cycle. The dispatch no longer waits for such a release, and
+       the assertion ``a_undecoded_apart`` states the invariant.
+     - ``test_slab_random`` at seed 21 fails before the fix and passes after
+       it, and ``a_pick_latency`` and ``a_undecoded_apart`` hold in every
+       scheduler test
+   * - C16
+     - Seed 3, case 115 of ``test_slab_random``: a phenomenological F_1 Z
+       of a d = 5 experiment, more than ``WaitMargin`` from its latest
+       dispatch cycle, was dispatched 29 cycles after it could be picked
+       against the bench's 24. Two picks found one engine idle and one
+       scrubbing and ended without a dispatch, as the share rule asks of a
+       window with that room, and between them a circuit-level F_2 X of
+       the other basis with an earlier deadline was picked as its port hold
+       ended. The bench allowed 4 cycles of scrub for such a wait, not the
+       pick in flight, and the specification gave no bound.
+     - low
+     - None in the RTL, which follows the share rule. The interface
+       specification states that a window waiting for scrubbing engines can
+       be dispatched up to a pick after they are idle, and the bench judges
+       such a window from the end of a pick started after the last cycle in
+       which it saw fewer than two engines idle and one scrubbing.
+     - ``test_slab_random`` at seed 3, and seeds 1 to 22

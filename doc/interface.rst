@@ -749,7 +749,8 @@ below its need. Its section carries a limit of 0. The time is counted from
 the cycle after the one in which the scheduler samples the idle and enable
 state of the engines. ``PickLatency`` covers the 6 cycles of the pick, the 2
 of the issue and 4 for a round-buffer port still busy with the defect stream
-of the last dispatch.
+of the last dispatch. A window released not decoded leaves toward the
+checker only while no issue runs, so such releases never delay a dispatch.
 
 A port is held by a slab stream from the cycle after the pick result of a
 circuit-level window of its basis until the scheduler sees the end of that
@@ -776,8 +777,22 @@ or in the same cycle as one with an earlier deadline, also waits for that
 window's stream, because the slab streams of one basis follow each other and
 ``SlabWait`` covers one of them.
 
+A hold ends without a slab stream when the issue of its window is cancelled,
+because an engine of the window was disabled or taken before the dispatch.
+The windows that such a hold passed over are then no longer passed over, and
+none of them goes ahead of the cancelled window, which returns to the queue
+with the place in the pass order that it had before its pick. A passed-over
+window that a pick finds with no idle engine leaves the pass order and is
+picked by deadline from then on. It keeps its ``SlabWait`` cycles, but it
+waits for an engine rather than a slab stream, so the order no longer keeps
+later windows of its basis behind it.
+
 A pick that started with no idle engine is started
-again in the first cycle in which one is idle. A pick
+again in the first cycle in which one is idle. A pick whose window waits
+for scrubbing engines ends without a dispatch, and the next pick starts
+after it, so that window can be dispatched up to a pick (6 cycles) later
+than the cycle in which the engines it waits for are idle. ``WaitMargin``
+covers that delay. A pick
 otherwise waits for windows whose dependencies have just been met, so that
 they share the idle engines, but not once a ready window is within
 ``PickLatency`` plus 8 cycles of its latest dispatch cycle. The earliest ready window is therefore dispatched

@@ -52,6 +52,8 @@ module sbq_sched_issue
     // slab streams and the ports they hold
     input  logic       [           1:0]            slab_busy_i,
     output logic       [           1:0]            held_o,
+    output logic       [           1:0]            issue_held_o,
+    output logic       [           1:0]            issue_drop_o,
     // engines
     output logic       [NumEngines-1:0]            dispatch_valid_o,
     output dispatch_t                              dispatch_o,
@@ -209,16 +211,19 @@ module sbq_sched_issue
   assign issue_ok     = issue_state_q == IssFire && !margin_q[CycleW] &&
                         (issue_copies_q & ~avail_i) == '0;
   assign issue_cancel = issue_state_q == IssFire && !issue_ok;
-  assign fire = issue_ok && rd_free[issue_basis] && !undecoded_i;
+  assign fire = issue_ok && rd_free[issue_basis];
 
   assign idle_o = issue_state_q == IssIdle;
   assign issue_circuit = (issue_state_q == IssCapture) ? record_i.graph == GraphCircuit :
       issue_circuit_q;
 
+  // The hold of a circuit-level issue in flight is reported apart, because
+  // a cancel ends it without a slab stream.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      held_o[b] = fired_circuit_q[b] || slab_busy_q[b] ||
-          (issue_state_q != IssIdle && issue_circuit && issue_basis == basis_e'(b));
+      issue_held_o[b] = issue_state_q != IssIdle && issue_circuit && issue_basis == basis_e'(b);
+      issue_drop_o[b] = issue_cancel && issue_held_o[b];
+      held_o[b] = fired_circuit_q[b] || slab_busy_q[b] || issue_held_o[b];
     end
   end
   assign fire_o = fire;
@@ -424,6 +429,12 @@ module sbq_sched_issue
   a_no_issue_in_flight :
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     pick_issue_i |-> issue_state_q == IssIdle);
+
+  // A not-decoded launch is chosen only while the issue stage is idle and
+  // the pick leaves the record port alone, so it never meets a fire cycle.
+  a_undecoded_apart :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    undecoded_i |-> issue_state_q == IssIdle);
 `endif
 
 endmodule
