@@ -21,25 +21,18 @@ release 1.0 with the step rule of the decoding engine reference, the split
 scheduler, the engine's control in a unit of its own, the circuit-level graph
 (the weight table and its registers, the round-0 bank latch, the slab streams
 and the engines in circuit mode), and the fixes of design review C7, C12 to
-C15 and R50 to R57: a pick that passes over the circuit-level windows of a
+C16 and R50 to R57: a pick that passes over the circuit-level windows of a
 port held by a slab stream and takes them in the order the holds passed them
 over, a cancelled issue that passes nothing over, a not-decoded release that
-waits for the issue, the RAM wrapper's write buffer, the frame's section slots with the release gap,
-the reset pins through the fences, the reset ``pslverr`` flop and the refusal
-of a table write in the latch cycle. The RTL before the review fixes is that
-of the previous landing, and the RTL before circuit mode that of the landing
-before it, with the weight table and a round 0 in circuit mode rejected.
-The last two scheduler changes of C12 (holds that pass over circuit-level
-windows only, and the pass order) and the fixes of C14 and C15 came after
-the runs of this report. On the current scheduler only the scheduler bench
-(``test_slab_random`` at seeds 1 to 22 among them), ``make lint``,
-``make elab``, every task of ``make formal``, the CI builds of
-``test_top_dispatch.py`` and ``test_top_circuit.py``, and the scheduler's
-mutant rows (M02, M09, M11, M31 and M33, all killed) were run, and every
-other figure marked current was taken on the scheduler before the C12
-changes, but for the engine soaks (``make soak-engine`` and ``make
-soak-engine-circuit``), which ran on this tree and whose bench holds no
-scheduler.
+waits for the issue, the RAM wrapper's write stage, the engine's timing cuts,
+the frame's section slots with the release gap, the reset pins through the
+fences, the reset ``pslverr`` flop and the refusal of a table write in the
+latch cycle. The RTL before the write stage is that of the previous landing,
+which had a write buffer in place of the write stage and none of the
+engine's timing cuts and the scheduler changes after C12's first fix. The
+RTL before the review fixes is that of the landing before it, and the RTL
+before circuit mode that of the landing before that, with the weight table
+and a round 0 in circuit mode rejected.
 
 Runs
 ====
@@ -123,6 +116,92 @@ The runs on the current RTL are listed below.
      - Run
      - Outcome
    * - ``make ci`` (``.ci/run``)
+     - on a clean clone with an empty home folder, pinned to two cores
+     - @@CI2@@ (see `CI time`_)
+   * - ``make ci`` (``.ci/run``) on eight cores with nothing beside it
+     - no, because layouts used the other six cores throughout
+     -
+   * - ``test_scheduler.py``, ``test_top_dispatch.py``,
+       ``test_top_circuit.py``, ``make lint``, ``make elab``, every task of
+       ``make formal``, the scheduler's mutant rows
+     - yes, before the two-core CI run, with ``test_slab_random`` at seeds
+       1 to 22
+     - pass (see `Dispatch beside slab streams`_)
+   * - ``make soak-engine``
+     - yes, pinned to two cores
+     - pass, no failure in 8,000 windows, 1,846 of them overflowed, 817 s
+       (see `Random windows`_)
+   * - ``make soak-engine-circuit``
+     - yes, pinned to two cores
+     - pass, 4,499 windows compared in 315 s, every corrected edge equal to
+       the model (see `Circuit-level windows`_)
+   * - ``make soak-top``
+     - yes
+     - fail, 8 passed, 1 expected failure and 2 failures in 49 minutes:
+       the fault probe's held growth support bit changed results and was
+       never retired, and the stuck-bit probe's held root-table bit 3
+       changed nothing. No collision or write-stage assertion of the RAM
+       wrapper fired (see `Known issues`_)
+   * - ``make synth-full``
+     - yes
+     - pass, +157.4 ps, 642,250 cells (see `Synthesis`_)
+   * - ``make synth-engine``, ``make synth-grow``, ``make synth-fuse``,
+       ``make synth-peel``
+     - yes
+     - pass, the engine at +94.4 ps and its growth, fusion and peeling units
+       at +139.9, +233.3 and +222.7 ps (see `Synthesis`_)
+   * - ``make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`` for the checker, frame,
+       handoff, ingest, register file, release timer, round buffer and
+       weight table
+     - yes
+     - every unit routed with no DRC violation and positive slack at both
+       corners (see `Layout`_)
+   * - ``make pnr-peel SBQ_DMAX=11 SBQ_ENGINES=4``
+     - yes
+     - fail, setup -11.6 ps at WC on an input port path (see `Layout`_)
+   * - ``make pnr-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``
+     - yes
+     - fail, setup -199.7 ps at WC on the path to ``abort_o`` (see
+       `Layout`_)
+   * - ``make pnr-engine SBQ_DMAX=5 SBQ_ENGINES=2``
+     - yes, stopped by the machine's memory in detailed routing
+     - no layout (see `Layout`_)
+   * - ``make pnr-grow SBQ_DMAX=11 SBQ_ENGINES=4``
+     - yes, stopped by the machine's memory in detailed routing
+     - no layout (see `Layout`_)
+   * - ``make gls``
+     - yes
+     - pass, 3 records at exactly ``L`` and equal to the model (see
+       `Gate-level run`_)
+   * - ``test_engine.py``, ``test_engine_circuit.py``,
+       ``test_engine_smoke.py``, ``test_engine_meet.py``,
+       ``test_engine_backstop.py``, ``test_fuse.py``, ``test_peel.py`` and
+       ``test_top_circuit.py``, as ``make test`` runs them
+     - yes, pinned to two cores, before the two-core CI run
+     - pass: the engine, fusion and peeling benches 46 passed and 12
+       skipped (the long runs outside CI), ``test_top_circuit.py`` 20
+       passed and 3 skipped (its long cases)
+   * - ``make formal`` tasks ``fuse_parity:bmc`` and ``fuse_parity:bmc_pair``
+     - yes
+     - pass, to depths 15 and 13
+   * - ``make pnr-fuse SBQ_DMAX=11 SBQ_ENGINES=4``, the rest of ``make
+       synth``, ``make sanity``, ``make sanity-circuit-rtl``, ``make
+       engine-search``, ``make top-sweep``, ``make top-long``, ``make
+       formal-deep``
+     - no
+     -
+
+The runs of the previous landing, on the RTL before the write stage, are
+listed below.
+
+.. list-table:: Runs on the RTL before the write stage
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Make target
+     - Run
+     - Outcome
+   * - ``make ci`` (``.ci/run``)
      - on a clean clone with an empty home folder, on eight cores with
        nothing beside it
      - pass, 1,793 s (see `CI time`_)
@@ -140,47 +219,23 @@ The runs on the current RTL are listed below.
      - yes, before the reset of the RAM wrapper's buffer flag
      - every unit routed with no DRC violation and positive slack at both
        corners, but the checker, which failed on hold in clock tree
-       synthesis (see `Layout`_)
+       synthesis
    * - ``make synth-full``, ``make synth-weight_table SBQ_DMAX=5
        SBQ_ENGINES=2``, ``make gls``
      - yes
      - ``make synth-full`` fails at -254.3 ps, ``make synth-weight_table``
        +340.5 ps (see `Synthesis`_), ``make gls`` passes (see `Gate-level
-       run`_), each before the RAM wrapper's write stage and the engine's
-       timing changes
-   * - ``make synth-engine``, ``make synth-grow``, ``make synth-fuse``,
-       ``make synth-peel``
-     - yes
-     - pass, the engine at +94.4 ps and its growth, fusion and peeling units
-       at +139.9, +233.3 and +222.7 ps (see `Synthesis`_)
-   * - ``test_engine.py``, ``test_engine_circuit.py``,
-       ``test_engine_smoke.py``, ``test_engine_meet.py``,
-       ``test_engine_backstop.py``, ``test_fuse.py``, ``test_peel.py`` and
-       ``test_top_circuit.py``, as ``make test`` runs them
-     - yes, pinned to two cores
-     - pass: the engine, fusion and peeling benches 46 passed and 12
-       skipped (the long runs outside CI), ``test_top_circuit.py`` 20
-       passed and 3 skipped (its long cases)
-   * - ``make formal`` tasks ``fuse_parity:bmc`` and ``fuse_parity:bmc_pair``
-     - yes
-     - pass, to depths 15 and 13
-   * - ``make soak-engine``
-     - yes, pinned to two cores
-     - pass, no failure in 8,000 windows, 1,846 of them overflowed, 817 s
-       (see `Random windows`_)
-   * - ``make soak-engine-circuit``
-     - yes, pinned to two cores
-     - pass, 4,499 windows compared in 315 s, every corrected edge equal to
-       the model (see `Circuit-level windows`_)
+       run`_)
    * - ``make pnr`` of the ``D_MAX`` 5 engine and scheduler and of the
        growth, fusion and peeling units, the rest of ``make synth``, ``make
        sanity``, ``make engine-search``, ``make top-sweep``, ``make
-       top-long``, ``make soak-top``, ``make formal-deep``
+       top-long``, ``make soak-engine``, ``make soak-top``, ``make
+       formal-deep``
      - no
      -
 
-The runs of the two landings before this one are listed below, on the RTL
-before the review fixes unless a row names another.
+The runs of the two landings before the previous one are listed below, on
+the RTL before the review fixes unless a row names another.
 
 .. list-table:: Runs on the RTL before the review fixes
    :header-rows: 1
@@ -1621,21 +1676,21 @@ Synthesis
 Current RTL
 -----------
 
-``make synth-full`` was run on the current RTL with the scheduler before its
-last change (the undecoded launch's wait for an issue in flight, see
-`Dispatch beside slab streams`_), with the same settings as the runs of the
-next section, pinned to three cores beside layouts. It passed in 36 minutes
-with a peak of 4.0 GB, at +157.4 ps. Its worst path is the one that ``make
-synth-engine`` reports for the engine alone below: the fusion unit's landing
-register through the link follow into a root-table macro, with 23 levels.
-The worst path between two units runs from the growth evaluator's
-``data_valid_q`` into the fusion unit's ``side_q``, at +294.8 ps with 30
-levels. The worst port path is +339.7 ps (``s_axis_syn_tlast`` to
-``s_axis_syn_tready``). The hold figures are taken with ideal clocks before
-placement, where the minimum output delay of -80 ps is not met by a flop
-driving an output directly (-20.3 ps at ``flip_o``), and are no sign-off
-figure. The results are given below, with the weight table's run, which was
-made before the RAM wrapper's write stage.
+``make synth-full`` was run on the current RTL, with the same settings as
+the runs of the next section, pinned to three cores beside layouts and the
+two-core CI run. It passed in 42 minutes (31 of them in Yosys, at a peak of
+4.0 GB), at +157.4 ps. Its worst path is the one that ``make synth-engine``
+reports for the engine alone below: the fusion unit's landing register
+through the link follow into a root-table macro, with 23 levels. The worst
+path between two units runs from the growth evaluator's ``data_valid_q``
+into the fusion unit's ``side_q``, at +294.8 ps with 30 levels. The worst
+port path is +339.7 ps (``s_axis_syn_tlast`` to ``s_axis_syn_tready``). The
+hold figures are taken with ideal clocks before placement, where the
+minimum output delay of -80 ps is not met by a flop driving an output
+directly (-20.3 ps at ``flip_o``), and are no sign-off figure. A run on the
+scheduler before its last change (design review C15) gave the same slacks
+with 235 more cells. The results are given below, with the weight table's
+run, which was made before the RAM wrapper's write stage.
 
 .. list-table:: Synthesis of the current RTL at 2,083 ps, slow corner, before placement
    :header-rows: 1
@@ -1648,7 +1703,7 @@ made before the RAM wrapper's write stage.
      - Setup slack (ps)
    * - full top, ``D_MAX`` 11, four engines
      - ``make synth-full``
-     - 642,485 (75,906 flops)
+     - 642,250 (75,906 flops)
      - 486
      - +157.4, fusion landing register to a root-table macro (worst
        internal), +294.8 between two units, +339.7 at the ports
@@ -1662,7 +1717,7 @@ made before the RAM wrapper's write stage.
 The full top had 294,120 cells at release 1.0. The circuit-level engines
 account for most of the growth: the six units of one engine hold about
 124,000 cells, its growth unit 65,528 with 45 macros. Of the other units,
-the checker holds 46,037 cells, the scheduler 32,718, the round buffer
+the checker holds 46,037 cells, the scheduler 32,679, the round buffer
 15,337 and the frame 13,312. Before the RAM wrapper's write stage and the
 engine's timing changes below, the same target failed at -254.3 ps, on a
 path from the growth evaluator through fusion into a peeling state bank that
@@ -2024,7 +2079,47 @@ RAMs' write data ran from the input ports through the wrapper's write
 decision to the macros' pins. The write stage puts a flop in that path, and
 the run added 4,281 hold buffers, at the ports in front of the stage flops.
 
-@@ENGINE_SCHED_PEEL@@
+The peeling unit of the default engine (``make pnr-peel SBQ_DMAX=11
+SBQ_ENGINES=4``, three cores) was routed with no DRC violation and no
+unrouted net in 70 minutes, 55 of them in detailed routing at a peak of
+13.8 GB, with 25,147 cells, but fails setup at WC by 11.6 ps (BC +735.7 ps,
+hold +70.6 ps at WC and +28.4 ps at BC). The failing path starts at the
+input port ``clear_i``, whose SDC input delay is a third of the period,
+passes 14 hold buffers that hold repair put on the port (about 430 ps at
+WC, 3,789 hold buffers in all), and reaches a state-bank read address and
+the RAM wrapper's read-address compare at a macro. In the engine this port
+is driven by the control flop ``clear_q``. The growth unit of the default
+engine (``make pnr-grow SBQ_DMAX=11 SBQ_ENGINES=4``, 66,002 cells and 45
+macros at synthesis, core utilization 30 %) passed global routing with no
+overflow, and its detailed routing was stopped by the machine's memory
+after 28 minutes at 20.6 GB, in its first pass. The fusion unit was not
+laid out on the current RTL.
+
+The engine of the ``D_MAX`` 5 two-engine build (``make pnr-engine
+SBQ_DMAX=5 SBQ_ENGINES=2``, three cores) has 100,136 cells at synthesis,
+against 33,734 before circuit mode, and 107,026 instances after placement.
+It passed global routing with no overflow (23.5 % of M2 used, 695,595 um of
+wire, 19 minutes at a peak of 3.0 GB), and its detailed routing was stopped
+by the machine's memory at 21.4 GB, past 10 % of its first pass. The
+machine has 24 GB, and the run of 16.6 GB before circuit mode routed an
+engine of a third of the size, so a second attempt on the same machine was
+not made. The engine of that build has no layout on the current RTL.
+
+The scheduler of the ``D_MAX`` 5 two-engine build (``make pnr-scheduler
+SBQ_DMAX=5 SBQ_ENGINES=2``, three cores to global routing and four in
+detailed routing) was routed with no DRC violation and no unrouted net,
+with 32,921 cells, in 45 minutes of detailed routing at a peak of 11.1 GB,
+but fails setup at WC by 199.7 ps (BC +534.9 ps, hold +62.4 ps at WC and
++27.2 ps at BC). The failing path runs from the window table's state flops
+through the qualify stage's pass and hold terms and the pick's preemption
+choice to the engine tracker's ``drop_onehot`` and out of the port
+``abort_o``, whose SDC output delay is a third of the period. The preemption
+abort leaves the scheduler in the cycle of the pick's choice, so the path
+has no register between the table and the port. Before placement at
+``D_MAX`` 11 a path to the same port, from the record RAM's macro, was the
+scheduler's worst, at +13.5 ps with 24 levels and 31,360 cells (``make
+synth-scheduler``, on the scheduler before the fixes of C14 and C15).
+
 
 Units of the D_MAX 5 two-engine build
 -------------------------------------
@@ -2310,13 +2405,15 @@ crossed from all nine macros of a table to one multiplexer.
 Gate-level run
 ==============
 
-On the current RTL, ``make gls`` passed: every control output was known 18
-cycles after the reset pins rose, and the d = 3 experiment ran to its end,
-releasing 3 records, each exactly ``L`` after its close and equal to the
-model, in 509 s of simulation. On the tree before the reset of the RAM
-wrapper's buffer flag the same run failed, because the unreset flag of an instance read in every
-cycle stayed unknown and ``s_axis_syn_tready`` became unknown at 3,496 ns
-(design review C13). The run on release 1.0 RTL is described below.
+On the current RTL, ``make gls`` passed in 20 minutes, pinned to six cores
+beside a layout and the two-core CI run: 10 minutes of synthesis and 545 s
+of simulation. Every control output was known 18 cycles after the reset
+pins rose, and the d = 3 experiment ran to its end, releasing 3 records,
+each exactly ``L`` after its close and equal to the model. The same run
+passed on the RTL before the write stage. On the tree before the reset of
+the RAM wrapper's former buffer flag it failed, because the unreset flag of
+an instance read in every cycle stayed unknown and ``s_axis_syn_tready``
+became unknown at 3,496 ns (design review C13). The run on release 1.0 RTL is described below.
 
 The gate-level run was measured by ``make gls`` (under its name
 ``make gls-synth``) on the synthesized ``D_MAX`` 3 two-engine top, which the
@@ -2543,10 +2640,6 @@ Known issues
 Every missed target, failing test and feature not yet built is listed below
 with its reason.
 
-* Synthesis of the circuit-mode units before placement is below the 300 ps
-  aim on the RTL before the review fixes: growth +139.9 ps (its fusion-queue
-  edge leaves through the edge geometry unit without a register), peeling
-  +235 ps. The units were not synthesized again on the current RTL.
 * A circuit-level window that a slab hold passes over together with another
   window of its basis with an earlier deadline waits for that window's slab
   stream as well, so it can use more than its ``SlabWait`` and be released
@@ -2601,26 +2694,28 @@ with its reason.
   routing needs more than the 23.9 GB this machine has, so the paths between
   its units and the engine's lookup multiplexer are timed before placement
   only (``make synth-engine``).
-* ``make pnr`` has run on the current RTL, before the reset of the RAM
-  wrapper's buffer flag, for the units of `Layout`_ only. The checker failed
-  on hold at its copy RAMs' macro inputs, which the write buffer drives from
-  flops through one multiplexer. The ``D_MAX`` 5 engine and scheduler and the
-  default engine's growth, fusion and peeling units were laid out only
-  before the review fixes or before circuit mode, with the old port
-  constraints.
-* ``make synth-full`` failed at -254.3 ps before placement, before the
-  RAM wrapper's write stage and the engine's timing changes, on a path
-  inside each engine from the growth evaluator through the growth, frontier,
-  feed and fusion units into a peeling state bank, which ended in about ten
-  levels of the RAM wrapper's write decision and lane mask (design review
-  C13). The top's ports were at +339.7 ps. That path is now cut, and the
-  engine alone passes at +94.4 ps, but the full top and the other units and
-  tops of ``make synth`` have not been run on the current RTL.
+* ``make pnr`` fails on the current RTL. The peeling unit of the default
+  engine (``make pnr-peel SBQ_DMAX=11 SBQ_ENGINES=4``) is routed with no DRC
+  violation but misses setup at WC by 11.6 ps, on a path from its input
+  port ``clear_i`` through 14 hold buffers that hold repair put on the port
+  (about 430 ps) into a state-bank read address. The growth unit of the
+  default engine (20.6 GB) and the engine of the ``D_MAX`` 5 build (21.4 GB,
+  107,026 instances) were stopped by the machine's 24 GB in detailed routing,
+  and the fusion unit of the default engine was not laid out on the current
+  RTL, because it routes in about 100 minutes at 15 GB and no run of that
+  size fitted beside the others. The scheduler of the ``D_MAX`` 5 build
+  (``make pnr-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``) is routed with no DRC
+  violation but misses setup at WC by 199.7 ps, on the preemption abort,
+  which runs without a register from the window table through the qualify
+  stage and the pick to the port ``abort_o``.
 * The engine and its growth, fusion and peeling units are below the aim of
-  +300 ps before placement (+94.4, +139.9, +233.3 and +222.7 ps). The
-  worst paths of the engine and of the fusion unit are the link follow,
-  which ends in about ten levels of the RAM wrapper's write decision,
-  because that decision depends on the read address of the same cycle.
+  +300 ps before placement (+94.4, +139.9, +233.3 and +222.7 ps), and so is
+  the full top (+157.4 ps). The worst paths of the engine, the full top and
+  the fusion unit are the link follow, where a landed link issues the next
+  read in the same cycle and its address passes the RAM wrapper's
+  read-address compare at a root-table or link-table macro. The growth
+  unit's worst path leaves through the edge geometry unit to its fusion-edge
+  port without a register.
 * The scheduler is 21,157 cells at ``D_MAX`` 5, two engines (release 1.0 RTL),
   against an aim of 15,000, because its 16 entries are compared in parallel.
 * The ``D_MAX`` 3 top is 89 % of the ``D_MAX`` 5 one (release 1.0 RTL),
@@ -2653,7 +2748,13 @@ with its reason.
   nothing was retired in the 34 windows after the fault (release 1.0: 22
   windows at four engines).
 * ``make soak-top`` fails its fault probe's check of retirement within 20
-  windows, for the same reason.
+  windows, for the same reason: on the current RTL the held growth support
+  bit ``u_grow.u_eval.g_sup_bank[0].u_ram`` bit 6 at 1 (seed 1001) changed
+  results and its engine was never retired.
+* ``make soak-top`` also fails its stuck-bit probe on the current RTL,
+  because the held root-table read bit ``u_fuse.g_port[0].u_root.rdata_o``
+  bit 3 at 1 changed no compared value, for the reason of
+  ``test_stuck_fuse`` above.
 * A B window picked when only a mismatched pair is idle runs on it again
   (design review R21), because it does not wait for a third engine.
 * At three engines an engine meets two partners within three epochs, not two
@@ -2695,11 +2796,12 @@ with its reason.
   another seed has a few per cent chance of not showing d = 7 lower.
 * The scheduler's fast-corner hold slack, +17.8 ps (release 1.0 RTL), is
   positive but below the flow's 20 ps repair margin.
-* Not run on the current RTL: ``make sanity``, ``make engine-search``, ``make
-  soak-top``, ``make top-sweep``, ``make top-long``, ``make formal-deep``,
-  and ``make pnr`` and ``make synth`` but for the runs named in `Runs`_. The
-  RAM wrapper's collision assertion holds in every CI test and in both
-  engine soaks, but has not run in ``make soak-top``.
+* Not run on the current RTL: ``make sanity``, ``make sanity-circuit-rtl``,
+  ``make engine-search``, ``make top-sweep``, ``make top-long``, ``make
+  formal-deep``, ``.ci/run`` on eight cores, and ``make pnr`` and ``make
+  synth`` but for the runs named in `Runs`_. The RAM wrapper's collision
+  assertion holds in every CI test, in both engine soaks and in ``make
+  soak-top``.
 * The release gap ``REL_GAP`` is taken at ``D_MAX``, so an experiment at a
   small ``d`` on a large build is held longer at its epoch-closing beats than
   its own records need. This shows only at round rates far above one round

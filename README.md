@@ -25,11 +25,12 @@ Release 1.0 is the last release. This tree adds the first later feature, the
 circuit-level graph, decoded by the engines and tested at the top level, and
 mends faults found since: a window's final result lost when epochs close
 faster than the frame packs their sections (present since release 1.0), a
-window held behind the other basis's slab stream, RAM macro words read and
-written in one cycle, reset pins that reached ports and kept registers
-without the reset controller, and two refusal and reset gaps of the
-registers. Its layout on the current RTL covers the units named under the
-measured results (see the known issues).
+window held behind the other basis's slab stream, a window passed over after
+its issue was cancelled, not-decoded releases that delayed a dispatch past
+`PickLatency`, RAM macro words read and written in one cycle, reset pins
+that reached ports and kept registers without the reset controller, and two
+refusal and reset gaps of the registers. Its layout on the current RTL
+covers the units named under the measured results (see the known issues).
 
 ## Features
 
@@ -122,11 +123,12 @@ run needs Icarus Verilog 13.
 Each figure below names the make target that measured it and the RTL it was
 taken on: "1.0" for release 1.0, "before circuit mode" for the RTL of the
 landings after it up to the engines' circuit mode, "before the review fixes"
-for the RTL of the landing that brought circuit mode, "current" for the RTL
-of this tree, and "current before the buffer flag's reset" for this tree less
-its last RTL change, the reset of the RAM wrapper's write-buffer flag. The layouts before this tree used port constraints that
-have since changed (design review R56). The verification report gives each
-figure in full.
+for the RTL of the landing that brought circuit mode, "before the write
+stage" for the RTL of the previous landing, before the RAM wrapper's write
+stage, the engine's timing cuts and the last scheduler mends, and "current"
+for the RTL of this tree. The layouts before the previous landing used port
+constraints that have since changed (design review R56). The verification
+report gives each figure in full.
 
 | Figure | Result | Make target | RTL |
 |---|---|---|---|
@@ -140,11 +142,12 @@ figure in full.
 | Circuit-level engine windows | 4,499 windows compared at `D_MAX` 3, 5, 11 and 17 (920, 1,424, 1,578 and 577, from 200, 200, 300 and 40 random windows and every stop-sweep limit), every corrected edge and check value equal to the model, no cycle past the step count, no assertion fired, 315 s | `make soak-engine-circuit` | current |
 | Decoding sanity, 1 % noise, 400 periods | 6 logical failures at d = 5, 1 at d = 7, every record equal to the model | `make sanity` | before circuit mode |
 | Decoding sanity, circuit mode, 0.4 % per edge, 400 periods (target: d = 7 below d = 5) | 0 logical failures at d = 5, 2 at d = 7, every record equal to the model, 63 and 52 overflow sections (missed) | `make sanity-circuit-rtl` | before the review fixes |
-| Decoding sanity, circuit mode, 0.4 % per edge, 4,000 periods (target: d = 7 below d = 5) | 17 logical failures at d = 5, 12 at d = 7, every record equal to the model, 619 and 663 overflow sections | `make sanity-circuit-rtl SANITY_PERIODS=4000 SANITY_WORKERS=3` | current |
+| Decoding sanity, circuit mode, 0.4 % per edge, 4,000 periods (target: d = 7 below d = 5) | 17 logical failures at d = 5, 12 at d = 7, every record equal to the model, 619 and 663 overflow sections | `make sanity-circuit-rtl SANITY_PERIODS=4000 SANITY_WORKERS=3` | before the write stage |
 | Decoding sanity of the model alone, circuit mode, 0.4 % per edge, 4,000 periods | 30 logical failures at d = 5, 10 at d = 7 | `make sanity-circuit` | none |
 | Engine rates, `D_MAX` 17 build (target 2 cycles) | phenomenological: 2.00 cycles per frontier vertex, 0.86 to 1.18 per fusion, 1.15 to 1.45 per peeled edge; circuit mode: 2.00, 1.00 to 1.12 and 1.16 to 1.22; the tests' target checks pass on the current RTL | `make coverage` (`test_step_costs`, `test_step_costs_circuit`) | before the review fixes |
 | Engine cycles against step count | 200 densest of 10,200 searched phenomenological windows at `D_MAX` 5, 11 and 17, none past its count, no backstop | `make engine-search` | before circuit mode |
 | Dense d = 11 experiments on four engines | every record at exactly `L` and equal to the model, no backstop, no retirement | `make coverage` (`test_top_dense.py`) | current |
+| Stuck-node tests and fault probe at d = 11 | 8 passed, 1 expected failure (`test_stuck_fuse`), 2 failed: the fault probe's held growth support bit changed results and was never retired, the stuck-bit probe's held root-table bit changed nothing; no RAM wrapper collision assertion fired, 49 minutes | `make soak-top` | current |
 | Duplicated windows, d = 11, 0.1 % noise | 44 of 44 | `make soak-top` | 1.0 |
 | Stuck node to retirement, d = 11 (target 20 windows) | fusion 6, peeling 9, growth 22 windows | `make soak-top` | 1.0 |
 | Random engine windows | 8,000, 1,846 of them overflow, no failure, no assertion fired, 817 s | `make soak-engine` | current |
@@ -152,27 +155,34 @@ figure in full.
 | Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; a circuit-level experiment with both slab feeds covered to its last release) | `make formal` | current |
 | Coverage | 98.6 % of lines, 98.9 % of branches, 114 of 114 cover points; suite 470 passed, 31 skipped, 4 expected failures | `make coverage` | current |
 | Mutants | 30 killed, 2 proved equivalent, 2 waived, 2 left the table with their line (M18 and M27, in the removed neighbour unit), of 36 rows | `make mutants` | current |
-| Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | growth 45,700 cells, 45 macros, +139.9 ps; peeling 20,235 cells, 24 macros, +235 ps; correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-<unit> SBQ_DMAX=11` | before the review fixes |
+| Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | engine 125,865 cells, 105 macros, +94.4 ps; growth 66,002 cells, 45 macros, +139.9 ps; fusion 25,551 cells, 36 macros, +233.3 ps; peeling 24,447 cells, 24 macros, +222.7 ps (missed for each) | `make synth-engine`, `make synth-<unit> SBQ_DMAX=11` | current |
+| Engine correction and control units at `D_MAX` 11, slow corner before placement (aim +300 ps) | correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-engine_corr SBQ_DMAX=11`, `make synth-engine_ctrl SBQ_DMAX=11` | before the review fixes |
 | `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | before circuit mode |
-| Full top, `D_MAX` 11, four engines, slow corner before placement | 620,323 cells, 486 macros, -254.3 ps inside each engine (growth evaluator through fusion into a peeling state bank, ending in the RAM wrapper's write decision), +339.7 ps at the ports (fails) | `make synth-full` | current |
+| Full top, `D_MAX` 11, four engines, slow corner before placement | 642,250 cells, 486 macros, +157.4 ps inside each engine (fusion landing register to a root-table macro), +294.8 ps between two units, +339.7 ps at the ports (below the 300 ps aim) | `make synth-full` | current |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
 | Weight table, `D_MAX` 5, slow corner before placement | 2,114 cells, 2 macros, +340.5 ps | `make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2` | current |
 | Layout of the `D_MAX` 5 two-engine units | ingest 8,490 cells (setup +219.1 ps, hold +24.8 ps at worst), handoff 3,633 (+891.0, +37.3), frame 2,714, checker 11,326 (+810.3, +37.8), each routed with 0 DRC violations; the other units all routed, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | before circuit mode; the others 1.0 |
-| Layout of `D_MAX` 5 two-engine units with the port constraints of this tree | weight table 2,713 cells (setup +294.0 ps, hold +20.4 ps at worst), register file 3,288 (+238.3, +25.7), frame 8,079 (+463.1, +33.9), release timer 13,750 (+339.8, +31.7), handoff 3,692 (+869.5, +25.2), ingest 8,992 (+220.3, +27.1), round buffer 7,511 (+777.4, +20.4), each routed with 0 DRC violations; the checker failed on hold in clock tree synthesis (-28.6 ps at the copy RAMs' macro inputs after 7,465 hold buffers) | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current before the buffer flag's reset |
+| Layout of `D_MAX` 5 two-engine units with the port constraints of this tree | checker 19,267 cells (setup +312.4 ps at WC, hold +24.6 ps at the worse corner), frame 8,483 (+497.0, +32.7), handoff 3,683 (+887.0, +29.8), ingest 8,992 (+220.3, +27.1), register file 3,288 (+238.3, +25.7), release timer 13,921 (+392.7, +24.0), round buffer 7,622 (+786.5, +20.6), weight table 2,869 (+317.2, +22.5), each routed with 0 DRC violations | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current |
+| Layout of the `D_MAX` 5 two-engine engine and scheduler | scheduler 32,921 cells routed with 0 DRC violations but setup -199.7 ps at WC on the preemption abort to the port `abort_o` (fails); engine 100,136 cells at synthesis, stopped by memory in detailed routing at 21.4 GB | `make pnr-engine`, `make pnr-scheduler` with `SBQ_DMAX=5 SBQ_ENGINES=2` | current |
 | Layout of the default engine, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
-| Layout of default engine units with the port constraints of this tree | control 6,988 cells (setup +173.6 ps, hold +29.0 ps at worst), correction 3,724 (+524.6, +29.3), load 2,702 (+82.7, +22.9), each routed with 0 DRC violations | `make pnr-engine_ctrl`, `make pnr-engine_corr`, `make pnr-engine_load` with `SBQ_DMAX=11 SBQ_ENGINES=4` | current before the buffer flag's reset |
+| Layout of default engine units with the port constraints of this tree | control 6,988 cells (setup +173.6 ps, hold +29.0 ps at worst), correction 3,724 (+524.6, +29.3), load 2,702 (+82.7, +22.9), each routed with 0 DRC violations; peeling 25,147 cells routed with 0 DRC violations but setup -11.6 ps at WC on the input port `clear_i` behind 14 hold buffers (fails); growth stopped by memory in detailed routing at 20.6 GB; fusion not run | `make pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4` | current (control, correction and load laid out before the write stage, their RTL unchanged since) |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the RAM wrapper of circuit mode |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records of a d = 3 experiment at exactly `L`, equal to the model | `make gls` | current |
-| CI time | 30 minutes (1,793 s) on eight cores with nothing beside it, coverage suite 727 s; 70 minutes (4,189 s) pinned to two cores with layouts on the other six | `.ci/run` | current |
+| CI time | @@CI_README@@ | `.ci/run` | current, and before the write stage for eight cores |
 
 ## Known issues
 
 The verification report lists the known issues, each with its reason
 (section *Known issues*). The main ones of this tree are the following:
-the circuit-mode units are
-below the 300 ps synthesis aim; `make pnr` has run on the current RTL for
-eleven units, with the checker failing on hold and the growth, fusion, peeling, engine and scheduler layouts not run, and `make synth-full` fails at -254.3 ps on a path that the RAM wrapper's new write buffer lengthened only; where a round 0 is counted differs from the
-interface specification in three cases of length and bank errors; a pick
-that waits for scrubbing engines for its earliest window can, by reading,
-cost a later-deadline window with a much larger need its dispatch; and the
-stuck growth node is not retired within 20 windows.
+`make pnr` fails on the current RTL, because the default engine's peeling
+unit misses setup by 11.6 ps on an input port path that hold repair
+lengthened, the `D_MAX` 5 engine and the default engine's growth unit run
+out of the machine's 24 GB in detailed routing, the default engine's
+fusion unit was not laid out, and the `D_MAX` 5 scheduler misses setup by
+199.7 ps on its preemption abort, which reaches its port without a register; the engine, its growth,
+fusion and peeling units and the full top are below the 300 ps synthesis
+aim; where a round 0 is counted differs from the interface specification in
+three cases of length and bank errors; a pick that waits for scrubbing
+engines for its earliest window can, by reading, cost a later-deadline
+window with a much larger need its dispatch; and the stuck growth node is
+not retired within 20 windows.
