@@ -117,7 +117,7 @@ The runs on the current RTL are listed below.
      - Outcome
    * - ``make ci`` (``.ci/run``)
      - on a clean clone with an empty home folder, pinned to two cores
-     - @@CI2@@ (see `CI time`_)
+     - pass, 4,595 s (see `CI time`_)
    * - ``make ci`` (``.ci/run``) on eight cores with nothing beside it
      - no, because layouts used the other six cores throughout
      -
@@ -2433,6 +2433,18 @@ CI time
 =======
 
 On the current RTL, ``.ci/run`` was run on a clean clone with an empty home
+folder, pinned to two cores (``taskset -c 0,1``), while a scheduler layout,
+``make synth-full``, ``make gls`` and ``make soak-top`` ran on the other six
+cores and no other process used those two. It passed in 4,595 s (77
+minutes). The install steps, lint, elab, formal and the mutants took about
+33 minutes, and the coverage suite 2,591 s, ending with 471 passed, 31 skipped and 3 expected
+failures, at 98.6 % of lines (4,517 of 4,581), 98.9 % of branches (1,507 of
+1,524) and 114 of 114 cover points. Every formal task ended as its file
+expects, and the mutants gave 30 killed, 2 proved equivalent, 2 waived, and
+M18 and M27 out of the table. The run was made on the tree before its last
+commits, which change documents only. @@CI8@@
+
+On the RTL before the write stage, ``.ci/run`` was run on a clean clone with an empty home
 folder on the eight cores of this machine with nothing beside it. It passed
 in 1,793 s (30 minutes). The coverage suite took 727 s and ended with 470
 passed, 31 skipped and 4 expected failures, at 98.6 % of lines (4,446 of

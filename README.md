@@ -153,14 +153,14 @@ report gives each figure in full.
 | Random engine windows | 8,000, 1,846 of them overflow, no failure, no assertion fired, 817 s | `make soak-engine` | current |
 | Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
 | Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; a circuit-level experiment with both slab feeds covered to its last release) | `make formal` | current |
-| Coverage | 98.6 % of lines, 98.9 % of branches, 114 of 114 cover points; suite 470 passed, 31 skipped, 4 expected failures | `make coverage` | current |
+| Coverage | 98.6 % of lines, 98.9 % of branches, 114 of 114 cover points; suite 471 passed, 31 skipped, 3 expected failures | `make coverage` | current |
 | Mutants | 30 killed, 2 proved equivalent, 2 waived, 2 left the table with their line (M18 and M27, in the removed neighbour unit), of 36 rows | `make mutants` | current |
 | Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | engine 125,865 cells, 105 macros, +94.4 ps; growth 66,002 cells, 45 macros, +139.9 ps; fusion 25,551 cells, 36 macros, +233.3 ps; peeling 24,447 cells, 24 macros, +222.7 ps (missed for each) | `make synth-engine`, `make synth-<unit> SBQ_DMAX=11` | current |
 | Engine correction and control units at `D_MAX` 11, slow corner before placement (aim +300 ps) | correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-engine_corr SBQ_DMAX=11`, `make synth-engine_ctrl SBQ_DMAX=11` | before the review fixes |
 | `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | before circuit mode |
 | Full top, `D_MAX` 11, four engines, slow corner before placement | 642,250 cells, 486 macros, +157.4 ps inside each engine (fusion landing register to a root-table macro), +294.8 ps between two units, +339.7 ps at the ports (below the 300 ps aim) | `make synth-full` | current |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
-| Weight table, `D_MAX` 5, slow corner before placement | 2,114 cells, 2 macros, +340.5 ps | `make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2` | current |
+| Weight table, `D_MAX` 5, slow corner before placement | 2,114 cells, 2 macros, +340.5 ps | `make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2` | before the write stage |
 | Layout of the `D_MAX` 5 two-engine units | ingest 8,490 cells (setup +219.1 ps, hold +24.8 ps at worst), handoff 3,633 (+891.0, +37.3), frame 2,714, checker 11,326 (+810.3, +37.8), each routed with 0 DRC violations; the other units all routed, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | before circuit mode; the others 1.0 |
 | Layout of `D_MAX` 5 two-engine units with the port constraints of this tree | checker 19,267 cells (setup +312.4 ps at WC, hold +24.6 ps at the worse corner), frame 8,483 (+497.0, +32.7), handoff 3,683 (+887.0, +29.8), ingest 8,992 (+220.3, +27.1), register file 3,288 (+238.3, +25.7), release timer 13,921 (+392.7, +24.0), round buffer 7,622 (+786.5, +20.6), weight table 2,869 (+317.2, +22.5), each routed with 0 DRC violations | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current |
 | Layout of the `D_MAX` 5 two-engine engine and scheduler | scheduler 32,921 cells routed with 0 DRC violations but setup -199.7 ps at WC on the preemption abort to the port `abort_o` (fails); engine 100,136 cells at synthesis, stopped by memory in detailed routing at 21.4 GB | `make pnr-engine`, `make pnr-scheduler` with `SBQ_DMAX=5 SBQ_ENGINES=2` | current |
@@ -179,9 +179,10 @@ unit misses setup by 11.6 ps on an input port path that hold repair
 lengthened, the `D_MAX` 5 engine and the default engine's growth unit run
 out of the machine's 24 GB in detailed routing, the default engine's
 fusion unit was not laid out, and the `D_MAX` 5 scheduler misses setup by
-199.7 ps on its preemption abort, which reaches its port without a register; the engine, its growth,
-fusion and peeling units and the full top are below the 300 ps synthesis
-aim; where a round 0 is counted differs from the interface specification in
+199.7 ps on its preemption abort, which reaches its port without a
+register; the engine, its growth, fusion and peeling units and the full top
+are below the 300 ps synthesis aim; `make soak-top` fails its fault probe
+and its stuck-bit probe; where a round 0 is counted differs from the interface specification in
 three cases of length and bank errors; a pick that waits for scrubbing
 engines for its earliest window can, by reading, cost a later-deadline
 window with a much larger need its dispatch; and the stuck growth node is
