@@ -118,9 +118,10 @@ The runs on the current RTL are listed below.
    * - ``make ci`` (``.ci/run``)
      - on a clean clone with an empty home folder, pinned to two cores
      - pass, 4,595 s (see `CI time`_)
-   * - ``make ci`` (``.ci/run``) on eight cores with nothing beside it
-     - no, because layouts used the other six cores throughout
-     -
+   * - ``make ci`` (``.ci/run``)
+     - on a clean clone with an empty home folder, on eight cores with
+       nothing beside it
+     - pass, 1,686 s (see `CI time`_)
    * - ``test_scheduler.py``, ``test_top_dispatch.py``,
        ``test_top_circuit.py``, ``make lint``, ``make elab``, every task of
        ``make formal``, the scheduler's mutant rows
@@ -2442,7 +2443,15 @@ failures, at 98.6 % of lines (4,517 of 4,581), 98.9 % of branches (1,507 of
 1,524) and 114 of 114 cover points. Every formal task ended as its file
 expects, and the mutants gave 30 killed, 2 proved equivalent, 2 waived, and
 M18 and M27 out of the table. The run was made on the tree before its last
-commits, which change documents only. @@CI8@@
+commits, which change documents only.
+
+The same tree was then run on a new clean clone with an empty home folder on
+the eight cores of this machine with nothing beside it. It passed in 1,686 s
+(28 minutes), its coverage suite in 719 s with the same results, with lint,
+elab and every formal task beside the suite and the mutants after it, with
+the same outcomes. ccache and the Python packages were already installed by
+the two-core run, so its install steps only checked them, and its compiler
+cache started empty.
 
 On the RTL before the write stage, ``.ci/run`` was run on a clean clone with an empty home
 folder on the eight cores of this machine with nothing beside it. It passed
@@ -2810,7 +2819,7 @@ with its reason.
   positive but below the flow's 20 ps repair margin.
 * Not run on the current RTL: ``make sanity``, ``make sanity-circuit-rtl``,
   ``make engine-search``, ``make top-sweep``, ``make top-long``, ``make
-  formal-deep``, ``.ci/run`` on eight cores, and ``make pnr`` and ``make
+  formal-deep``, and ``make pnr`` and ``make
   synth`` but for the runs named in `Runs`_. The RAM wrapper's collision
   assertion holds in every CI test, in both engine soaks and in ``make
   soak-top``.

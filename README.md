@@ -168,7 +168,7 @@ report gives each figure in full.
 | Layout of default engine units with the port constraints of this tree | control 6,988 cells (setup +173.6 ps, hold +29.0 ps at worst), correction 3,724 (+524.6, +29.3), load 2,702 (+82.7, +22.9), each routed with 0 DRC violations; peeling 25,147 cells routed with 0 DRC violations but setup -11.6 ps at WC on the input port `clear_i` behind 14 hold buffers (fails); growth stopped by memory in detailed routing at 20.6 GB; fusion not run | `make pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4` | current (control, correction and load laid out before the write stage, their RTL unchanged since) |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the RAM wrapper of circuit mode |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records of a d = 3 experiment at exactly `L`, equal to the model | `make gls` | current |
-| CI time | @@CI_README@@ | `.ci/run` | current, and before the write stage for eight cores |
+| CI time | 28 minutes (1,686 s) on eight cores with nothing beside it, coverage suite 719 s; 77 minutes (4,595 s) pinned to two cores with other runs on the other six, coverage suite 2,591 s | `.ci/run` | current |
 
 ## Known issues
 
