@@ -228,10 +228,9 @@ block is laid out with the port delays below,
 measured from the rising edge of ``clk_i`` at the block's clock pin. The
 surrounding logic must meet them, and in particular must hold every input for
 at least the minimum input delay after the edge. That figure covers the far
-side's own clock insertion delay (about 250 ps at the slow corner in the
-reference flow) plus its fastest clock-to-output time. A far side with a
-shorter insertion delay relative to this block's clock pin needs hold buffering
-on its side.
+side's clock insertion delay at the hold corner (at least 60 ps) plus its
+fastest clock-to-output time (20 ps). A far side with a shorter insertion
+delay relative to this block's clock pin needs hold buffering on its side.
 
 .. list-table:: Port delays at 480 MHz (period 2,083 ps)
    :header-rows: 1
@@ -243,14 +242,15 @@ on its side.
      - 694
      - an input is valid at most this long after the edge
    * - minimum input delay
-     - 300
+     - 80
      - an input holds at least this long after the edge
    * - maximum output delay
      - 694
      - the logic after an output may take this long before the next edge
    * - minimum output delay
-     - 20
-     - the hold time that the logic after an output may ask for
+     - -80
+     - an output holds at least 80 ps after the edge, which covers 60 ps of
+       the far side's clock insertion plus its 20 ps hold time
 
 Syndrome stream
 ===============
@@ -375,16 +375,24 @@ are not round 0 are dropped. The outcome of every error is listed below.
    * - invalid configuration at round 0
      - header, or the cycle after it for the loaded state of a circuit-level
        bank (section *Weight table*)
-     - packet dropped, ``STATUS.reject``, no experiment
+     - packet dropped with ``STATUS.reject`` and without ``STATUS.drop``, no
+       experiment
    * - closing packet
      - ``tlast``
      - end of experiment
 
 When a header matches several cases, a restart (index 0) is taken first, then a
 duplicate, then a gap. A round-0 header with the end flag set is dropped, after
-aborting a running experiment. A round-0 packet of the wrong length starts no
-experiment and counts as a dropped packet. A closing packet of the wrong length
-aborts the experiment like any other packet, so no readout layer is added.
+aborting a running experiment, and counts as a drop and not as a reject,
+whatever its configuration. A round-0 packet of the wrong length starts no
+experiment and counts as a dropped packet. A round 0 without the end flag whose
+configuration is invalid at its header counts as a reject and not as a drop,
+whatever its length, and so does a circuit-level round 0 whose bank is not
+loaded and whose length error is in its payload. A circuit-level round 0 with
+``tlast`` on its header and a configuration that is otherwise valid counts as
+a drop and not as a reject, because its bank is not checked. A closing packet
+of the wrong length aborts the experiment like any other packet, so no readout
+layer is added.
 
 An abort ends the experiment at the last good round. Its pending B windows
 become F windows with open upper boundaries, released ``L`` after the beat that
@@ -419,6 +427,13 @@ cycle on, so it waits exactly one cycle more even when it fixes no
 beats, so the wait moves no release relative to its input.
 
 Ingest never holds the stream on the number of enabled engines.
+
+At one round per 480 cycles with C = U = d, the reset values of ``L`` and
+``BUDGET``, every engine in service and ``m_axis_cmt_tready`` high, no beat is
+held while every window gets its final result within 2,500 cycles of becoming
+ready (section *Dispatch and copies*). A window keeps its window entry and its
+round slots until its final result, so windows that take longer can hold a
+header at d = 3, and at d = 5 on a build with ``D_MAX`` 5.
 
 Windows and epochs
 ==================
@@ -1488,11 +1503,13 @@ a flag that no counter counted for it.
    * - an experiment is aborted (gap, duplicate, length or restart)
      - 0 ``abort``
      - ``CNT_ABORT``
-   * - a packet is dropped at its header outside an experiment, or is a
-       round 0 with the end flag or of the wrong length
+   * - a packet that is not round 0 is dropped at its header outside an
+       experiment, or a round 0 has the end flag, or a round 0 that is not
+       rejected has the wrong length
      - 1 ``drop``
      - ``CNT_DROP``
-   * - a round 0 finds the latched configuration invalid
+   * - a round 0 without the end flag finds the latched configuration
+       invalid
      - 2 ``reject``
      - none
    * - the copy used for a window's final result overflowed
@@ -1879,11 +1896,11 @@ the register file is fenced or in reset, from cycle ``f + 3`` of its pin.
 At power-up the state of a controller is defined only once its pin has been
 low for 3 cycles with the clock running, and its internal reset once the pin
 has been low for ``3 + ResetFence`` cycles. Until then ``s_axis_syn_tready``,
-``m_axis_cmt_tvalid``, ``flip_strobe_o`` and ``irq_o`` are not defined, and the
-far side must ignore them. While the core is closed, its levels
-(``ENG_RETIRED``, ``ENG_READY``, ``LIVE`` and the counts of ``WT_STATE``) are
-held in the register file at
-their last value and its events are dropped, with one exception given below.
+``m_axis_cmt_tvalid``, ``flip_strobe_o``, ``irq_o``, ``pready_o`` and
+``pslverr_o`` are not defined, and the far side must ignore them. While the
+core is closed, its levels (``ENG_RETIRED``, ``ENG_READY``, ``LIVE`` and the
+counts of ``WT_STATE``) are held in the register file at their last value and
+its events are dropped, with one exception given below.
 Configuration and engine enables pass into the core in every cycle except
 those in which the register file is in its internal reset, where the core
 holds their last value. Retirement requests always pass.

@@ -2278,7 +2278,7 @@ ingest (round-0 bank latch), the scheduler (slab load and bank), the top
 
 Each unit's SDC gives every port a third of the period, so a path between two
 units fits the clock when each side meets its own budget. The minimum input
-delay of the SDC (300 ps) is a requirement on the integrator, stated in the
+delay of the SDC (80 ps) is a requirement on the integrator, stated in the
 interface specification.
 
 Top and default engine
@@ -2834,26 +2834,24 @@ with its reason.
   path, and the table refusal path from ingest through the weight table to
   ``pslverr_o`` have been timed only where `Synthesis`_ and `Layout`_ name a
   run on the current RTL.
-* Where a round 0 is counted differs from the interface specification's
-  errors table in three cases: a round 0 rejected at its header for an
-  invalid configuration sets ``reject`` only, whatever its length; a
-  circuit-level round 0 whose bank is not loaded and whose length error is in
-  its payload sets ``reject`` only; and a circuit-level round 0 with
-  ``tlast`` on its header sets ``drop`` only, never ``reject``, because the
-  bank check of the cycle after the header is not made.
-* At one round per 480 cycles with the reset values of ``L`` and ``BUDGET``,
-  a header can be held when windows use their full limits, because every
-  header waits for four free window entries: at d = 3 the four windows of a
-  close, each running 5,000 cycles, leave 14 of the 16 entries in use, and
-  the next header is held until about 1,700 cycles after its offer. No test
-  measures holds at that rate, so the specification gives no bound for it.
+* At one round per 480 cycles with C = U = d and the reset values of ``L``
+  and ``BUDGET``, a header can be held when windows get their final results
+  late, because every header waits for four free window entries and a window
+  keeps its entry and its round slots until its final result. At d = 3,
+  windows that run or wait close to their deadlines keep up to 14 of the 16
+  entries in use, and the header after a close then waits up to about 1,300
+  cycles. On the ``D_MAX`` 3 build at d = 3 a B window that ends late also
+  fills the ring of 21 round slots, and the header waits up to about 4,100
+  cycles, and on the ``D_MAX`` 5 build at d = 5 up to about 300 cycles. This
+  needs windows near their limits or a pool too small for them, so the
+  interface specification states that no beat is held at that rate only while
+  every window gets its final result within 2,500 cycles of becoming ready.
+  These figures are derived from the admission rules and the deadlines. No
+  test builds such windows or measures holds at that rate.
 * The longest delay from ``T_close`` to the dispatch of an A window whose
   engines are idle (``27 + d^2`` cycles, interface specification, section
   *Deadlines and limits*) is derived from the pipeline and was seen at d = 3
   and 5 only. No test checks it.
-* The interface specification lists the ports that are undefined at power-up
-  until a reset pin has been low for three cycles, but not ``pslverr_o`` and
-  ``pready_o``, which the tests check only from cycle 8.
 * ``a_pick_latency`` leaves out the cycles in which an issue waits for its
   own port to finish a defect stream, which the issue's margin bounds
   instead.

@@ -182,8 +182,7 @@ fusion unit was not laid out, and the `D_MAX` 5 scheduler misses setup by
 199.7 ps on its preemption abort, which reaches its port without a
 register; the engine, its growth, fusion and peeling units and the full top
 are below the 300 ps synthesis aim; `make soak-top` fails its fault probe
-and its stuck-bit probe; where a round 0 is counted differs from the interface specification in
-three cases of length and bank errors; a pick that waits for scrubbing
-engines for its earliest window can, by reading, cost a later-deadline
-window with a much larger need its dispatch; and the stuck growth node is
-not retired within 20 windows.
+and its stuck-bit probe; a pick that waits for scrubbing engines for its
+earliest window can, by reading, cost a later-deadline window with a much
+larger need its dispatch; and the stuck growth node is not retired within 20
+windows.
