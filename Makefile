@@ -261,16 +261,21 @@ synth-%:
 # layout (OpenROAD flow scripts in FLOW_HOME) and gate-level run
 # -----------------------------------------------------------------------------
 
-# Every unit of the D_MAX 5 two-engine build, the engine and the scheduler
-# included, is laid out on its own. The default engine is past 40,000 cells
-# and is laid out as its growth, fusion and peeling units, its load, control
-# and correction units, each on its own. make pnr-<unit> with SBQ_DMAX and
-# SBQ_ENGINES lays out one unit at any build (make pnr-engine the engine
-# whole).
-PNR_UNITS        ?= engine scheduler ingest round_buffer checker handoff regs weight_table release frame
-PNR_ENGINE_UNITS ?= grow fuse peel engine_load engine_ctrl engine_corr
+# Every unit of the D_MAX 5 two-engine build but the engine is laid out whole
+# on its own. The engine is past 40,000 cells in both builds, so it is laid
+# out unit by unit: fusion, peeling, load, control and correction at D_MAX 5
+# and at D_MAX 11. The growth unit is past 40,000 cells at every D_MAX
+# (40,501 at 3, 59,403 at 5, 66,002 at 11), so it is laid out at the reduced
+# size of D_MAX 3. make pnr-<unit> with SBQ_DMAX and SBQ_ENGINES lays out one
+# unit at any build.
+PNR_UNITS        ?= scheduler ingest round_buffer checker handoff regs weight_table release frame
+PNR_ENGINE_UNITS ?= fuse peel engine_load engine_ctrl engine_corr
+PNR_GROW_BUILD    = 3 2
 PNR_CORES        ?= 4
 PNR_CHECK         = $(BUILD)/syn/reports/asap7/sbq_$(1)_d$(2)_e$(3)/base/layout_check.txt
+PNR_CHECKS        = $(foreach unit,$(PNR_UNITS) $(PNR_ENGINE_UNITS),$(call PNR_CHECK,$(unit),5,2)) \
+                    $(foreach unit,$(PNR_ENGINE_UNITS),$(call PNR_CHECK,$(unit),11,4)) \
+                    $(call PNR_CHECK,grow,$(word 1,$(PNR_GROW_BUILD)),$(word 2,$(PNR_GROW_BUILD)))
 
 .PHONY: pnr-units pnr-engine-units
 
@@ -278,17 +283,20 @@ pnr:
 	@status=0; \
 	$(MAKE) pnr-units || status=1; \
 	$(MAKE) pnr-engine-units || status=1; \
-	for check in $(foreach unit,$(PNR_UNITS),$(call PNR_CHECK,$(unit),5,2)) \
-	    $(foreach unit,$(PNR_ENGINE_UNITS),$(call PNR_CHECK,$(unit),11,4)); do \
+	for check in $(PNR_CHECKS); do \
 	  cat $$check && awk 'NR == 1 && / pass$$/ {ok = 1} END {exit !ok}' $$check || status=1; \
 	done; \
 	exit $$status
 
 pnr-engine-units:
 	@status=0; \
-	for unit in $(PNR_ENGINE_UNITS); do \
-	  $(MAKE) pnr-$$unit SBQ_DMAX=11 SBQ_ENGINES=4 || status=1; \
+	for build in "5 2" "11 4"; do \
+	  set -- $$build; \
+	  for unit in $(PNR_ENGINE_UNITS); do \
+	    $(MAKE) pnr-$$unit SBQ_DMAX=$$1 SBQ_ENGINES=$$2 || status=1; \
+	  done; \
 	done; \
+	$(MAKE) pnr-grow SBQ_DMAX=$(word 1,$(PNR_GROW_BUILD)) SBQ_ENGINES=$(word 2,$(PNR_GROW_BUILD)) || status=1; \
 	exit $$status
 
 pnr-units:

@@ -106,7 +106,7 @@ run needs Icarus Verilog 13.
 | Target | What it runs |
 |---|---|
 | `make synth` | synthesis of the units and tops, with cells per module and slow-corner timing before placement, the worst path between two units of the full top included |
-| `make pnr` | the layout of every unit of the `D_MAX` 5 two-engine build on its own (`make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`) and of the default engine unit by unit (`make pnr-engine-units`), each checked by `syn/layout_check.tcl` for unrouted nets, DRC violations and negative slack at the WC and BC corners |
+| `make pnr` | the layout of every unit of the `D_MAX` 5 two-engine build but the engine, each whole (`make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`), and of the engine unit by unit (`make pnr-engine-units`): fusion, peeling, load, control and correction at `D_MAX` 5 and 11, and growth, which is past 40,000 cells at every `D_MAX`, at the reduced size of `D_MAX` 3; each layout is checked by `syn/layout_check.tcl` for unrouted nets, DRC violations and negative slack at the WC and BC corners |
 | `make gls` | the synthesized `D_MAX` 3 two-engine top in Icarus from unknown state, then a d = 3 experiment |
 | `make sanity`, `make sanity-circuit-rtl` | the RTL's logical failure rates at d = 5 and 7, at 1 % noise or in circuit mode at 0.4 % per edge, the trials shared by `SANITY_WORKERS` simulations |
 | `make sanity-circuit` | the model's logical failure rates in circuit mode |
