@@ -74,7 +74,7 @@ module sbq_engine #(
   logic                    dispatch;
   dispatch_t               desc_q;
   logic      [   TagW-1:0] tag_q;
-  logic                    clear_q;
+  logic                    clear_next;
   logic      [  TreeW-1:0] tree_count_q;
   logic      [HeightW-1:0] height_q;
   logic                    count_phase;
@@ -160,7 +160,7 @@ module sbq_engine #(
   logic                          fuse_ready;
   fuse_edge_t                    fuse_edge;
   logic                          fuse_idle;
-  logic                          fuse_flush;
+  logic                          flush_next;
   logic                          entry_go;
   logic                          entry_head;
   logic                          entry_valid;
@@ -186,7 +186,7 @@ module sbq_engine #(
   ) u_grow (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (clear_q),
+      .clear_next_i     (clear_next),
       .graph_i          (desc_q.graph),
       .tag_i            (tag_q),
       .d_i              (desc_q.d),
@@ -225,7 +225,7 @@ module sbq_engine #(
       .fuse_valid_o     (fuse_valid),
       .fuse_ready_i     (fuse_ready),
       .fuse_edge_o      (fuse_edge),
-      .flush_o          (fuse_flush),
+      .flush_next_o     (flush_next),
       .entry_go_o       (entry_go),
       .entry_head_i     (entry_head),
       .entry_valid_i    (entry_valid),
@@ -252,8 +252,8 @@ module sbq_engine #(
   ) u_fuse (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (clear_q),
-      .flush_i          (fuse_flush),
+      .clear_next_i     (clear_next),
+      .flush_next_i     (flush_next),
       .tag_i            (tag_q),
       .scrub_valid_i    (scrub_valid),
       .scrub_addr_i     (scrub_addr),
@@ -290,7 +290,7 @@ module sbq_engine #(
   ) u_peel (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .clear_i           (clear_q),
+      .clear_next_i      (clear_next),
       .tag_i             (tag_q),
       .scrub_valid_i     (scrub_valid),
       .scrub_addr_i      (scrub_addr),
@@ -377,7 +377,7 @@ module sbq_engine #(
       .start_o         (dispatch),
       .desc_o          (desc_q),
       .tag_o           (tag_q),
-      .clear_o         (clear_q),
+      .clear_next_o    (clear_next),
       .scrub_valid_o   (scrub_valid),
       .scrub_vtx_o     (scrub_vtx),
       .scrub_addr_o    (scrub_addr),
@@ -440,6 +440,15 @@ module sbq_engine #(
   // the peeling side's ready leaves out fusion entries
   grow_fuse_owned :
   assert property (@(posedge clk_i) fuse_valid |-> !find_to_peel_q);
+
+  // each unit's copy of the clear and flush registers follows its sender
+  clear_copies_agree :
+  assert property (@(posedge clk_i)
+      u_grow.clear_q == u_ctrl.clear_q && u_fuse.clear_q == u_ctrl.clear_q &&
+      u_peel.clear_q == u_ctrl.clear_q);
+
+  flush_copy_agrees :
+  assert property (@(posedge clk_i) u_fuse.flush_q == u_grow.flush_q);
 
   // slab words are charged at no more than a defect entry
   initial assert (CostSlab <= CostLoad);

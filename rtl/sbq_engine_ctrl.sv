@@ -31,7 +31,7 @@ module sbq_engine_ctrl #(
     output logic                          start_o,
     output dispatch_t                     desc_o,
     output logic      [sbq_pkg::TagW-1:0] tag_o,
-    output logic                          clear_o,
+    output logic                          clear_next_o,
 
     // memory scrub
     output logic                 scrub_valid_o,
@@ -143,6 +143,7 @@ module sbq_engine_ctrl #(
   dispatch_t               desc_in;
   logic      [   TagW-1:0] tag_q;
   logic                    clear_q;
+  logic                    clear_d;
   logic      [   AccW-1:0] used_q;
   logic      [  TreeW-1:0] tree_count_q;
   logic      [HeightW-1:0] height_q;
@@ -162,6 +163,7 @@ module sbq_engine_ctrl #(
   logic                    find_to_peel_q;
   logic                    dispatch;
   logic                    running;
+  logic                    backstop_hit;
   logic                    backstop_fire;
   logic                    abort_fire;
   logic                    corr_busy;
@@ -176,7 +178,7 @@ module sbq_engine_ctrl #(
   assign start_o = dispatch;
   assign desc_o = desc_q;
   assign tag_o = tag_q;
-  assign clear_o = clear_q;
+  assign clear_next_o = clear_d;
   assign tree_count_o = tree_count_q;
   assign height_o = height_q;
   assign find_to_peel_o = find_to_peel_q;
@@ -289,7 +291,8 @@ module sbq_engine_ctrl #(
   assign abort_fire = abort_i && running;
   // The result register adds a cycle, so the backstop fires one cycle before
   // the limit and its result still comes within the limit.
-  assign backstop_fire = running && !abort_i && cycles_q + CycW'(1) == CycW'(desc_q.limit);
+  assign backstop_hit = cycles_q + CycW'(1) == CycW'(desc_q.limit);
+  assign backstop_fire = running && !abort_i && backstop_hit;
   assign pass_base_o = used_q + peel_q + AccW'(CostFinish);
   assign pass_cost     = ((pass_visits_i != '0) ? AccW'(CostGrowPass) : '0) +
       (pass_overflow_i ? AccW'(CostStop) : '0) + AccW'(pass_visits_i) * AccW'(CostVisit) +
@@ -333,12 +336,25 @@ module sbq_engine_ctrl #(
   assign decide_grow = !overflow_q && !front_empty_i &&
       (first_pass_q ? defects_q != '0 : odd_i != '0);
 
+  // A dispatch or an abort clears every unit at once, peeling included. The
+  // units take clear_d and keep their own copy of clear_q, so that no unit
+  // input reaches a RAM address without a flop. Because clear_d leaves the
+  // unit, the abort port enters it at its last two gates.
+  assign clear_d = dispatch || running && (abort_i || backstop_hit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= StScrubAll;
       desc_q         <= '0;
       tag_q          <= '0;
-      clear_q        <= 1'b0;
       used_q         <= '0;
       tree_count_q   <= '0;
       cycles_q       <= '0;
@@ -353,7 +369,6 @@ module sbq_engine_ctrl #(
       scrub_left_q   <= '0;
       ready_o        <= 1'b0;
     end else begin
-      clear_q <= 1'b0;
       if (running) cycles_q <= cycles_q + CycW'(1);
       if (tree_valid_i) tree_count_q <= tree_count_q + TreeW'(1);
 
@@ -373,7 +388,6 @@ module sbq_engine_ctrl #(
             desc_q.art_lo <= '0;
             desc_q.art_hi <= '0;
             tag_q <= tag_q + TagW'(1);
-            clear_q <= 1'b1;
             used_q <= AccW'(CostStart);
             tree_count_q <= '0;
             cycles_q <= CycW'(1);
@@ -462,10 +476,8 @@ module sbq_engine_ctrl #(
       // the stream of an aborted window is taken to its end
       if (stream_last_i) stream_open_q <= 1'b0;
 
-      // an abort clears every unit at once, peeling included
       if (abort_fire || backstop_fire) begin
         state_q       <= StDrain;
-        clear_q       <= 1'b1;
         result_sent_q <= 1'b1;
         aborted_q     <= 1'b1;
       end
@@ -655,6 +667,10 @@ module sbq_engine_ctrl #(
       state_q inside {StStart, StLoad} && !aborted_q && slab_count_q != '0 &&
       slab_count_q != slab_need_q |-> slab_valid_i)
   else $error("gap in the slab stream after %0d words", slab_count_q);
+
+  // the clear follows every dispatch, abort and backstop
+  clear_on_every_stop :
+  assert property (@(posedge clk_i) clear_d == (dispatch || abort_fire || backstop_fire));
 
   aborted_result_at_once :
   assert property (@(posedge clk_i) abort_fire |=> result_valid_o && result_o.aborted);

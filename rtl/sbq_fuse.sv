@@ -13,9 +13,9 @@ module sbq_fuse #(
     input logic clk_i,
     input logic rst_ni,
 
-    // window start, stop and memory scrub
-    input logic                     clear_i,
-    input logic                     flush_i,
+    // window start and stop a cycle ahead, and memory scrub
+    input logic                     clear_next_i,
+    input logic                     flush_next_i,
     input logic [sbq_pkg::TagW-1:0] tag_i,
     input logic                     scrub_valid_i,
     input logic [    Cfg.VTX_W-1:0] scrub_addr_i,
@@ -189,6 +189,8 @@ module sbq_fuse #(
   side_t                            side_q         [     Jobs] [2];
   side_t                            side_eff       [     Jobs] [2];
   side_t                            side_d         [     Jobs] [2];
+  logic                             clear_q;
+  logic                             flush_q;
   logic       [           JobW-1:0] head_q;
   logic       [           JobW-1:0] tail_q;
   logic       [           JobW-1:0] head_next;
@@ -271,14 +273,31 @@ module sbq_fuse #(
   logic                             comp_pop;
 
   // ===========================================================================
+  // Window clear and stop
+  // ===========================================================================
+
+  // The senders give the next values of their clear and flush registers,
+  // which are kept here as copies, so that the ports end at flops and never
+  // reach the table addresses.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+      flush_q <= 1'b0;
+    end else begin
+      clear_q <= clear_next_i;
+      flush_q <= flush_next_i;
+    end
+  end
+
+  // ===========================================================================
   // Intake
   // ===========================================================================
 
   // Fusion entries take precedence. Finds and fusions share the job ring, so
   // a find issued after a fusion sees its union.
-  assign fuse_ready_o = count_q != (JobW + 1)'(Jobs) && !flush_i;
+  assign fuse_ready_o = count_q != (JobW + 1)'(Jobs) && !flush_q;
   assign find_ready_o = fuse_ready_o && !fuse_valid_i;
-  assign take         = (fuse_valid_i || find_valid_i) && fuse_ready_o && !clear_i && !flush_i;
+  assign take         = (fuse_valid_i || find_valid_i) && fuse_ready_o && !clear_q && !flush_q;
   assign take_find    = !fuse_valid_i;
 
   always_comb begin
@@ -362,7 +381,7 @@ module sbq_fuse #(
     for (int p = 0; p < Ports; p++) begin
       issue_hit[p] = Sides'({pick_rotated[p], pick_rotated[p]} >>
           ((JobW + 2)'(Sides) - (JobW + 2)'({head_q, 1'b0})));
-      issue_valid[p] = pick_rotated[p] != '0 && !clear_i && !flush_i;
+      issue_valid[p] = pick_rotated[p] != '0 && !clear_q && !flush_q;
       issue_job[p] = '0;
       issue_side[p] = 1'b0;
       issue_addr[p] = '0;
@@ -458,7 +477,7 @@ module sbq_fuse #(
         read_q[p].valid <= issue_valid[p];
         read_q[p].job   <= issue_job[p];
         read_q[p].side  <= issue_side[p];
-        land_q[p].valid <= read_q[p].valid && !clear_i && !flush_i;
+        land_q[p].valid <= read_q[p].valid && !clear_q && !flush_q;
         land_q[p].job   <= read_q[p].job;
         land_q[p].side  <= read_q[p].side;
       end
@@ -534,7 +553,7 @@ module sbq_fuse #(
 
   // A loaded defect owns the update slot of its cycle. A fusion entry waits
   // for its limit check, a lookup does not.
-  assign decide = head_ready && !init_valid_i && !clear_i && !flush_i &&
+  assign decide = head_ready && !init_valid_i && !clear_q && !flush_q &&
       (job_find_q[head_q] || entry_go_i);
   assign entry_head_o = job_valid_q[head_q] && !job_find_q[head_q];
   assign decide_find = job_find_q[head_q];
@@ -607,7 +626,7 @@ module sbq_fuse #(
         side_q[j][0]  <= '0;
         side_q[j][1]  <= '0;
       end
-    end else if (clear_i || flush_i) begin
+    end else if (clear_q || flush_q) begin
       job_valid_q <= '0;
       head_q      <= '0;
       tail_q      <= '0;
@@ -642,7 +661,7 @@ module sbq_fuse #(
       update_q      <= '0;
       update_prev_q <= '0;
       update_old_q  <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       update_q      <= '0;
       update_prev_q <= '0;
       update_old_q  <= '0;
@@ -654,7 +673,7 @@ module sbq_fuse #(
   end
 
   // path compression fills write cycles that no union uses
-  assign comp_pop = comp_count_q != '0 && !scrub_valid_i && !clear_i &&
+  assign comp_pop = comp_count_q != '0 && !scrub_valid_i && !clear_q &&
       !(update_q.valid && update_q.merge);
 
   always_comb begin
@@ -666,7 +685,7 @@ module sbq_fuse #(
       link_waddr         = scrub_addr_i;
       link_wdata.tag     = tag_i;
       link_wdata.is_self = 1'b1;
-    end else if (update_q.valid && update_q.merge && !clear_i) begin
+    end else if (update_q.valid && update_q.merge && !clear_q) begin
       link_we           = 1'b1;
       link_waddr        = update_q.loser_addr;
       link_wdata.tag    = tag_i;
@@ -688,7 +707,7 @@ module sbq_fuse #(
       root_waddr      = scrub_addr_i;
       root_wdata.tag  = tag_i;
       root_wdata.data = RootReset;
-    end else if (update_q.valid && !clear_i) begin
+    end else if (update_q.valid && !clear_q) begin
       root_we         = 1'b1;
       root_waddr      = update_q.winner_addr;
       root_wdata.tag  = tag_i;
@@ -735,7 +754,7 @@ module sbq_fuse #(
       comp_tail_q  <= '0;
       comp_count_q <= '0;
       for (int e = 0; e < CompDepth; e++) comp_q[e] <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       comp_head_q  <= '0;
       comp_tail_q  <= '0;
       comp_count_q <= '0;
@@ -767,7 +786,7 @@ module sbq_fuse #(
       entry_valid_q  <= 1'b0;
       entry_links_q  <= '0;
       entry_height_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       odd_q         <= '0;
       check_q       <= '0;
       tree_valid_q  <= 1'b0;
@@ -822,14 +841,14 @@ module sbq_fuse #(
   // input handshakes
   fuse_input_stable :
   assert property (@(posedge clk_i)
-      fuse_valid_i && !fuse_ready_o && !clear_i && !flush_i |=> flush_i || fuse_valid_i && $stable(
+      fuse_valid_i && !fuse_ready_o && !clear_q && !flush_q |=> flush_q || fuse_valid_i && $stable(
       fuse_edge_i
   ));
 
   find_input_stable :
   assert property (@(posedge clk_i)
-      find_valid_i && !find_ready_o && !fuse_valid_i && !clear_i && !flush_i |=>
-      flush_i || find_valid_i && $stable(
+      find_valid_i && !find_ready_o && !fuse_valid_i && !clear_q && !flush_q |=>
+      flush_q || find_valid_i && $stable(
       find_vtx_i
   ));
 
@@ -879,8 +898,8 @@ module sbq_fuse #(
   ) |-> $past(
       fuse_idle_o
   ) || $past(
-      clear_i
-  ) || clear_i);
+      clear_q
+  ) || clear_q);
 
   // landed words are compared with the current tag
   logic [Ports-1:0] landing;
@@ -907,7 +926,7 @@ module sbq_fuse #(
     if (!rst_ni) begin
       shadow_parity_q <= '0;
       shadow_flag_q   <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       shadow_parity_q <= '0;
       shadow_flag_q   <= '0;
     end else if (init_valid_i) begin

@@ -15,8 +15,8 @@ module sbq_grow #(
     input logic clk_i,
     input logic rst_ni,
 
-    // window
-    input logic                                   clear_i,
+    // window, its clear a cycle ahead
+    input logic                                   clear_next_i,
     input sbq_pkg::graph_e                        graph_i,
     input logic            [   sbq_pkg::TagW-1:0] tag_i,
     input logic            [  sbq_pkg::DistW-1:0] d_i,
@@ -67,7 +67,7 @@ module sbq_grow #(
     output logic                     fuse_valid_o,
     input  logic                     fuse_ready_i,
     output fuse_edge_t               fuse_edge_o,
-    output logic                     flush_o,
+    output logic                     flush_next_o,
     output logic                     entry_go_o,
     input  logic                     entry_head_i,
     input  logic                     entry_valid_i,
@@ -199,6 +199,8 @@ module sbq_grow #(
   logic            [              RoomW-1:0]              entry_all;
   logic                                                   entry_raise;
   logic                                                   fuse_stop;
+  logic                                                   flush_d;
+  logic                                                   flush_q;
 
   logic                                                   halted;
   logic                                                   short;
@@ -239,20 +241,36 @@ module sbq_grow #(
   logic            [Cfg.ROW_W+Cfg.COL_W-1:0]              weight_plaq;
   logic            [               Dirs-1:0][WeightW-1:0] weight;
 
-  // Mode and basis are registered here, off the descriptor port, because every
-  // lane of the geometry and the fusion-queue edge depend on them. The
-  // descriptor is latched at dispatch, long before the first pass, and loads
-  // and scrubs use neither.
+  // Mode, basis and distance are registered here, off the descriptor port,
+  // because every lane of the geometry, the weight reads and the fusion-queue
+  // edge depend on them. The descriptor is latched at dispatch, long before
+  // the first pass, and loads and scrubs use none of them.
   sbq_pkg::graph_e                                        graph_q;
   sbq_pkg::basis_e                                        basis_q;
+  logic            [              DistW-1:0]              d_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       graph_q <= GraphPhen;
       basis_q <= BasisX;
+      d_q     <= '0;
     end else begin
       graph_q <= graph_i;
       basis_q <= basis_i;
+      d_q     <= d_i;
+    end
+  end
+
+  // The control unit gives the next value of its clear register, which is
+  // kept here as a copy, so that the port ends at a flop and never reaches a
+  // list address.
+  logic clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_next_i;
     end
   end
 
@@ -267,9 +285,9 @@ module sbq_grow #(
   ) u_front (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (clear_i),
+      .clear_i          (clear_q),
       .graph_i          (graph_q),
-      .d_i              (d_i),
+      .d_i              (d_q),
       .basis_i          (basis_q),
       .layers_i         (layers_i),
       .lower_open_i     (lower_open_i),
@@ -277,7 +295,7 @@ module sbq_grow #(
       .pass_start_i     (pass_start_i),
       .growing_i        (growing_q),
       .halted_i         (halted),
-      .flush_i          (flush_o),
+      .flush_i          (flush_q),
       .swap_i           (swap),
       .front_empty_o    (front_empty_o),
       .front_head_o     (front_head),
@@ -315,10 +333,10 @@ module sbq_grow #(
   ) u_eval (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .clear_i            (clear_i),
+      .clear_i            (clear_q),
       .graph_i            (graph_q),
       .tag_i              (tag_i),
-      .d_i                (d_i),
+      .d_i                (d_q),
       .basis_i            (basis_q),
       .layers_i           (layers_i),
       .lower_open_i       (lower_open_i),
@@ -369,7 +387,7 @@ module sbq_grow #(
   ) u_weight (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .d_i           (d_i),
+      .d_i           (d_q),
       .basis_i       (basis_q),
       .slab_valid_i  (slab_valid_i),
       .slab_plaq_i   (slab_bits[WtWordW+:Cfg.ROW_W+Cfg.COL_W]),
@@ -397,9 +415,9 @@ module sbq_grow #(
   ) u_feed (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
+      .clear_i       (clear_q),
       .graph_i       (graph_q),
-      .d_i           (d_i),
+      .d_i           (d_q),
       .basis_i       (basis_q),
       .layers_i      (layers_i),
       .lower_open_i  (lower_open_i),
@@ -454,22 +472,23 @@ module sbq_grow #(
   // ===========================================================================
 
   assign growth_idle = finds_idle && !pend_valid && !eval_busy;
-  assign swap = growing_q && growth_idle && !pass_start_i && !clear_i;
+  assign swap = growing_q && growth_idle && !pass_start_i && !clear_q;
 
   // The fusion unit is flushed in the cycle after a stop, which keeps the
   // stop off its issue and decision paths. Nothing is decided in between,
-  // and a job taken then is flushed with the rest.
-  logic flush_q;
+  // and a job taken then is flushed with the rest. The fusion unit keeps its
+  // own copy of flush_q, loaded from flush_d.
+  assign flush_d = !clear_q && (stop && !overflow_q || fuse_stop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_q <= 1'b0;
     end else begin
-      flush_q <= !clear_i && (stop && !overflow_q || fuse_stop);
+      flush_q <= flush_d;
     end
   end
 
-  assign flush_o = flush_q;
+  assign flush_next_o = flush_d;
 
   // margin terms that depend on the tree edges and the height
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -497,7 +516,7 @@ module sbq_grow #(
     end else begin
       pass_done_o <= 1'b0;
       fast_q      <= !room_q[RoomW-1] && room_q >= two_max_q;
-      if (clear_i) begin
+      if (clear_q) begin
         growing_q  <= 1'b0;
         feeding_q  <= 1'b0;
         fusing_q   <= 1'b0;
@@ -578,7 +597,7 @@ module sbq_grow #(
       word_q        <= '0;
       word_second_q <= '0;
       sig_q         <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       pass_first_q <= 1'b0;
       stop_owed_q  <= 1'b0;
       word_valid_q <= 1'b0;
@@ -637,7 +656,8 @@ module sbq_grow #(
 
   // the registered mode and basis have settled before a pass
   mode_settled :
-  assert property (@(posedge clk_i) pass_start_i |-> graph_q == graph_i && basis_q == basis_i);
+  assert property (@(posedge clk_i)
+      pass_start_i |-> graph_q == graph_i && basis_q == basis_i && d_q == d_i);
 
   // at most one signature word per cycle
   one_signature_word :

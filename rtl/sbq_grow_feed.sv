@@ -161,7 +161,10 @@ module sbq_grow_feed #(
   // write data, so the last fusions of a pass skip the read latency.
   assign bypass = queue_we && index_q == count_q && !pending_q && read_held <= 3'd2;
 
-  assign queue_re = rec_issue;
+  // The queue is read whenever a record waits in it, issued or not, which
+  // keeps the fusion unit's ready off the queue address. A word that no
+  // issue took is never used.
+  assign queue_re = index_q < count_q && !halt_i;
   assign queue_raddr = QueueAW'(index_q);
 
   sbq_edge_geo #(

@@ -242,6 +242,7 @@ module sbq_grow_front #(
   logic                     rec_done;
   logic                     rec_issue;
   logic                     first_issue;
+  logic                     first_read;
   logic                     rec_flush;
   logic       [        1:0] rec_held;
   logic                     reader_done;
@@ -267,8 +268,11 @@ module sbq_grow_front #(
       3'(rec_held) + 3'(rd_pending_q) + 3'(land_valid_q) <= 3'd2;
 
   // The first record is read in the cycle the pass starts, a cycle ahead of
-  // the reader, which makes up for the read data register.
+  // the reader, which makes up for the read data register. It is read in
+  // every cycle between passes, so that the pass start stays off the list
+  // address, and the words that no pass start follows are never used.
   assign first_issue = pass_start_i && !clear_i && front_count_q != '0;
+  assign first_read = !growing_i && front_count_q != '0;
   assign reader_done = rd_index_q == front_count_q && !rd_pending_q && !land_valid_q &&
       rec_held == '0 && !rec_valid && vf_count_q == '0;
 
@@ -303,7 +307,7 @@ module sbq_grow_front #(
   always_comb begin
     front_re    = '0;
     front_raddr = FrontAW'(rd_index_q);
-    if (first_issue) begin
+    if (first_read) begin
       front_raddr           = '0;
       front_re[front_buf_q] = 1'b1;
     end else begin
@@ -485,6 +489,10 @@ module sbq_grow_front #(
       flush_i || find_valid_o && $stable(
       find_vtx_o
   ));
+
+  // a pass starts between passes, where its first record is read
+  first_read_at_start :
+  assert property (@(posedge clk_i) first_issue |-> first_read);
 
   // the kept first vertex is the first one the reader expands
   logic first_push_q;

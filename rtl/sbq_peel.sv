@@ -13,8 +13,8 @@ module sbq_peel #(
     input logic clk_i,
     input logic rst_ni,
 
-    // window start and memory scrub
-    input logic                     clear_i,
+    // window start a cycle ahead, and memory scrub
+    input logic                     clear_next_i,
     input logic [sbq_pkg::TagW-1:0] tag_i,
     input logic                     scrub_valid_i,
     input logic [    Cfg.VTX_W-1:0] scrub_addr_i,
@@ -154,6 +154,7 @@ module sbq_peel #(
   // ===========================================================================
 
   phase_e                  phase_q;
+  logic                    clear_q;
 
   // state banks
   logic        [Banks-1:0] bank_re;
@@ -244,6 +245,17 @@ module sbq_peel #(
   // Phase
   // ===========================================================================
 
+  // The control unit gives the next value of its clear register, which is
+  // kept here as a copy, so that the port ends at a flop and never reaches
+  // the state-bank addresses.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_next_i;
+    end
+  end
+
   assign walk_done = walk_ptr_q == tree_count_q && !walk_valid && !walk_read_q && !walk_fetch_q &&
       !walk_land_q && outstanding_q == '0 && !pend_valid;
 
@@ -253,7 +265,7 @@ module sbq_peel #(
     if (!rst_ni) begin
       phase_q <= PhBuild;
       done_q  <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       phase_q <= PhBuild;
       done_q  <= 1'b0;
     end else begin
@@ -357,7 +369,9 @@ module sbq_peel #(
 
   // Reads: one phase owns the ports at a time. The two ends of an edge sit
   // in different banks. A chain edge takes its far index from the
-  // neighbours found a stage ahead.
+  // neighbours found a stage ahead. A walk edge is read while its lookup is
+  // offered, taken or not, which keeps the lookup ready off the bank
+  // addresses. The words of a lookup that is not taken are never used.
   always_comb begin
     logic [1:0] x_bank;
     logic [1:0] far_bank;
@@ -367,7 +381,7 @@ module sbq_peel #(
     logic       active;
     unique case (phase_q)
       PhBuild: begin
-        active    = tree_q && !clear_i;
+        active    = tree_q && !clear_q;
         x_bank    = bank_of(tree_edge_q.x);
         far_bank  = bank_of(tree_edge_q.far);
         x_index   = index_of(tree_edge_q.x);
@@ -375,7 +389,7 @@ module sbq_peel #(
         use_far   = !tree_edge_q.far_boundary;
       end
       PhWalk: begin
-        active    = walk_fire;
+        active    = pfind_valid_o;
         x_bank    = bank_of(walk_edge.x);
         far_bank  = bank_of(walk_edge.far);
         x_index   = index_of(walk_edge.x);
@@ -415,7 +429,7 @@ module sbq_peel #(
       .re_i   (list_re),
       .raddr_i(list_raddr),
       .rdata_o(list_rdata),
-      .we_i   (tree_valid_i && !clear_i),
+      .we_i   (tree_valid_i && !clear_q),
       .waddr_i(tree_count_q),
       .wdata_i(tree_edge_i)
   );
@@ -433,7 +447,7 @@ module sbq_peel #(
       build_fetch_edge_q <= '0;
       build_q            <= 1'b0;
       build_edge_q       <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       tree_count_q  <= '0;
       tree_q        <= 1'b0;
       build_fetch_q <= 1'b0;
@@ -470,7 +484,7 @@ module sbq_peel #(
       walk_land_q       <= 1'b0;
       walk_land_edge_q  <= '0;
       outstanding_q     <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       walk_ptr_q    <= '0;
       walk_read_q   <= 1'b0;
       walk_fetch_q  <= 1'b0;
@@ -493,8 +507,8 @@ module sbq_peel #(
   ) u_walk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (clear_i),
-      .push_valid_i(walk_read_q && !clear_i),
+      .flush_i     (clear_q),
+      .push_valid_i(walk_read_q && !clear_q),
       .push_ready_o(walk_push_ready),
       .push_data_i (list_rdata),
       .pop_valid_o (walk_valid),
@@ -529,8 +543,8 @@ module sbq_peel #(
   ) u_pend (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (clear_i),
-      .push_valid_i(walk_land_q && !clear_i),
+      .flush_i     (clear_q),
+      .push_valid_i(walk_land_q && !clear_q),
       .push_ready_o(pend_push_ready),
       .push_data_i (pend_entry),
       .pop_valid_o (pend_valid),
@@ -545,7 +559,7 @@ module sbq_peel #(
   always_comb begin
     leaf_we    = 1'b0;
     leaf_wdata = pend_head.tree;
-    if (pfind_rsp_valid_i && peelable && !clear_i) begin
+    if (pfind_rsp_valid_i && peelable && !clear_q) begin
       if (pend_head.x_leaf) begin
         leaf_we = 1'b1;
       end else if (pend_head.far_leaf) begin
@@ -584,7 +598,7 @@ module sbq_peel #(
       leaf_wr_q   <= '0;
       leaf_rd_q   <= '0;
       leaf_read_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       leaf_wr_q   <= '0;
       leaf_rd_q   <= '0;
       leaf_read_q <= 1'b0;
@@ -601,8 +615,8 @@ module sbq_peel #(
   ) u_skid (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (clear_i),
-      .push_valid_i(leaf_read_q && !clear_i),
+      .flush_i     (clear_q),
+      .push_valid_i(leaf_read_q && !clear_q),
       .push_ready_o(skid_push_ready),
       .push_data_i (leaf_rdata),
       .pop_valid_o (skid_valid),
@@ -704,7 +718,7 @@ module sbq_peel #(
       corr_valid_q  <= 1'b0;
       corr_edge_q   <= '0;
       for (int c = 0; c < Codes; c++) cand_q[c] <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       fetch_q      <= 1'b0;
       decide_q     <= 1'b0;
       corr_valid_q <= 1'b0;
@@ -749,7 +763,7 @@ module sbq_peel #(
       bank_we[bank_of(init_vtx_i)]    = 1'b1;
       write_vtx[bank_of(init_vtx_i)] = init_vtx_i;
       bank_wdata[bank_of(init_vtx_i)] = '{tag: tag_i, defect: 1'b1, default: '0};
-    end else if (build_q && !clear_i) begin
+    end else if (build_q && !clear_q) begin
       // one more tree edge on each end
       bank_we[bank_of(build_edge_q.x)] = 1'b1;
       write_vtx[bank_of(build_edge_q.x)] = build_edge_q.x;
@@ -775,7 +789,7 @@ module sbq_peel #(
             defect: bank_state[bank_of(build_edge_q.far)].defect
         };
       end
-    end else if (remove && !clear_i) begin
+    end else if (remove && !clear_q) begin
       // the leaf is left bare, its far end loses one edge
       bank_we[bank_of(decide_edge_q.x)]    = 1'b1;
       bank_wdata[bank_of(decide_edge_q.x)] = '{tag: tag_i, default: '0};
@@ -801,10 +815,10 @@ module sbq_peel #(
 
   // tree list and queues
   tree_in_build_phase :
-  assert property (@(posedge clk_i) (tree_valid_i || tree_q) && !clear_i |-> phase_q == PhBuild);
+  assert property (@(posedge clk_i) (tree_valid_i || tree_q) && !clear_q |-> phase_q == PhBuild);
 
   tree_list_fits :
-  assert property (@(posedge clk_i) tree_valid_i && !clear_i |-> 32'(tree_count_q) < ListDepth);
+  assert property (@(posedge clk_i) tree_valid_i && !clear_q |-> 32'(tree_count_q) < ListDepth);
 
   leaf_queue_fits :
   assert property (@(posedge clk_i) leaf_we |-> 32'(leaf_wr_q) < ListDepth);
@@ -817,7 +831,7 @@ module sbq_peel #(
   ));
 
   response_has_pending :
-  assert property (@(posedge clk_i) pfind_rsp_valid_i && !clear_i |-> pend_valid);
+  assert property (@(posedge clk_i) pfind_rsp_valid_i && !clear_q |-> pend_valid);
 
   pend_push_accepted :
   assert property (@(posedge clk_i) walk_land_q |-> pend_push_ready);
@@ -864,7 +878,7 @@ module sbq_peel #(
   // read words are compared with the current tag
   read_tag_current :
   assert property (@(posedge clk_i)
-      (walk_land_q || build_q || decide_q) && !clear_i |-> read_tag_q == tag_i);
+      (walk_land_q || build_q || decide_q) && !clear_q |-> read_tag_q == tag_i);
 `endif
 
 endmodule

@@ -19,7 +19,7 @@ module sbq_engine_ctrl_syn (
     start_o,
     desc_o,
     tag_o,
-    clear_o,
+    clear_next_o,
     scrub_valid_o,
     scrub_vtx_o,
     scrub_addr_o,
@@ -86,7 +86,7 @@ module sbq_engine_ctrl_syn (
   output logic start_o;
   output dispatch_t desc_o;
   output logic [sbq_pkg::TagW-1:0] tag_o;
-  output logic clear_o;
+  output logic clear_next_o;
   output logic scrub_valid_o;
   output vtx_t scrub_vtx_o;
   output logic [Cfg.VTX_W-1:0] scrub_addr_o;
@@ -151,7 +151,7 @@ module sbq_engine_ctrl_syn (
       .start_o         (start_o),
       .desc_o          (desc_o),
       .tag_o           (tag_o),
-      .clear_o         (clear_o),
+      .clear_next_o    (clear_next_o),
       .scrub_valid_o   (scrub_valid_o),
       .scrub_vtx_o     (scrub_vtx_o),
       .scrub_addr_o    (scrub_addr_o),

@@ -9,7 +9,7 @@
 module sbq_grow_syn (
     clk_i,
     rst_ni,
-    clear_i,
+    clear_next_i,
     graph_i,
     tag_i,
     d_i,
@@ -48,7 +48,7 @@ module sbq_grow_syn (
     fuse_valid_o,
     fuse_ready_i,
     fuse_edge_o,
-    flush_o,
+    flush_next_o,
     entry_go_o,
     entry_head_i,
     entry_valid_i,
@@ -69,7 +69,7 @@ module sbq_grow_syn (
 
   input logic clk_i;
   input logic rst_ni;
-  input logic clear_i;
+  input logic clear_next_i;
   input sbq_pkg::graph_e graph_i;
   input logic [sbq_pkg::TagW-1:0] tag_i;
   input logic [sbq_pkg::DistW-1:0] d_i;
@@ -108,7 +108,7 @@ module sbq_grow_syn (
   output logic fuse_valid_o;
   input logic fuse_ready_i;
   output fuse_edge_t fuse_edge_o;
-  output logic flush_o;
+  output logic flush_next_o;
   output logic entry_go_o;
   input logic entry_head_i;
   input logic entry_valid_i;
@@ -125,7 +125,7 @@ module sbq_grow_syn (
   ) u_grow (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (clear_i),
+      .clear_next_i     (clear_next_i),
       .graph_i          (graph_i),
       .tag_i            (tag_i),
       .d_i              (d_i),
@@ -164,7 +164,7 @@ module sbq_grow_syn (
       .fuse_valid_o     (fuse_valid_o),
       .fuse_ready_i     (fuse_ready_i),
       .fuse_edge_o      (fuse_edge_o),
-      .flush_o          (flush_o),
+      .flush_next_o     (flush_next_o),
       .entry_go_o       (entry_go_o),
       .entry_head_i     (entry_head_i),
       .entry_valid_i    (entry_valid_i),

@@ -9,7 +9,7 @@
 module sbq_peel_syn (
     clk_i,
     rst_ni,
-    clear_i,
+    clear_next_i,
     tag_i,
     scrub_valid_i,
     scrub_addr_i,
@@ -46,7 +46,7 @@ module sbq_peel_syn (
 
   input logic clk_i;
   input logic rst_ni;
-  input logic clear_i;
+  input logic clear_next_i;
   input logic [sbq_pkg::TagW-1:0] tag_i;
   input logic scrub_valid_i;
   input logic [Cfg.VTX_W-1:0] scrub_addr_i;
@@ -80,7 +80,7 @@ module sbq_peel_syn (
   ) u_peel (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .clear_i           (clear_i),
+      .clear_next_i      (clear_next_i),
       .tag_i             (tag_i),
       .scrub_valid_i     (scrub_valid_i),
       .scrub_addr_i      (scrub_addr_i),

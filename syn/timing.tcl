@@ -136,6 +136,14 @@ if {[llength $internal] > 0} {
   set internal_row "no register to register path"
 }
 
+set from_inputs [find_timing_paths -path_delay max -corner $corner \
+                   -from [all_inputs -no_clocks] -group_path_count 1]
+if {[llength $from_inputs] > 0} {
+  set input_row [path_row [lindex $from_inputs 0]]
+} else {
+  set input_row "no path from an input port"
+}
+
 set through [find_timing_paths -path_delay max -corner $corner \
                -from [all_inputs -no_clocks] -to [all_outputs] -group_path_count 1]
 if {[llength $through] > 0} {
@@ -189,6 +197,82 @@ if {$::env(DESIGN_NAME) == "sbq_top"} {
   }
 }
 
+# -----------------------------------------------------------------------------
+# Input ports that reach a macro through logic
+# -----------------------------------------------------------------------------
+
+# Hold repair delays each input port by about the clock insertion of the
+# macros it reaches, and those buffers are three times slower at the setup
+# corner. A port that reaches a macro pin through logic, such as a RAM
+# wrapper's read address with its compare against the write stage, loses
+# that setup margin, so every such port is listed. The compare's sinks are
+# the wrapper's read selects, overlay select and buffer flag. In an engine
+# unit no input may reach a macro that way.
+set engine_units {sbq_engine_syn sbq_grow_syn sbq_fuse_syn sbq_peel_syn sbq_engine_load_syn
+  sbq_engine_ctrl_syn sbq_engine_corr_syn}
+
+set macro_pins {}
+set compare_pins {}
+foreach inst [$block getInsts] {
+  set name [$inst getName]
+  if {[[$inst getMaster] isBlock]} {
+    set targets macro_pins
+  } elseif {[regexp {(^|[./])g_(buffer\.(overlay_select_q|buffer_valid_q)|macro\..*lane_select_q)} \
+               $name]} {
+    set targets compare_pins
+  } else {
+    continue
+  }
+  foreach pin [get_pins -of_objects [get_cells $name]] {
+    if {[get_property $pin direction] == "input" && ![get_property $pin is_register_clock]} {
+      lappend $targets $pin
+    }
+  }
+}
+
+# worst slack to a macro pin and to a compare sink per port bus, searched
+# port by port only where some port reaches a macro
+set exposed [dict create]
+set any_exposed {}
+if {[llength $macro_pins] > 0} {
+  set any_exposed [find_timing_paths -path_delay max -corner $corner \
+                     -from [all_inputs -no_clocks] -to $macro_pins -group_path_count 1]
+}
+if {[llength $any_exposed] > 0} {
+  foreach port [all_inputs -no_clocks] {
+    set found [find_timing_paths -path_delay max -corner $corner -from $port -to $macro_pins \
+                 -group_path_count 1]
+    if {[llength $found] == 0} {
+      continue
+    }
+    set path_end [lindex $found 0]
+    set slack [get_property $path_end slack]
+    set end [point_name [get_property $path_end endpoint]]
+    set compare_slack -
+    if {[llength $compare_pins] > 0} {
+      set compare [find_timing_paths -path_delay max -corner $corner -from $port \
+                     -to $compare_pins -group_path_count 1]
+      if {[llength $compare] > 0} {
+        set compare_slack [get_property [lindex $compare 0] slack]
+      }
+    }
+    set bus [bus_name [get_full_name $port]]
+    set bits 1
+    if {[dict exists $exposed $bus]} {
+      lassign [dict get $exposed $bus] worst worst_compare bits worst_end
+      incr bits
+      if {$worst < $slack} {
+        set slack $worst
+        set end $worst_end
+      }
+      if {$compare_slack == "-" || ($worst_compare != "-" && $worst_compare < $compare_slack)} {
+        set compare_slack $worst_compare
+      }
+    }
+    dict set exposed $bus [list $slack $compare_slack $bits $end]
+  }
+}
+
 set failing [find_timing_paths -path_delay max -corner $corner \
                -group_path_count $path_limit -endpoint_path_count 1 \
                -slack_max 0 -sort_by_slack]
@@ -233,10 +317,22 @@ puts $out [format "tns_ps         %.1f" $tns]
 puts $out [format "failing_ends   %d" [llength $failing]]
 puts $out "worst_path     $worst_row"
 puts $out "worst_internal $internal_row"
+puts $out "worst_input    $input_row"
 puts $out "worst_port     $through_row"
 puts $out "worst_hold_bc  $hold_row"
 if {$unit_row != ""} {
   puts $out "worst_units    $unit_row"
+}
+puts $out [format "exposed_inputs %d" [dict size $exposed]]
+puts $out ""
+puts $out "input ports reaching a macro pin through logic: worst slack to the macro,"
+puts $out "to a RAM wrapper's read compare, bits, port -> macro pin"
+foreach bus [lsort [dict keys $exposed]] {
+  lassign [dict get $exposed $bus] slack compare_slack bits end
+  if {$compare_slack != "-"} {
+    set compare_slack [format "%.1f" $compare_slack]
+  }
+  puts $out [format "%9.1f %9s %6d  %s -> %s" $slack $compare_slack $bits $bus $end]
 }
 puts $out ""
 puts $out "failing groups: worst slack, levels, endpoints, start -> end"
@@ -277,8 +373,13 @@ if {$unit_path != ""} {
 
 puts [exec cat $summary]
 
+set status 0
 if {$wns != "inf" && $wns < 0} {
   puts "Error: negative setup slack at the $corner corner"
-  exit 1
+  set status 1
 }
-exit 0
+if {[lsearch -exact $engine_units $::env(DESIGN_NAME)] >= 0 && [dict size $exposed] > 0} {
+  puts "Error: [dict size $exposed] input ports reach a macro through logic"
+  set status 1
+}
+exit $status

@@ -8,8 +8,8 @@ module sbq_fuse_formal (
     input logic clk_i,
     input logic rst_ni,
 
-    // free stimulus
-    input logic                     clear_i,
+    // free stimulus, the clear a cycle ahead as the control unit gives it
+    input logic                     clear_next_i,
     input logic [sbq_pkg::TagW-1:0] tag_next_i,
     input logic                     init_valid_i,
     input logic [              1:0] init_index_i,
@@ -84,9 +84,20 @@ module sbq_fuse_formal (
   logic                       find_take;
   logic                       scrub_valid;
 
-  assign scrub_valid = phase_q == PhaseScrub && !clear_i;
-  assign fuse_take   = fuse_valid_i && fuse_ready && !clear_i;
-  assign find_take   = find_valid_i && find_ready && !clear_i;
+  // the clear register of the control unit
+  logic                       clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_next_i;
+    end
+  end
+
+  assign scrub_valid = phase_q == PhaseScrub && !clear_q;
+  assign fuse_take   = fuse_valid_i && fuse_ready && !clear_q;
+  assign find_take   = find_valid_i && find_ready && !clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,7 +105,7 @@ module sbq_fuse_formal (
       scrub_index_q <= '0;
       tag_q         <= '0;
       loaded_q      <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       phase_q       <= PhaseScrub;
       scrub_index_q <= '0;
       tag_q         <= tag_next_i;
@@ -136,8 +147,8 @@ module sbq_fuse_formal (
   ) u_fuse (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (clear_i),
-      .flush_i          (1'b0),
+      .clear_next_i     (clear_next_i),
+      .flush_next_i     (1'b0),
       .tag_i            (tag_q),
       .scrub_valid_i    (scrub_valid),
       .scrub_addr_i     (index_addr(scrub_index_q)),
@@ -199,7 +210,7 @@ module sbq_fuse_formal (
       for (int v = 0; v < Verts; v++) label_q[v] <= 2'(v);
       defect_q <= '0;
       flag_q   <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       for (int v = 0; v < Verts; v++) label_q[v] <= 2'(v);
       defect_q <= '0;
       flag_q   <= '0;
@@ -241,7 +252,7 @@ module sbq_fuse_formal (
     if (!rst_ni) begin
       expect_q       <= '0;
       expect_count_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       expect_q       <= '0;
       expect_count_q <= '0;
     end else begin
@@ -278,8 +289,8 @@ module sbq_fuse_formal (
       find_index_q <= '0;
     end else begin
       past_valid_q <= 1'b1;
-      fuse_wait_q  <= fuse_valid_i && !fuse_ready && !clear_i;
-      find_wait_q  <= find_valid_i && !find_ready && !fuse_valid_i && !clear_i;
+      fuse_wait_q  <= fuse_valid_i && !fuse_ready && !clear_q;
+      find_wait_q  <= find_valid_i && !find_ready && !fuse_valid_i && !clear_q;
       fuse_edge_q  <= fuse_edge;
       find_index_q <= find_index_i;
     end
@@ -299,9 +310,9 @@ module sbq_fuse_formal (
       if (find_wait_q) assume (find_valid_i && find_index_i == find_index_q);
       // the window is scrubbed before its loads, and loads come before growth
       if (phase_q == PhaseScrub) assume (!init_valid_i && !fuse_valid_i && !find_valid_i);
-      if (phase_q == PhaseScrub) assume (!clear_i);
+      if (phase_q == PhaseScrub) assume (!clear_q);
       if (phase_q != PhaseLoad) assume (!init_valid_i);
-      if (init_valid_i) assume (!loaded_q[init_index_i] && !clear_i && fuse_idle);
+      if (init_valid_i) assume (!loaded_q[init_index_i] && !clear_q && fuse_idle);
       if (init_valid_i) assume (!fuse_valid_i && !find_valid_i);
       // only the vertices of the set are used
       assume (32'(init_index_i) < Verts && 32'(find_index_i) < Verts);
@@ -316,7 +327,7 @@ module sbq_fuse_formal (
   // ===========================================================================
 
   always @(posedge clk_i) begin
-    if (rst_ni && past_valid_q && !clear_i) begin
+    if (rst_ni && past_valid_q && !clear_q) begin
       if (find_rsp_valid) begin
         // root parity is the parity of the cluster's defects
         root_parity : assert (expect_count_q != '0 && find_rsp_parity == expect_q[0].parity);

@@ -14,8 +14,8 @@ module sbq_fuse_tb #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     clear_i,
-    input logic                     flush_i,
+    input logic                     clear_next_i,
+    input logic                     flush_next_i,
     input logic [sbq_pkg::TagW-1:0] tag_i,
     input logic                     scrub_valid_i,
     input logic [    Cfg.VTX_W-1:0] scrub_addr_i,
@@ -101,8 +101,8 @@ module sbq_fuse_tb #(
   ) u_fuse (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (clear_i),
-      .flush_i          (flush_i),
+      .clear_next_i     (clear_next_i),
+      .flush_next_i     (flush_next_i),
       .tag_i            (tag_i),
       .scrub_valid_i    (scrub_valid_i),
       .scrub_addr_i     (scrub_addr_i),

@@ -13,7 +13,7 @@ module sbq_peel_tb #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     clear_i,
+    input logic                     clear_next_i,
     input logic [sbq_pkg::TagW-1:0] tag_i,
     input logic                     scrub_valid_i,
     input logic [    Cfg.VTX_W-1:0] scrub_addr_i,
@@ -99,7 +99,7 @@ module sbq_peel_tb #(
   ) u_peel (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .clear_i           (clear_i),
+      .clear_next_i      (clear_next_i),
       .tag_i             (tag_i),
       .scrub_valid_i     (scrub_valid_i),
       .scrub_addr_i      (scrub_addr_i),

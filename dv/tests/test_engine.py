@@ -621,7 +621,7 @@ async def watch_passes(dut, errors):
             if not in_pass:
                 errors.append("growth pass done without a started pass")
             in_pass = False
-        if int(grow.clear_i.value):
+        if int(grow.clear_q.value):
             in_pass = False
         if int(grow.pass_start_i.value):
             in_pass = True

@@ -192,7 +192,7 @@ class FuseBench:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("clear_i", "flush_i", "scrub_valid_i", "init_valid_i",
+        for name in ("clear_next_i", "flush_next_i", "scrub_valid_i", "init_valid_i",
                      "find_valid_i", "fuse_valid_i", "fuse_far_boundary_i",
                      "entry_hold_i"):
             getattr(dut, name).value = 0
@@ -238,11 +238,13 @@ class FuseBench:
         """Clear with a new tag and load the defects in ascending order."""
         dut = self.dut
         self.tag = tag
+        # the unit registers the clear, so it is given a cycle ahead
         await FallingEdge(dut.clk_i)
-        dut.clear_i.value = 1
+        dut.clear_next_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.clear_next_i.value = 0
         dut.tag_i.value = tag
         await FallingEdge(dut.clk_i)
-        dut.clear_i.value = 0
         model = UnionFind()
         for vtx in sorted(defects, key=self.geo.addr):
             dut.init_valid_i.value = 1
@@ -707,9 +709,12 @@ async def test_entry_hold_and_flush(dut):
         await bench.cycles(12 + 8 * window)
         assert int(dut.entry_head_o.value), "no held entry at the head"
         assert int(dut.fuse_idle_o.value) == 0, "idle with held entries"
-        dut.flush_i.value = 1
+        # the flush is given a cycle ahead, and the entries stay held in
+        # its cycle
+        dut.flush_next_i.value = 1
         await FallingEdge(dut.clk_i)
-        dut.flush_i.value = 0
+        dut.flush_next_i.value = 0
+        await FallingEdge(dut.clk_i)
         dut.entry_hold_i.value = 0
         await bench.wait_idle(limit=16)
         await bench.cycles(4)

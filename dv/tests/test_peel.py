@@ -225,7 +225,7 @@ class PeelBench:
 
     async def start(self):
         dut = self.dut
-        for name in ("clear_i", "tag_i", "scrub_valid_i", "scrub_addr_i", "graph_i", "d_i",
+        for name in ("clear_next_i", "tag_i", "scrub_valid_i", "scrub_addr_i", "graph_i", "d_i",
                      "basis_i",
                      "layers_i", "lower_open_i", "upper_open_i", "init_valid_i", "init_vtx_i",
                      "tree_valid_i", "tree_x_i", "tree_dir_i", "tree_far_i",
@@ -292,7 +292,10 @@ class PeelBench:
         """Load, build, peel; returns the corrections and the peel cycles."""
         dut = self.dut
         geo = self.geo
-        dut.clear_i.value = 1
+        # the unit registers the clear, so it is given a cycle ahead
+        dut.clear_next_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.clear_next_i.value = 0
         dut.tag_i.value = tag
         dut.graph_i.value = window.graph
         dut.d_i.value = window.d
@@ -301,7 +304,6 @@ class PeelBench:
         dut.lower_open_i.value = window.lower_open
         dut.upper_open_i.value = window.upper_open
         await FallingEdge(dut.clk_i)
-        dut.clear_i.value = 0
         for v in sorted(defects, key=geo.addr):
             dut.init_valid_i.value = 1
             dut.init_vtx_i.value = geo.pack(v)
@@ -510,10 +512,11 @@ async def test_reset_in_traffic(dut):
     window = Window(bench.geo, 3, 0, 3, 1, 1)
     defects = rng.sample(window.vertices, 4)
     uf, trees = make_forest(window, defects, rng, 3)
-    dut.clear_i.value = 1
+    dut.clear_next_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.clear_next_i.value = 0
     dut.tag_i.value = 1
     await FallingEdge(dut.clk_i)
-    dut.clear_i.value = 0
     for x, code, far in trees[:3]:
         dut.tree_valid_i.value = 1
         dut.tree_x_i.value = bench.geo.pack(x)

@@ -105,7 +105,7 @@ run needs Icarus Verilog 13.
 
 | Target | What it runs |
 |---|---|
-| `make synth` | synthesis of the units and tops, with cells per module and slow-corner timing before placement, the worst path between two units of the full top included |
+| `make synth` | synthesis of the units and tops, with cells per module and slow-corner timing before placement, the worst path between two units of the full top included, and the input ports that reach a macro pin through logic, which fail the run of the engine and of each of its units |
 | `make pnr` | the layout of every unit of the `D_MAX` 5 two-engine build on its own (`make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`) and of the default engine unit by unit (`make pnr-engine-units`), each checked by `syn/layout_check.tcl` for unrouted nets, DRC violations and negative slack at the WC and BC corners |
 | `make gls` | the synthesized `D_MAX` 3 two-engine top in Icarus from unknown state, then a d = 3 experiment |
 | `make sanity`, `make sanity-circuit-rtl` | the RTL's logical failure rates at d = 5 and 7, at 1 % noise or in circuit mode at 0.4 % per edge, the trials shared by `SANITY_WORKERS` simulations |
