@@ -185,6 +185,11 @@ The runs on the current RTL are listed below.
    * - ``make formal`` tasks ``fuse_parity:bmc`` and ``fuse_parity:bmc_pair``
      - yes
      - pass, to depths 15 and 13
+   * - ``test_top_withdraw.py``, as ``make test`` runs it and on the
+       coverage builds
+     - yes, pinned to two cores, two workers
+     - pass, 5 of 5, in 48 s to 59 s, and in 64 s on the coverage builds
+       (see `Withdrawals and deadline aborts`_)
    * - ``make pnr-fuse SBQ_DMAX=11 SBQ_ENGINES=4``, the rest of ``make
        synth``, ``make sanity``, ``make sanity-circuit-rtl``, ``make
        engine-search``, ``make top-sweep``, ``make top-long``, ``make
@@ -473,6 +478,96 @@ decoded at every cut. The case takes about 1 s. The second class is design
 review C15, and the third is C16, a bench allowance that left out the pick
 in flight of a window waiting for scrubbing engines.
 
+Withdrawals and deadline aborts
+-------------------------------
+
+The cases of ``test_top_withdraw.py`` withdraw extra copies of running
+windows for windows that find no idle engine, and abort copies at their
+deadline, on the ``D_MAX`` 5 build and the default build. A monitor reads
+the dispatch, abort, result and slab ports of every engine, and the
+following is checked in every case:
+
+- Every copy gives exactly one result pulse, which carries the aborted bit
+  exactly when an abort reached the engine before the cycle of the pulse,
+  and an aborted result comes within ``AbortCycles`` of its abort.
+- Every copy of a circuit-level window receives the whole slab stream, in
+  cycles 3 to ``words + 2`` after its dispatch, whether it is withdrawn or
+  not, and a phenomenological copy receives no slab beat.
+- An engine takes a window only with ``idle_o`` high and after the result
+  pulse of its previous copy.
+- The duplicated and voted flags of each section follow the copies of its
+  window that delivered without the aborted bit, its own not-decoded flag
+  is set exactly when none did, and its limit is the one its copies ran
+  with.
+- A copy withdrawn before its window's deadline had another copy of that
+  window running 4 cycles before the abort reached it, because the
+  specification leaves open how many cycles before that the scheduler
+  chooses the copy.
+- A copy still running at its window's deadline is aborted in the deadline
+  cycle itself, so that its aborted result comes within the ``AbortCycles``
+  that the record assembly bound counts from the deadline.
+- The window, duplicated and voted counters equal the sections, and every
+  record equals the model at exactly ``T_close + L``.
+
+The meet cases start every trial from a core reset, so that a trial runs
+like the one before it until its stimulus differs. The closing beat that
+makes the withdrawing window ready is moved, up to three trials, until the
+abort reaches its offset. Offsets count from the cycle of the natural result
+pulse, taken from a copy of the same window that was not withdrawn. The cases
+are listed below.
+
+.. list-table:: Withdrawal and deadline cases at the top
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Stimulus
+     - Outcome on the current RTL
+   * - ``test_withdraw_meets_result`` (``D_MAX`` 5)
+     - a d = 5 experiment whose A_0 windows run on two copies each, then d = 3
+       experiments of a round 0 and a closing packet, whose F windows find
+       every engine busy. The withdrawal from A_0 Z is swept from -3 to +1,
+       and on an F window of three copies the second of two withdrawals at
+       -2 to 0 and the first at -1 and 0
+     - pass. An abort at -1 wins and one at 0 is ignored, so the sections
+       show one, two and three usable copies as the offsets give. At +1
+       nothing is withdrawn.
+   * - ``test_withdraw_near_deadline`` (``D_MAX`` 5)
+     - every copy of the A_0 windows of the d = 5 experiment hangs until
+       aborted and answers ``AbortCycles`` later. The F windows of the d = 3
+       experiment withdraw a copy of A_0 Z from 6 cycles before to 1 after
+       the deadline abort of the other copies
+     - pass. Withdrawals land at -6, -2 and -1, and from the deadline on
+       nothing is withdrawn. Both A_0 windows are released not decoded,
+       and the F windows that take their masks are decoded.
+   * - ``test_deadline_abort_copies`` (``D_MAX`` 5)
+     - one copy of B_0 X, both copies of B_0 Z and every copy of the F
+       windows of a second experiment hang until the deadline abort and
+       answer ``AbortCycles`` later
+     - pass. B_0 X is decoded from its other copy without the duplicated
+       flag, and the others are released not decoded.
+   * - ``test_withdraw_slab_stream`` (default build)
+     - the A_0 windows of a phenomenological d = 3 experiment withdraw a
+       copy of each F window of a circuit-level d = 11 experiment, 12, 60,
+       74 and 78 cycles after the dispatch of F Z, whose slab beats come in
+       cycles 3 to 74 and whose result comes in cycle 81
+     - pass. The withdrawn engines take the target's windows after the
+       stream ends.
+   * - ``test_withdraw_many_d11`` (default build)
+     - sixteen epochs at d = 11 with ``BUDGET`` 1,500 and ``L`` 3,240, each
+       closing round held until the B windows made ready since the last
+       close are launched, then sent after a random delay of up to 40 cycles
+     - pass, 12 withdrawals, the nearest 3 cycles before a result
+
+A copy of the RTL whose top registers the abort on its way to the engines,
+with the scheduler and the checker unchanged, fails the three cases of the
+``D_MAX`` 5 build. A copy withdrawn in the cycle before its result pulse
+then delivers a usable result that the checker leaves out, so the section
+lacks the duplicated flag with two usable copies, and every deadline abort
+reaches its engine one cycle after the deadline. The two cases of the
+default build pass on that copy, because none of their withdrawals meets a
+result pulse and none of their copies runs to its deadline.
+
 Limits of the checks
 --------------------
 
@@ -489,7 +584,8 @@ the limits below.
   that set the full-limit check, and against its deadline only in
   ``test_top_spec.py::test_limit_rule``.
 - The shared counter check bounds the copy counters by the sections' flags.
-  Only the tests of ``test_top_spec.py`` require them equal.
+  Only the tests of ``test_top_spec.py`` and ``test_top_withdraw.py``
+  require them equal.
 - The stuck-node tests read ``LAST_ERR`` without checking it. Its contents are
   checked per stage in ``test_top_spec.py::test_last_err_stages`` on faults at
   the engine result ports. The interface specification does not say which
