@@ -264,10 +264,9 @@ synth-%:
 # Every unit of the D_MAX 5 two-engine build but the engine is laid out whole
 # on its own. The engine is past 40,000 cells in both builds, so it is laid
 # out unit by unit: fusion, peeling, load, control and correction at D_MAX 5
-# and at D_MAX 11. The growth unit is past 40,000 cells at every D_MAX
-# (40,501 at 3, 59,403 at 5, 66,002 at 11), so it is laid out at the reduced
-# size of D_MAX 3. make pnr-<unit> with SBQ_DMAX and SBQ_ENGINES lays out one
-# unit at any build.
+# and at D_MAX 11. The growth unit is past 40,000 cells at every D_MAX, so it
+# is laid out at the reduced size of D_MAX 3. make pnr-<unit> with SBQ_DMAX
+# and SBQ_ENGINES lays out one unit at any build.
 PNR_UNITS        ?= scheduler ingest round_buffer checker handoff regs weight_table release frame
 PNR_ENGINE_UNITS ?= fuse peel engine_load engine_ctrl engine_corr
 PNR_GROW_BUILD    = 3 2

@@ -25,14 +25,18 @@ C16 and R50 to R57: a pick that passes over the circuit-level windows of a
 port held by a slab stream and takes them in the order the holds passed them
 over, a cancelled issue that passes nothing over, a not-decoded release that
 waits for the issue, the RAM wrapper's write stage, the engine's timing cuts,
-the frame's section slots with the release gap, the reset pins through the
-fences, the reset ``pslverr`` flop and the refusal of a table write in the
-latch cycle. The RTL before the write stage is that of the previous landing,
-which had a write buffer in place of the write stage and none of the
-engine's timing cuts and the scheduler changes after C12's first fix. The
-RTL before the review fixes is that of the landing before it, and the RTL
-before circuit mode that of the landing before that, with the weight table
-and a round 0 in circuit mode rejected.
+the engine units' registered clear and flush, the frame's section slots with
+the release gap, the reset pins through the fences, the reset ``pslverr``
+flop and the refusal of a table write in the latch cycle. The RTL before the
+input flops is that of the previous landing, in which the clear of the
+growth, fusion and peeling units, the flush of the fusion unit and the
+distance of the growth unit came from their ports and reached RAM macro
+pins through logic. The RTL before the write stage is that of the landing
+before it, which had a write buffer in place of the write stage and none of
+the engine's timing cuts and the scheduler changes after C12's first fix.
+The RTL before the review fixes is that of the landing before that, and the
+RTL before circuit mode that of the landing before that one, with the
+weight table and a round 0 in circuit mode rejected.
 
 Runs
 ====
@@ -116,6 +120,65 @@ The runs on the current RTL are listed below.
      - Run
      - Outcome
    * - ``make ci`` (``.ci/run``)
+     - on a clean clone with an empty home folder, pinned to two cores,
+       with layouts and ``make gls`` on the other six, on the tree without
+       ``test_top_withdraw.py``
+     - pass, 7,693 s, past the 120-minute limit beside those runs (see
+       `CI time`_)
+   * - ``test_top_withdraw.py``, as ``make test`` runs it and on the
+       coverage builds
+     - yes, pinned to two cores, two workers, before the merge of the
+       engine units' input flops; on the merged tree with two workers
+       beside the CI run and layouts
+     - pass, 5 of 5, in 48 s to 59 s, and in 64 s on the coverage builds
+       (see `Withdrawals and deadline aborts`_); on the merged tree 5 of 5 in 86 s
+   * - ``test_engine.py``, ``test_engine_circuit.py``,
+       ``test_engine_smoke.py``, ``test_engine_meet.py``,
+       ``test_engine_backstop.py``, ``test_fuse.py``, ``test_peel.py``,
+       ``make lint``, ``make elab``, ``make formal`` tasks
+       ``fuse_parity:bmc`` and ``fuse_parity:bmc_pair``, the mutant rows
+       of the changed files
+     - yes, on two cores, before the merge
+     - pass: 46 passed and 12 skipped (the long runs outside CI), the
+       proofs to their depths, 8 mutants killed and M17 waived as before
+   * - ``make synth-engine``, ``make synth-engine-d5``, ``make
+       synth-<unit>`` for growth, fusion and peeling at ``D_MAX`` 11 and 5
+       and for the control, load and correction units at ``D_MAX`` 11
+     - yes
+     - pass, no input port reaches a macro pin through logic (see
+       `Synthesis`_)
+   * - ``make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`` for the engine's
+       control, correction and load units, ``make pnr-engine_ctrl
+       SBQ_DMAX=11 SBQ_ENGINES=4``
+     - yes, the correction and load units before the merge (their RTL did
+       not change in it)
+     - every layout check passes (see `Layout`_)
+   * - ``make pnr-peel SBQ_DMAX=11 SBQ_ENGINES=4``
+     - yes, three cores beside the two-core CI run
+     - pass, setup +45.0 ps at WC (see `Layout`_)
+   * - ``make gls``
+     - yes, pinned to one core beside the CI run and layouts
+     - pass, 3 records at exactly ``L`` and equal to the model (see
+       `Gate-level run`_)
+   * - ``make synth-full``, ``make pnr`` but for the runs above, ``make
+       soak-engine``, ``make soak-engine-circuit``, ``make soak-top``,
+       ``make sanity``, ``make sanity-circuit-rtl``, ``make
+       engine-search``, ``make top-sweep``, ``make top-long``, ``make
+       formal-deep``
+     - no
+     -
+
+The runs of the previous landing, on the RTL before the input flops, are
+listed below.
+
+.. list-table:: Runs on the RTL before the input flops
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Make target
+     - Run
+     - Outcome
+   * - ``make ci`` (``.ci/run``)
      - on a clean clone with an empty home folder, pinned to two cores
      - pass, 4,595 s (see `CI time`_)
    * - ``make ci`` (``.ci/run``)
@@ -185,11 +248,6 @@ The runs on the current RTL are listed below.
    * - ``make formal`` tasks ``fuse_parity:bmc`` and ``fuse_parity:bmc_pair``
      - yes
      - pass, to depths 15 and 13
-   * - ``test_top_withdraw.py``, as ``make test`` runs it and on the
-       coverage builds
-     - yes, pinned to two cores, two workers
-     - pass, 5 of 5, in 48 s to 59 s, and in 64 s on the coverage builds
-       (see `Withdrawals and deadline aborts`_)
    * - ``make pnr-fuse SBQ_DMAX=11 SBQ_ENGINES=4``, the rest of ``make
        synth``, ``make sanity``, ``make sanity-circuit-rtl``, ``make
        engine-search``, ``make top-sweep``, ``make top-long``, ``make
@@ -633,7 +691,7 @@ periods each, with the seed rule of the phenomenological run. The target is
 a logical failure rate at d = 7 below the rate at d = 5, with every record
 equal to the model.
 
-On the current RTL, ``make sanity-circuit-rtl SANITY_PERIODS=4000
+On the RTL before the write stage, ``make sanity-circuit-rtl SANITY_PERIODS=4000
 SANITY_WORKERS=3`` ran 1,000 trials per distance (4,000 periods) in three
 simulations, in 100 minutes with 131 minutes of processor time beside other
 runs. Its tree lacked only the ``a_pick_latency`` assertion of the final
@@ -975,7 +1033,7 @@ Random windows
 --------------
 
 ``make soak-engine`` ran 2,000 random windows at each ``D_MAX`` of 3, 5, 11
-and 17 on the current RTL, in runs of 250 windows on seeds 101 to 108 at
+and 17 on the RTL before the input flops, in runs of 250 windows on seeds 101 to 108 at
 each ``D_MAX``, with stream bubbles, dispatch delays, aborts, core resets and
 noise up to overflow. It took 817 s on two workers pinned to two cores. Every
 window was checked per corrected edge against the model, with no failure.
@@ -985,7 +1043,7 @@ engine build (``--assert``, without ``SYNTHESIS``), and none fired. The
 figures per ``D_MAX`` are given in the table below. Aborted windows and
 windows cut by a core reset are not counted among the windows.
 
-.. list-table:: Random engine windows on the current RTL
+.. list-table:: Random engine windows on the RTL before the input flops
    :header-rows: 1
    :widths: 16 16 16 16 16 20
 
@@ -1261,14 +1319,14 @@ or TD with HD) while the model keeps the true slab, 24, 16 and 23 of the 40
 windows of ``test_circuit_random_kinds`` at ``D_MAX`` 5 disagreed with the
 model.
 
-On the current RTL ``make soak-engine-circuit`` (seed 2, every stop-sweep
+On the RTL before the input flops ``make soak-engine-circuit`` (seed 2, every stop-sweep
 limit) passed in 315 s on two workers pinned to two cores, with the RAM
 wrapper's assertions compiled in as in `Random windows`_ and none fired.
 All 11 tests of the file's circuit-level list passed at each ``D_MAX``, and
 every window matched the model per corrected edge, within its step count.
 The windows compared are given in the table below, stop-sweep runs included.
 
-.. list-table:: Circuit-level engine soak on the current RTL
+.. list-table:: Circuit-level engine soak on the RTL before the input flops
    :header-rows: 1
    :widths: 20 40 40
 
@@ -1773,7 +1831,7 @@ Synthesis
 Current RTL
 -----------
 
-``make synth-full`` was run on the current RTL, with the same settings as
+``make synth-full`` was run on the RTL before the input flops, with the same settings as
 the runs of the next section, pinned to three cores beside layouts and the
 two-core CI run. It passed in 42 minutes (31 of them in Yosys, at a peak of
 4.0 GB), at +157.4 ps. Its worst path is the one that ``make synth-engine``
@@ -1789,7 +1847,7 @@ scheduler before its last change (design review C15) gave the same slacks
 with 235 more cells. The results are given below, with the weight table's
 run, which was made before the RAM wrapper's write stage.
 
-.. list-table:: Synthesis of the current RTL at 2,083 ps, slow corner, before placement
+.. list-table:: Synthesis of the RTL before the input flops at 2,083 ps, slow corner, before placement
    :header-rows: 1
    :widths: 20 24 10 8 38
 
@@ -1840,8 +1898,30 @@ edge before the state reads of its degree build. Peeling starts two cycles
 after the last tree edge at the earliest, so every edge is still read in the
 build phase (assertion ``tree_in_build_phase``), and the walk reads no state
 before the last degree is written. None of these changes adds a cycle, so the
-step costs and every result are unchanged. The results on the current RTL
-are given below.
+step costs and every result are unchanged.
+
+The clear of the growth, fusion and peeling units, the flush of the fusion
+unit and the distance of the growth unit then still reached RAM macro pins
+from their ports through logic (on the RTL before the input flops: peeling
+``clear_i`` at +298.5 ps, fusion ``clear_i`` and ``flush_i`` at +564.4 and
++568.9 ps, growth ``clear_i`` and ``d_i`` at +452.1 and +294.4 ps), and so
+did three handshake inputs through the read enables: growth ``fuse_ready_i``
+and ``pass_start_i``, peeling ``pfind_ready_i``. Hold repair put on such a
+port at the fast corner costs about three times as much at the slow one,
+which failed the peeling unit's layout. The control unit now gives the next
+value of its clear register and the growth unit that of its flush register,
+and each receiving unit keeps its own copy (assertions on the copies). The
+growth unit registers its distance with its mode and basis. The handshake
+reads no longer wait for the handshake: growth reads its first frontier
+record in every cycle between passes and the fusion queue whenever a record
+waits, and peeling reads a walk edge's state while its lookup is offered.
+Words of reads that are not taken are never used, so no cycle is added. The
+engine benches logged the result, idle and abort cycles, the step count and
+every correction's cycle of 1,135 windows on the RTL before the input flops
+and on the current RTL, and all matched. ``make synth-<unit>`` reports the
+input ports that reach a macro pin through logic, and fails for the engine
+and its units when there is one. The results on the current RTL are given
+below, each with no such port.
 
 .. list-table:: Synthesis of the engine and its units on the current RTL, slow corner, before placement
    :header-rows: 1
@@ -1854,26 +1934,39 @@ are given below.
      - Setup slack (ps)
    * - engine, ``D_MAX`` 11
      - ``make synth-engine``
-     - 125,865 (13,502 flops)
+     - 126,414 (13,511 flops)
      - 105
-     - +94.4, fusion landing register to a root-table macro (21 levels)
+     - +169.6, fusion landing register to a root-table macro (21 levels)
+   * - engine, ``D_MAX`` 5, two engines
+     - ``make synth-engine-d5``
+     - 100,667 (11,664 flops)
+     - 19
+     - +245.2, fusion landing register to a root-table macro
    * - growth unit
      - ``make synth-grow``
-     - 66,002 (7,197 flops)
+     - 66,944 (7,203 flops)
      - 45
-     - +139.9 port to port (``layers_i`` to ``fuse_edge_o``), +225.5
+     - +165.9 port to port (``layers_i`` to ``fuse_edge_o``), +318.5
        register to register
    * - fusion unit
      - ``make synth-fuse``
-     - 25,551 (2,599 flops)
+     - 24,996 (2,601 flops)
      - 36
-     - +233.3, fusion landing register to a link-table macro
+     - +201.0, registered tag to a root-table macro, +404.2 from an input
    * - peeling unit
      - ``make synth-peel``
-     - 24,447 (2,480 flops)
+     - 24,406 (2,481 flops)
      - 24
-     - +222.7 input to register (``basis_i`` to the chain candidates),
-       +568.8 register to register
+     - +201.0 input to register (``basis_i`` to the chain candidates),
+       +527.9 register to register
+   * - control unit
+     - ``make synth-engine_ctrl``
+     - 4,122 (645 flops)
+     - 0
+     - +332.7 (``odd_i`` to ``pass_start_o``)
+
+The cell counts and slacks of the units inside the engine given next are of
+the RTL before the input flops.
 
 Inside the engine the growth, fusion and peeling units hold 65,969, 25,389
 and 24,365 cells. Of the 4,396 engine endpoints below +300 ps, all but 78
@@ -2097,13 +2190,16 @@ two or three cores each, beside the other runs. Every unit below is routed
 with no DRC violation and no unrouted net, with positive setup and hold
 slack at the WC and BC corners, and its layout check passes.
 
-The ``D_MAX`` 5 units were laid out on the current RTL, as of the RAM
-wrapper's write stage, after which their RTL did not change. Of each run the
-setup slack at WC and the worst hold slack of the two corners were kept.
-The engine's control, correction and load units were laid out by the
-previous landing. Their RTL has not changed since, because they hold no RAM
-wrapper, so their layouts are of the current RTL as well. The results are
-given below.
+The ``D_MAX`` 5 units but the engine were laid out on the RTL of the RAM
+wrapper's write stage, after which their RTL did not change. The engine's
+correction and load units at ``D_MAX`` 11 were laid out by the landing
+before the previous one, and their RTL has not changed since, because they
+hold no RAM wrapper and take no registered input of the engine's other
+units. The engine's control unit at ``D_MAX`` 5 and 11, its correction and
+load units at ``D_MAX`` 5 and its peeling unit at ``D_MAX`` 11 were laid
+out on the current RTL, two or three cores each beside the two-core CI run.
+Of each run the setup slack at WC and the worst hold slack of the two
+corners were kept. The results are given below.
 
 .. list-table:: Layouts of the current RTL
    :header-rows: 1
@@ -2153,11 +2249,6 @@ given below.
      - 2,869
      - +317.2
      - +22.5
-   * - control, ``D_MAX`` 11
-     - ``make pnr-engine_ctrl SBQ_DMAX=11 SBQ_ENGINES=4``
-     - 6,988
-     - +173.6
-     - +29.0
    * - correction, ``D_MAX`` 11
      - ``make pnr-engine_corr SBQ_DMAX=11 SBQ_ENGINES=4``
      - 3,724
@@ -2168,6 +2259,31 @@ given below.
      - 2,702
      - +82.7
      - +22.9
+   * - control, ``D_MAX`` 5
+     - ``make pnr-engine_ctrl SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 4,409
+     - +287.7
+     - +27.8
+   * - correction, ``D_MAX`` 5
+     - ``make pnr-engine_corr SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 1,726
+     - +433.2
+     - +26.5
+   * - load, ``D_MAX`` 5
+     - ``make pnr-engine_load SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 1,004
+     - +125.5
+     - +19.9
+   * - control, ``D_MAX`` 11
+     - ``make pnr-engine_ctrl SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 6,950
+     - +250.5
+     - +26.6
+   * - peeling, ``D_MAX`` 11
+     - ``make pnr-peel SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 23,807
+     - +45.0
+     - +31.6
 
 The checker now passes hold. Its layout before the RAM wrapper's write stage
 failed in clock tree synthesis, with hold repair stopped at its allowance of
@@ -2177,20 +2293,25 @@ decision to the macros' pins. The write stage puts a flop in that path, and
 the run added 4,281 hold buffers, at the ports in front of the stage flops.
 
 The peeling unit of the default engine (``make pnr-peel SBQ_DMAX=11
-SBQ_ENGINES=4``, three cores) was routed with no DRC violation and no
-unrouted net in 70 minutes, 55 of them in detailed routing at a peak of
-13.8 GB, with 25,147 cells, but fails setup at WC by 11.6 ps (BC +735.7 ps,
-hold +70.6 ps at WC and +28.4 ps at BC). The failing path starts at the
-input port ``clear_i``, whose SDC input delay is a third of the period,
-passes 14 hold buffers that hold repair put on the port (about 430 ps at
-WC, 3,789 hold buffers in all), and reaches a state-bank read address and
-the RAM wrapper's read-address compare at a macro. In the engine this port
-is driven by the control flop ``clear_q``. The growth unit of the default
+SBQ_ENGINES=4``, three cores) passes on the current RTL: 23,807 cells,
+routed with no DRC violation and no unrouted net, setup +45.0 ps at WC and
++808.6 ps at BC, hold +72.5 ps at WC and +31.6 ps at BC, in 112 minutes,
+81 of them in detailed routing at a peak of 14.2 GB. Hold repair inserted
+2,475 buffers. On the RTL before the input flops the unit failed setup at
+WC by 11.6 ps (25,147 cells, 3,789 hold buffers), on a path from the input
+port ``clear_i`` through 14 hold buffers that hold repair put on the port
+(about 430 ps at WC) into a state-bank read address and the RAM wrapper's
+read-address compare at a macro.
+The growth unit of the default
 engine (``make pnr-grow SBQ_DMAX=11 SBQ_ENGINES=4``, 66,002 cells and 45
-macros at synthesis, core utilization 30 %) passed global routing with no
-overflow, and its detailed routing was stopped by the machine's memory
-after 28 minutes at 20.6 GB, in its first pass. The fusion unit was not
-laid out on the current RTL.
+macros at synthesis on the RTL before the input flops, core utilization
+30 %) passed global routing with no overflow, and its detailed routing was
+stopped by the machine's memory after 28 minutes at 20.6 GB, in its first
+pass. The growth unit is past 40,000 cells at every ``D_MAX`` (40,501 cells
+at ``D_MAX`` 3, 59,403 at 5 and 66,002 at 11 by ``make synth-grow`` on the
+RTL before the input flops), so ``make pnr`` now lays it out at the reduced
+size of ``D_MAX`` 3. That run, and those of the fusion and peeling units at
+``D_MAX`` 5 and of the fusion unit at ``D_MAX`` 11, have not been made.
 
 The engine of the ``D_MAX`` 5 two-engine build (``make pnr-engine
 SBQ_DMAX=5 SBQ_ENGINES=2``, three cores) has 100,136 cells at synthesis,
@@ -2200,7 +2321,8 @@ wire, 19 minutes at a peak of 3.0 GB), and its detailed routing was stopped
 by the machine's memory at 21.4 GB, past 10 % of its first pass. The
 machine has 24 GB, and the run of 16.6 GB before circuit mode routed an
 engine of a third of the size, so a second attempt on the same machine was
-not made. The engine of that build has no layout on the current RTL.
+not made. ``make pnr`` now lays out the engine of that build unit by unit,
+like the default engine.
 
 The scheduler of the ``D_MAX`` 5 two-engine build (``make pnr-scheduler
 SBQ_DMAX=5 SBQ_ENGINES=2``, three cores to global routing and four in
@@ -2387,10 +2509,14 @@ reached global placement of 49,168 instances.
 
 The default engine at ``D_MAX`` 11 is past 40,000 cells, so it is laid out
 unit by unit, as the requirements allow. ``make pnr-engine-units`` lays out
-its growth, fusion and peeling units and its load, control and correction
-units, each on its own from ``syn/config.mk`` and ``syn/constraint.sdc``
-(``make pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4``), and each run ends with
-``syn/layout_check.tcl``. The growth, fusion and peeling units are placed at
+its fusion and peeling units and its load, control and correction units,
+each on its own from ``syn/config.mk`` and ``syn/constraint.sdc`` (``make
+pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4``, and the same units of the ``D_MAX``
+5 engine with ``SBQ_DMAX=5 SBQ_ENGINES=2``), and its growth unit, which is
+past 40,000 cells at every ``D_MAX``, at the reduced size of ``D_MAX`` 3
+(``make pnr-grow SBQ_DMAX=3 SBQ_ENGINES=2``). Each run ends with
+``syn/layout_check.tcl``. The runs described next used the earlier list,
+with growth at ``D_MAX`` 11. The growth, fusion and peeling units are placed at
 a core utilization of 30 % with a macro halo of 5 um by 2 um, as the engine
 whole was, and the other three at 40 %. The engine's own module holds these
 six instances and the multiplexer of the fusion unit's lookup port, a few
@@ -2502,12 +2628,12 @@ crossed from all nine macros of a table to one multiplexer.
 Gate-level run
 ==============
 
-On the current RTL, ``make gls`` passed in 20 minutes, pinned to six cores
-beside a layout and the two-core CI run: 10 minutes of synthesis and 545 s
-of simulation. Every control output was known 18 cycles after the reset
-pins rose, and the d = 3 experiment ran to its end, releasing 3 records,
-each exactly ``L`` after its close and equal to the model. The same run
-passed on the RTL before the write stage. On the tree before the reset of
+On the current RTL, ``make gls`` passed in 35 minutes, pinned to one core
+beside two layouts and the two-core CI run, with 866 s of simulation. Every
+control output was known 18 cycles after the reset pins rose, and the d = 3
+experiment ran to its end, releasing 3 records, each exactly ``L`` after its
+close and equal to the model. The same run passed on the RTL before the
+input flops and on the RTL before the write stage. On the tree before the reset of
 the RAM wrapper's former buffer flag it failed, because the unreset flag of
 an instance read in every cycle stayed unknown and ``s_axis_syn_tready``
 became unknown at 3,496 ns (design review C13). The run on release 1.0 RTL is described below.
@@ -2530,6 +2656,23 @@ CI time
 =======
 
 On the current RTL, ``.ci/run`` was run on a clean clone with an empty home
+folder, pinned to two cores (``taskset -c 0,1``), while the peeling unit's
+layout (three flow threads, 14.2 GB in detailed routing), two layouts of
+the control unit and ``make gls`` ran on the other six cores. It passed in
+7,693 s (128 minutes), past the 120 minutes that CI has on a two-core
+machine. Lint, elab, formal and the mutants took about 54 minutes and the
+coverage suite 4,424 s, against 33 minutes and 2,591 s in the run on the
+RTL before the input flops described next, whose neighbours were lighter.
+The suite ended with 471 passed, 31 skipped and 3 expected failures, at
+98.6 % of lines (4,537 of 4,601), 98.9 % of branches (1,515 of 1,532) and
+114 of 114 cover points. Every formal task ended as its file expects, and
+the mutants gave 30 killed, 2 proved equivalent, 2 waived, and M18 and M27
+out of the table. The run was made on the tree without
+``test_top_withdraw.py``, whose five tests took 86 s on two workers, and
+without the last commits, which change documents only. No two-core run of
+this tree was made with nothing beside it, and no eight-core run.
+
+On the RTL before the input flops, ``.ci/run`` was run on a clean clone with an empty home
 folder, pinned to two cores (``taskset -c 0,1``), while a scheduler layout,
 ``make synth-full``, ``make gls`` and ``make soak-top`` ran on the other six
 cores and no other process used those two. It passed in 4,595 s (77
@@ -2811,26 +2954,34 @@ with its reason.
   routing needs more than the 23.9 GB this machine has, so the paths between
   its units and the engine's lookup multiplexer are timed before placement
   only (``make synth-engine``).
-* ``make pnr`` fails on the current RTL. The peeling unit of the default
-  engine (``make pnr-peel SBQ_DMAX=11 SBQ_ENGINES=4``) is routed with no DRC
-  violation but misses setup at WC by 11.6 ps, on a path from its input
-  port ``clear_i`` through 14 hold buffers that hold repair put on the port
-  (about 430 ps) into a state-bank read address. The growth unit of the
-  default engine (20.6 GB) and the engine of the ``D_MAX`` 5 build (21.4 GB,
-  107,026 instances) were stopped by the machine's 24 GB in detailed routing,
-  and the fusion unit of the default engine was not laid out on the current
-  RTL, because it routes in about 100 minutes at 15 GB and no run of that
-  size fitted beside the others. The scheduler of the ``D_MAX`` 5 build
-  (``make pnr-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``) is routed with no DRC
-  violation but misses setup at WC by 199.7 ps, on the preemption abort,
-  which runs without a register from the window table through the qualify
-  stage and the pick to the port ``abort_o``.
+* The two-core CI time of the current tree was measured only beside a
+  detailed routing and other layouts, at 7,693 s, past the 120-minute
+  limit. The tree before the input flops took 4,595 s with lighter runs
+  beside it.
+* ``make pnr`` has not passed on the current RTL. The scheduler of the
+  ``D_MAX`` 5 build (``make pnr-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``) is
+  routed with no DRC violation but misses setup at WC by 199.7 ps, on the
+  preemption abort, which runs without a register from the window table
+  through the qualify stage and the pick to the port ``abort_o``. The
+  growth unit at ``D_MAX`` 3, the fusion unit at ``D_MAX`` 5 and 11 and the
+  peeling unit at ``D_MAX`` 5 have not been laid out on the current RTL.
+  The growth unit at ``D_MAX`` 11 (20.6 GB) and the engine of the ``D_MAX``
+  5 build whole (21.4 GB) were stopped by the machine's 24 GB in detailed
+  routing on the RTL before the input flops, and ``make pnr`` now lays both
+  engines out unit by unit, with growth at ``D_MAX`` 3.
+* The peeling unit's descriptor inputs (``basis_i`` and the window shape)
+  reach its chain candidate flops through 21 levels at +201.0 ps before
+  placement. No macro pin is behind them, but hold repair on those ports
+  would cost setup in the same way as on ``clear_i`` before the input
+  flops. This was found by reading the synthesis report.
 * The engine and its growth, fusion and peeling units are below the aim of
-  +300 ps before placement (+94.4, +139.9, +233.3 and +222.7 ps), and so is
-  the full top (+157.4 ps). The worst paths of the engine, the full top and
-  the fusion unit are the link follow, where a landed link issues the next
-  read in the same cycle and its address passes the RAM wrapper's
-  read-address compare at a root-table or link-table macro. The growth
+  +300 ps before placement (+169.6, +165.9, +201.0 and +201.0 ps), and so
+  was the full top on the RTL before the input flops (+157.4 ps). The worst
+  paths of the engine and the full top are the link follow, where a landed
+  link issues the next read in the same cycle and its address passes the
+  RAM wrapper's read-address compare at a root-table macro, and the fusion
+  unit's runs from its registered tag through the compare of a landed word
+  to a root-table macro. The growth
   unit's worst path leaves through the edge geometry unit to its fusion-edge
   port without a register.
 * The scheduler is 21,157 cells at ``D_MAX`` 5, two engines (release 1.0 RTL),
@@ -2865,10 +3016,10 @@ with its reason.
   nothing was retired in the 34 windows after the fault (release 1.0: 22
   windows at four engines).
 * ``make soak-top`` fails its fault probe's check of retirement within 20
-  windows, for the same reason: on the current RTL the held growth support
+  windows, for the same reason: on the RTL before the input flops the held growth support
   bit ``u_grow.u_eval.g_sup_bank[0].u_ram`` bit 6 at 1 (seed 1001) changed
   results and its engine was never retired.
-* ``make soak-top`` also fails its stuck-bit probe on the current RTL,
+* ``make soak-top`` also fails its stuck-bit probe on the RTL before the input flops,
   because the held root-table read bit ``u_fuse.g_port[0].u_root.rdata_o``
   bit 3 at 1 changed no compared value, for the reason of
   ``test_stuck_fuse`` above.
@@ -2915,10 +3066,11 @@ with its reason.
   positive but below the flow's 20 ps repair margin.
 * Not run on the current RTL: ``make sanity``, ``make sanity-circuit-rtl``,
   ``make engine-search``, ``make top-sweep``, ``make top-long``, ``make
-  formal-deep``, and ``make pnr`` and ``make
-  synth`` but for the runs named in `Runs`_. The RAM wrapper's collision
-  assertion holds in every CI test, in both engine soaks and in ``make
-  soak-top``.
+  formal-deep``, ``make soak-engine``, ``make soak-engine-circuit``, ``make
+  soak-top``, and ``make pnr`` and ``make synth`` but for the runs named in
+  `Runs`_. The RAM wrapper's collision assertion holds in every CI test of
+  the current RTL, and held in both engine soaks and in ``make soak-top`` on
+  the RTL before the input flops.
 * The release gap ``REL_GAP`` is taken at ``D_MAX``, so an experiment at a
   small ``d`` on a large build is held longer at its epoch-closing beats than
   its own records need. This shows only at round rates far above one round

@@ -27,9 +27,10 @@ mends faults found since: a window's final result lost when epochs close
 faster than the frame packs their sections (present since release 1.0), a
 window held behind the other basis's slab stream, a window passed over after
 its issue was cancelled, not-decoded releases that delayed a dispatch past
-`PickLatency`, RAM macro words read and written in one cycle, reset pins
-that reached ports and kept registers without the reset controller, and two
-refusal and reset gaps of the registers. Its layout on the current RTL
+`PickLatency`, RAM macro words read and written in one cycle, engine unit
+inputs that reached RAM macros through logic, reset pins that reached ports
+and kept registers without the reset controller, and two refusal and reset
+gaps of the registers. Its layout on the current RTL
 covers the units named under the measured results (see the known issues).
 
 ## Features
@@ -124,9 +125,11 @@ Each figure below names the make target that measured it and the RTL it was
 taken on: "1.0" for release 1.0, "before circuit mode" for the RTL of the
 landings after it up to the engines' circuit mode, "before the review fixes"
 for the RTL of the landing that brought circuit mode, "before the write
-stage" for the RTL of the previous landing, before the RAM wrapper's write
-stage, the engine's timing cuts and the last scheduler mends, and "current"
-for the RTL of this tree. The layouts before the previous landing used port
+stage" for the RTL of the landing before the RAM wrapper's write stage, the
+engine's timing cuts and the last scheduler mends, "before the input flops"
+for the RTL of the previous landing, whose engine units took their clear,
+flush and distance from their ports into RAM macro pins, and "current" for
+the RTL of this tree. The layouts before the previous landing used port
 constraints that have since changed (design review R56). The verification
 report gives each figure in full.
 
@@ -137,9 +140,10 @@ report gives each figure in full.
 | Circuit-level experiments at the top | every case of `test_top_circuit.py` at d = 3, 5 and 7 (both bases' A windows overflowing at once, diagonal chains across an A/B boundary, hooks at the boundaries, round 0 and the closing layer, mode, bank and distance changes, two `L` on one bank, partial loads, the round-0 write at every offset on both banks, each reset) equal to the model at exactly `L` | `make coverage` | current |
 | Dispatch beside slab streams, `D_MAX` 11 | no ready window waits behind the other basis's port (design review C7 and dense traffic), both bases' A windows dispatched one pick apart with their slab streams side by side, no window released not decoded, `PickLatency` asserted in every test | `make coverage` (`test_top_dispatch.py`) | current |
 | Both graphs in flight, d = 5 and 11 | windows of a phenomenological and a circuit-level experiment in the engines at once, each way, every record equal to the model at exactly `L` | `make coverage` (`test_top_dispatch.py`) | current |
+| Withdrawn and deadline-aborted copies, `D_MAX` 5 and 11 | withdrawals from 3 cycles before to 1 after the copy's result, near the other copies' deadline, during a slab stream and 12 in 16 epochs at d = 11, and B and F copies aborted at their deadline; each meet as the specification gives it, every record equal to the model at exactly `L` | `make test` (`test_top_withdraw.py`) | current |
 | Rounds back to back, C = U = 1, `BUDGET` 160, `L` 560 | every record complete at exactly `L` and equal to the model at d = 3 (300 rounds) and d = 11 (60 rounds) | `make coverage` (`test_top_rate.py`, `test_top_release.py`) | current |
 | Circuit-level experiments at d = 11 | the random case, 44 of 44 windows duplicated at 0.1 % per edge, a stuck growth node retired 5 windows after the fault | `make top-long` (`test_top_circuit.py`) | before the review fixes |
-| Circuit-level engine windows | 4,499 windows compared at `D_MAX` 3, 5, 11 and 17 (920, 1,424, 1,578 and 577, from 200, 200, 300 and 40 random windows and every stop-sweep limit), every corrected edge and check value equal to the model, no cycle past the step count, no assertion fired, 315 s | `make soak-engine-circuit` | current |
+| Circuit-level engine windows | 4,499 windows compared at `D_MAX` 3, 5, 11 and 17 (920, 1,424, 1,578 and 577, from 200, 200, 300 and 40 random windows and every stop-sweep limit), every corrected edge and check value equal to the model, no cycle past the step count, no assertion fired, 315 s | `make soak-engine-circuit` | before the input flops |
 | Decoding sanity, 1 % noise, 400 periods | 6 logical failures at d = 5, 1 at d = 7, every record equal to the model | `make sanity` | before circuit mode |
 | Decoding sanity, circuit mode, 0.4 % per edge, 400 periods (target: d = 7 below d = 5) | 0 logical failures at d = 5, 2 at d = 7, every record equal to the model, 63 and 52 overflow sections (missed) | `make sanity-circuit-rtl` | before the review fixes |
 | Decoding sanity, circuit mode, 0.4 % per edge, 4,000 periods (target: d = 7 below d = 5) | 17 logical failures at d = 5, 12 at d = 7, every record equal to the model, 619 and 663 overflow sections | `make sanity-circuit-rtl SANITY_PERIODS=4000 SANITY_WORKERS=3` | before the write stage |
@@ -147,42 +151,41 @@ report gives each figure in full.
 | Engine rates, `D_MAX` 17 build (target 2 cycles) | phenomenological: 2.00 cycles per frontier vertex, 0.86 to 1.18 per fusion, 1.15 to 1.45 per peeled edge; circuit mode: 2.00, 1.00 to 1.12 and 1.16 to 1.22; the tests' target checks pass on the current RTL | `make coverage` (`test_step_costs`, `test_step_costs_circuit`) | before the review fixes |
 | Engine cycles against step count | 200 densest of 10,200 searched phenomenological windows at `D_MAX` 5, 11 and 17, none past its count, no backstop | `make engine-search` | before circuit mode |
 | Dense d = 11 experiments on four engines | every record at exactly `L` and equal to the model, no backstop, no retirement | `make coverage` (`test_top_dense.py`) | current |
-| Stuck-node tests and fault probe at d = 11 | 8 passed, 1 expected failure (`test_stuck_fuse`), 2 failed: the fault probe's held growth support bit changed results and was never retired, the stuck-bit probe's held root-table bit changed nothing; no RAM wrapper collision assertion fired, 49 minutes | `make soak-top` | current |
+| Stuck-node tests and fault probe at d = 11 | 8 passed, 1 expected failure (`test_stuck_fuse`), 2 failed: the fault probe's held growth support bit changed results and was never retired, the stuck-bit probe's held root-table bit changed nothing; no RAM wrapper collision assertion fired, 49 minutes | `make soak-top` | before the input flops |
 | Duplicated windows, d = 11, 0.1 % noise | 44 of 44 | `make soak-top` | 1.0 |
 | Stuck node to retirement, d = 11 (target 20 windows) | fusion 6, peeling 9, growth 22 windows | `make soak-top` | 1.0 |
-| Random engine windows | 8,000, 1,846 of them overflow, no failure, no assertion fired, 817 s | `make soak-engine` | current |
+| Random engine windows | 8,000, 1,846 of them overflow, no failure, no assertion fired, 817 s | `make soak-engine` | before the input flops |
 | Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
 | Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; a circuit-level experiment with both slab feeds covered to its last release) | `make formal` | current |
-| Coverage | 98.6 % of lines, 98.9 % of branches, 114 of 114 cover points; suite 471 passed, 31 skipped, 3 expected failures | `make coverage` | current |
+| Coverage | 98.6 % of lines, 98.9 % of branches, 114 of 114 cover points; suite 471 passed, 31 skipped, 3 expected failures | `make coverage` | current, without `test_top_withdraw.py` |
 | Mutants | 30 killed, 2 proved equivalent, 2 waived, 2 left the table with their line (M18 and M27, in the removed neighbour unit), of 36 rows | `make mutants` | current |
-| Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | engine 125,865 cells, 105 macros, +94.4 ps; growth 66,002 cells, 45 macros, +139.9 ps; fusion 25,551 cells, 36 macros, +233.3 ps; peeling 24,447 cells, 24 macros, +222.7 ps (missed for each) | `make synth-engine`, `make synth-<unit> SBQ_DMAX=11` | current |
+| Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | engine 126,414 cells, 105 macros, +169.6 ps; growth 66,944 cells, 45 macros, +165.9 ps; fusion 24,996 cells, 36 macros, +201.0 ps; peeling 24,406 cells, 24 macros, +201.0 ps (missed for each); control 4,122 cells, +332.7 ps; no input port of the engine or its units reaches a macro pin through logic | `make synth-engine`, `make synth-<unit> SBQ_DMAX=11` | current |
 | Engine correction and control units at `D_MAX` 11, slow corner before placement (aim +300 ps) | correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-engine_corr SBQ_DMAX=11`, `make synth-engine_ctrl SBQ_DMAX=11` | before the review fixes |
-| `D_MAX` 5 engine, slow corner before placement | 36,138 cells, 21 macros, +257.9 ps | `make synth-engine-d5` | before circuit mode |
-| Full top, `D_MAX` 11, four engines, slow corner before placement | 642,250 cells, 486 macros, +157.4 ps inside each engine (fusion landing register to a root-table macro), +294.8 ps between two units, +339.7 ps at the ports (below the 300 ps aim) | `make synth-full` | current |
+| `D_MAX` 5 engine, slow corner before placement | 100,667 cells, 19 macros, +245.2 ps | `make synth-engine-d5` | current |
+| Full top, `D_MAX` 11, four engines, slow corner before placement | 642,250 cells, 486 macros, +157.4 ps inside each engine (fusion landing register to a root-table macro), +294.8 ps between two units, +339.7 ps at the ports (below the 300 ps aim) | `make synth-full` | before the input flops |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
 | Weight table, `D_MAX` 5, slow corner before placement | 2,114 cells, 2 macros, +340.5 ps | `make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2` | before the write stage |
 | Layout of the `D_MAX` 5 two-engine units | ingest 8,490 cells (setup +219.1 ps, hold +24.8 ps at worst), handoff 3,633 (+891.0, +37.3), frame 2,714, checker 11,326 (+810.3, +37.8), each routed with 0 DRC violations; the other units all routed, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | before circuit mode; the others 1.0 |
 | Layout of `D_MAX` 5 two-engine units with the port constraints of this tree | checker 19,267 cells (setup +312.4 ps at WC, hold +24.6 ps at the worse corner), frame 8,483 (+497.0, +32.7), handoff 3,683 (+887.0, +29.8), ingest 8,992 (+220.3, +27.1), register file 3,288 (+238.3, +25.7), release timer 13,921 (+392.7, +24.0), round buffer 7,622 (+786.5, +20.6), weight table 2,869 (+317.2, +22.5), each routed with 0 DRC violations | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current |
-| Layout of the `D_MAX` 5 two-engine engine and scheduler | scheduler 32,921 cells routed with 0 DRC violations but setup -199.7 ps at WC on the preemption abort to the port `abort_o` (fails); engine 100,136 cells at synthesis, stopped by memory in detailed routing at 21.4 GB | `make pnr-engine`, `make pnr-scheduler` with `SBQ_DMAX=5 SBQ_ENGINES=2` | current |
+| Layout of the `D_MAX` 5 two-engine scheduler and engine units | scheduler 32,921 cells routed with 0 DRC violations but setup -199.7 ps at WC on the preemption abort to the port `abort_o` (fails); engine units: control 4,409 cells (setup +287.7 ps at WC, hold +27.8 ps at the worse corner), correction 1,726 (+433.2, +26.5), load 1,004 (+125.5, +19.9), each routed with 0 DRC violations; growth (at `D_MAX` 3), fusion and peeling not run | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current |
 | Layout of the default engine, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
-| Layout of default engine units with the port constraints of this tree | control 6,988 cells (setup +173.6 ps, hold +29.0 ps at worst), correction 3,724 (+524.6, +29.3), load 2,702 (+82.7, +22.9), each routed with 0 DRC violations; peeling 25,147 cells routed with 0 DRC violations but setup -11.6 ps at WC on the input port `clear_i` behind 14 hold buffers (fails); growth stopped by memory in detailed routing at 20.6 GB; fusion not run | `make pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4` | current (control, correction and load laid out before the write stage, their RTL unchanged since) |
+| Layout of default engine units with the port constraints of this tree | control 6,950 cells (setup +250.5 ps at WC, hold +26.6 ps at the worse corner), peeling 23,807 (+45.0, +31.6), correction 3,724 (+524.6, +29.3), load 2,702 (+82.7, +22.9), each routed with 0 DRC violations; fusion not run, growth laid out at `D_MAX` 3 only (not run) | `make pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4` | current (correction and load laid out before the write stage, their RTL unchanged since) |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the RAM wrapper of circuit mode |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records of a d = 3 experiment at exactly `L`, equal to the model | `make gls` | current |
-| CI time | 28 minutes (1,686 s) on eight cores with nothing beside it, coverage suite 719 s; 77 minutes (4,595 s) pinned to two cores with other runs on the other six, coverage suite 2,591 s | `.ci/run` | current |
+| CI time | 128 minutes (7,693 s) pinned to two cores beside a detailed routing and two other layouts on the other six, coverage suite 4,424 s, past the 120-minute limit; the previous tree took 77 minutes (4,595 s) with lighter runs beside it | `.ci/run` | current, without `test_top_withdraw.py` |
 
 ## Known issues
 
 The verification report lists the known issues, each with its reason
 (section *Known issues*). The main ones of this tree are the following:
-`make pnr` fails on the current RTL, because the default engine's peeling
-unit misses setup by 11.6 ps on an input port path that hold repair
-lengthened, the `D_MAX` 5 engine and the default engine's growth unit run
-out of the machine's 24 GB in detailed routing, the default engine's
-fusion unit was not laid out, and the `D_MAX` 5 scheduler misses setup by
-199.7 ps on its preemption abort, which reaches its port without a
-register; the engine, its growth, fusion and peeling units and the full top
+`make pnr` has not passed on the current RTL, because the `D_MAX` 5
+scheduler misses setup by 199.7 ps on its preemption abort, which reaches its
+port without a register, and the growth unit at `D_MAX` 3, the fusion unit
+at `D_MAX` 5 and 11 and the peeling unit at `D_MAX` 5 have not been laid
+out; the engine, its growth, fusion and peeling units and the full top
 are below the 300 ps synthesis aim; `make soak-top` fails its fault probe
 and its stuck-bit probe; a pick that waits for scrubbing engines for its
 earliest window can, by reading, cost a later-deadline window with a much
-larger need its dispatch; and the stuck growth node is not retired within 20
-windows.
+larger need its dispatch; the stuck growth node is not retired within 20
+windows; and the two-core CI time of this tree, measured only beside
+layouts, was past the 120-minute limit.
