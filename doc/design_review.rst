@@ -1068,13 +1068,17 @@ the scheduler bench.
        checker, and each release delayed the dispatch by a cycle. The RTL
        before C12 fails the same way.
      - medium
-     - A window released not decoded is chosen only while the issue stage
-       is idle and the pick leaves the record port free, so it never meets
-       a fire cycle. The dispatch no longer waits for such a release, and
-       the assertion ``a_undecoded_apart`` states the invariant.
+     - The window released not decoded is chosen a cycle ahead into a
+       register, and it is launched only in a cycle in which the issue
+       stage is idle and the pick and the qualify stage leave the record
+       port free, so it never meets a fire cycle. The dispatch does not wait
+       for such a release. The assertion ``a_undecoded_apart`` states that
+       invariant, and ``a_choice_held`` (proved as ``f_choice_held``) states
+       that the chosen window is still ready and not yet launched when it
+       is used.
      - ``test_slab_random`` at seed 21 fails before the fix and passes after
-       it, and ``a_pick_latency`` and ``a_undecoded_apart`` hold in every
-       scheduler test
+       it, and ``a_pick_latency``, ``a_undecoded_apart`` and
+       ``a_choice_held`` hold in every scheduler test
    * - C16
      - Seed 3, case 115 of ``test_slab_random``: a phenomenological F_1 Z
        of a d = 5 experiment, more than ``WaitMargin`` from its latest

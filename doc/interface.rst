@@ -723,6 +723,9 @@ waits. A ready window that finds no idle engine, and either no scrubbing
 engine or less than ``WaitMargin`` cycles to its latest dispatch, withdraws the
 newest extra copy of another window (never a last copy). That copy belongs
 to the most recently dispatched window with two or more copies running.
+The withdrawal is sent in the cycle after the pick result, and none is sent
+when, in that cycle, an engine has become idle, the chosen copy has
+delivered its result, or another withdrawn or aborted copy is still running.
 Within the window, a copy on an engine with a partner strike is withdrawn
 before a copy on an engine without one, and among equals the copy taken last
 at the pick goes first. A window is therefore never left with only struck

@@ -2332,9 +2332,17 @@ but fails setup at WC by 199.7 ps (BC +534.9 ps, hold +62.4 ps at WC and
 +27.2 ps at BC). The failing path runs from the window table's state flops
 through the qualify stage's pass and hold terms and the pick's preemption
 choice to the engine tracker's ``drop_onehot`` and out of the port
-``abort_o``, whose SDC output delay is a third of the period. The preemption
-abort leaves the scheduler in the cycle of the pick's choice, so the path
-has no register between the table and the port. Before placement at
+``abort_o``, whose SDC output delay is a third of the period. That layout
+was made on the RTL in which the preemption abort left in the cycle of the
+pick's choice. The engine tracker now registers the preemption request and
+sends the abort a cycle later from its flops, and the qualify stage
+registers the not-decoded choice that drives the record port
+(``art_win_o``). Before placement the scheduler then has no failing path
+(``make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``, 28,590 cells, worst
+path +476.6 ps from the input ``art_lo_i``, worst path to an output
++481.1 ps to ``epoch_o``), and so has the default build (``make
+synth-scheduler``, 31,519 cells, +472.0 ps). The layout has not been run
+again on this RTL. Before placement at
 ``D_MAX`` 11 a path to the same port, from the record RAM's macro, was the
 scheduler's worst, at +13.5 ps with 24 levels and 31,360 cells (``make
 synth-scheduler``, on the scheduler before the fixes of C14 and C15).
@@ -2960,9 +2968,11 @@ with its reason.
   beside it.
 * ``make pnr`` has not passed on the current RTL. The scheduler of the
   ``D_MAX`` 5 build (``make pnr-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``) is
-  routed with no DRC violation but misses setup at WC by 199.7 ps, on the
-  preemption abort, which runs without a register from the window table
-  through the qualify stage and the pick to the port ``abort_o``. The
+  routed with no DRC violation but missed setup at WC by 199.7 ps, on the
+  preemption abort, which ran without a register from the window table
+  through the qualify stage and the pick to the port ``abort_o``. That abort
+  and the not-decoded choice now leave from flops, and the layout has not
+  been run again. The
   growth unit at ``D_MAX`` 3, the fusion unit at ``D_MAX`` 5 and 11 and the
   peeling unit at ``D_MAX`` 5 have not been laid out on the current RTL.
   The growth unit at ``D_MAX`` 11 (20.6 GB) and the engine of the ``D_MAX``

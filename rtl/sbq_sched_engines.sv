@@ -29,8 +29,9 @@ module sbq_sched_engines
     input  logic [NumEngines-1:0]      struck_i,
     output logic [NumEngines-1:0]      running_o,
     output logic [NumEngines-1:0]      abort_o,
-    // preemption request of the pick
+    // preemption request of the pick, and an engine free for the next pick
     input  logic                       preempt_i,
+    input  logic                       engine_free_i,
     // withdrawn copies
     output logic                       drop_valid_o,
     output logic [      EngW-1:0]      drop_engine_o,
@@ -139,10 +140,24 @@ module sbq_sched_engines
   // strikes, because its partner may have delivered, or a verdict may have
   // struck a sibling, since it was chosen. A result in the cycle of the
   // withdrawal is taken by the checker and counts.
+  //
+  // The preemption request is registered, so the withdrawal leaves a cycle
+  // after the pick result and the aborts come from flops only. It is dropped
+  // when an engine has become free in that cycle, because the next pick
+  // takes that engine instead.
+  logic                  preempt_q;
   logic [NumEngines-1:0] retire_cand;
   logic [      EngW-1:0] retire_engine;
   logic                  drop_request;
   logic [      EngW-1:0] drop_engine;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preempt_q <= 1'b0;
+    end else begin
+      preempt_q <= preempt_i;
+    end
+  end
 
   assign retire_cand = live & retired_q;
 
@@ -160,7 +175,7 @@ module sbq_sched_engines
       drop_request = 1'b1;
       drop_engine  = retire_engine;
     end else begin
-      drop_request = preempt_i && victim_valid_q && !freeing && live[victim_q] &&
+      drop_request = preempt_q && !engine_free_i && victim_valid_q && !freeing && live[victim_q] &&
                      shared[victim_q] && !abort_sent_q[victim_q] &&
                      (struck_i[victim_q] || !struck_sibling[victim_q]);
       drop_engine = victim_q;

@@ -162,7 +162,21 @@ module sbq_sched_pick
     end
   end
 
-  assign in_pick_o = pick_busy_q ? pick_cand_q : '0;
+  // The engines send a withdrawal in the cycle after a preempting result,
+  // and the candidates of that pick still wait in that cycle, so none of
+  // them is released not decoded before the withdrawal leaves. The next pick
+  // can start in that cycle, because PickLatency counts from its start.
+  logic preempt_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preempt_hold_q <= 1'b0;
+    end else begin
+      preempt_hold_q <= preempt_o;
+    end
+  end
+
+  assign in_pick_o = (pick_busy_q || preempt_hold_q) ? pick_cand_q : '0;
   assign blind_o   = (pick_go && avail_i == '0) ? pick_cand : '0;
 
   // ===========================================================================
@@ -400,8 +414,6 @@ module sbq_sched_pick
 
   // A withdrawal for a window that has since run out of room would free an
   // engine too late to help it, so only a window still in time preempts.
-  // The wake term leaves out the qualify stage, which takes the handoff flags
-  // straight from the ports, so no port reaches the aborts in one cycle.
   assign preempt_o = pick_valid && no_engine_q && !hold_q && !pick_wake && !(|(onehot_o & late_i));
 
   // ===========================================================================

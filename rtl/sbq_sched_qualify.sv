@@ -35,6 +35,7 @@ module sbq_sched_qualify
     input  logic   [    Vpl-1:0]            art_hi_i,
     // record port
     input  logic                            pick_port_i,
+    input  logic   [Entries-1:0]            pick_onehot_i,
     input  logic   [DefectW-1:0]            defects_i,
     input  logic   [BudgetW-1:0]            budget_i,
     input  graph_e                          graph_i,
@@ -445,20 +446,42 @@ module sbq_sched_qualify
   // ===========================================================================
 
   // A window that can no longer be dispatched leaves as not decoded once its
-  // record has been read, a cycle after this choice. It stays ready in that
+  // record has been read, a cycle after its launch. It stays ready in that
   // cycle, so its state changes with the launch, and it is kept out of the
   // next choice and the pick. A candidate of the pick in flight waits for
   // its result, because the pick started while the window still had room.
   // A launch shares the checker port with the dispatch, so it waits while
   // an issue runs rather than push the dispatch past PickLatency.
+  //
+  // The choice is registered, so the record port select comes from flops.
+  // A chosen window stays a candidate into the next cycle: its expiry flags
+  // only rise while it is ready, an expired window never joins a pick, and
+  // the windows that can leave the ready state in this cycle (the one being
+  // launched and the pick result) are left out of the choice.
   logic [Entries-1:0] undecoded_hold;
   logic [Entries-1:0] undecoded_cand;
+  logic [Entries-1:0] launch_hold;
+  logic [Entries-1:0] result_hold;
+  logic               choice_valid_q;
+  logic [   WinW-1:0] choice_q;
 
   assign undecoded_hold = undecoded_o ? Entries'(1) << undecoded_win_o : '0;
   assign undecoded_cand = expired_q & ready_i & ~undecoded_hold & ~in_pick_i;
-  assign undecoded_choice_o = lowest(undecoded_cand);
-  assign undecoded_launch_o = |undecoded_cand && !pick_port_i && !read_stage_q.valid &&
-      issue_idle_i;
+  assign launch_hold    = undecoded_launch_o ? Entries'(1) << choice_q : '0;
+  assign result_hold    = pick_port_i ? pick_onehot_i : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_valid_q <= 1'b0;
+      choice_q       <= '0;
+    end else begin
+      choice_valid_q <= |(undecoded_cand & ~launch_hold & ~result_hold);
+      choice_q       <= lowest(undecoded_cand & ~launch_hold & ~result_hold);
+    end
+  end
+
+  assign undecoded_choice_o = choice_q;
+  assign undecoded_launch_o = choice_valid_q && !pick_port_i && !read_stage_q.valid && issue_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -478,8 +501,27 @@ module sbq_sched_qualify
   // Assertions
   // ===========================================================================
 
+  // The registered choice is still a candidate in the cycle it can be used.
+  // The proof of the window order reads the part that concerns the table
+  // with SBQ_FORMAL.
+`ifndef SYNTHESIS
+  `define SBQ_CHOICE_CHECK
+`elsif SBQ_FORMAL
+  `define SBQ_CHOICE_CHECK
+`endif
+
+`ifdef SBQ_CHOICE_CHECK
+  logic order_choice_held;
+
+  assign order_choice_held = !choice_valid_q || (ready_i[choice_q] && !undecoded_hold[choice_q]);
+`endif
+
 `ifndef SYNTHESIS
   `SBQ_ASSERT_GUARD(clk_i, rst_ni)
+
+  a_choice_held :
+  assert property (@(posedge clk_i) disable iff (!sbq_checking)
+    order_choice_held && (!choice_valid_q || (expired_q[choice_q] && !in_pick_i[choice_q])));
 
   // Expiry flags against the subtraction they stand for. The flags of a
   // ready window are checked, because they start at its done stage.
@@ -510,5 +552,6 @@ module sbq_sched_qualify
   assert property (@(posedge clk_i) disable iff (!sbq_checking)
     done_stage_q.valid |-> qualify_i[done_stage_q.win]);
 `endif
+  `undef SBQ_CHOICE_CHECK
 
 endmodule

@@ -267,7 +267,7 @@ module sbq_sched_formal (
       assume (&u_scheduler.order_deps_held && &u_scheduler.order_pending_held);
       assume (u_scheduler.order_room_busy && u_scheduler.order_room_offered);
       assume (u_scheduler.order_launch_held && u_scheduler.order_issue_held);
-      assume (u_scheduler.u_pick.order_pick_held);
+      assume (u_scheduler.u_pick.order_pick_held && u_scheduler.u_qualify.order_choice_held);
       // no flag set and nothing in flight, so every launch below has waited
       // for its flags and passed qualify, pick and issue within the run
       assume (lo_ok_q == '0 && hi_ok_q == '0 && !launch_valid);
@@ -300,7 +300,15 @@ module sbq_sched_formal (
   // ===========================================================================
 
   // The F order and the invariants that carry both orders through induction
-  // sit in the scheduler's own assertion section (SBQ_FORMAL).
+  // sit in the scheduler's own assertion section (SBQ_FORMAL). The window
+  // chosen for a not-decoded launch is still ready and not yet launched when
+  // the launch can use it, which carries the launch order.
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      f_choice_held : assert (u_scheduler.u_qualify.order_choice_held);
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni && !first_q && launch_valid) begin
       if (launch.kind == WinB) begin

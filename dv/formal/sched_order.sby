@@ -13,13 +13,14 @@
 #
 # The properties are the scheduler's own SBQ_FORMAL assertions: a B launch
 # has both flags and an F launch that follows an A window has its lower flag.
-# Seven invariants carry them through induction. B and F entries past their
+# Eight invariants carry them through induction. B and F entries past their
 # wait still hold their flags, pending B entries wait in the clear or wait
 # state without an epoch, the free entries cover every event in flight, the
-# issued and the launched window are in the picked and launched state, and
-# the one-hot copy of a pick result names the same entry as its index.
+# issued and the launched window are in the picked and launched state, the
+# one-hot copy of a pick result names the same entry as its index, and the
+# window chosen for a not-decoded launch is still ready and not launched.
 #
-# prove is unbounded (k-induction, depth 2) and took 7 s. cover_free
+# prove is unbounded (k-induction, depth 2) and took 6 s. cover_free
 # starts from any state the invariants allow, with every flag low and nothing
 # in qualify, pick or issue, and reaches a B launch and an F launch behind an
 # A window at step 17 (about 2 minutes), so both properties are exercised.

@@ -167,7 +167,7 @@ report gives each figure in full.
 | Weight table, `D_MAX` 5, slow corner before placement | 2,114 cells, 2 macros, +340.5 ps | `make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2` | before the write stage |
 | Layout of the `D_MAX` 5 two-engine units | ingest 8,490 cells (setup +219.1 ps, hold +24.8 ps at worst), handoff 3,633 (+891.0, +37.3), frame 2,714, checker 11,326 (+810.3, +37.8), each routed with 0 DRC violations; the other units all routed, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | before circuit mode; the others 1.0 |
 | Layout of `D_MAX` 5 two-engine units with the port constraints of this tree | checker 19,267 cells (setup +312.4 ps at WC, hold +24.6 ps at the worse corner), frame 8,483 (+497.0, +32.7), handoff 3,683 (+887.0, +29.8), ingest 8,992 (+220.3, +27.1), register file 3,288 (+238.3, +25.7), release timer 13,921 (+392.7, +24.0), round buffer 7,622 (+786.5, +20.6), weight table 2,869 (+317.2, +22.5), each routed with 0 DRC violations | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current |
-| Layout of the `D_MAX` 5 two-engine scheduler and engine units | scheduler 32,921 cells routed with 0 DRC violations but setup -199.7 ps at WC on the preemption abort to the port `abort_o` (fails); engine units: control 4,409 cells (setup +287.7 ps at WC, hold +27.8 ps at the worse corner), correction 1,726 (+433.2, +26.5), load 1,004 (+125.5, +19.9), each routed with 0 DRC violations; growth (at `D_MAX` 3), fusion and peeling not run | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current |
+| Layout of the `D_MAX` 5 two-engine scheduler and engine units | scheduler 32,921 cells routed with 0 DRC violations but setup -199.7 ps at WC on the preemption abort to the port `abort_o` (fails); engine units: control 4,409 cells (setup +287.7 ps at WC, hold +27.8 ps at the worse corner), correction 1,726 (+433.2, +26.5), load 1,004 (+125.5, +19.9), each routed with 0 DRC violations; growth (at `D_MAX` 3), fusion and peeling not run | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | scheduler before its registered preemption abort |
 | Layout of the default engine, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
 | Layout of default engine units with the port constraints of this tree | control 6,950 cells (setup +250.5 ps at WC, hold +26.6 ps at the worse corner), peeling 23,807 (+45.0, +31.6), correction 3,724 (+524.6, +29.3), load 2,702 (+82.7, +22.9), each routed with 0 DRC violations; fusion not run, growth laid out at `D_MAX` 3 only (not run) | `make pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4` | current (correction and load laid out before the write stage, their RTL unchanged since) |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the RAM wrapper of circuit mode |
@@ -179,8 +179,9 @@ report gives each figure in full.
 The verification report lists the known issues, each with its reason
 (section *Known issues*). The main ones of this tree are the following:
 `make pnr` has not passed on the current RTL, because the `D_MAX` 5
-scheduler misses setup by 199.7 ps on its preemption abort, which reaches its
-port without a register, and the growth unit at `D_MAX` 3, the fusion unit
+scheduler missed setup by 199.7 ps on its preemption abort, which reached its
+port without a register, and has not been laid out again since that abort
+was registered, and the growth unit at `D_MAX` 3, the fusion unit
 at `D_MAX` 5 and 11 and the peeling unit at `D_MAX` 5 have not been laid
 out; the engine, its growth, fusion and peeling units and the full top
 are below the 300 ps synthesis aim; `make soak-top` fails its fault probe
