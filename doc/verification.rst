@@ -110,7 +110,9 @@ were not made on it.
      - no
      -
 
-The runs on the current RTL are listed below.
+The runs on the current RTL are listed below. The current RTL differs from
+that of the previous landing, the RTL before the registered abort, in the
+scheduler alone.
 
 .. list-table:: Runs on the current RTL
    :header-rows: 1
@@ -121,10 +123,60 @@ The runs on the current RTL are listed below.
      - Outcome
    * - ``make ci`` (``.ci/run``)
      - on a clean clone with an empty home folder, pinned to two cores,
+       other runs on the other six
+     - pass, 2,240 s (see `CI time`_)
+   * - ``test_scheduler.py``, ``test_top_dispatch.py``,
+       ``test_top_dense.py``, ``test_top_release.py``,
+       ``test_top_stuck.py``, ``test_top_withdraw.py``, ``make lint``,
+       ``make elab`` at ``D_MAX`` 3, ``dv/formal/sched_order.sby``, mutants
+       M02, M09 and M33
+     - yes, with two workers, before the merge of the scheduler change
+     - pass (the skips and the expected failure as before), the proof by
+       induction at depth 2, the three mutants killed
+   * - ``make synth-scheduler`` at ``SBQ_DMAX=5 SBQ_ENGINES=2`` and at the
+       default build
+     - yes
+     - pass, +476.6 ps and +472.0 ps (see `Layout`_)
+   * - ``make synth-full``
+     - yes, beside layouts
+     - pass, +121.9 ps (see `Synthesis`_)
+   * - ``make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`` for the scheduler and
+       the engine's fusion and peeling units, ``make pnr-fuse SBQ_DMAX=11
+       SBQ_ENGINES=4``, ``make pnr-grow SBQ_DMAX=3 SBQ_ENGINES=2``
+     - yes, two cores each to global routing and four in detailed
+       routing, one detailed routing at a time
+     - every layout check passes (see `Layout`_)
+   * - every other layout of ``make pnr``
+     - on the RTL of earlier landings, which for each of those units is the
+       same as the current RTL
+     - every layout check passes (see `Layout`_)
+   * - ``make gls``
+     - yes, beside layouts and ``make synth-full``
+     - pass, 3 records at exactly ``L`` and equal to the model (see
+       `Gate-level run`_)
+   * - ``make soak-engine``, ``make soak-engine-circuit``, ``make
+       soak-top``, ``make sanity``, ``make sanity-circuit-rtl``, ``make
+       engine-search``, ``make top-sweep``, ``make top-long``, ``make
+       formal-deep``, the ``make synth`` targets but for those above
+     - no
+     -
+
+The runs of the previous landing, on the RTL before the registered abort,
+are listed below.
+
+.. list-table:: Runs on the RTL before the registered abort
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Make target
+     - Run
+     - Outcome
+   * - ``make ci`` (``.ci/run``)
+     - on a clean clone with an empty home folder, pinned to two cores,
        with layouts and ``make gls`` on the other six, on the tree without
        ``test_top_withdraw.py``
-     - pass, 7,693 s, past the 120-minute limit beside those runs (see
-       `CI time`_)
+     - pass, 7,693 s, past the 120-minute limit, with a detailed routing
+       and two other layouts sharing the machine
    * - ``test_top_withdraw.py``, as ``make test`` runs it and on the
        coverage builds
      - yes, pinned to two cores, two workers, before the merge of the
@@ -222,17 +274,20 @@ listed below.
        corners (see `Layout`_)
    * - ``make pnr-peel SBQ_DMAX=11 SBQ_ENGINES=4``
      - yes
-     - fail, setup -11.6 ps at WC on an input port path (see `Layout`_)
+     - fail, setup -11.6 ps at WC (25,147 cells, 3,789 hold buffers), on a
+       path from the input port ``clear_i`` through 14 hold buffers into a
+       state-bank read address at a macro
    * - ``make pnr-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``
      - yes
-     - fail, setup -199.7 ps at WC on the path to ``abort_o`` (see
-       `Layout`_)
+     - fail, setup -199.7 ps at WC (32,921 cells), on the path from the
+       window table through the qualify stage and the pick's preemption
+       choice to the port ``abort_o``
    * - ``make pnr-engine SBQ_DMAX=5 SBQ_ENGINES=2``
-     - yes, stopped by the machine's memory in detailed routing
-     - no layout (see `Layout`_)
+     - yes, stopped by the machine's memory in detailed routing at 21.4 GB
+     - no layout
    * - ``make pnr-grow SBQ_DMAX=11 SBQ_ENGINES=4``
-     - yes, stopped by the machine's memory in detailed routing
-     - no layout (see `Layout`_)
+     - yes, stopped by the machine's memory in detailed routing at 20.6 GB
+     - no layout
    * - ``make gls``
      - yes
      - pass, 3 records at exactly ``L`` and equal to the model (see
@@ -1831,23 +1886,25 @@ Synthesis
 Current RTL
 -----------
 
-``make synth-full`` was run on the RTL before the input flops, with the same settings as
-the runs of the next section, pinned to three cores beside layouts and the
-two-core CI run. It passed in 42 minutes (31 of them in Yosys, at a peak of
-4.0 GB), at +157.4 ps. Its worst path is the one that ``make synth-engine``
-reports for the engine alone below: the fusion unit's landing register
-through the link follow into a root-table macro, with 23 levels. The worst
-path between two units runs from the growth evaluator's ``data_valid_q``
-into the fusion unit's ``side_q``, at +294.8 ps with 30 levels. The worst
-port path is +339.7 ps (``s_axis_syn_tlast`` to ``s_axis_syn_tready``). The
-hold figures are taken with ideal clocks before placement, where the
-minimum output delay of -80 ps is not met by a flop driving an output
-directly (-20.3 ps at ``flip_o``), and are no sign-off figure. A run on the
-scheduler before its last change (design review C15) gave the same slacks
-with 235 more cells. The results are given below, with the weight table's
-run, which was made before the RAM wrapper's write stage.
+``make synth-full`` was run on the current RTL, with the same settings as
+the runs of the next section, beside layouts. It passed in 24 minutes at a
+peak of 4.0 GB, at +121.9 ps. Its worst path is the one that ``make
+synth-engine`` reports for the engine alone below: the fusion unit's landing
+register through the link follow into a root-table macro, with 22 levels.
+The worst path between two units runs from the growth evaluator's
+``data_valid_q`` into the fusion unit's ``side_q``, at +218.7 ps with 31
+levels. The worst port path is +339.7 ps (``s_axis_syn_tlast`` to
+``s_axis_syn_tready``). The hold figures are taken with ideal clocks before
+placement, where the minimum output delay of -80 ps is not met by a flop
+driving an output directly (-20.3 ps at ``flip_o``), and are no sign-off
+figure. The run lists six input ports of the weight table's APB side that
+reach its bank macros through logic (``paddr_i`` at +383.3 ps to the macro,
+the worst), which fail no run, because the check fails the engine and its
+units only, and the weight table's layout passes hold and setup with them.
+The results are given below, with the weight table's run, which was made
+before the RAM wrapper's write stage.
 
-.. list-table:: Synthesis of the RTL before the input flops at 2,083 ps, slow corner, before placement
+.. list-table:: Synthesis of the current RTL at 2,083 ps, slow corner, before placement
    :header-rows: 1
    :widths: 20 24 10 8 38
 
@@ -1858,10 +1915,10 @@ run, which was made before the RAM wrapper's write stage.
      - Setup slack (ps)
    * - full top, ``D_MAX`` 11, four engines
      - ``make synth-full``
-     - 642,250 (75,906 flops)
+     - 641,846 (75,949 flops)
      - 486
-     - +157.4, fusion landing register to a root-table macro (worst
-       internal), +294.8 between two units, +339.7 at the ports
+     - +121.9, fusion landing register to a root-table macro (worst
+       internal), +218.7 between two units, +339.7 at the ports
    * - weight table, ``D_MAX`` 5
      - ``make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2``
      - 2,114 (358 flops)
@@ -2178,28 +2235,29 @@ Layout
 Current RTL
 -----------
 
-The units below were laid out with the port constraints of design review
-R56: a minimum input delay of 80 ps and a minimum output delay of -80 ps,
-from one model of the far side's clock at the hold corner. Hold repair may
-add buffers up to half the instances (``PRE_CTS_TCL`` and
-``PRE_GLOBAL_ROUTE_TCL`` of ``syn/config.mk``), because the engine's control
-unit, whose inputs are registered almost directly, stopped at the resizer's
-default of 20 % (``RSZ-0060``, 1,216 hold buffers, hold -17.0 ps left) in two
-first attempts, at a minimum input delay of 40 ps and of 80 ps. The runs had
-two or three cores each, beside the other runs. Every unit below is routed
-with no DRC violation and no unrouted net, with positive setup and hold
-slack at the WC and BC corners, and its layout check passes.
+``make pnr`` lays out every unit of the ``D_MAX`` 5 two-engine build on its
+own, the engine unit by unit in that build and in the default build, and
+the growth unit at the reduced size of ``D_MAX`` 3, because it is past
+40,000 cells at every ``D_MAX`` (40,301 cells at ``D_MAX`` 3 and 66,944 at
+11 on the current RTL and 59,403 at 5 on the RTL before the input flops, by
+``make synth-grow``). Every layout uses the port
+constraints of design review R56: a minimum input delay of 80 ps and a
+minimum output delay of -80 ps, from one model of the far side's clock at
+the hold corner, beside the maximum delays of a third of the period. Hold
+repair may add buffers up to half the instances (``PRE_CTS_TCL`` and
+``PRE_GLOBAL_ROUTE_TCL`` of ``syn/config.mk``), because the engine's
+control unit, whose inputs are registered almost directly, needs more than
+the resizer's default of 20 %.
 
-The ``D_MAX`` 5 units but the engine were laid out on the RTL of the RAM
-wrapper's write stage, after which their RTL did not change. The engine's
-correction and load units at ``D_MAX`` 11 were laid out by the landing
-before the previous one, and their RTL has not changed since, because they
-hold no RAM wrapper and take no registered input of the engine's other
-units. The engine's control unit at ``D_MAX`` 5 and 11, its correction and
-load units at ``D_MAX`` 5 and its peeling unit at ``D_MAX`` 11 were laid
-out on the current RTL, two or three cores each beside the two-core CI run.
-Of each run the setup slack at WC and the worst hold slack of the two
-corners were kept. The results are given below.
+Every layout of ``make pnr`` has been made on RTL that is the same as the
+current RTL for its unit, with the current ``syn/config.mk`` and
+``syn/constraint.sdc``. The scheduler, the fusion units of both builds, the
+peeling unit at ``D_MAX`` 5 and the growth unit were laid out on this tree;
+the other units on the trees of earlier landings, since which their RTL has
+not changed. Each is routed with no DRC violation and no unrouted net, with
+positive setup and hold slack at the WC and BC corners, and its layout
+check passes. Of each run the setup slack at WC and the worst hold slack of
+the two corners are given below.
 
 .. list-table:: Layouts of the current RTL
    :header-rows: 1
@@ -2244,21 +2302,31 @@ corners were kept. The results are given below.
      - 7,622
      - +786.5
      - +20.6
+   * - scheduler, ``D_MAX`` 5
+     - ``make pnr-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 33,006
+     - +205.1
+     - +13.1
    * - weight table, ``D_MAX`` 5
      - ``make pnr-weight_table SBQ_DMAX=5 SBQ_ENGINES=2``
      - 2,869
      - +317.2
      - +22.5
-   * - correction, ``D_MAX`` 11
-     - ``make pnr-engine_corr SBQ_DMAX=11 SBQ_ENGINES=4``
-     - 3,724
-     - +524.6
-     - +29.3
-   * - load, ``D_MAX`` 11
-     - ``make pnr-engine_load SBQ_DMAX=11 SBQ_ENGINES=4``
-     - 2,702
-     - +82.7
-     - +22.9
+   * - fusion, ``D_MAX`` 5
+     - ``make pnr-fuse SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 18,211
+     - +50.7
+     - +29.4
+   * - peeling, ``D_MAX`` 5
+     - ``make pnr-peel SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 16,189
+     - +183.7
+     - +27.9
+   * - load, ``D_MAX`` 5
+     - ``make pnr-engine_load SBQ_DMAX=5 SBQ_ENGINES=2``
+     - 1,004
+     - +125.5
+     - +19.9
    * - control, ``D_MAX`` 5
      - ``make pnr-engine_ctrl SBQ_DMAX=5 SBQ_ENGINES=2``
      - 4,409
@@ -2269,84 +2337,59 @@ corners were kept. The results are given below.
      - 1,726
      - +433.2
      - +26.5
-   * - load, ``D_MAX`` 5
-     - ``make pnr-engine_load SBQ_DMAX=5 SBQ_ENGINES=2``
-     - 1,004
-     - +125.5
-     - +19.9
-   * - control, ``D_MAX`` 11
-     - ``make pnr-engine_ctrl SBQ_DMAX=11 SBQ_ENGINES=4``
-     - 6,950
-     - +250.5
-     - +26.6
+   * - growth, ``D_MAX`` 3
+     - ``make pnr-grow SBQ_DMAX=3 SBQ_ENGINES=2``
+     - 39,990
+     - +54.3
+     - +25.8
+   * - fusion, ``D_MAX`` 11
+     - ``make pnr-fuse SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 31,944
+     - +0.1
+     - +19.6
    * - peeling, ``D_MAX`` 11
      - ``make pnr-peel SBQ_DMAX=11 SBQ_ENGINES=4``
      - 23,807
      - +45.0
      - +31.6
+   * - load, ``D_MAX`` 11
+     - ``make pnr-engine_load SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 2,702
+     - +82.7
+     - +22.9
+   * - control, ``D_MAX`` 11
+     - ``make pnr-engine_ctrl SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 6,950
+     - +250.5
+     - +26.6
+   * - correction, ``D_MAX`` 11
+     - ``make pnr-engine_corr SBQ_DMAX=11 SBQ_ENGINES=4``
+     - 3,724
+     - +524.6
+     - +29.3
 
-The checker now passes hold. Its layout before the RAM wrapper's write stage
-failed in clock tree synthesis, with hold repair stopped at its allowance of
-half the instances (7,465 hold buffers, -28.6 ps left), because the copy
-RAMs' write data ran from the input ports through the wrapper's write
-decision to the macros' pins. The write stage puts a flop in that path, and
-the run added 4,281 hold buffers, at the ports in front of the stage flops.
+The runs of this tree had two flow threads each up to global routing, beside
+one another, and four threads in detailed routing, one detailed routing at a
+time. Detailed routing took 32 minutes at a peak of 19.6 GB for the fusion
+unit at ``D_MAX`` 11, 23 minutes at 14.8 GB for the growth unit, 18 minutes
+at 10.5 GB for the scheduler, 14 minutes at 8.5 GB for the fusion unit at
+``D_MAX`` 5 and 9 minutes at 7.5 GB for the peeling unit at ``D_MAX`` 5.
+Their setup slack at BC is +406.9 ps (fusion, ``D_MAX`` 11), +405.8 ps
+(growth), +543.7 ps (scheduler), +523.7 ps (fusion, ``D_MAX`` 5) and
++940.6 ps (peeling, ``D_MAX`` 5). Hold repair inserted 397, 2,175, 4,192, 664
+and 727 buffers in them.
 
-The peeling unit of the default engine (``make pnr-peel SBQ_DMAX=11
-SBQ_ENGINES=4``, three cores) passes on the current RTL: 23,807 cells,
-routed with no DRC violation and no unrouted net, setup +45.0 ps at WC and
-+808.6 ps at BC, hold +72.5 ps at WC and +31.6 ps at BC, in 112 minutes,
-81 of them in detailed routing at a peak of 14.2 GB. Hold repair inserted
-2,475 buffers. On the RTL before the input flops the unit failed setup at
-WC by 11.6 ps (25,147 cells, 3,789 hold buffers), on a path from the input
-port ``clear_i`` through 14 hold buffers that hold repair put on the port
-(about 430 ps at WC) into a state-bank read address and the RAM wrapper's
-read-address compare at a macro.
-The growth unit of the default
-engine (``make pnr-grow SBQ_DMAX=11 SBQ_ENGINES=4``, 66,002 cells and 45
-macros at synthesis on the RTL before the input flops, core utilization
-30 %) passed global routing with no overflow, and its detailed routing was
-stopped by the machine's memory after 28 minutes at 20.6 GB, in its first
-pass. The growth unit is past 40,000 cells at every ``D_MAX`` (40,501 cells
-at ``D_MAX`` 3, 59,403 at 5 and 66,002 at 11 by ``make synth-grow`` on the
-RTL before the input flops), so ``make pnr`` now lays it out at the reduced
-size of ``D_MAX`` 3. That run, and those of the fusion and peeling units at
-``D_MAX`` 5 and of the fusion unit at ``D_MAX`` 11, have not been made.
+The fusion unit of the default engine meets setup at WC by 0.1 ps. Its worst
+path before placement is the one that ``make synth-fuse`` gives at +201.0 ps:
+the landing register through the link follow into a root-table macro. The
+scheduler's worst hold slack, +13.1 ps at BC, and the fusion unit's, +19.6
+ps, are positive but below the flow's 20 ps repair margin.
 
-The engine of the ``D_MAX`` 5 two-engine build (``make pnr-engine
-SBQ_DMAX=5 SBQ_ENGINES=2``, three cores) has 100,136 cells at synthesis,
-against 33,734 before circuit mode, and 107,026 instances after placement.
-It passed global routing with no overflow (23.5 % of M2 used, 695,595 um of
-wire, 19 minutes at a peak of 3.0 GB), and its detailed routing was stopped
-by the machine's memory at 21.4 GB, past 10 % of its first pass. The
-machine has 24 GB, and the run of 16.6 GB before circuit mode routed an
-engine of a third of the size, so a second attempt on the same machine was
-not made. ``make pnr`` now lays out the engine of that build unit by unit,
-like the default engine.
-
-The scheduler of the ``D_MAX`` 5 two-engine build (``make pnr-scheduler
-SBQ_DMAX=5 SBQ_ENGINES=2``, three cores to global routing and four in
-detailed routing) was routed with no DRC violation and no unrouted net,
-with 32,921 cells, in 45 minutes of detailed routing at a peak of 11.1 GB,
-but fails setup at WC by 199.7 ps (BC +534.9 ps, hold +62.4 ps at WC and
-+27.2 ps at BC). The failing path runs from the window table's state flops
-through the qualify stage's pass and hold terms and the pick's preemption
-choice to the engine tracker's ``drop_onehot`` and out of the port
-``abort_o``, whose SDC output delay is a third of the period. That layout
-was made on the RTL in which the preemption abort left in the cycle of the
-pick's choice. The engine tracker now registers the preemption request and
-sends the abort a cycle later from its flops, and the qualify stage
-registers the not-decoded choice that drives the record port
-(``art_win_o``). Before placement the scheduler then has no failing path
-(``make synth-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``, 28,590 cells, worst
-path +476.6 ps from the input ``art_lo_i``, worst path to an output
-+481.1 ps to ``epoch_o``), and so has the default build (``make
-synth-scheduler``, 31,519 cells, +472.0 ps). The layout has not been run
-again on this RTL. Before placement at
-``D_MAX`` 11 a path to the same port, from the record RAM's macro, was the
-scheduler's worst, at +13.5 ps with 24 levels and 31,360 cells (``make
-synth-scheduler``, on the scheduler before the fixes of C14 and C15).
-
+The scheduler's preemption abort and its not-decoded choice leave from
+flops. Before placement the scheduler's worst path is +476.6 ps at
+``D_MAX`` 5 with 28,590 cells (``make synth-scheduler SBQ_DMAX=5
+SBQ_ENGINES=2``, from the input ``art_lo_i``) and +472.0 ps at the default
+build with 31,519 cells (``make synth-scheduler``).
 
 Units of the D_MAX 5 two-engine build
 -------------------------------------
@@ -2636,15 +2679,11 @@ crossed from all nine macros of a table to one multiplexer.
 Gate-level run
 ==============
 
-On the current RTL, ``make gls`` passed in 35 minutes, pinned to one core
-beside two layouts and the two-core CI run, with 866 s of simulation. Every
-control output was known 18 cycles after the reset pins rose, and the d = 3
-experiment ran to its end, releasing 3 records, each exactly ``L`` after its
-close and equal to the model. The same run passed on the RTL before the
-input flops and on the RTL before the write stage. On the tree before the reset of
-the RAM wrapper's former buffer flag it failed, because the unreset flag of
-an instance read in every cycle stayed unknown and ``s_axis_syn_tready``
-became unknown at 3,496 ns (design review C13). The run on release 1.0 RTL is described below.
+On the current RTL, ``make gls`` passed in 10 minutes beside layouts and
+``make synth-full``, with 256 s of simulation. Every control output was
+known 18 cycles after the reset pins rose, and the d = 3 experiment ran to
+its end, releasing 3 records, each exactly ``L`` after its close and equal
+to the model. The run on release 1.0 RTL is described below.
 
 The gate-level run was measured by ``make gls`` (under its name
 ``make gls-synth``) on the synthesized ``D_MAX`` 3 two-engine top, which the
@@ -2664,21 +2703,17 @@ CI time
 =======
 
 On the current RTL, ``.ci/run`` was run on a clean clone with an empty home
-folder, pinned to two cores (``taskset -c 0,1``), while the peeling unit's
-layout (three flow threads, 14.2 GB in detailed routing), two layouts of
-the control unit and ``make gls`` ran on the other six cores. It passed in
-7,693 s (128 minutes), past the 120 minutes that CI has on a two-core
-machine. Lint, elab, formal and the mutants took about 54 minutes and the
-coverage suite 4,424 s, against 33 minutes and 2,591 s in the run on the
-RTL before the input flops described next, whose neighbours were lighter.
-The suite ended with 471 passed, 31 skipped and 3 expected failures, at
-98.6 % of lines (4,537 of 4,601), 98.9 % of branches (1,515 of 1,532) and
-114 of 114 cover points. Every formal task ended as its file expects, and
-the mutants gave 30 killed, 2 proved equivalent, 2 waived, and M18 and M27
-out of the table. The run was made on the tree without
-``test_top_withdraw.py``, whose five tests took 86 s on two workers, and
-without the last commits, which change documents only. No two-core run of
-this tree was made with nothing beside it, and no eight-core run.
+folder, pinned to two cores (``taskset -c 0,1``), while every other process
+was moved to the other six cores and layouts, ``make synth-full``, ``make
+gls`` and unit builds ran there. It passed in 2,240 s (37
+minutes), inside the 120 minutes that CI has on a two-core machine. On two
+cores every target runs in turn. The coverage suite took 1,353 s and ended
+with 476 passed, 31 skipped and 3 expected failures, at 98.6 % of lines
+(4,556 of 4,620), 98.9 % of branches (1,525 of 1,542) and 114 of 114 cover
+points. Every formal task ended as its file expects, and the mutants gave
+30 killed, 2 proved equivalent, 2 waived, and M18 and M27 out of the table.
+The run was made on the tree before its last commit, which changes
+documents only. No eight-core run of this tree was made.
 
 On the RTL before the input flops, ``.ci/run`` was run on a clean clone with an empty home
 folder, pinned to two cores (``taskset -c 0,1``), while a scheduler layout,
@@ -2962,23 +2997,6 @@ with its reason.
   routing needs more than the 23.9 GB this machine has, so the paths between
   its units and the engine's lookup multiplexer are timed before placement
   only (``make synth-engine``).
-* The two-core CI time of the current tree was measured only beside a
-  detailed routing and other layouts, at 7,693 s, past the 120-minute
-  limit. The tree before the input flops took 4,595 s with lighter runs
-  beside it.
-* ``make pnr`` has not passed on the current RTL. The scheduler of the
-  ``D_MAX`` 5 build (``make pnr-scheduler SBQ_DMAX=5 SBQ_ENGINES=2``) is
-  routed with no DRC violation but missed setup at WC by 199.7 ps, on the
-  preemption abort, which ran without a register from the window table
-  through the qualify stage and the pick to the port ``abort_o``. That abort
-  and the not-decoded choice now leave from flops, and the layout has not
-  been run again. The
-  growth unit at ``D_MAX`` 3, the fusion unit at ``D_MAX`` 5 and 11 and the
-  peeling unit at ``D_MAX`` 5 have not been laid out on the current RTL.
-  The growth unit at ``D_MAX`` 11 (20.6 GB) and the engine of the ``D_MAX``
-  5 build whole (21.4 GB) were stopped by the machine's 24 GB in detailed
-  routing on the RTL before the input flops, and ``make pnr`` now lays both
-  engines out unit by unit, with growth at ``D_MAX`` 3.
 * The peeling unit's descriptor inputs (``basis_i`` and the window shape)
   reach its chain candidate flops through 21 levels at +201.0 ps before
   placement. No macro pin is behind them, but hold repair on those ports
@@ -2986,7 +3004,7 @@ with its reason.
   flops. This was found by reading the synthesis report.
 * The engine and its growth, fusion and peeling units are below the aim of
   +300 ps before placement (+169.6, +165.9, +201.0 and +201.0 ps), and so
-  was the full top on the RTL before the input flops (+157.4 ps). The worst
+  is the full top (+121.9 ps). The worst
   paths of the engine and the full top are the link follow, where a landed
   link issues the next read in the same cycle and its address passes the
   RAM wrapper's read-address compare at a root-table macro, and the fusion
@@ -3072,12 +3090,22 @@ with its reason.
   of the engine count, because of run time.
 * The phenomenological sanity result rests on 100 trials per distance, so
   another seed has a few per cent chance of not showing d = 7 lower.
-* The scheduler's fast-corner hold slack, +17.8 ps (release 1.0 RTL), is
-  positive but below the flow's 20 ps repair margin.
+* The fusion unit of the default engine meets setup at WC in its layout by
+  0.1 ps (``make pnr-fuse SBQ_DMAX=11 SBQ_ENGINES=4``), on the path from its
+  landing register through the link follow into a root-table macro, so a
+  change of that unit or of the flow can make it fail.
+* The hold slack at BC of the ``D_MAX`` 5 scheduler's layout (+13.1 ps) and
+  of the default fusion unit's (+19.6 ps) is positive but below the flow's
+  20 ps repair margin.
+* A window released not decoded leaves a cycle after the registered choice
+  of the qualify stage, a cycle later than the choice itself. No bound of the
+  interface specification counts that cycle, and the tests of the record
+  port and of release at ``T_close + L`` pass with it. This was found by
+  reading the scheduler.
 * Not run on the current RTL: ``make sanity``, ``make sanity-circuit-rtl``,
   ``make engine-search``, ``make top-sweep``, ``make top-long``, ``make
   formal-deep``, ``make soak-engine``, ``make soak-engine-circuit``, ``make
-  soak-top``, and ``make pnr`` and ``make synth`` but for the runs named in
+  soak-top``, and the ``make synth`` targets but for the runs named in
   `Runs`_. The RAM wrapper's collision assertion holds in every CI test of
   the current RTL, and held in both engine soaks and in ``make soak-top`` on
   the RTL before the input flops.

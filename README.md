@@ -28,10 +28,10 @@ faster than the frame packs their sections (present since release 1.0), a
 window held behind the other basis's slab stream, a window passed over after
 its issue was cancelled, not-decoded releases that delayed a dispatch past
 `PickLatency`, RAM macro words read and written in one cycle, engine unit
-inputs that reached RAM macros through logic, reset pins that reached ports
-and kept registers without the reset controller, and two refusal and reset
-gaps of the registers. Its layout on the current RTL
-covers the units named under the measured results (see the known issues).
+inputs that reached RAM macros through logic, a preemption abort that
+reached its port without a register, reset pins that reached ports and kept
+registers without the reset controller, and two refusal and reset gaps of
+the registers. `make pnr` passes on the current RTL, unit by unit.
 
 ## Features
 
@@ -127,11 +127,12 @@ landings after it up to the engines' circuit mode, "before the review fixes"
 for the RTL of the landing that brought circuit mode, "before the write
 stage" for the RTL of the landing before the RAM wrapper's write stage, the
 engine's timing cuts and the last scheduler mends, "before the input flops"
-for the RTL of the previous landing, whose engine units took their clear,
-flush and distance from their ports into RAM macro pins, and "current" for
-the RTL of this tree. The layouts before the previous landing used port
-constraints that have since changed (design review R56). The verification
-report gives each figure in full.
+for the RTL whose engine units took their clear, flush and distance from
+their ports into RAM macro pins, "before the registered abort" for the RTL
+of the previous landing, which differs from the current RTL in the
+scheduler alone, and "current" for the RTL of this tree. The layouts of
+1.0 and before circuit mode used port constraints that have since changed
+(design review R56). The verification report gives each figure in full.
 
 | Figure | Result | Make target | RTL |
 |---|---|---|---|
@@ -140,7 +141,7 @@ report gives each figure in full.
 | Circuit-level experiments at the top | every case of `test_top_circuit.py` at d = 3, 5 and 7 (both bases' A windows overflowing at once, diagonal chains across an A/B boundary, hooks at the boundaries, round 0 and the closing layer, mode, bank and distance changes, two `L` on one bank, partial loads, the round-0 write at every offset on both banks, each reset) equal to the model at exactly `L` | `make coverage` | current |
 | Dispatch beside slab streams, `D_MAX` 11 | no ready window waits behind the other basis's port (design review C7 and dense traffic), both bases' A windows dispatched one pick apart with their slab streams side by side, no window released not decoded, `PickLatency` asserted in every test | `make coverage` (`test_top_dispatch.py`) | current |
 | Both graphs in flight, d = 5 and 11 | windows of a phenomenological and a circuit-level experiment in the engines at once, each way, every record equal to the model at exactly `L` | `make coverage` (`test_top_dispatch.py`) | current |
-| Withdrawn and deadline-aborted copies, `D_MAX` 5 and 11 | withdrawals from 3 cycles before to 1 after the copy's result, near the other copies' deadline, during a slab stream and 12 in 16 epochs at d = 11, and B and F copies aborted at their deadline; each meet as the specification gives it, every record equal to the model at exactly `L` | `make test` (`test_top_withdraw.py`) | current |
+| Withdrawn and deadline-aborted copies, `D_MAX` 5 and 11 | withdrawals from 3 cycles before to 1 after the copy's result, near the other copies' deadline, during a slab stream and 12 in 16 epochs at d = 11, and B and F copies aborted at their deadline; each meet as the specification gives it, every record equal to the model at exactly `L` | `make coverage` (`test_top_withdraw.py`) | current |
 | Rounds back to back, C = U = 1, `BUDGET` 160, `L` 560 | every record complete at exactly `L` and equal to the model at d = 3 (300 rounds) and d = 11 (60 rounds) | `make coverage` (`test_top_rate.py`, `test_top_release.py`) | current |
 | Circuit-level experiments at d = 11 | the random case, 44 of 44 windows duplicated at 0.1 % per edge, a stuck growth node retired 5 windows after the fault | `make top-long` (`test_top_circuit.py`) | before the review fixes |
 | Circuit-level engine windows | 4,499 windows compared at `D_MAX` 3, 5, 11 and 17 (920, 1,424, 1,578 and 577, from 200, 200, 300 and 40 random windows and every stop-sweep limit), every corrected edge and check value equal to the model, no cycle past the step count, no assertion fired, 315 s | `make soak-engine-circuit` | before the input flops |
@@ -157,36 +158,30 @@ report gives each figure in full.
 | Random engine windows | 8,000, 1,846 of them overflow, no failure, no assertion fired, 817 s | `make soak-engine` | before the input flops |
 | Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
 | Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; a circuit-level experiment with both slab feeds covered to its last release) | `make formal` | current |
-| Coverage | 98.6 % of lines, 98.9 % of branches, 114 of 114 cover points; suite 471 passed, 31 skipped, 3 expected failures | `make coverage` | current, without `test_top_withdraw.py` |
+| Coverage | 98.6 % of lines, 98.9 % of branches, 114 of 114 cover points; suite 476 passed, 31 skipped, 3 expected failures | `make coverage` | current |
 | Mutants | 30 killed, 2 proved equivalent, 2 waived, 2 left the table with their line (M18 and M27, in the removed neighbour unit), of 36 rows | `make mutants` | current |
-| Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | engine 126,414 cells, 105 macros, +169.6 ps; growth 66,944 cells, 45 macros, +165.9 ps; fusion 24,996 cells, 36 macros, +201.0 ps; peeling 24,406 cells, 24 macros, +201.0 ps (missed for each); control 4,122 cells, +332.7 ps; no input port of the engine or its units reaches a macro pin through logic | `make synth-engine`, `make synth-<unit> SBQ_DMAX=11` | current |
+| Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | engine 126,414 cells, 105 macros, +169.6 ps; growth 66,944 cells, 45 macros, +165.9 ps; fusion 24,996 cells, 36 macros, +201.0 ps; peeling 24,406 cells, 24 macros, +201.0 ps (missed for each); control 4,122 cells, +332.7 ps; no input port of the engine or its units reaches a macro pin through logic | `make synth-engine`, `make synth-<unit> SBQ_DMAX=11` | before the registered abort (engine RTL unchanged since) |
 | Engine correction and control units at `D_MAX` 11, slow corner before placement (aim +300 ps) | correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-engine_corr SBQ_DMAX=11`, `make synth-engine_ctrl SBQ_DMAX=11` | before the review fixes |
-| `D_MAX` 5 engine, slow corner before placement | 100,667 cells, 19 macros, +245.2 ps | `make synth-engine-d5` | current |
-| Full top, `D_MAX` 11, four engines, slow corner before placement | 642,250 cells, 486 macros, +157.4 ps inside each engine (fusion landing register to a root-table macro), +294.8 ps between two units, +339.7 ps at the ports (below the 300 ps aim) | `make synth-full` | before the input flops |
+| `D_MAX` 5 engine, slow corner before placement | 100,667 cells, 19 macros, +245.2 ps | `make synth-engine-d5` | before the registered abort (engine RTL unchanged since) |
+| Full top, `D_MAX` 11, four engines, slow corner before placement | 641,846 cells, 486 macros, +121.9 ps inside each engine (fusion landing register to a root-table macro), +218.7 ps between two units (growth evaluator to fusion), +339.7 ps at the ports (below the 300 ps aim) | `make synth-full` | current |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
 | Weight table, `D_MAX` 5, slow corner before placement | 2,114 cells, 2 macros, +340.5 ps | `make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2` | before the write stage |
-| Layout of the `D_MAX` 5 two-engine units | ingest 8,490 cells (setup +219.1 ps, hold +24.8 ps at worst), handoff 3,633 (+891.0, +37.3), frame 2,714, checker 11,326 (+810.3, +37.8), each routed with 0 DRC violations; the other units all routed, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | before circuit mode; the others 1.0 |
-| Layout of `D_MAX` 5 two-engine units with the port constraints of this tree | checker 19,267 cells (setup +312.4 ps at WC, hold +24.6 ps at the worse corner), frame 8,483 (+497.0, +32.7), handoff 3,683 (+887.0, +29.8), ingest 8,992 (+220.3, +27.1), register file 3,288 (+238.3, +25.7), release timer 13,921 (+392.7, +24.0), round buffer 7,622 (+786.5, +20.6), weight table 2,869 (+317.2, +22.5), each routed with 0 DRC violations | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current |
-| Layout of the `D_MAX` 5 two-engine scheduler and engine units | scheduler 32,921 cells routed with 0 DRC violations but setup -199.7 ps at WC on the preemption abort to the port `abort_o` (fails); engine units: control 4,409 cells (setup +287.7 ps at WC, hold +27.8 ps at the worse corner), correction 1,726 (+433.2, +26.5), load 1,004 (+125.5, +19.9), each routed with 0 DRC violations; growth (at `D_MAX` 3), fusion and peeling not run | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | scheduler before its registered preemption abort |
-| Layout of the default engine, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
-| Layout of default engine units with the port constraints of this tree | control 6,950 cells (setup +250.5 ps at WC, hold +26.6 ps at the worse corner), peeling 23,807 (+45.0, +31.6), correction 3,724 (+524.6, +29.3), load 2,702 (+82.7, +22.9), each routed with 0 DRC violations; fusion not run, growth laid out at `D_MAX` 3 only (not run) | `make pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4` | current (correction and load laid out before the write stage, their RTL unchanged since) |
+| Layout of the `D_MAX` 5 two-engine units with the earlier port constraints | ingest 8,490 cells (setup +219.1 ps, hold +24.8 ps at worst), handoff 3,633 (+891.0, +37.3), frame 2,714, checker 11,326 (+810.3, +37.8), each routed with 0 DRC violations; the other units all routed, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | before circuit mode; the others 1.0 |
+| Layout of the `D_MAX` 5 two-engine units | checker 19,267 cells (setup +312.4 ps at WC, hold +24.6 ps at the worse corner), frame 8,483 (+497.0, +32.7), handoff 3,683 (+887.0, +29.8), ingest 8,992 (+220.3, +27.1), register file 3,288 (+238.3, +25.7), release timer 13,921 (+392.7, +24.0), round buffer 7,622 (+786.5, +20.6), scheduler 33,006 (+205.1, +13.1), weight table 2,869 (+317.2, +22.5), each routed with 0 DRC violations and no unrouted net, setup and hold positive at WC and BC | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current |
+| Layout of the `D_MAX` 5 two-engine engine, unit by unit | fusion 18,211 cells (setup +50.7 ps at WC, hold +29.4 ps at the worse corner), peeling 16,189 (+183.7, +27.9), load 1,004 (+125.5, +19.9), control 4,409 (+287.7, +27.8), correction 1,726 (+433.2, +26.5); growth at the reduced size of `D_MAX` 3, 39,990 cells (+54.3, +25.8); each routed with 0 DRC violations and no unrouted net | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`, `make pnr-grow SBQ_DMAX=3 SBQ_ENGINES=2` | current |
+| Layout of the default engine, unit by unit | fusion 31,944 cells (setup +0.1 ps at WC, hold +19.6 ps at the worse corner), peeling 23,807 (+45.0, +31.6), load 2,702 (+82.7, +22.9), control 6,950 (+250.5, +26.6), correction 3,724 (+524.6, +29.3), each routed with 0 DRC violations and no unrouted net | `make pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4` | current |
+| Layout of the default engine before circuit mode, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the RAM wrapper of circuit mode |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records of a d = 3 experiment at exactly `L`, equal to the model | `make gls` | current |
-| CI time | 128 minutes (7,693 s) pinned to two cores beside a detailed routing and two other layouts on the other six, coverage suite 4,424 s, past the 120-minute limit; the previous tree took 77 minutes (4,595 s) with lighter runs beside it | `.ci/run` | current, without `test_top_withdraw.py` |
+| CI time (limit 120 minutes on two cores) | 37 minutes (2,240 s) on a clean clone pinned to two cores, with every other run kept on the other six, coverage suite 1,353 s | `.ci/run` | current |
 
 ## Known issues
 
 The verification report lists the known issues, each with its reason
 (section *Known issues*). The main ones of this tree are the following:
-`make pnr` has not passed on the current RTL, because the `D_MAX` 5
-scheduler missed setup by 199.7 ps on its preemption abort, which reached its
-port without a register, and has not been laid out again since that abort
-was registered, and the growth unit at `D_MAX` 3, the fusion unit
-at `D_MAX` 5 and 11 and the peeling unit at `D_MAX` 5 have not been laid
-out; the engine, its growth, fusion and peeling units and the full top
-are below the 300 ps synthesis aim; `make soak-top` fails its fault probe
-and its stuck-bit probe; a pick that waits for scrubbing engines for its
-earliest window can, by reading, cost a later-deadline window with a much
-larger need its dispatch; the stuck growth node is not retired within 20
-windows; and the two-core CI time of this tree, measured only beside
-layouts, was past the 120-minute limit.
+the engine, its growth, fusion and peeling units and the full top are below
+the 300 ps synthesis aim, and the default engine's fusion unit meets setup
+in its layout by 0.1 ps only; `make soak-top` fails its fault probe and its
+stuck-bit probe; a pick that waits for scrubbing engines for its earliest
+window can, by reading, cost a later-deadline window with a much larger need
+its dispatch; and the stuck growth node is not retired within 20 windows.
