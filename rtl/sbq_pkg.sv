@@ -34,6 +34,11 @@ package sbq_pkg;
     int unsigned REL_W;
     int unsigned DEFECT_W;
     int unsigned BEAT_W;
+    // flag storage
+    int unsigned FLAG_WORDS;
+    int unsigned FLAG_STORE;
+    int unsigned FLAG_ADDR_W;
+    int unsigned FLAG_RING_W;
   } sbq_cfg_t;
 
   function automatic int unsigned sbq_clog2(int unsigned value);
@@ -42,6 +47,12 @@ package sbq_pkg;
 
   function automatic int unsigned sbq_ceil64(int unsigned bits);
     return (bits + 63) / 64;
+  endfunction
+
+  // Flag words of one layer at a distance: d^2 data flags and the S
+  // measurement flags of one basis, packed from bit 0.
+  function automatic int unsigned sbq_flag_words(int unsigned d);
+    return sbq_ceil64(d * d + (d * d - 1) / 2);
   endfunction
 
   // Longest commit record at a distance: header, timestamp, two B or F
@@ -86,6 +97,10 @@ package sbq_pkg;
     cfg.REL_W       = sbq_clog2(cfg.REL_ENTRIES);
     cfg.DEFECT_W    = sbq_clog2(cfg.LAYERS_MAX * cfg.S_MAX + 1);
     cfg.BEAT_W      = sbq_clog2(cfg.R_MAX + 1);
+    cfg.FLAG_WORDS  = sbq_flag_words(d_max);
+    cfg.FLAG_STORE  = cfg.LAYERS_MAX * cfg.FLAG_WORDS;
+    cfg.FLAG_ADDR_W = sbq_clog2(cfg.FLAG_STORE);
+    cfg.FLAG_RING_W = sbq_clog2(cfg.RING_SLOTS * cfg.FLAG_WORDS);
     return cfg;
   endfunction
 
@@ -143,6 +158,13 @@ package sbq_pkg;
   localparam int unsigned WtUnusedField = 2;
 
   // ===========================================================================
+  // Erasure and leakage flags
+  // ===========================================================================
+
+  // Cleared, every round 0 with FLAGS set is an invalid configuration.
+  localparam bit FlagsDecode = 1'b0;
+
+  // ===========================================================================
   // Engine step costs, in cycles
   // ===========================================================================
 
@@ -157,6 +179,9 @@ package sbq_pkg;
   localparam int unsigned CostTree = 4;
   localparam int unsigned CostFinish = 48;
   localparam int unsigned CostSlab = 1;
+  localparam int unsigned CostFlag = 1;
+  localparam int unsigned CostErasePass = 24;
+  localparam int unsigned CostErase = 2;
 
   // most edges that one visit completes, per graph mode
   localparam int unsigned VisitFanoutPhen = 6;
