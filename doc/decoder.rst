@@ -201,6 +201,8 @@ values per window kind are defined in the interface specification, section
      - artificial defects of layer 0 and of layer ``n - 1``, one bit per ``p``
    * - ``limit``
      - work limit in steps
+   * - ``flags``
+     - the window receives a flag stream and runs the first pass
 
 Reference algorithm
 ===================
@@ -283,7 +285,8 @@ constants::
     VisitMax = CostVisit + CostLink * LinkMax
     FuseMax  = CostFuse + 2 * CostLink * LinkMax
 
-A visit or entry that fails its check ends growth and fusion for the window.
+A visit, entry or erased edge that fails its check ends growth and fusion
+for the window.
 ``used`` grows by ``CostStop``, the window overflows, and peeling follows
 with the clusters as they are. The checks of the two passes are given with the
 passes.
@@ -298,7 +301,43 @@ address order, gets ``defect = 1``, ``parity = 1``, ``visited = 1`` and is
 appended to the frontier. ``used`` grows by ``CostLoad`` for every defect entry
 of the defect stream and every set bit of ``art_lo`` and ``art_hi``, whether or
 not the entry survives the XOR. The closing beat of the stream costs nothing.
-The load has no check.
+A window with flags also charges ``CostFlag`` for every word of its flag
+stream. The load has no check.
+
+First pass
+----------
+
+A window with flags runs a first pass after the load and before the first
+growth pass, and ``used`` grows by ``CostErasePass`` whether or not a flag is
+set. The pass walks the flags of the window in stream order, layers
+ascending and bits ascending within a layer, and takes the erased edges of
+every set flag in the order of section *Erased edges*. An erased edge is
+described as ``(x, dir)``. ``x`` is its owner and ``dir`` the owned direction
+when the owner is a real vertex. Otherwise (the owner is a boundary position
+or in layer ``n``) ``x`` is the other end and ``dir`` the direction from it.
+``y`` is the far end. For the ``k``-th erased edge the check is::
+
+    need = used + EraseMax + Peel(T + 1, H + 1) + CostStop + CostFinish
+
+    EraseMax = CostErase + 2 * CostLink * LinkMax
+
+with ``T`` and ``H`` as they stand before the edge. When ``need > limit``, the
+edge and every later one are not taken and the window overflows as given
+under *Limit checks*, so no growth pass runs. An edge that is not taken keeps
+its weight.
+
+When ``need <= limit``, let ``a = find(x)`` and, when ``y`` is real,
+``b = find(y)``. ``used`` grows by
+``CostErase + CostLink * (height[a] + height[b])``, where ``height[b]``
+counts 0 when ``y`` is the boundary. The edge's weight becomes 0, so it is
+complete with support 0. The union rule of the fusion pass then applies to
+the edge as to a fusion-queue entry, with its tree edge, flags, heights,
+checksum and tree-edge list. An edge that two flags erase is taken twice,
+and the second time finds its ends in one cluster or its root flagged.
+
+The first pass marks no vertex visited, appends nothing to a frontier and
+queues nothing for fusion, so the frontier of the first growth pass is the
+one the load left.
 
 Growth pass
 -----------
@@ -322,6 +361,11 @@ three steps.
    this increment brings ``support[e]`` to ``weight(e)``, the pair
    ``(x, direction)`` is appended to the fusion queue, and a far end that is a
    real, unvisited vertex is marked visited and appended to the next frontier.
+   When ``x`` is active and ``support[e]`` is already at ``weight(e)`` while
+   its far end is a real, unvisited vertex, the far end is marked visited and
+   appended to the next frontier, and nothing is queued. Only an erased edge
+   can be in that state, because a grown edge marks its far end visited when
+   it completes.
 3. When, after step 2, any incident edge of ``x`` is still below its weight,
    ``x`` itself is appended to the next frontier, active or not.
 
@@ -459,7 +503,7 @@ The engine result holds the fields below.
      - Definition
    * - ``overflow``
      - 1
-     - a visit or a fusion-queue entry failed its limit check
+     - a visit, a fusion-queue entry or an erased edge failed its limit check
    * - ``steps``
      - 16
      - final ``used``
@@ -566,6 +610,15 @@ dispatch. The costs are listed below.
    * - ``CostFinish``
      - 48
      - start of peeling and result delivery
+   * - ``CostFlag``
+     - 1
+     - one word of the flag stream
+   * - ``CostErasePass``
+     - 24
+     - start of the first pass, its walk fill and drain
+   * - ``CostErase``
+     - 2
+     - one erased edge with its conversion and complete write
 
 Finds, fusion-queue entries and the lookups of growth and peeling share one
 ring of eight jobs in the fusion unit. Jobs are decided in order, at most one
@@ -1732,3 +1785,276 @@ completion bits, and the tree-edge list and leaf queue carry four-bit codes.
    * - total
      - 541,620
      - 593,604
+
+Erasure and leakage flags
+=========================
+
+An experiment with ``FLAGS.enable`` set carries a data flag per data qubit
+and a measurement flag per plaquette in every round, and a readout flag per
+data qubit in its closing packet (interface specification, section *Flag
+section*). A set flag erases the edges of the faults that the flagged qubit
+can have had in that round. An erased edge has weight 0, whatever
+``W_SPACE``, ``W_TIME`` or the slab gives it, and is joined by the first pass
+before growth (section *First pass*). A window without flags decodes exactly
+as without this section, in both graphs.
+
+Each window receives the flags of its own layers ``0`` to ``n - 1`` in the
+layout of the interface specification, section *Flag streams*. Window layer
+``t`` holds the flags of the round of that layer, and the closing layer of
+the readout basis holds the readout flags in its data-flag bits.
+
+Erased edges
+------------
+
+A data flag of qubit ``q = (r, c)`` in layer ``t`` erases, in the window's
+basis, the edges of a fault on ``q`` before CNOT layer 1 of round ``t`` and of
+a fault after CNOT layer 2. The first is the space edge of ``q`` in layer
+``t``. The second, the *mid-round edge*, exists in circuit mode only. It lies
+between the CNOTs of the two positions of the space edge. Position ``F`` acts
+on ``q`` in layer 1 or 2 and sees the fault in round ``t + 1``, and position
+``G`` acts in layer 3 or 4 and sees it in round ``t``. The edges are listed
+below for both bases.
+
+.. list-table:: Edges erased by a data flag of (r, c) in layer t
+   :header-rows: 1
+
+   * - Basis
+     - ``r + c``
+     - Space edge in layer ``t``
+     - ``F``
+     - ``G``
+     - Mid-round edge
+   * - X
+     - even
+     - DR of ``(t, r, c)``
+     - ``(r+1, c+1)``
+     - ``(r, c)``
+     - AD of ``(t+1, r+1, c+1)``
+   * - X
+     - odd
+     - DL of ``(t, r, c+1)``
+     - ``(r+1, c)``
+     - ``(r, c+1)``
+     - BD of ``(t+1, r+1, c)``
+   * - Z
+     - odd
+     - DR of ``(t, r, c)``
+     - ``(r+1, c+1)``
+     - ``(r, c)``
+     - AD of ``(t+1, r+1, c+1)``
+   * - Z
+     - even
+     - DL of ``(t, r, c+1)``
+     - ``(r, c+1)``
+     - ``(r+1, c)``
+     - BD of ``(t+1, r, c+1)``
+
+The mid-round edge is the diagonal of the table when ``F`` and ``G`` are
+both plaquettes. When ``G`` is a boundary position, no plaquette sees the
+fault in round ``t``, so the mid-round edge is the space edge of ``q`` in
+layer ``t + 1``. When ``F`` is a boundary position, the fault is seen in
+round ``t`` only, which is the space edge of layer ``t``, and the flag erases
+nothing more. Hook edges are never erased by a data flag, because their fault
+is on an ancilla. The edges of a flag are taken in the order space edge,
+mid-round edge.
+
+A measurement flag of plaquette ``p`` in layer ``t`` erases the TD edge owned
+by ``(t + 1, p)`` in ``p``'s basis, in both graphs. A readout flag of ``q``
+erases the space edge of ``q`` in the closing layer, and nothing is owned
+above that layer.
+
+A window erases an edge only where its own graph holds it, and drops the
+flag's edge otherwise. Space edges of layers ``0`` to ``n - 1`` always exist.
+An edge owned by layer ``t + 1`` exists when ``t + 1 <= n - 1``, or when
+``t + 1 = n`` and the upper boundary is open, except the space edge of layer
+``n``, which never exists. A window closed above (B, F of the readout basis)
+therefore drops the measurement flags and mid-round edges of its top layer,
+and an A window with an open upper boundary erases them as edges to the
+boundary above. The TD, AD and BD edges owned by layer 0 toward an open
+lower boundary are never erased, because their flags belong to the round
+below the window, which its stream does not carry. The window that commits an
+erased edge, and the crossing rule at commit boundaries, are those of any
+edge, so every committed edge is erased by the window that commits it when
+its flag is set.
+
+Growth through a flagged region
+-------------------------------
+
+The first pass leaves a flagged region as clusters with their parity and
+boundary flags, and puts none of their vertices on the frontier. A growing
+cluster that reaches such a region unites with it through the fusion pass
+and then spreads through its complete edges one edge per growth pass, by the
+visit rule of section *Growth pass*, without a fusion entry, because the
+first pass has already united both ends. A region that no growing cluster
+reaches costs nothing in later passes. It still costs its first-pass edges,
+and its tree edges stay in the peel charge ``Peel(T, H)`` of every later
+check, as every tree edge does. Passes, peeling, the commit rule and the
+result are otherwise unchanged.
+
+Step costs with flags
+---------------------
+
+The three costs of flags are derived below from the engine's schedule.
+
+.. list-table:: Step costs of flags
+   :header-rows: 1
+
+   * - Constant
+     - Cycles
+     - Derivation
+   * - ``CostFlag``
+     - 1
+     - the stream writes one word per cycle into the flag store, and the walk
+       reads a word without a set flag in one cycle, keeping pace behind the
+       stream
+   * - ``CostErasePass``
+     - 24
+     - 12 cycles to the first decision when both ends are their own roots
+       (store read 2, bit pick 1, qubit or plaquette position 1, edge
+       geometry 1, reads of the owner word and both finds 3, decision 1,
+       3 spare), 8 cycles of drain after the last decision (table write,
+       four queued compressions, tree-edge register, last complete write and
+       turnaround) and 4 for the walk to reach the last word of the stream
+   * - ``CostErase``
+     - 2
+     - the union passes the fusion unit's ring of jobs, whose decisions are
+       at most ``2 + 2 * l`` cycles apart as for ``CostFuse``. The walk
+       converts at most one edge per cycle ahead of the ring, and the
+       complete write takes one read and one write of the owner's bank per
+       two cycles
+
+Each erased edge is charged ``CostErase`` plus ``CostLink`` for every link of
+its two finds, and ``EraseMax`` equals ``FuseMax``. A window with flags and no
+flag set has the result of the same window without flags and a step count
+larger by ``CostFlag * flag_words + CostErasePass``, 123 cycles for an A
+window at ``d`` = 11 and 381 at ``d`` = 17. A window with every flag set
+overflows in its first pass, because each of its edges costs at least 2
+cycles and an A window at ``d`` = 11 has 5,973 of them in the
+phenomenological graph.
+
+Check values with flags
+-----------------------
+
+The first pass and the visit rule for complete edges fold the words below
+into ``grow_sig``. ``addr(x)`` is the vertex address, and ``code`` is the
+direction code of ``dir`` in the window's mode (1 to 6 phenomenological,
+the four-bit code in circuit mode). ``spread`` marks the complete edges
+through which a visit appended a far end, six bits with bit ``c - 1`` for
+code ``c`` in the phenomenological mode and twelve bits in growth order in
+circuit mode, as ``reach`` does.
+
+.. list-table:: Growth signature words of flags
+   :header-rows: 1
+
+   * - Step
+     - Word
+   * - erased edge taken in the first pass
+     - ``0xE0000000 | code << 16 | addr(x)``
+   * - visit with ``spread`` not zero, after its visit words
+     - ``0xA0000000 | spread << 16 | addr(x)``
+
+``CostErasePass`` and an erased edge that fails its check fold no word, as
+a stop in the fusion pass folds none. A window without a set flag therefore
+keeps its growth signature. Every union of the first pass updates
+``fuse_check`` as a fusion union does, in pass order and before the unions
+of growth. ``peel_sig`` is unchanged, and an erased tree edge is peeled like
+any other.
+
+Engine implementation of flags
+------------------------------
+
+The flag stream arrives on its own input beside the defect stream, one word
+per cycle with no ready signal, and the engine writes it into a flag store of
+``LAYERS_MAX * FLAG_WORDS`` words of 64 bits behind ``sbq_ram_1r1w`` (6,336
+bits at ``D_MAX`` = 11 and 22,848 at ``D_MAX`` = 17). A word can hold 64
+flags, which take more than one cycle to turn into edges, so the store
+decouples the stream from the first pass. The walk starts after the closing
+beat of the defect stream, reads the store in order no faster than the
+stream writes it, and picks set flags lowest bit first. The position of
+bit ``k`` of a layer is found by comparing ``k`` with the multiples of ``d``
+(data flags) or of the plaquettes per row of the basis (measurement flags),
+taken from a constant table per run-time ``d``, so no divider is needed.
+
+The edge geometry gives the owner, the code and the far end of each erased
+edge and whether the window holds it. The complete write sets the support
+field of the edge in the owner word to all ones, which is at or above every
+weight of 1 to 15, so the visit reads it as complete. The write is a
+read-modify-write of the owner word, because the word's tag must be
+refreshed with every field, and the two edges before it are forwarded, as
+two flags in a row can erase the DL and DR edges of one owner. The union goes
+to the fusion unit as a job of the ring, beside an empty fusion queue, and
+takes the limit check of a fusion entry with ``EraseMax``.
+
+The growth evaluation marks a lane as ``spread`` when its vertex is active,
+the edge is complete and the far end is real and not visited, and it then
+appends the far end to the next frontier in lane order with the reached
+edges, marks it visited and writes no fusion-queue entry. A visit appends at
+most ``VisitFanout`` far ends, as before.
+
+Decoding sanity with flags
+--------------------------
+
+The noise generator of the model adds flags beside the Pauli noise of each
+graph, on a fixed seed:
+
+* a data erasure flags a data qubit in a round with probability
+  ``p_erase`` and applies a uniformly random Pauli of I, X, Y and Z to it,
+  in the phenomenological graph with the round's data errors and in circuit
+  mode before CNOT layer 1 or after CNOT layer 2 with equal chance, so the
+  error lies on an erased edge;
+* a measurement erasure flags a plaquette in a round with probability
+  ``p_merase`` and replaces its outcome with a random bit;
+* a data qubit that is not leaked leaks in a round with probability
+  ``p_leak``, and stays leaked in each later round with probability 3/4.
+  In every round of the run it is flagged and gets a random Pauli as an
+  erased qubit does;
+* every data qubit erased with probability ``p_erase`` at the readout, and
+  every qubit still leaked, gets a readout flag and a random readout bit.
+
+The decoding sanity run with flags uses the phenomenological graph, the
+Pauli noise of the run without flags (1 % data and 1 % measurement errors),
+``p_erase = p_merase = 0.5 %`` and ``p_leak = 0.05 %``, with C = U = d,
+trials of four commit periods closed by the data-qubit readout and 400
+commit periods per distance at the scaled rates. Its targets are a logical
+failure rate lower at ``d`` = 7 than at ``d`` = 5, and lower with flags than
+for the same syndromes with the flag sections zeroed. The flag rates are
+kept this low because at twice them overflow windows at the scaled
+``BUDGET`` dominate the failures and d = 7 no longer fails less often than
+d = 5 with good odds over 400 periods. The run has not been made on the RTL.
+
+Worked example with flags
+-------------------------
+
+The example uses distance 3 on the default build (``HALF = 6``), basis X,
+one layer with both time boundaries closed, weights 2 and limit 5000. Data
+qubits ``(1, 1)`` and ``(2, 1)`` are erased and both got an X error, so the
+defects are at ``(1, 1)`` (``p = 6``) and ``(3, 1)`` (``p = 18``), and the
+flag word of the layer is ``0x90`` (bits 4 and 7). The first pass takes two
+edges:
+
+#. DR of ``(1, 1)``, for qubit ``(1, 1)``, joins ``p = 6`` and ``p = 13``,
+   both roots of height 0. ``6`` wins the tie with the lower address, and
+   its height becomes 1.
+#. DL of ``(2, 2)``, for qubit ``(2, 1)``, joins ``p = 13``, whose find
+   reaches ``6`` over one link, and ``p = 18``. ``6`` wins with size 2, and
+   the cluster's parity becomes even.
+
+``odd`` is 0, so no growth pass runs. Peeling corrects both tree edges, and
+the data mask holds qubits ``(1, 1)`` and ``(2, 1)``, the errors that were
+made. The step count is the start, two loads, one flag word, the first pass,
+the two edges, the peel of two tree edges at ``H = 1`` and the finish::
+
+    32 + 2 * 2 + 1 + 24 + 2 + (2 + 2 * 1) + 2 * (4 + 2 * 1) + 48 = 127
+
+The check values are ``grow_sig = 0x2727F1E9`` (the words ``0xE0060006``
+and ``0xE005000D``), ``fuse_check = 0x000A0008`` and
+``peel_sig = 0x0002004D`` (edge addresses 25 and 52).
+
+A growing cluster meets the visit rule of complete edges when a defect
+lies at one end of an erased edge alone. With only the defect at ``(1, 1)``
+and qubit ``(1, 1)`` flagged, the first pass unites ``p = 6`` and
+``p = 13`` into an odd cluster. The visit of ``(1, 1)`` in the first growth
+pass increments UL, UR and DL, and its DR edge is complete with ``(2, 2)``
+unvisited, so ``(2, 2)`` is marked visited and appended to the next frontier
+ahead of ``(1, 1)``, and the visit folds ``0x53000006`` and then
+``0xA0200006``.

@@ -31,7 +31,9 @@ or states that none exists yet.
 
 A second review, of the step rule, the unit-by-unit layout and the
 circuit-level graph, gave C1 to C5 in their own table, and the derivation of
-the circuit-level graph in the decoding engine reference gave C6.
+the circuit-level graph in the decoding engine reference gave C6. A review of
+erasure and leakage flags gave E1 to E4, and the derivation of their
+specification E5 and E6.
 
 Findings
 ========
@@ -1092,3 +1094,118 @@ the scheduler bench.
        such a window from the end of a pick started after the last cycle in
        which it saw fewer than two engines idle and one scrubbing.
      - ``test_slab_random`` at seed 3, and seeds 1 to 22
+
+Review of erasure and leakage flags
+===================================
+
+The plan of erasure and leakage flags was reviewed, before any unit was
+designed, by a reviewer who had only the requirements and the plan, which
+gave E1 to E4. E5 and E6 were found while the specification was derived from
+the plan. Defaults as in the first table. None of the planned tests below has
+been written yet, because no unit decodes flags.
+
+.. list-table:: Findings on erasure and leakage flags
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - E1
+     - ``D_MAX`` 17 at d = 17, a burst flags every qubit of a whole A window,
+       22,083 erased edges per basis. The dispatch need counted only the 357
+       flag beats, the loader took at least 11,042 cycles before the first
+       fusion entry was checked, and at ``D_MAX`` 11 eleven fully flagged
+       rounds overflowed the fusion queue of 1,980 entries. A 64-flag beat
+       arrives in one cycle but takes up to 32 cycles to convert. The cycle
+       backstop or a deadline abort fired on healthy engines, and two such
+       epochs retired them.
+     - high
+     - Each engine writes the flag words into a flag store at stream rate.
+       The first pass walks the store, turns flags into erased edges and
+       unites them directly, without the fusion queue. Each edge is charged
+       ``CostErase`` plus its links and is taken only under the limit check
+       with ``EraseMax``. An edge not taken is never written complete, and
+       the window overflows.
+     - planned, not yet written: an engine bench case and a top-level test
+       with every flag of a window set at ``D_MAX`` 11 and 17 in both graphs,
+       overflow released on time, no backstop, equal to the model
+   * - E2
+     - d = 3, C = U = 3. A data error on qubit ``(0, 0)`` in round 5 and a
+       measurement flag on ``(1, 1)`` in round 5. ``B_0`` (layers 3 to 5,
+       closed above) turned the flag into an edge from layer 5 to the layer
+       above, which its graph does not hold, flagged the cluster as boundary
+       and corrected an edge that it does not commit. No window committed
+       ``(0, 0)``, and the model, written from the same text, agreed.
+     - high
+     - A window erases an edge only where its own graph holds it and drops
+       a flag whose edge lies outside it. ``A_1`` erases the same time edge,
+       which it commits.
+     - planned, not yet written: a model test and a top-level test of a
+       measurement flag in the top round of a window closed above, each
+       window's corrections checked to reproduce its defects
+   * - E3
+     - d = 11 with flags (7-beat packets), and software has written
+       ``FLAGS.enable`` = 0 for the next experiment. A core reset cuts a
+       packet at beat 4. Beats 4 to 6, mostly zero flag words, pass the
+       3-beat length check as a round 0, start an experiment, abort at the
+       next real header and release a spurious record and strobe. A change of
+       d does the same without flags, at lower odds.
+     - medium
+     - Every header beat carries ``s_axis_syn_tuser[0]``, with or without
+       flags. A beat without it where a header is expected is dropped, a run
+       of such beats counting as one dropped packet, and a marked beat
+       inside a packet is a length error.
+     - planned, not yet written: a top-level test with a core reset at every
+       beat of a flagged packet, with ``FLAGS.enable`` and d changed in the
+       shadow registers, and an ingest bench case of marked and unmarked
+       beats in every position
+   * - E4
+     - d = 5 at the scaled ``BUDGET`` of 920. One interior qubit flagged in
+       all 15 rounds of an A window makes 15 even two-vertex clusters, whose
+       30 ends, put on the frontier, are visited every pass at 4 cycles
+       each. A window whose lone defect needs four passes spends about 620 of
+       its 920 cycles on a region that cannot change its result, so flags
+       would decode worse than zeroed flags.
+     - medium
+     - The first pass puts no vertex on the frontier. The visit of an active
+       vertex treats a complete edge to an unvisited far end as an edge that
+       has just reached its weight, without a fusion entry, so a growing
+       cluster spreads through a flagged region one edge per pass and a
+       region it does not reach costs nothing.
+     - planned, not yet written: a model test and an engine step-count case
+       of a long-flagged qubit beside a lone defect, and the decoding sanity
+       run with flags against the same syndromes with the flag sections
+       zeroed
+   * - E5
+     - d = 17 on the ``D_MAX`` 17 build. The flag stream of ``A_k`` X
+       follows its defect stream on the X port for 357 beats. A window of
+       the X basis picked meanwhile (a window queued again after a
+       retirement, or the first window of the next experiment) waits for the
+       stream at its port, up to 357 cycles past the 4 port cycles of
+       ``PickLatency``, and is released not decoded near its latest dispatch
+       cycle, as design review C7 and C12 found for slab streams.
+     - medium
+     - The flag stream runs on its own input beside the defect stream, from
+       a flag array with its own read port. A window without flags loads
+       beside a running flag stream. A flag stream holds its port for
+       windows with flags only, which a pick passes over by the rules of the
+       slab hold, and such a window keeps ``FlagWait`` cycles for one hold.
+     - planned, not yet written: scheduler bench cases of a window with and
+       without flags behind a flag stream at every margin to its latest
+       dispatch cycle, as ``test_slab_hold_circuit`` and
+       ``test_slab_hold_phen`` do for slab streams
+   * - E6
+     - Circuit mode, qubit ``(0, 0)`` of the X basis flagged in round ``t``.
+       Its one X plaquette ``(1, 1)`` acts on it in CNOT layer 1, so a fault
+       after layer 2 of round ``t`` is seen in round ``t + 1``, on the space
+       edge of the qubit in layer ``t + 1``, which a rule that erases only
+       the space edge of layer ``t`` and a diagonal leaves at full weight.
+     - low
+     - The mid-round edge of a boundary qubit whose plaquette acts first is
+       its space edge in layer ``t + 1``, and the flag erases it.
+     - planned, not yet written: a model test that traces a fault after
+       CNOT layer 2 on every qubit of d = 3 and 5 through the circuit and
+       finds its edges erased by the qubit's flag

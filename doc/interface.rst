@@ -65,10 +65,14 @@ The table lists the parameters and the values derived from them.
      - 8
      - fixed
      - entries of the release table
+   * - ``FLAG_WORDS``
+     - 3
+     - derived
+     - ``ceil((D_MAX^2 + S_MAX) / 64)``, flag words of one layer at ``D_MAX``
 
 The constants of the specification are listed below. Every one is a
-``localparam`` of ``sbq_pkg``, except ``PickLatency`` and ``SlabWait``,
-which are ones of ``sbq_scheduler``.
+``localparam`` of ``sbq_pkg``, except ``PickLatency``, ``SlabWait`` and
+``FlagWait``, which are ones of ``sbq_scheduler``.
 
 .. list-table:: Specification constants
    :header-rows: 1
@@ -97,6 +101,9 @@ which are ones of ``sbq_scheduler``.
    * - ``SlabWait``
      - ``VPL + 14`` cycles
      - room that a circuit-level window keeps for a port held by a slab stream
+   * - ``FlagWait``
+     - ``LAYERS_MAX * FLAG_WORDS + 14`` cycles
+     - room that a window with flags keeps for a port held by a flag stream
    * - ``ResetFence``
      - 4 cycles
      - fence on each side of an internal reset
@@ -145,6 +152,10 @@ port below.
      - in
      - 1
      - last beat of a round packet
+   * - ``s_axis_syn_tuser``
+     - in
+     - 1
+     - bit 0 marks a header beat
    * - ``m_axis_cmt_tvalid``
      - out
      - 1
@@ -279,6 +290,12 @@ below.
      - ``stamp``
      - 48-bit timestamp of the round
 
+The source sets ``s_axis_syn_tuser[0]`` on every header beat, of round and
+closing packets alike, and clears it on every other beat. Ingest uses the
+marker to find packet starts, so the tail of a packet cut by a core reset can
+never be taken for a header (section *Experiments and errors*). The marker is
+required whether or not the experiment carries flags.
+
 The round index starts at 0 with every experiment and counts up by one per
 packet, the closing packet included. Index 0 is reserved for the start of an
 experiment, so the index after 32,767 is 1. The initialized and readout bases
@@ -332,6 +349,66 @@ of ``(r, c)``, bit ``k = r*d + c`` placed the same way.
 In general a round packet has ``1 + ceil((d^2 - 1)/64)`` beats and a closing
 packet ``1 + ceil(d^2 / 64)``. ``tlast`` on any other beat is a length error.
 
+Flag section
+------------
+
+When the ``FLAGS.enable`` field latched at round 0 is set, every packet of the
+experiment carries a flag section after its payload. The readout aggregator
+sets a flag for every qubit whose state is unknown in that round, from an
+erasure herald or a leakage detection. A leaked qubit is flagged in every
+round from its detection until it is reset. The decoder treats erasure and
+leakage alike and decodes the edges of a flagged qubit with weight 0 (engine
+reference, section *Erasure and leakage flags*).
+
+The section of a round packet has two parts, each starting on a new beat and
+packed as the payload is:
+
+#. the data flags, ``d^2`` bits, bit ``k = r*d + c`` for data qubit
+   ``(r, c)``, placed as the readout bits of the closing packet;
+#. the measurement flags, one per plaquette of both bases in the ancilla
+   order, placed as the ancilla bits.
+
+The section of the closing packet holds the ``d^2`` readout flags, placed as
+its readout bits. A readout flag marks a data qubit whose readout value is
+unknown. Unused bits of the last beat of each part are ignored. The lengths
+with flags are given below.
+
+.. list-table:: Packet length in beats with flags, header included
+   :header-rows: 1
+
+   * - d
+     - Round packet
+     - Closing packet
+   * - 3
+     - 4
+     - 3
+   * - 5
+     - 4
+     - 3
+   * - 7
+     - 4
+     - 3
+   * - 9
+     - 7
+     - 5
+   * - 11
+     - 7
+     - 5
+   * - 13
+     - 10
+     - 7
+   * - 15
+     - 13
+     - 9
+   * - 17
+     - 16
+     - 11
+
+In general a round packet with flags has
+``1 + 2 * ceil((d^2 - 1)/64) + ceil(d^2/64)`` beats and a closing packet
+``1 + 2 * ceil(d^2/64)``. The length check of section *Ancilla order* uses
+these lengths for every packet of an experiment with ``FLAGS.enable`` set.
+
 Detection events
 ----------------
 
@@ -380,6 +457,13 @@ are not round 0 are dropped. The outcome of every error is listed below.
    * - closing packet
      - ``tlast``
      - end of experiment
+   * - marker clear where a header is expected
+     - that beat
+     - beat dropped, and a run of such beats counts as one dropped packet
+       (``STATUS.drop``)
+   * - marker set where a payload beat is expected
+     - that beat
+     - length error, as for a ``tlast`` early or missing
 
 When a header matches several cases, a restart (index 0) is taken first, then a
 duplicate, then a gap. A round-0 header with the end flag set is dropped, after
@@ -394,13 +478,28 @@ a drop and not as a reject, because its bank is not checked. A closing packet
 of the wrong length aborts the experiment like any other packet, so no readout
 layer is added.
 
+A beat is expected to be a header after a ``tlast`` beat, after a core reset,
+and after a beat without the marker that was dropped in a header position.
+A beat in a header position whose marker is clear is dropped on its own. It
+changes no state of the experiment, aborts nothing and fixes no
+``T_close``, and the next beat is again taken in a header position. Such beats
+form a run that ends with a beat that has ``tlast`` or with a marked beat,
+which is parsed as a header. Each run counts one drop at its first beat. A
+beat with the marker inside a packet is a length error of that packet and is
+dropped with the rest of it up to the next ``tlast``, as after any length
+error. Outside an experiment the packet was already being dropped, so the
+marked beat only continues the drop.
+
 An abort ends the experiment at the last good round. Its pending B windows
 become F windows with open upper boundaries, released ``L`` after the beat that
 revealed the abort with the abort flag. ``STATUS.abort`` is set. A configuration
 is valid when ``d`` is odd and ``3 <= d <= D_MAX``, ``1 <= C <= D_MAX``,
 ``1 <= U <= D_MAX``, both weights are at least 1, ``BUDGET >= 128``,
-``L >= 2 * BUDGET + Tail``, and, with ``GRAPH.circuit`` set, the bank that
-``WEIGHT_BANK`` names is loaded for both bases (section *Weight table*).
+``L >= 2 * BUDGET + Tail``, with ``GRAPH.circuit`` set the bank that
+``WEIGHT_BANK`` names is loaded for both bases (section *Weight table*), and
+with ``FLAGS.enable`` set the build decodes flags, which it does when
+``FlagsDecode`` of ``sbq_pkg`` is set. A build with ``FlagsDecode`` cleared
+therefore rejects every round 0 with ``FLAGS.enable`` set at its header.
 
 Admission
 ---------
@@ -426,6 +525,11 @@ cycle on, so it waits exactly one cycle more even when it fixes no
 ``T_close`` and is not a round-0 header. Release times count from accepted
 beats, so the wait moves no release relative to its input.
 
+A beat in a header position whose marker is clear is held only by the rules
+that hold every header: a missing round slot or window entry, unpacking in
+progress and the one-cycle wait of a header not offered in the previous
+cycle.
+
 Ingest never holds the stream on the number of enabled engines.
 
 At one round per 480 cycles with C = U = d, the reset values of ``L`` and
@@ -442,7 +546,7 @@ Window scheme
 -------------
 
 The run-time configuration ``d``, ``C``, ``U``, the weights, ``L``, ``BUDGET``,
-the two bases, the graph and the weight bank is latched at round 0 and used by every window and record of
+the two bases, the graph, the weight bank and ``FLAGS.enable`` is latched at round 0 and used by every window and record of
 that experiment. With ``P = C + U`` each basis is cut into the windows below.
 Rounds are layers, and the closing packet's layer belongs to the readout basis
 only.
@@ -652,12 +756,15 @@ The deadline of a B or F window is its release cycle minus ``Tail``. The
 deadline of an A window is that minus ``BUDGET``. A window is dispatched with
 the work limit ``min(BUDGET, deadline - now)`` only when that limit is at
 least its dispatch need, which is
-``CostStart + CostSlab * words + CostLoad * entries + CostFinish + DispatchSlack``.
+``CostStart + CostSlab * words + CostLoad * entries + CostFlag * flag_words
++ CostErasePass * flags + CostFinish + DispatchSlack``.
 Here ``entries`` counts its defect-stream entries and artificial-mask bits,
 and ``words`` is the length of its slab stream, ``(d + 1) * HALF`` for a
 circuit-level window (engine reference, section *Weight store*) and 0 for a
-phenomenological one. A window that cannot be dispatched so before its
-deadline is released with the not-decoded flag and empty masks. An A window
+phenomenological one. ``flags`` is 1 for a window of an experiment with
+``FLAGS.enable`` set and 0 otherwise, and ``flag_words`` is the length of its
+flag stream (section *Flag streams*), 0 without flags. A window that cannot
+be dispatched so before its deadline is released with the not-decoded flag and empty masks. An A window
 whose share of engines is idle, and which meets no other window in the
 scheduler or at its round-buffer port, is dispatched at most ``27 + d^2``
 cycles after ``T_close`` (148 at ``d`` = 11).
@@ -702,6 +809,108 @@ window's issue runs, so those two windows are dispatched at most 8 cycles
 runs. An
 engine whose copy is withdrawn or aborted is offered for a new window only
 after every stream it owns has ended.
+
+Flag streams
+------------
+
+Each round slot of the round buffer holds, per basis, the flags of its round
+in ``FLAG_WORDS`` words of 64 bits beside its defect list. A layer's flags
+are packed from bit 0 of its first word as listed below, so a layer takes
+``W = ceil((d^2 + S) / 64)`` words at the run-time ``d``. The closing slot of
+the readout basis holds the readout flags in place of data flags and no
+measurement flag.
+
+.. list-table:: Flag bits of one layer of a basis
+   :header-rows: 1
+
+   * - Bit ``k``
+     - Flag
+   * - ``0`` to ``d^2 - 1``
+     - data flag of qubit ``(r, c)`` with ``k = r*d + c``, or its readout flag
+       in the closing layer
+   * - ``d^2`` to ``d^2 + S - 1``
+     - measurement flag of the ``s``-th plaquette of the basis in raster
+       order, ``s = k - d^2``
+   * - ``d^2 + S`` and above
+     - 0
+
+The flag array of each basis is 14,784 bits at ``D_MAX`` = 11 and 53,312
+bits at ``D_MAX`` = 17. A window of an experiment with ``FLAGS.enable`` set
+receives the flags of its layers ``0`` to ``n - 1`` in ascending order as a
+flag stream of ``flag_words = n * W`` beats to every copy, on an input of its
+own beside the defect stream and the slab stream. Each beat carries one
+word, and the last beat is marked. The beats follow one per cycle without a
+gap, and the copies take them with no ready signal. A window without flags
+starts no flag stream. With the read request taken in cycle ``t``, the
+stream runs as listed below.
+
+.. list-table:: Flag stream of a window with flags
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``t``
+     - read request taken, copies dispatched
+   * - ``t + 1`` to ``t + flag_words``
+     - flag array reads, one word per cycle
+   * - ``t + 3`` to ``t + flag_words + 2``
+     - flag beats to every copy, the last one marked
+   * - ``t + flag_words + 3``
+     - first cycle in which the port can take the request of the next window
+       with flags
+
+The port of a basis takes the read request of a window with flags only when
+its defect stream, its slab stream and its flag stream have ended. A window
+without flags needs only its defect stream, and the slab stream when it is
+circuit-level, so it can load beside a running flag stream. The lengths and
+the fixed charge that each window with flags adds to its steps and its
+dispatch need (``CostFlag * flag_words + CostErasePass``) are given below for
+a window of ``3d`` layers.
+
+.. list-table:: Flag stream of a window of 3d layers
+   :header-rows: 1
+
+   * - d
+     - Words per layer
+     - Beats
+     - Fixed charge (cycles)
+   * - 3
+     - 1
+     - 9
+     - 33
+   * - 5
+     - 1
+     - 15
+     - 39
+   * - 7
+     - 2
+     - 42
+     - 66
+   * - 9
+     - 2
+     - 54
+     - 78
+   * - 11
+     - 3
+     - 99
+     - 123
+   * - 13
+     - 4
+     - 156
+     - 180
+   * - 15
+     - 6
+     - 270
+     - 294
+   * - 17
+     - 7
+     - 357
+     - 381
+
+The fixed charge is 2.5 % of the default ``BUDGET`` at ``d`` = 11 and 7.6 %
+at ``d`` = 17, and 7.5 % of the scaled ``BUDGET`` of 440 at ``d`` = 3. Every
+erased edge that a window takes is charged on top (engine reference, section
+*Step costs with flags*).
 
 Dispatch and copies
 -------------------
@@ -757,7 +966,8 @@ rotation order.
 The scheduler takes the partner sets from the checker when it starts a pick.
 
 A window's latest dispatch cycle is its deadline minus its dispatch need,
-and for a circuit-level window minus ``SlabWait`` as well. A window is
+for a circuit-level window minus ``SlabWait`` as well, and for a window with
+flags minus ``FlagWait`` as well. A window is
 released not decoded when, with its dependencies met, the time to its latest
 dispatch cycle is less than ``PickLatency``, or at once when ``BUDGET`` is
 below its need. Its section carries a limit of 0. The time is counted from
@@ -801,6 +1011,15 @@ window that a pick finds with no idle engine leaves the pass order and is
 picked by deadline from then on. It keeps its ``SlabWait`` cycles, but it
 waits for an engine rather than a slab stream, so the order no longer keeps
 later windows of its basis behind it.
+
+A port is also held by a flag stream, from the cycle after the pick result
+of a window with flags until the scheduler sees the end of its flag stream,
+at most ``LAYERS_MAX * FLAG_WORDS + 8`` cycles. A flag hold passes over every
+window with flags of its basis and never over a window without flags. The
+rules above for slab holds, their pass order and a cancelled issue apply to
+flag holds alike, with ``FlagWait`` in place of ``SlabWait``. A window that is
+circuit-level and has flags is passed over by a hold of either kind. When no
+experiment carries flags, no flag hold exists and dispatch is unchanged.
 
 A pick that started with no idle engine is started
 again in the first cycle in which one is idle. A pick whose window waits
@@ -1070,7 +1289,7 @@ reset (section *Resets*). A ``WT_DATA`` read waits for the weight table
 is decoded in the setup phase, and the read word and the error are registered
 at its end, so ``prdata_o`` and ``pslverr_o`` never depend on an input in the
 same cycle. An address is mapped only when it is listed in the map below, so
-``0x064`` to ``0x06C``, every address above ``0x084`` and every address whose
+``0x064`` to ``0x06C``, every address above ``0x088`` and every address whose
 bits 1:0 are not 0 are unmapped. An access to an unmapped address completes
 with ``pslverr_o`` and reads 0. So does a write to ``ENG_RETIRE`` that is
 refused around a core reset (section *Resets*), and a refused table access
@@ -1181,6 +1400,9 @@ checked only when ingest latches it at round 0. The map follows.
    * - 0x084
      - ``WT_STATE``
      - loaded banks and live counts
+   * - 0x088
+     - ``FLAGS``
+     - flag sections of the next experiment
 
 The fields of every register are listed below. Access is RO (read only),
 RW (read and write), W1C (a 1 written clears the bit) or WO (write only,
@@ -1488,6 +1710,12 @@ gives.
      - RO
      - 0
      - live experiments on bank 1
+   * - ``FLAGS``
+     - 0
+     - ``enable``
+     - RW
+     - 0
+     - every packet of the next experiment carries a flag section
 
 The core reports the events below. Each sets its ``STATUS`` bit and adds
 one to its counter. A window's own flags are those of its verdict, before
@@ -1505,7 +1733,8 @@ a flag that no counter counted for it.
      - ``CNT_ABORT``
    * - a packet that is not round 0 is dropped at its header outside an
        experiment, or a round 0 has the end flag, or a round 0 that is not
-       rejected has the wrong length
+       rejected has the wrong length, or a run of beats without the header
+       marker starts in a header position
      - 1 ``drop``
      - ``CNT_DROP``
    * - a round 0 without the end flag finds the latched configuration
@@ -1572,7 +1801,7 @@ bit 3, which then stays set until the next load or APB reset. ``ENG_EN`` may be
 written to all zeros, and every window is then released not decoded.
 
 Counters are 32 bits and wrap. Configuration registers (``DIST`` to
-``BASIS``, ``GRAPH`` and ``WEIGHT_BANK``) are latched by ingest at each round 0 and never change a running
+``BASIS``, ``GRAPH``, ``WEIGHT_BANK`` and ``FLAGS``) are latched by ingest at each round 0 and never change a running
 experiment. They pass one flop on their way to the core, so the round 0
 accepted in cycle ``t`` latches the values written by transfers that completed
 in cycle ``t - 2`` or earlier. An ``ENG_EN`` write that completes in cycle
@@ -1907,9 +2136,13 @@ holds their last value. Retirement requests always pass.
 
 A core reset alone clears every window, record and engine, cuts a record in
 progress, holds ``s_axis_syn_tready`` and ``m_axis_cmt_tvalid`` low, and keeps
-every register. After it, the first beat accepted is parsed as a header,
-``s_axis_syn_tready`` stays low until every enabled engine has scrubbed its
-memories (at most ``(LAYERS_MAX + 1) * VPL + 64`` cycles), and the next record
+every register. After it, ``s_axis_syn_tready`` stays low until every
+enabled engine has scrubbed its memories (at most
+``(LAYERS_MAX + 1) * VPL + 64`` cycles), and the first beat accepted is taken
+in a header position. The rest of a packet cut by the reset carries no
+marker, so it is dropped as one run and counted as one drop (section
+*Experiments and errors*), and it can never start an experiment, whatever
+``FLAGS.enable`` and ``d`` the shadow registers hold. The next record
 starts with ``tuser[0]``. A sink discards a record whose start beat is
 followed by another start beat before ``tlast``. Every retirement is cleared
 and every engine returns to service.

@@ -2900,6 +2900,20 @@ Known issues
 Every missed target, failing test and feature not yet built is listed below
 with its reason.
 
+* Erasure and leakage flags are not built. No unit decodes them, so the RTL
+  has no ``FLAGS`` register at ``0x088``, no ``s_axis_syn_tuser`` input, no
+  flag storage and no first pass, and none of the tests that design review
+  E1 to E6 plan has been written. An access to ``0x088`` completes with
+  ``pslverr_o`` and reads 0, and every beat in a header position is parsed
+  as a header. The register tests that read the register map of the
+  interface specification fail until the register is added:
+  ``test_regs.py`` cases ``test_spec_fields`` and ``test_spec_reads_and_reset``
+  fail on the register bench (run at ``D_MAX`` 11 with four engines), and
+  ``test_top_regs.py::test_reg_map``, which was not run, reads the same map.
+  The C header already lists ``FLAGS``, and its checks pass. ``FlagsDecode`` of ``sbq_pkg`` is cleared, so a round 0 with
+  ``FLAGS.enable`` set will be rejected as an invalid configuration from
+  then on. The decoding sanity run with flags has not been made.
+
 * A circuit-level window that a slab hold passes over together with another
   window of its basis with an earlier deadline waits for that window's slab
   stream as well, so it can use more than its ``SlabWait`` and be released

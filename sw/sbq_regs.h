@@ -275,4 +275,12 @@
 #define SBQ_WT_STATE_COUNT1_MASK      0x0000F000u
 #define SBQ_WT_STATE_RESET            0x00000000u
 
+/* ===========================================================================
+ * FLAGS : read-write, latched at round 0 like DIST. ENABLE adds a flag
+ *         section to every packet of the experiment.
+ * =========================================================================== */
+#define SBQ_FLAGS_OFFSET              0x088u
+#define SBQ_FLAGS_ENABLE              (1u << 0)
+#define SBQ_FLAGS_RESET               0x00000000u
+
 #endif /* SBQ_REGS_H */

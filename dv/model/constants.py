@@ -108,6 +108,12 @@ def ceil64(bits):
     return (bits + 63) // 64
 
 
+def flag_words(d):
+    """Flag words of one layer: d^2 data flags and the S measurement flags
+    of one basis, packed from bit 0."""
+    return ceil64(d * d + (d * d - 1) // 2)
+
+
 def record_beats(d):
     dq_beats = ceil64(d * d)
     s_beats = ceil64((d * d - 1) // 2)
@@ -214,6 +220,22 @@ class Cfg:
     @property
     def BEAT_W(self):
         return clog2(self.R_MAX + 1)
+
+    @property
+    def FLAG_WORDS(self):
+        return flag_words(self.D_MAX)
+
+    @property
+    def FLAG_STORE(self):
+        return self.LAYERS_MAX * self.FLAG_WORDS
+
+    @property
+    def FLAG_ADDR_W(self):
+        return clog2(self.FLAG_STORE)
+
+    @property
+    def FLAG_RING_W(self):
+        return clog2(self.RING_SLOTS * self.FLAG_WORDS)
 
     def field(self, name):
         return getattr(self, name)

@@ -58,10 +58,11 @@ covers the units named under the measured results (see the known issues).
 ## Documents
 
 - Sandbag-QEC interface specification (`doc/interface.rst`): ports, formats,
-  windows, release timing, registers, weight table and resets.
+  flag sections, windows, release timing, registers, weight table and resets.
 - Sandbag-QEC decoding engine reference (`doc/decoder.rst`): the reference
   union-find that the engines implement bit for bit, its step costs, the
-  circuit-level graph and the engine's implementation of it.
+  circuit-level graph and the engine's implementation of it, and erasure and
+  leakage flags.
 - Sandbag-QEC verification report (`doc/verification.rst`): every measured
   figure with its make target and RTL, and what was not run.
 - Sandbag-QEC design review (`doc/design_review.rst`): review findings and
@@ -189,3 +190,11 @@ earliest window can, by reading, cost a later-deadline window with a much
 larger need its dispatch; the stuck growth node is not retired within 20
 windows; and the two-core CI time of this tree, measured only beside
 layouts, was past the 120-minute limit.
+
+Erasure and leakage flags are specified but not built, because no unit
+decodes them yet. The RTL has no `FLAGS` register (an access to 0x088
+completes with `pslverr` and reads 0) and no `s_axis_syn_tuser` input, so it
+parses every beat in a header position as a header. The register tests that
+read the register map from the interface specification (`test_spec_fields`,
+`test_spec_reads_and_reset`, `test_reg_map`) fail until it is added. Once it is, a round 0 with `FLAGS.enable` set is rejected as an
+invalid configuration while `FlagsDecode` of `sbq_pkg` is cleared.
