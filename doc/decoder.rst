@@ -488,7 +488,8 @@ Finish
 
 ``used`` grows by ``CostFinish``, and the result is formed. The checks keep
 the final ``used`` at or below ``limit`` whenever ``CostStart``, the load,
-``CostStop`` and ``CostFinish`` fit within ``limit`` together.
+``CostErasePass`` of a window with flags, ``CostStop`` and ``CostFinish``
+fit within ``limit`` together.
 
 Result
 ======
@@ -1874,8 +1875,11 @@ boundary above. The TD, AD and BD edges owned by layer 0 toward an open
 lower boundary are never erased, because their flags belong to the round
 below the window, which its stream does not carry. The window that commits an
 erased edge, and the crossing rule at commit boundaries, are those of any
-edge, so every committed edge is erased by the window that commits it when
-its flag is set.
+edge. The flag of a committed edge lies in the span of the window that
+commits it, with one exception in circuit mode. The mid-round edge of a
+boundary qubit flagged in the round below a B or F window is the space edge
+of that window's layer 0, which the window commits, but its flag is not in
+the window's stream, so the edge keeps its weight there.
 
 Growth through a flagged region
 -------------------------------

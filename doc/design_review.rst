@@ -33,7 +33,7 @@ A second review, of the step rule, the unit-by-unit layout and the
 circuit-level graph, gave C1 to C5 in their own table, and the derivation of
 the circuit-level graph in the decoding engine reference gave C6. A review of
 erasure and leakage flags gave E1 to E4, and the derivation of their
-specification E5 and E6.
+specification E5 to E7.
 
 Findings
 ========
@@ -1100,7 +1100,7 @@ Review of erasure and leakage flags
 
 The plan of erasure and leakage flags was reviewed, before any unit was
 designed, by a reviewer who had only the requirements and the plan, which
-gave E1 to E4. E5 and E6 were found while the specification was derived from
+gave E1 to E4. E5 to E7 were found while the specification was derived from
 the plan. Defaults as in the first table. None of the planned tests below has
 been written yet, because no unit decodes flags.
 
@@ -1209,3 +1209,18 @@ been written yet, because no unit decodes flags.
      - planned, not yet written: a model test that traces a fault after
        CNOT layer 2 on every qubit of d = 3 and 5 through the circuit and
        finds its edges erased by the qubit's flag
+   * - E7
+     - Circuit mode, d = 3, C = U = 3. Qubit ``(0, 0)`` of the X basis is
+       flagged in round 2 and gets an error after CNOT layer 2, which
+       plaquette ``(1, 1)`` sees in round 3, on the qubit's space edge of
+       layer 3. ``B_0`` (layers 3 to 5) commits that edge, but the flag of
+       round 2 lies below ``B_0`` and is not in its flag stream, so ``B_0``
+       decodes the edge at its full weight. ``A_0`` erases the edge but does
+       not commit it. F windows meet the same case at their lower side.
+     - low
+     - None. The edge keeps its weight in ``B_k``, which only weakens the
+       decoding of that rare fault. Carrying the round below every window
+       closed below would add a layer of words to its stream and a second
+       kind of layer to the first pass.
+     - planned, not yet written: a model test of the case, which states the
+       weight the edge keeps
