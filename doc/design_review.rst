@@ -1101,8 +1101,9 @@ Review of erasure and leakage flags
 The plan of erasure and leakage flags was reviewed, before any unit was
 designed, by a reviewer who had only the requirements and the plan, which
 gave E1 to E4. E5 to E7 were found while the specification was derived from
-the plan. Defaults as in the first table. None of the planned tests below has
-been written yet, because no unit decodes flags.
+the plan. Defaults as in the first table. The model tests named below are
+written and pass. The other tests are planned and not yet written, because
+no unit decodes flags.
 
 .. list-table:: Findings on erasure and leakage flags
    :header-rows: 1
@@ -1129,9 +1130,11 @@ been written yet, because no unit decodes flags.
        ``CostErase`` plus its links and is taken only under the limit check
        with ``EraseMax``. An edge not taken is never written complete, and
        the window overflows.
-     - planned, not yet written: an engine bench case and a top-level test
-       with every flag of a window set at ``D_MAX`` 11 and 17 in both graphs,
-       overflow released on time, no backstop, equal to the model
+     - model: ``test_fully_flagged_window``, every flag of an A window at
+       ``D_MAX`` 11 and 17 in both graphs, overflow in the first pass within
+       the limit. Planned, not yet written: an engine bench case and a
+       top-level test of the same windows, overflow released on time, no
+       backstop, equal to the model
    * - E2
      - d = 3, C = U = 3. A data error on qubit ``(0, 0)`` in round 5 and a
        measurement flag on ``(1, 1)`` in round 5. ``B_0`` (layers 3 to 5,
@@ -1143,9 +1146,10 @@ been written yet, because no unit decodes flags.
      - A window erases an edge only where its own graph holds it and drops
        a flag whose edge lies outside it. ``A_1`` erases the same time edge,
        which it commits.
-     - planned, not yet written: a model test and a top-level test of a
-       measurement flag in the top round of a window closed above, each
-       window's corrections checked to reproduce its defects
+     - model: ``test_review_e2_measurement_flag_top_of_closed_window`` and
+       ``test_review_e2_circuit``, each window's corrections checked to
+       reproduce its defects. Planned, not yet written: a top-level test of
+       the same case
    * - E3
      - d = 11 with flags (7-beat packets), and software has written
        ``FLAGS.enable`` = 0 for the next experiment. A core reset cuts a
@@ -1175,10 +1179,11 @@ been written yet, because no unit decodes flags.
        has just reached its weight, without a fusion entry, so a growing
        cluster spreads through a flagged region one edge per pass and a
        region it does not reach costs nothing.
-     - planned, not yet written: a model test and an engine step-count case
-       of a long-flagged qubit beside a lone defect, and the decoding sanity
-       run with flags against the same syndromes with the flag sections
-       zeroed
+     - model: ``test_review_e4_long_flag_beside_a_lone_defect`` and
+       ``test_sanity_flags_below_zeroed`` (d = 5, both graphs). Planned, not
+       yet written: an engine step-count case of a long-flagged qubit beside
+       a lone defect, and the decoding sanity run with flags on the RTL
+       against the same syndromes with the flag sections zeroed
    * - E5
      - d = 17 on the ``D_MAX`` 17 build. The flag stream of ``A_k`` X
        follows its defect stream on the X port for 357 beats. A window of
@@ -1206,9 +1211,10 @@ been written yet, because no unit decodes flags.
      - low
      - The mid-round edge of a boundary qubit whose plaquette acts first is
        its space edge in layer ``t + 1``, and the flag erases it.
-     - planned, not yet written: a model test that traces a fault after
-       CNOT layer 2 on every qubit of d = 3 and 5 through the circuit and
-       finds its edges erased by the qubit's flag
+     - model: ``test_circuit_erased_edges_hold_the_faults``, which traces a
+       fault before CNOT layer 1 and one after CNOT layer 2 on every qubit of
+       d = 3 and 5 through the circuit and finds each on an edge erased by
+       the qubit's flag
    * - E7
      - Circuit mode, d = 3, C = U = 3. Qubit ``(0, 0)`` of the X basis is
        flagged in round 2 and gets an error after CNOT layer 2, which
@@ -1222,5 +1228,5 @@ been written yet, because no unit decodes flags.
        decoding of that rare fault. Carrying the round below every window
        closed below would add a layer of words to its stream and a second
        kind of layer to the first pass.
-     - planned, not yet written: a model test of the case, which states the
-       weight the edge keeps
+     - model: ``test_review_e7_mid_round_edge_below_b_window``, which finds
+       the edge at its full weight 2 in ``B_0`` and erased in ``A_0``

@@ -2902,8 +2902,9 @@ with its reason.
 
 * Erasure and leakage flags are not built. No unit decodes them, so the RTL
   has no ``FLAGS`` register at ``0x088``, no ``s_axis_syn_tuser`` input, no
-  flag storage and no first pass, and none of the tests that design review
-  E1 to E6 plan has been written. An access to ``0x088`` completes with
+  flag storage and no first pass. Of the tests that design review E1 to E6
+  plan, only the model's are written (``dv/tests/test_model_flags.py``,
+  which passed when run with the other model tests). An access to ``0x088`` completes with
   ``pslverr_o`` and reads 0, and every beat in a header position is parsed
   as a header. The register tests that read the register map of the
   interface specification fail until the register is added:
@@ -2912,7 +2913,9 @@ with its reason.
   ``test_top_regs.py::test_reg_map``, which was not run, reads the same map.
   The C header already lists ``FLAGS``, and its checks pass. ``FlagsDecode`` of ``sbq_pkg`` is cleared, so a round 0 with
   ``FLAGS.enable`` set will be rejected as an invalid configuration from
-  then on. The decoding sanity run with flags has not been made.
+  then on. The decoding sanity run with flags has not been made on the RTL.
+  The model's own comparison at d = 5 (``test_sanity_flags_below_zeroed``)
+  passes.
 
 * A circuit-level window that a slab hold passes over together with another
   window of its basis with an earlier deadline waits for that window's slab

@@ -5,6 +5,7 @@
 from collections import Counter
 
 from .constants import MODE_COSTS
+from .flags import COST_ERASE_PASS, COST_FLAG
 from .unionfind import make_window, masks_from_corrections
 
 
@@ -102,5 +103,7 @@ def check_result(desc, defects, result, d_max):
 def _load_exceeds(desc, defects, d_max):
     cost = MODE_COSTS[desc.graph]
     return (cost["CostStart"] + cost["CostSlab"] * desc.slab_words(d_max)
-            + cost["CostLoad"] * desc.entries(defects) + cost["CostFinish"]
+            + cost["CostLoad"] * desc.entries(defects)
+            + COST_FLAG * desc.flag_words()
+            + (COST_ERASE_PASS if desc.flags else 0) + cost["CostFinish"]
             > desc.limit)

@@ -238,6 +238,30 @@ class CircuitGraph:
             end, real = edge.owner, edge.owner_real
         return end if real else None
 
+    def acting_order(self, r, c):
+        """The two positions of the basis across data qubit (r, c), the one
+        whose CNOT on it comes first, then the other: the lower one in the
+        X basis and the right one in the Z basis."""
+        positions = [(i, j) for i in (r, r + 1) for j in (c, c + 1)
+                     if self.is_position(i, j)]
+        if self.basis == BASIS_X:
+            positions.sort(key=lambda pos: -pos[0])
+        else:
+            positions.sort(key=lambda pos: -pos[1])
+        return positions[0], positions[1]
+
+    def diagonal_of(self, r, c):
+        """(i, j, code) of the space-time diagonal whose only data qubit is
+        (r, c), or None for a qubit with one plaquette of the basis."""
+        if not hasattr(self, "_diagonals"):
+            self._diagonals = {}
+            for i, j in self.geo.plaquettes:
+                for code in (CODE_AD, CODE_BD):
+                    edge = self._owned_edge(1, i, j, code, 2, True, True)
+                    if edge is not None:
+                        self._diagonals[edge.support[0]] = (i, j, code)
+        return self._diagonals.get((r, c))
+
     # weights
     def weight_field(self, edge):
         """(plaquette (i, j), field) that holds the weight of an edge."""

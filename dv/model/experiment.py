@@ -7,7 +7,9 @@ from dataclasses import dataclass, field
 from .circuit_noise import CircuitNoise
 from .constants import (BASIS_X, COST_FINISH, COST_LOAD, COST_START,
                         DISPATCH_SLACK, GRAPH_CIRCUIT, KIND_A, KIND_B,
-                        KIND_F, MODE_COSTS, ROUND_W, TAIL, ceil64)
+                        KIND_F, MODE_COSTS, ROUND_W, TAIL)
+from .flags import (COST_ERASE_PASS, COST_FLAG, FLAGS_DECODE, FLAGS_OFF,
+                    flag_layers, packet_beats)
 from .geometry import Geometry, all_plaquettes, plaquette_support
 from .noise import detection_layers, next_round_index, pack_bits
 from .record import (FLAG_ABORT, FLAG_NOT_DECODED, FLAG_OVERFLOW, Record,
@@ -45,13 +47,20 @@ class XCfg:
     bank_loaded: bool = False
     # slab words of the latched bank, X then Z, VPL words each
     slabs: tuple = field(default=(), repr=False)
+    # every packet carries a flag section
+    flags: int = FLAGS_OFF
 
     @property
     def period(self):
         return self.c + self.u
 
-    def valid(self, d_max):
+    def valid(self, d_max, flags_decode=None):
+        """flags_decode: the build decodes FLAGS (the package's bit when
+        None); without it a round 0 with FLAGS set is rejected."""
+        if flags_decode is None:
+            flags_decode = FLAGS_DECODE
         return (self.d % 2 == 1 and 3 <= self.d <= d_max
+                and (not self.flags or flags_decode)
                 and 1 <= self.c <= d_max and 1 <= self.u <= d_max
                 and self.w_space >= 1 and self.w_time >= 1
                 and self.budget >= BUDGET_MIN
@@ -66,15 +75,13 @@ def scaled_rates(d):
     return period, 2 * d * period, d * period - 280
 
 
-def packet_beats(d, closing=False):
-    """Packet length in beats, header included."""
-    return 1 + ceil64(d * d if closing else d * d - 1)
-
-
-def dispatch_threshold(entries, slab_words=0):
-    """Least work limit at which a window is dispatched."""
+def dispatch_threshold(entries, slab_words=0, flag_words=0, flags=FLAGS_OFF):
+    """Least work limit at which a window is dispatched. A window with
+    FLAGS set adds its flag stream and the start of its first pass."""
     return (COST_START + MODE_COSTS[GRAPH_CIRCUIT]["CostSlab"] * slab_words
-            + COST_LOAD * entries + COST_FINISH + DISPATCH_SLACK)
+            + COST_LOAD * entries + COST_FLAG * flag_words
+            + (COST_ERASE_PASS if flags else 0) + COST_FINISH
+            + DISPATCH_SLACK)
 
 
 # =============================================================================
@@ -209,8 +216,9 @@ class StreamModel:
     """Parses accepted syndrome beats as ingest does and reports every
     experiment start, epoch close, abort and dropped packet."""
 
-    def __init__(self, d_max):
+    def __init__(self, d_max, flags_decode=None):
         self.d_max = d_max
+        self.flags_decode = flags_decode
         self.runs = []
         self.run = None
         self.in_packet = False
@@ -220,6 +228,7 @@ class StreamModel:
         self.expect = 0
         self.kind = ""
         self.tag = None
+        self.stray = False         # in a run of unmarked beats
 
     def reset(self):
         """Core reset: every window and record is cleared."""
@@ -230,13 +239,24 @@ class StreamModel:
         self.skipping = False
         self.pending = None
         self.current = None
+        self.stray = False
 
     # ------------------------------------------------------------------ beats
 
-    def beat(self, data, last, cycle, xcfg_now, tag=None):
-        """One accepted beat. xcfg_now() gives the registers at this beat."""
+    def beat(self, data, last, cycle, xcfg_now, tag=None, marker=None):
+        """One accepted beat. xcfg_now() gives the registers at this beat.
+        marker is s_axis_syn_tuser[0], or None where the stimulus does not
+        drive it and every beat at a header position is a header."""
         events = []
         if not self.in_packet:
+            if marker is not None and not marker:
+                # A run of unmarked beats where a header is expected is one
+                # dropped packet, which ends after a tlast beat.
+                if not self.stray:
+                    events.append(StreamEvent("drop", cycle, "no marker"))
+                self.stray = not last
+                return events
+            self.stray = False
             self.in_packet = not last
             self._header(data, last, cycle, xcfg_now, tag, events)
             return events
@@ -245,6 +265,10 @@ class StreamModel:
         if self.skipping:
             if last:
                 self.skipping = False
+            return events
+        if marker:
+            self._length_error(cycle, "marked payload beat", events)
+            self.skipping = not last
             return events
         self.current.append(data)
         position = len(self.current) - 1
@@ -278,7 +302,8 @@ class StreamModel:
                 return
             else:
                 self.kind = "closing" if end else "round"
-                self.expect = packet_beats(run.xcfg.d, bool(end))
+                self.expect = packet_beats(run.xcfg.d, bool(end),
+                                           run.xcfg.flags)
                 if last:
                     self._length_error(cycle, "tlast early", events)
                 return
@@ -287,13 +312,13 @@ class StreamModel:
             self._skip(last)
             return
         xcfg = xcfg_now()
-        if not xcfg.valid(self.d_max):
+        if not xcfg.valid(self.d_max, self.flags_decode):
             events.append(StreamEvent("reject", cycle, str(xcfg)))
             self._skip(last)
             return
         self.pending = xcfg
         self.kind = "start"
-        self.expect = packet_beats(xcfg.d)
+        self.expect = packet_beats(xcfg.d, False, xcfg.flags)
         if last:
             self._length_error(cycle, "tlast early", events)
 
@@ -371,6 +396,7 @@ class WindowCase:
     threshold: int
     not_decoded: bool
     result: object
+    flags: list = None
 
 
 @dataclass
@@ -391,7 +417,7 @@ def epoch_windows(ec, d_max):
     rounds = ec.rounds if ec.final else (ec.epoch + 1) * period
     windows = plan(x.d, x.c, x.u, rounds, x.init_basis, x.readout_basis,
                    closing=ec.closing, w_space=x.w_space, w_time=x.w_time,
-                   limit=x.budget, graph=x.graph)
+                   limit=x.budget, graph=x.graph, flags=x.flags)
     if x.graph == GRAPH_CIRCUIT:
         for win in windows:
             win.desc = win.desc.replace(slab=tuple(x.slabs[win.basis]))
@@ -419,6 +445,8 @@ def predict_record(ec, d_max, limits=None, lost=()):
     packet_count = ec.rounds + int(ec.closing)
     layers = detection_layers(x.d, run.packets[:packet_count], x.init_basis,
                               x.readout_basis, d_max)
+    flagged = (flag_layers(x.d, run.packets[:packet_count], x.readout_basis,
+                           d_max) if x.flags else None)
     cases = {}
     order = sorted(range(len(windows)),
                    key=lambda n: windows[n].kind != KIND_A)
@@ -436,12 +464,17 @@ def predict_record(ec, d_max, limits=None, lost=()):
                 art_lo = 0
             desc = desc.replace(art_lo=art_lo, art_hi=art_hi)
         defects = win.stream(layers[win.basis])
+        flags = win.flag_stream(None if flagged is None
+                                else flagged[win.basis])
         threshold = dispatch_threshold(desc.entries(defects),
-                                       desc.slab_words(d_max))
+                                       desc.slab_words(d_max),
+                                       desc.flag_words(), desc.flags)
         not_decoded = limits[n] < threshold or n in lost
-        result = None if not_decoded else decode(desc, defects, d_max)
+        result = (None if not_decoded
+                  else decode(desc, defects, d_max, flags))
         cases[n] = WindowCase(win.name, win.kind, win.basis, desc, defects,
-                              limits[n], threshold, not_decoded, result)
+                              limits[n], threshold, not_decoded, result,
+                              flags)
         if win.kind == KIND_A:
             run.a_results[(win.basis, win.k)] = _EmptyResult() \
                 if not_decoded else result
@@ -527,11 +560,11 @@ class CircuitExperiments:
                                 slab=self.slab)
                 if w.basis == self.basis]
 
-    def decode(self, layers, flips):
+    def decode(self, layers, flips, flag_layers=None):
         """Windowed decoding of given detection layers and true data
-        flips (d x d)."""
+        flips (d x d), with the flag layers of an experiment with flags."""
         windows = decode_all(self.windows(), {self.basis: layers},
-                             self.d_max)
+                             self.d_max, flag_layers)
         committed = 0
         overflow = 0
         for win in windows:

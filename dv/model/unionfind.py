@@ -7,8 +7,10 @@ from functools import lru_cache
 
 from . import circuit
 from .constants import (DIR_TD, GRAPH_CIRCUIT, GRAPH_PHENOM, KIND_A,
-                        MODE_COSTS, SLOT_DL, SLOT_TD, VISIT_FANOUT,
+                        MODE_COSTS, SLOT_DL, SLOT_DR, SLOT_TD, VISIT_FANOUT,
                         link_max)
+from .flags import (COST_ERASE, COST_ERASE_PASS, COST_FLAG, NO_FLAGS,
+                    erase_word, flag_stream_words, spread_word)
 from .geometry import Geometry, incident_table
 
 MASK16 = 0xFFFF
@@ -48,6 +50,8 @@ class Descriptor:
     graph: int = GRAPH_PHENOM
     # circuit mode: weight word of every plaquette index p of the slab
     slab: tuple = ()
+    # FLAGS: a flag stream of every layer follows the defect stream
+    flags: int = 0
 
     def replace(self, **changes):
         return replace(self, **changes)
@@ -63,6 +67,10 @@ class Descriptor:
         if self.graph != GRAPH_CIRCUIT:
             return 0
         return (self.d + 1) * ((d_max + 1) // 2)
+
+    def flag_words(self):
+        """Beats of the flag stream, a fixed number for the window's span."""
+        return flag_stream_words(self.d, self.layers) if self.flags else 0
 
 
 @dataclass(frozen=True)
@@ -80,6 +88,8 @@ class Correction:
 class Counts:
     loads: int = 0
     slab: int = 0
+    flag_words: int = 0
+    erased: int = 0
     passes: int = 0
     fuse_passes: int = 0
     visits: int = 0
@@ -119,6 +129,10 @@ class Result:
     pass_fusions: list = field(default_factory=list)
     # fusion-queue length and visits of every completed growth pass
     pass_queues: list = field(default_factory=list)
+    # erased edges taken by the first pass, (owner layer, p, slot) in order,
+    # and every fusion-queue entry (x, direction) of the growth passes
+    erased: list = field(default_factory=list)
+    queued: list = field(default_factory=list)
 
     @property
     def deepest_find(self):
@@ -184,6 +198,7 @@ class Window:
         self.costs = MODE_COSTS[self.mode]
         self.fanout = VISIT_FANOUT[self.mode]
         self._incident = {}
+        self.erased = frozenset()
 
     def is_real(self, v):
         t, p = divmod(v, self.vpl)
@@ -251,6 +266,8 @@ class Window:
                 far = (far_t * self.vpl + owner_p
                        if 0 <= far_t < self.n else None)
                 weight = self.desc.w_time
+            if (owner_t, owner_p, slot) in self.erased:
+                weight = 0
             addr = 4 * (owner_t * self.vpl + owner_p) + slot
             out.append((direction, addr, weight, far, owner_t, owner_p, slot))
         cached = tuple(out)
@@ -306,6 +323,48 @@ class Window:
             if 0 <= t < self.n and geo.is_plaq(ii, jj):
                 out.append(t * self.vpl + geo.p(ii, jj))
         return out
+
+    # erased edges
+    def data_flag_edges(self, t, r, c):
+        """Edges that a data flag of qubit (r, c) in window layer t
+        erases, as (owner layer, p, slot), whether or not the window holds
+        them: the qubit's space edge in layer t."""
+        (i, j), slot = self.geo.qubit_edge(r, c)
+        return [(t, self.geo.p(i, j), slot)]
+
+    def measurement_flag_edges(self, t, p):
+        """The time edge of p between layers t and t + 1."""
+        return [(t + 1, p, SLOT_TD)]
+
+    def erased_edges(self, flags):
+        """Erased edges of the window in the order of the first pass: the
+        flag store in layer order, in each layer the data flags in raster
+        order and then the measurement flags in ascending p. An edge that
+        the window's graph does not hold is dropped."""
+        out = []
+        for t, layer in enumerate(flags):
+            keys = []
+            for r, c in sorted(layer.data):
+                keys += self.data_flag_edges(t, r, c)
+            for p in sorted(layer.measurement):
+                keys += self.measurement_flag_edges(t, p)
+            out += [key for key in keys if self.edge_exists(*key)]
+        return out
+
+    def edge_from_key(self, key):
+        """(x, direction, far) of an edge seen from its first real end,
+        the owner when it is real."""
+        x = self.edge_ends(*key)[0]
+        for direction, _, _, far, owner_t, owner_p, slot in self.incident(x):
+            if (owner_t, owner_p, slot) == key:
+                return x, direction, far
+        raise KeyError(key)
+
+    def erase(self, keys):
+        """Give the edges weight 0, as the first pass writes them
+        complete."""
+        self.erased = frozenset(keys)
+        self._incident = {}
 
     # load and result
     def load(self, defects):
@@ -402,9 +461,35 @@ class CircuitWindow(Window):
         return slot not in (circuit.SLOT_A, circuit.SLOT_B)
 
     def weight(self, key):
+        if key in self.erased:
+            return 0
         value = self.graph.weight(self.edges[key], self.words)
         assert value >= 1, f"weight 0 on the edge {key}, reserved"
         return value
+
+    def data_flag_edges(self, t, r, c):
+        """The qubit's space edge in layer t, then the edge of its fault
+        after the second CNOT layer of round t: the space-time diagonal
+        owned by layer t + 1 when both positions across the qubit are
+        plaquettes, the qubit's space edge in layer t + 1 when only the
+        first-acting one is, and nothing more when only the other one is,
+        because that fault is the first edge. Hook edges are never erased
+        by a data flag."""
+        (i, j), slot = self.geo.qubit_edge(r, c)
+        code = circuit.CODE_DR if slot == SLOT_DR else circuit.CODE_DL
+        space = (self.geo.p(i, j), circuit.slot_of(code))
+        out = [(t,) + space]
+        first, later = self.graph.acting_order(r, c)
+        if self.geo.is_plaq(*first) and self.geo.is_plaq(*later):
+            fi, fj, code = self.graph.diagonal_of(r, c)
+            assert (fi, fj) == first
+            out.append((t + 1, self.geo.p(fi, fj), circuit.slot_of(code)))
+        elif self.geo.is_plaq(*first):
+            out.append((t + 1,) + space)
+        return out
+
+    def measurement_flag_edges(self, t, p):
+        return [(t + 1, p, circuit.SLOT_T)]
 
     def incident(self, v):
         cached = self._incident.get(v)
@@ -451,10 +536,12 @@ def make_window(desc, d_max):
 # Reference algorithm
 # =============================================================================
 
-def decode(desc, defects, d_max):
+def decode(desc, defects, d_max, flags=None):
     """Run the reference algorithm on one window.
 
-    defects: the defect stream as (layer, p) in ascending order."""
+    defects: the defect stream as (layer, p) in ascending order.
+    flags: with FLAGS set, the LayerFlags of every window layer (None or
+    missing layers for no flag set)."""
     win = make_window(desc, d_max)
     cost = win.costs
     counts = Counts()
@@ -480,18 +567,21 @@ def decode(desc, defects, d_max):
     # worst cases and peel charge of the limit checks
     visit_max = cost["CostVisit"] + cost["CostLink"] * link_max(d_max)
     fuse_max = cost["CostFuse"] + 2 * cost["CostLink"] * link_max(d_max)
+    erase_max = COST_ERASE + 2 * cost["CostLink"] * link_max(d_max)
     cost_stop = cost["CostStop"]
     cost_finish = cost["CostFinish"]
 
     def peel(trees, tallest):
         return trees * (cost["CostTree"] + cost["CostLink"] * tallest)
 
-    # load, the slab ahead of the defect stream
+    # load, the slab ahead of the defect stream and the flag stream after it
     used = cost["CostStart"]
     counts.slab = desc.slab_words(d_max)
     used += cost["CostSlab"] * counts.slab
     counts.loads = desc.entries(defects)
     used += cost["CostLoad"] * counts.loads
+    counts.flag_words = desc.flag_words()
+    used += COST_FLAG * counts.flag_words
     loaded = win.load(defects)
     for v in loaded:
         assert win.is_real(v), f"defect at a non-plaquette vertex {v}"
@@ -508,12 +598,83 @@ def decode(desc, defects, d_max):
     overflow = 0
     overflow_pass = -1
     tallest = 0
-
     unions = []
+    touched = set()
+
+    def unite(x, direction, far):
+        """One edge passed to a union by the rules of the fusion pass;
+        returns the links charged."""
+        nonlocal odd, tallest, fuse_check
+        a = find(x)
+        b = None if far is None else find(far)
+        links = height.get(a, 0) + (0 if b is None else height.get(b, 0))
+        if b is None:
+            if not flag.get(a, 0):
+                tree.append((x, direction))
+                flag[a] = 1
+                if parity.get(a, 0):
+                    odd -= 1
+            return links
+        if a == b:
+            return links
+        fa, fb = flag.get(a, 0), flag.get(b, 0)
+        if not (fa and fb):
+            tree.append((x, direction))
+        sa, sb = size.get(a, 1), size.get(b, 1)
+        if sa > sb or (sa == sb and a < b):
+            winner, loser = a, b
+        else:
+            winner, loser = b, a
+        pa, pb = parity.get(a, 0), parity.get(b, 0)
+        odd -= (pa and not fa) + (pb and not fb)
+        parent[loser] = winner
+        size[winner] = sa + sb
+        parity[winner] = pa ^ pb
+        flag[winner] = fa | fb
+        height[winner] = max(height.get(winner, 0),
+                             height.get(loser, 0) + 1)
+        tallest = max(tallest, height[winner])
+        odd += parity[winner] and not flag[winner]
+        fuse_check = rotl32(fuse_check) ^ (
+            ((winner & MASK16) << 16) | (loser & MASK16))
+        counts.unions += 1
+        unions.append((winner, loser))
+        return links
+
+    # first pass: every erased edge written complete and united directly,
+    # without the fusion queue, visiting nothing. Its start is charged with
+    # the load, flags or not.
+    erased = []
+    if desc.flags:
+        used += COST_ERASE_PASS
+        layers = list(flags or ())
+        layers += [NO_FLAGS] * (win.n - len(layers))
+        for key in win.erased_edges(layers[:win.n]):
+            x, direction, far = win.edge_from_key(key)
+            need = (used + erase_max + peel(len(tree) + 1, tallest + 1)
+                    + cost_stop + cost_finish)
+            if need > desc.limit:
+                overflow = 1
+                used += cost_stop
+                overflow_pass = 0
+                counts.stop = "flags"
+                break
+            links = unite(x, direction, far)
+            used += COST_ERASE + cost["CostLink"] * links
+            counts.erased += 1
+            counts.links += links
+            grow_sig = crc_fold(grow_sig, erase_word(direction, x))
+            erased.append(key)
+            touched.add(x)
+            if far is not None:
+                touched.add(far)
+        win.erase(erased)
+
     frontiers = []
     pass_fusions = []
     pass_queues = []
-    while odd > 0 and frontier:
+    entries = []
+    while odd > 0 and frontier and not overflow:
         frontiers.append(list(frontier))
         queue = []
         next_frontier = []
@@ -541,7 +702,7 @@ def decode(desc, defects, d_max):
             counts.links += height.get(root, 0)
             active = parity.get(root, 0) == 1 and not flag.get(root, 0)
             below = False
-            inc = reach = 0
+            inc = reach = spread = 0
             for direction, addr, weight, far, _, _, _ in win.incident(x):
                 level = support.get(addr, 0)
                 if active and level < weight:
@@ -554,10 +715,18 @@ def decode(desc, defects, d_max):
                         if far is not None and far not in visited:
                             visited.add(far)
                             next_frontier.append(far)
+                elif active and far is not None and far not in visited:
+                    # a complete edge to an unvisited far end, which only an
+                    # erased edge can be: spread without a fusion entry
+                    visited.add(far)
+                    next_frontier.append(far)
+                    spread |= 1 << win.code_bit(direction)
                 if level < weight:
                     below = True
             for word in win.visit_words(inc, reach, x):
                 grow_sig = crc_fold(grow_sig, word)
+            if spread:
+                grow_sig = crc_fold(grow_sig, spread_word(spread, x))
             if below:
                 next_frontier.append(x)
             assert len(queue) - queued <= win.fanout
@@ -567,6 +736,7 @@ def decode(desc, defects, d_max):
         if overflow:
             break
         pass_queues.append((len(queue), len(frontier)))
+        entries += queue
 
         # fusion pass
         taken = 0
@@ -585,43 +755,10 @@ def decode(desc, defects, d_max):
                 counts.fuse_passes += 1
             taken += 1
             far = win.edge_in_direction(x, direction)[3]
-            a = find(x)
-            b = None if far is None else find(far)
-            links = height.get(a, 0) + (0 if b is None else height.get(b, 0))
+            links = unite(x, direction, far)
             used += cost["CostFuse"] + cost["CostLink"] * links
             counts.fuses += 1
             counts.links += links
-            if b is None:
-                if not flag.get(a, 0):
-                    tree.append((x, direction))
-                    flag[a] = 1
-                    if parity.get(a, 0):
-                        odd -= 1
-                continue
-            if a == b:
-                continue
-            fa, fb = flag.get(a, 0), flag.get(b, 0)
-            if not (fa and fb):
-                tree.append((x, direction))
-            sa, sb = size.get(a, 1), size.get(b, 1)
-            if sa > sb or (sa == sb and a < b):
-                winner, loser = a, b
-            else:
-                winner, loser = b, a
-            pa, pb = parity.get(a, 0), parity.get(b, 0)
-            odd -= (pa and not fa) + (pb and not fb)
-            parent[loser] = winner
-            size[winner] = sa + sb
-            parity[winner] = pa ^ pb
-            flag[winner] = fa | fb
-            height[winner] = max(height.get(winner, 0),
-                                 height.get(loser, 0) + 1)
-            tallest = max(tallest, height[winner])
-            odd += parity[winner] and not flag[winner]
-            fuse_check = rotl32(fuse_check) ^ (
-                ((winner & MASK16) << 16) | (loser & MASK16))
-            counts.unions += 1
-            unions.append((winner, loser))
         if queue:
             pass_fusions.append(taken)
         if overflow:
@@ -680,7 +817,7 @@ def decode(desc, defects, d_max):
     data_mask, cross_lo, cross_hi, peel_sig = win.result_masks(corrections)
 
     roots = {}
-    for v in visited:
+    for v in visited | touched:
         roots[v] = find(v)
     result = Result(
         overflow=overflow,
@@ -704,6 +841,8 @@ def decode(desc, defects, d_max):
         find_links=searched,
         pass_fusions=pass_fusions,
         pass_queues=pass_queues,
+        erased=erased,
+        queued=entries,
     )
     return result
 

@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 
 from .constants import (BASIS_X, BASIS_Z, GRAPH_PHENOM, KIND_A, KIND_B,
                         KIND_F)
+from .flags import FLAGS_OFF, NO_FLAGS
 from .unionfind import Descriptor, decode
 
 
@@ -24,6 +25,7 @@ class PlannedWindow:
     upper_from: object = None
     result: object = None
     defects: list = field(default_factory=list)
+    flags: list = None
 
     @property
     def name(self):
@@ -37,6 +39,14 @@ class PlannedWindow:
             for p in layers[t]:
                 out.append((t - self.lo, p))
         return out
+
+    def flag_stream(self, flag_layers):
+        """Flags of the window's layers from absolute flag layers, or None
+        when the experiment has no flags."""
+        if not self.desc.flags or flag_layers is None:
+            return None
+        return [flag_layers[t] if t < len(flag_layers) else NO_FLAGS
+                for t in range(self.lo, self.hi + 1)]
 
 
 def descriptor_a(d, basis, k, c, u, init_basis, **common):
@@ -71,12 +81,12 @@ def descriptor_f(d, basis, n, alone, upper_open, init_basis, **common):
 
 def plan(d, c, u, rounds, init_basis=BASIS_X, readout_basis=BASIS_X,
          closing=True, w_space=2, w_time=2, limit=5000, graph=GRAPH_PHENOM,
-         slab=()):
+         slab=(), flags=FLAGS_OFF):
     """Windows of one experiment with `rounds` syndrome rounds, ended by the
     closing packet (closing=True) or by an abort after the last round."""
     period = c + u
     common = dict(w_space=w_space, w_time=w_time, limit=limit, graph=graph,
-                  slab=tuple(slab))
+                  slab=tuple(slab), flags=flags)
     windows = []
     last_a = -1
     while True:
@@ -115,9 +125,10 @@ def plan(d, c, u, rounds, init_basis=BASIS_X, readout_basis=BASIS_X,
     return windows
 
 
-def decode_all(windows, layers, d_max):
+def decode_all(windows, layers, d_max, flag_layers=None):
     """Decode every window in dependency order, A results feeding the
-    artificial masks of B and F windows. layers: {basis: [layer lists]}."""
+    artificial masks of B and F windows. layers: {basis: [layer lists]};
+    flag_layers: {basis: [LayerFlags]} of an experiment with flags."""
     order = sorted(windows, key=lambda w: w.kind != KIND_A)
     for win in order:
         if win.lower_from is not None:
@@ -125,7 +136,9 @@ def decode_all(windows, layers, d_max):
         if win.upper_from is not None:
             win.desc = win.desc.replace(art_hi=win.upper_from.result.cross_lo)
         win.defects = win.stream(layers[win.basis])
-        win.result = decode(win.desc, win.defects, d_max)
+        win.flags = win.flag_stream(
+            None if flag_layers is None else flag_layers[win.basis])
+        win.result = decode(win.desc, win.defects, d_max, win.flags)
     return windows
 
 
