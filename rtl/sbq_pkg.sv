@@ -308,9 +308,10 @@ package sbq_pkg;
   // Per-experiment configuration, latched at round 0
   // ===========================================================================
 
-  // The two fields added for the circuit-level graph lead the struct, which
-  // keeps the bit positions of the others.
+  // Fields added for later features lead the struct, which keeps the bit
+  // positions of the others.
   typedef struct packed {
+    logic                flags;
     graph_e              graph;
     logic                weight_bank;
     logic [DistW-1:0]    d;

@@ -116,6 +116,7 @@ module sbq_regs #(
   localparam int unsigned WeightReset = 2;
 
   localparam sbq_pkg::xcfg_t XcfgReset = '{
+      flags: 1'b0,
       graph: sbq_pkg::GraphPhen,
       weight_bank: 1'b0,
       d: sbq_pkg::DistW'(DistReset),
