@@ -2900,22 +2900,20 @@ Known issues
 Every missed target, failing test and feature not yet built is listed below
 with its reason.
 
-* Erasure and leakage flags are not built. No unit decodes them, so the RTL
-  has no ``FLAGS`` register at ``0x088``, no ``s_axis_syn_tuser`` input, no
-  flag storage and no first pass. Of the tests that design review E1 to E6
-  plan, only the model's are written (``dv/tests/test_model_flags.py``,
-  which passed when run with the other model tests). An access to ``0x088`` completes with
-  ``pslverr_o`` and reads 0, and every beat in a header position is parsed
-  as a header. The register tests that read the register map of the
-  interface specification fail until the register is added:
-  ``test_regs.py`` cases ``test_spec_fields`` and ``test_spec_reads_and_reset``
-  fail on the register bench (run at ``D_MAX`` 11 with four engines), and
-  ``test_top_regs.py::test_reg_map``, which was not run, reads the same map.
-  The C header already lists ``FLAGS``, and its checks pass. ``FlagsDecode`` of ``sbq_pkg`` is cleared, so a round 0 with
-  ``FLAGS.enable`` set will be rejected as an invalid configuration from
-  then on. The decoding sanity run with flags has not been made on the RTL.
-  The model's own comparison at d = 5 (``test_sanity_flags_below_zeroed``)
-  passes.
+* Erasure and leakage flags are not decoded. The ``FLAGS`` register, its
+  latch at round 0 and the header marker ``s_axis_syn_tuser`` are built,
+  but no unit stores or decodes flags, so ``FlagsDecode`` of ``sbq_pkg`` is
+  cleared and a round 0 with ``FLAGS.enable`` set is rejected as an invalid
+  configuration. The register bench (``test_regs.py``), the ingest bench
+  (``test_ingest.py``, header marker and the reject included) and the
+  top-level files ``test_top.py``, ``test_top_regs.py``,
+  ``test_top_resets.py``, ``test_top_spec.py``, ``test_top_weights.py`` and
+  ``test_top_circuit.py`` pass with the marker driven on every header. Of
+  the tests that design review E1 to E6 plan, the model's are written
+  (``dv/tests/test_model_flags.py``, which passed when run with the other
+  model tests). The decoding sanity run with flags has not been made on the
+  RTL. The model's own comparison at d = 5
+  (``test_sanity_flags_below_zeroed``) passes.
 
 * A circuit-level window that a slab hold passes over together with another
   window of its basis with an earlier deadline waits for that window's slab

@@ -4,6 +4,8 @@
 
 module sbq_ingest #(
     parameter sbq_pkg::sbq_cfg_t Cfg = sbq_pkg::SbqCfgDefault,
+    // unit benches set it to decode flags ahead of the build constant
+    parameter bit DecodeFlags = sbq_pkg::FlagsDecode,
     parameter type rb_wr_t = logic,
     parameter type round_evt_t = logic
 ) (
@@ -14,6 +16,7 @@ module sbq_ingest #(
     output logic                                       s_axis_tready_o,
     input  logic                 [ sbq_pkg::DataW-1:0] s_axis_tdata_i,
     input  logic                                       s_axis_tlast_i,
+    input  logic                                       s_axis_tuser_i,
     // cycle counter and configuration
     input  logic                 [sbq_pkg::CycleW-1:0] cycle_i,
     input  sbq_pkg::xcfg_t                             xcfg_i,
@@ -112,6 +115,7 @@ module sbq_ingest #(
   logic                          run_q;
   logic                          scrubbed_q;
   logic                          active_q;
+  logic                          stray_q;
 
   // experiment, latched at round 0
   xcfg_t                         xcfg_q;
@@ -155,6 +159,8 @@ module sbq_ingest #(
   logic                          fixes_close;
   logic                          cfg_ok;
   logic                          graph_ok;
+  logic                          flags_ok;
+  logic                          marked;
 
   assign hdr_round = s_axis_tdata_i[RoundW-1:0];
   assign hdr_end = s_axis_tdata_i[RoundW];
@@ -162,23 +168,26 @@ module sbq_ingest #(
   // The weight bank of a circuit-level experiment is checked in the cycle
   // after the header (see the bank latch below).
   assign graph_ok = (xcfg_i.graph == GraphPhen) || CircuitDecode;
+  assign flags_ok = !xcfg_i.flags || DecodeFlags;
+  assign marked = s_axis_tuser_i;
 
   assign hdr_zero = hdr_round == '0;
   assign hdr_next = hdr_round == next_round_q;
   assign hdr_dup = hdr_round == prev_round_q;
-  assign cfg_ok = config_valid(xcfg_i) && graph_ok;
+  assign cfg_ok = config_valid(xcfg_i) && graph_ok && flags_ok;
 
   assign in_header = state_q == StHeader;
   assign in_payload = state_q == StPayload;
   assign payload_last = beat_q == beats_last_q;
-  assign length_error = s_axis_tlast_i != payload_last;
+  assign length_error = (s_axis_tlast_i != payload_last) || marked;
   assign epoch_close = pkt_phase_q == period_last_q;
 
   // Beats that fix a T_close: an abort of the running experiment, the tlast of
-  // an epoch-closing round and the tlast of the closing packet
+  // an epoch-closing round and the tlast of the closing packet. A beat
+  // without the marker at a header position fixes none.
   always_comb begin
     fixes_close = 1'b0;
-    if (active_q && in_header) begin
+    if (active_q && in_header && marked) begin
       fixes_close = hdr_zero || !hdr_next || s_axis_tlast_i;
     end else if (active_q && in_payload) begin
       fixes_close = length_error || (s_axis_tlast_i && (pkt_closing_q || epoch_close));
@@ -282,7 +291,7 @@ module sbq_ingest #(
     end else begin
       hdr_held_q  <= in_header && s_axis_tvalid_i && !s_axis_tready_o;
       hdr_close_q <= fixes_close;
-      hdr_zero_q  <= hdr_zero;
+      hdr_zero_q  <= hdr_zero && marked;
     end
   end
 
@@ -313,6 +322,7 @@ module sbq_ingest #(
   // ===========================================================================
 
   logic                    hdr_fire;
+  logic                    stray_fire;
   logic                    bank_reject;
   logic                    pay_fire;
   logic                    drop_fire;
@@ -326,7 +336,8 @@ module sbq_ingest #(
 
   assign first_beats_last = BeatW'(payload_beats(xcfg_i.d, 1'b0) - 1'b1);
 
-  assign hdr_fire         = fire && in_header;
+  assign hdr_fire         = fire && in_header && marked;
+  assign stray_fire       = fire && in_header && !marked;
   assign pay_fire         = fire && in_payload && !bank_reject;
   assign drop_fire        = fire && (state_q == StDrop);
 
@@ -339,6 +350,7 @@ module sbq_ingest #(
     stat_d = '0;
     abort  = 1'b0;
     if (bank_reject) stat_d.reject = 1'b1;
+    if (stray_fire && !stray_q) stat_d.drop = 1'b1;
     if (hdr_fire) begin
       if (active_q) begin
         if (hdr_zero) stat_d.abort_restart = 1'b1;
@@ -414,6 +426,7 @@ module sbq_ingest #(
       run_q              <= 1'b0;
       scrubbed_q         <= 1'b0;
       active_q           <= 1'b0;
+      stray_q            <= 1'b0;
       xcfg_q             <= '0;
       period_last_q      <= '0;
       round_beats_last_q <= '0;
@@ -432,6 +445,10 @@ module sbq_ingest #(
     end else begin
       run_q <= 1'b1;
       if (engines_ready_i) scrubbed_q <= 1'b1;
+
+      // a run of unmarked beats at a header position ends after its tlast
+      if (stray_fire) stray_q <= !s_axis_tlast_i;
+      else if (hdr_fire) stray_q <= 1'b0;
 
       // header
       if (hdr_fire) begin
@@ -622,10 +639,10 @@ module sbq_ingest #(
   logic checks_off;
   assign checks_off = !rst_ni || !checks_on;
 
-  logic [DataW:0] beat;
-  logic           beat_held;
-  logic [    3:0] abort_stats;
-  assign beat = {s_axis_tlast_i, s_axis_tdata_i};
+  logic [DataW+1:0] beat;
+  logic             beat_held;
+  logic [      3:0] abort_stats;
+  assign beat = {s_axis_tuser_i, s_axis_tlast_i, s_axis_tdata_i};
   assign beat_held = s_axis_tvalid_i && !s_axis_tready_o;
   assign abort_stats = {
     stat_q.abort_gap, stat_q.abort_dup, stat_q.abort_length, stat_q.abort_restart
@@ -633,8 +650,8 @@ module sbq_ingest #(
 
   // A held beat stays offered unchanged. Written with a register so that
   // the formal flow reads it as one expression.
-  logic [DataW:0] beat_prev_q;
-  logic           beat_held_q;
+  logic [DataW+1:0] beat_prev_q;
+  logic             beat_held_q;
   always_ff @(posedge clk_i) begin
     beat_prev_q <= beat;
     beat_held_q <= beat_held && rst_ni;
@@ -683,6 +700,10 @@ module sbq_ingest #(
   a_bank_circuit_only :
   assert property (@(posedge clk_i) disable iff (checks_off)
                    bank_pending_q |-> CircuitDecode && xcfg_q.graph == GraphCircuit);
+
+  a_stray_alone :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+                   stray_fire |-> !fixes_close && !abort && !launch && stat_d.drop == !stray_q);
 
   a_ready_after_scrub :
   assert property (@(posedge clk_i) disable iff (checks_off) s_axis_tready_o |-> scrubbed_q);

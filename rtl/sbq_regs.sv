@@ -105,6 +105,7 @@ module sbq_regs #(
   localparam logic [AddrW-1:0] AddrWtAddr = 12'h07C;
   localparam logic [AddrW-1:0] AddrWtData = 12'h080;
   localparam logic [AddrW-1:0] AddrWtState = 12'h084;
+  localparam logic [AddrW-1:0] AddrFlags = 12'h088;
 
   localparam logic [WordW-1:0] IdValue = 32'h5342_5101;
 
@@ -294,6 +295,7 @@ module sbq_regs #(
       AddrWtAddr:     read_word = wt_addr_q;
       AddrWtData:     read_word = '0;
       AddrWtState:    read_word = wt_state_image;
+      AddrFlags:      read_word = WordW'(xcfg_q.flags);
       default: begin
         mapped = 1'b0;
         for (int unsigned n = 0; n < NumCounters; n++) begin
@@ -382,6 +384,7 @@ module sbq_regs #(
   logic        [WordW-1:0] irq_en_word;
   logic        [WordW-1:0] graph_word;
   logic        [WordW-1:0] weight_bank_word;
+  logic        [WordW-1:0] flags_word;
   window_reg_t             window_word;
   weight_reg_t             weight_word;
   basis_reg_t              basis_word;
@@ -398,6 +401,7 @@ module sbq_regs #(
     irq_en_word  = merge_bytes(WordW'(irq_en_q), pwdata_i, byte_mask);
     graph_word   = merge_bytes(WordW'(xcfg_q.graph), pwdata_i, byte_mask);
     weight_bank_word = merge_bytes(WordW'(xcfg_q.weight_bank), pwdata_i, byte_mask);
+    flags_word = merge_bytes(WordW'(xcfg_q.flags), pwdata_i, byte_mask);
   end
 
   // ===========================================================================
@@ -427,6 +431,7 @@ module sbq_regs #(
         end
         AddrGraph: xcfg_d.graph = sbq_pkg::graph_e'(graph_word[0]);
         AddrWeightBank: xcfg_d.weight_bank = weight_bank_word[0];
+        AddrFlags: xcfg_d.flags = flags_word[0];
         default: ;
       endcase
     end

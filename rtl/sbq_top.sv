@@ -17,6 +17,7 @@ module sbq_top #(
     output logic                      s_axis_syn_tready,
     input  logic [sbq_pkg::DataW-1:0] s_axis_syn_tdata,
     input  logic                      s_axis_syn_tlast,
+    input  logic                      s_axis_syn_tuser,
     // commit stream
     output logic                      m_axis_cmt_tvalid,
     input  logic                      m_axis_cmt_tready,
@@ -288,6 +289,7 @@ module sbq_top #(
       .s_axis_tready_o(syn_tready),
       .s_axis_tdata_i (s_axis_syn_tdata),
       .s_axis_tlast_i (s_axis_syn_tlast),
+      .s_axis_tuser_i (s_axis_syn_tuser),
       .cycle_i        (cycle),
       .xcfg_i         (xcfg_core_q),
       .apb_fence_i    (apb_fence),

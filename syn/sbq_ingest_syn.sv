@@ -13,6 +13,7 @@ module sbq_ingest_syn (
     s_axis_tready_o,
     s_axis_tdata_i,
     s_axis_tlast_i,
+    s_axis_tuser_i,
     cycle_i,
     xcfg_i,
     apb_fence_i,
@@ -51,6 +52,7 @@ module sbq_ingest_syn (
   output logic s_axis_tready_o;
   input logic [sbq_pkg::DataW-1:0] s_axis_tdata_i;
   input logic s_axis_tlast_i;
+  input logic s_axis_tuser_i;
   input logic [sbq_pkg::CycleW-1:0] cycle_i;
   input sbq_pkg::xcfg_t xcfg_i;
   input logic apb_fence_i;
@@ -86,6 +88,7 @@ module sbq_ingest_syn (
       .s_axis_tready_o(s_axis_tready_o),
       .s_axis_tdata_i (s_axis_tdata_i),
       .s_axis_tlast_i (s_axis_tlast_i),
+      .s_axis_tuser_i (s_axis_tuser_i),
       .cycle_i        (cycle_i),
       .xcfg_i         (xcfg_i),
       .apb_fence_i    (apb_fence_i),

@@ -18,7 +18,10 @@ module sbq_ingest_cover (
     input logic pkt_first_i,
     input logic close_hold_i,
     input logic header_hold_i,
-    input logic valid_i
+    input logic valid_i,
+    input logic stray_fire_i,
+    input logic stray_i,
+    input logic marked_i
 );
 
   // ===========================================================================
@@ -35,6 +38,9 @@ module sbq_ingest_cover (
   logic abort_gap;
   logic abort_header_last;
   logic abort_payload_length;
+  logic stray_drop;
+  logic stray_run;
+  logic marked_payload;
 
   assign drop_idle            = hdr_fire_i && !active_i && !hdr_zero_i;
   assign drop_round0_end      = hdr_fire_i && hdr_zero_i && hdr_end_i;
@@ -46,6 +52,9 @@ module sbq_ingest_cover (
   assign abort_gap            = hdr_fire_i && active_i && !hdr_zero_i && !hdr_next_i && !hdr_dup_i;
   assign abort_header_last    = hdr_fire_i && active_i && !hdr_zero_i && hdr_next_i && tlast_i;
   assign abort_payload_length = pay_fire_i && length_error_i && !pkt_first_i;
+  assign stray_drop           = stray_fire_i && !stray_i;
+  assign stray_run            = stray_fire_i && stray_i;
+  assign marked_payload       = pay_fire_i && marked_i;
 
   covergroup cg_ingest_error;
     option.per_instance = 0;
@@ -59,6 +68,9 @@ module sbq_ingest_cover (
     cp_abort_gap: coverpoint abort_gap {bins hit = {1};}
     cp_abort_header_last: coverpoint abort_header_last {bins hit = {1};}
     cp_abort_payload_length: coverpoint abort_payload_length {bins hit = {1};}
+    cp_stray_drop: coverpoint stray_drop {bins hit = {1};}
+    cp_stray_run: coverpoint stray_run {bins hit = {1};}
+    cp_marked_payload: coverpoint marked_payload {bins hit = {1};}
   endgroup
 
   // ===========================================================================
@@ -75,7 +87,7 @@ module sbq_ingest_cover (
   cg_ingest_hold  hold_cg = new();
 
   always @(posedge clk_i) begin
-    if (rst_ni && (hdr_fire_i || pay_fire_i)) error_cg.sample();
+    if (rst_ni && (hdr_fire_i || pay_fire_i || stray_fire_i)) error_cg.sample();
     if (rst_ni && valid_i) hold_cg.sample();
   end
 
@@ -97,5 +109,8 @@ bind sbq_ingest sbq_ingest_cover u_ingest_cover (
     .pkt_first_i   (pkt_first_q),
     .close_hold_i  (close_hold),
     .header_hold_i (header_hold),
-    .valid_i       (s_axis_tvalid_i)
+    .valid_i       (s_axis_tvalid_i),
+    .stray_fire_i  (stray_fire),
+    .stray_i       (stray_q),
+    .marked_i      (marked)
 );

@@ -5,8 +5,9 @@
 `include "sbq_typedef.svh"
 
 module sbq_ingest_tb #(
-    parameter int unsigned DMax       = 11,
-    parameter int unsigned NumEngines = 4
+    parameter int unsigned DMax        = 11,
+    parameter int unsigned NumEngines  = 4,
+    parameter bit          DecodeFlags = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,6 +16,7 @@ module sbq_ingest_tb #(
     output logic                      s_axis_tready_o,
     input  logic [sbq_pkg::DataW-1:0] s_axis_tdata_i,
     input  logic                      s_axis_tlast_i,
+    input  logic                      s_axis_tuser_i,
 
     // free-running cycle counter, loaded once by the test
     input logic                         cycle_load_i,
@@ -28,6 +30,7 @@ module sbq_ingest_tb #(
     input logic [ sbq_pkg::BudgetW-1:0] cfg_budget_i,
     input logic                         cfg_init_basis_i,
     input logic                         cfg_readout_basis_i,
+    input logic                         cfg_flags_i,
     // fence, engines ready, rb free, win free, rel freed, spacing ok from bit 0
     input logic [                  5:0] ctrl_i,
     // wide enough for every build, upper bits unused
@@ -90,6 +93,7 @@ module sbq_ingest_tb #(
 
   assign query_o            = query_q[1];
 
+  assign xcfg.flags         = cfg_flags_i;
   assign xcfg.graph         = sbq_pkg::GraphPhen;
   assign xcfg.weight_bank   = 1'b0;
   assign xcfg.d             = cfg_d_i;
@@ -104,6 +108,7 @@ module sbq_ingest_tb #(
 
   sbq_ingest #(
       .Cfg        (Cfg),
+      .DecodeFlags(DecodeFlags),
       .rb_wr_t    (rb_wr_t),
       .round_evt_t(round_evt_t)
   ) u_ingest (
@@ -113,6 +118,7 @@ module sbq_ingest_tb #(
       .s_axis_tready_o(s_axis_tready),
       .s_axis_tdata_i (s_axis_tdata_i),
       .s_axis_tlast_i (s_axis_tlast_i),
+      .s_axis_tuser_i (s_axis_tuser_i),
       .cycle_i        (cycle_q),
       .xcfg_i         (xcfg),
       .apb_fence_i    (ctrl_i[0]),

@@ -38,6 +38,7 @@ module sbq_regs_tb #(
     output logic                         cfg_readout_basis_o,
     output logic                         cfg_graph_o,
     output logic                         cfg_weight_bank_o,
+    output logic                         cfg_flags_o,
 
     output logic [NumEngines-1:0] eng_en_o,
     output logic [NumEngines-1:0] retire_o,
@@ -157,5 +158,6 @@ module sbq_regs_tb #(
   assign cfg_readout_basis_o = xcfg.readout_basis;
   assign cfg_graph_o         = xcfg.graph;
   assign cfg_weight_bank_o   = xcfg.weight_bank;
+  assign cfg_flags_o         = xcfg.flags;
 
 endmodule

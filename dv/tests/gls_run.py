@@ -53,6 +53,7 @@ class NetlistBench(Bench):
         dut.s_axis_syn_tvalid.value = 0
         dut.s_axis_syn_tdata.value = 0
         dut.s_axis_syn_tlast.value = 0
+        dut.s_axis_syn_tuser.value = 0
         dut.m_axis_cmt_tready.value = 1
         dut.psel_i.value = 0
         dut.penable_i.value = 0

@@ -56,7 +56,7 @@ REG = {
     "CNT_MISMATCH": 0x054, "CNT_LATE": 0x058, "CNT_ABORT": 0x05C,
     "CNT_DROP": 0x060, "LAST_ERR": 0x070, "GRAPH": 0x074,
     "WEIGHT_BANK": 0x078, "WT_ADDR": 0x07C, "WT_DATA": 0x080,
-    "WT_STATE": 0x084,
+    "WT_STATE": 0x084, "FLAGS": 0x088,
 }
 ID_VALUE = 0x5342_5101
 STATUS_BIT = {"abort": 0, "drop": 1, "reject": 2, "overflow": 3,
@@ -82,13 +82,13 @@ class RegShadow:
             "DIST": dist, "WINDOW": (dist << 8) | dist, "LATENCY": 10_560,
             "BUDGET": 5_000, "WEIGHT": 0x0202, "BASIS": 0,
             "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0, "GRAPH": 0,
-            "WEIGHT_BANK": 0,
+            "WEIGHT_BANK": 0, "FLAGS": 0,
         }
         self.masks = {
             "DIST": 0x1F, "WINDOW": 0x1F1F, "LATENCY": 0xF_FFFF,
             "BUDGET": 0xFFFF, "WEIGHT": 0x0F0F, "BASIS": 0x3,
             "ENG_EN": (1 << engines) - 1, "IRQ_EN": 0x1FF, "GRAPH": 0x1,
-            "WEIGHT_BANK": 0x1,
+            "WEIGHT_BANK": 0x1, "FLAGS": 0x1,
         }
         self.names = {REG[n]: n for n in self.defaults}
         self.history = []
@@ -127,7 +127,7 @@ class RegShadow:
                     w_time=(v["WEIGHT"] >> 8) & 0xF, latency=v["LATENCY"],
                     budget=v["BUDGET"], init_basis=v["BASIS"] & 1,
                     readout_basis=(v["BASIS"] >> 1) & 1, graph=v["GRAPH"],
-                    weight_bank=v["WEIGHT_BANK"])
+                    weight_bank=v["WEIGHT_BANK"], flags=v["FLAGS"])
 
 
 def config_writes(xcfg):
@@ -164,11 +164,17 @@ class Packet:
     tag: object = None
     label: str = ""
     accepted: list = field(default_factory=list)
+    markers: list = None    # s_axis_syn_tuser[0] per beat, header only if None
 
     def last(self, n):
         if self.lasts is None:
             return int(n == len(self.beats) - 1)
         return self.lasts[n]
+
+    def marker(self, n):
+        if self.markers is None:
+            return int(n == 0)
+        return self.markers[n]
 
 
 @dataclass
@@ -254,14 +260,17 @@ class SynDriver:
             packet = self.packet
             dut.s_axis_syn_tdata.value = packet.beats[self.index]
             dut.s_axis_syn_tlast.value = packet.last(self.index)
+            dut.s_axis_syn_tuser.value = packet.marker(self.index)
             dut.s_axis_syn_tvalid.value = 1
         else:
             dut.s_axis_syn_tvalid.value = 0
             dut.s_axis_syn_tdata.value = self.rng.getrandbits(64)
             dut.s_axis_syn_tlast.value = self.rng.getrandbits(1)
+            dut.s_axis_syn_tuser.value = self.rng.getrandbits(1)
 
     def sample(self, k, tready):
-        """Returns (beat, last, packet, index) of a beat accepted at edge k."""
+        """Returns (beat, last, marker, packet, index) of a beat accepted
+        at edge k."""
         if not (self.valid and tready):
             return None
         packet = self.packet
@@ -272,7 +281,7 @@ class SynDriver:
         if self.index == len(packet.beats):
             self.sent.append(packet)
             self.packet = None
-        return packet.beats[n], packet.last(n), packet, n
+        return packet.beats[n], packet.last(n), packet.marker(n), packet, n
 
 
 # =============================================================================
@@ -841,6 +850,7 @@ class Bench:
         dut.s_axis_syn_tvalid.value = 0
         dut.s_axis_syn_tdata.value = 0
         dut.s_axis_syn_tlast.value = 0
+        dut.s_axis_syn_tuser.value = 0
         dut.m_axis_cmt_tready.value = 1
         dut.psel_i.value = 0
         dut.penable_i.value = 0
@@ -1012,7 +1022,12 @@ class Bench:
         return op
 
     async def configure(self, xcfg):
-        for addr, data in config_writes(xcfg):
+        writes = config_writes(xcfg)
+        # FLAGS is written only where it changes, so that benches without
+        # flags make the transfers they always made
+        if xcfg.flags or self.regs.values["FLAGS"]:
+            writes.append((REG["FLAGS"], xcfg.flags))
+        for addr, data in writes:
             op = await self.access(addr, True, data)
             if op.err:
                 self.fail(f"configuration write 0x{addr:03x} answered "
@@ -1020,7 +1035,7 @@ class Bench:
         got = self.regs.xcfg()
         if got != xcfg:
             self.fail(f"register shadow {got} differs from {xcfg}")
-        for addr, data in config_writes(xcfg):
+        for addr, data in writes:
             op = await self.access(addr)
             if op.rdata != data:
                 self.fail(f"register 0x{addr:03x} reads 0x{op.rdata:x}, "
@@ -1278,17 +1293,18 @@ class Bench:
             self.sb.core_rise(k)
             self.sink.cut()
 
-    def _accept(self, k, beat, last, packet, index):
+    def _accept(self, k, beat, last, marker, packet, index):
         if self.pin_level["core"] == 0:
             if k > self.last_fall["core"] + RESET_GRACE:
                 self.fail("syndrome beat accepted during a core reset")
             return
-        header = not self.stream.in_packet
+        header = not self.stream.in_packet and marker
         if header and (beat & ROUND_MASK) == 0 and self.apb_fenced(k):
             self.fail("round-0 header admitted while the register file is "
                       "in reset or fenced")
         events = self.stream.beat(beat, last, k,
-                                  lambda: self.regs.xcfg(k), packet.tag)
+                                  lambda: self.regs.xcfg(k), packet.tag,
+                                  marker=marker)
         for event in events:
             self.events.append(event)
             if event.kind != "epoch":

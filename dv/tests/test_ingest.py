@@ -72,8 +72,9 @@ def scaled_config(d, init="X", readout="X", c=None, u=None):
                 init=init, ro=readout)
 
 
-def config_valid(cfg, dmax):
+def config_valid(cfg, dmax, decode_flags=False):
     return (cfg["d"] % 2 == 1 and 3 <= cfg["d"] <= dmax
+            and (not cfg.get("flags") or decode_flags)
             and 1 <= cfg["c"] <= dmax and 1 <= cfg["u"] <= dmax
             and cfg["ws"] >= 1 and cfg["wt"] >= 1 and cfg["B"] >= BUDGET_MIN
             and cfg["L"] >= 2 * cfg["B"] + TAIL)
@@ -86,7 +87,8 @@ def pack_xcfg(cfg):
         value = (value << width) | cfg[field]
     value = (value << 1) | (cfg["init"] == "Z")
     value = (value << 1) | (cfg["ro"] == "Z")
-    return value
+    # graph and weight bank are 0 in this bench, and flags leads them
+    return value | (cfg.get("flags", 0) << 63)
 
 
 # =============================================================================
@@ -150,14 +152,22 @@ def header_word(index, end, stamp):
     return (index & ROUND_MASK) | (end << 15) | ((stamp & STAMP_MASK) << 16)
 
 
+def beats_of(words):
+    """(data, tlast, marker) of each beat of a packet. Beats written as
+    (data, tlast) by a test carry no marker."""
+    return [(w, k == len(words) - 1, int(k == 0)) for k, w in enumerate(words)]
+
+
 def round_packet(index, stamp, ancilla_bits):
-    words = [header_word(index, 0, stamp)] + bits_to_beats(ancilla_bits)
-    return [(w, k == len(words) - 1) for k, w in enumerate(words)]
+    return beats_of([header_word(index, 0, stamp)] + bits_to_beats(ancilla_bits))
 
 
 def closing_packet(index, stamp, data_bits):
-    words = [header_word(index, 1, stamp)] + bits_to_beats(data_bits)
-    return [(w, k == len(words) - 1) for k, w in enumerate(words)]
+    return beats_of([header_word(index, 1, stamp)] + bits_to_beats(data_bits))
+
+
+def unmarked(packet):
+    return [(data, last, 0) for data, last, *_ in packet]
 
 
 # =============================================================================
@@ -167,8 +177,9 @@ def closing_packet(index, stamp, data_bits):
 class Model:
     """Processes accepted beats in order and predicts every output."""
 
-    def __init__(self, dmax):
+    def __init__(self, dmax, decode_flags=False):
         self.dmax = dmax
+        self.decode_flags = decode_flags
         self.ring = 7 * dmax
         self.gap = release_gap(dmax)
         self.exp_rounds = []
@@ -181,6 +192,7 @@ class Model:
 
     def reset(self):
         self.state = "hdr"
+        self.stray = False
         self.active = False
         self.xcfg = None
         self.prev_round = 0
@@ -199,14 +211,17 @@ class Model:
         period = self.xcfg["c"] + self.xcfg["u"]
         return count % period
 
-    def classify(self, data, last):
-        """(is_header, fixes_close, round index) of the beat offered now."""
+    def classify(self, data, last, marker):
+        """(is_header, fixes_close, round index) of the beat offered now. A
+        beat without the marker at a header position has no index."""
         if self.state == "hdr":
+            if not marker:
+                return True, False, None
             index = data & ROUND_MASK
             fixes = self.active and (index == 0 or index != self.next_round or last)
             return True, fixes, index
         if self.state == "pay":
-            error = last != (len(self.pkt["beats"]) == self.pkt["n"] - 1)
+            error = bool(marker) or last != (len(self.pkt["beats"]) == self.pkt["n"] - 1)
             epoch_close = (not self.pkt["closing"] and
                            self.phase(self.pkt["count"]) == self.xcfg["c"] + self.xcfg["u"] - 1)
             fixes = self.active and (error or (last and (self.pkt["closing"] or epoch_close)))
@@ -235,16 +250,22 @@ class Model:
         self.active = False
         self.pending_event = True
 
-    def accept(self, cycle, data, last, xcfg_in):
-        is_header, fixes, _ = self.classify(data, last)
+    def accept(self, cycle, data, last, marker, xcfg_in):
+        is_header, fixes, _ = self.classify(data, last, marker)
         if fixes:
             self.own = [(k, s) for k, s in self.own if s >= cycle]
             self.own.append((cycle, cycle + self.xcfg["L"]))
             self.closes_open[(self.base + cycle) & CYCLE_MASK] = cycle + self.xcfg["L"]
-        if is_header:
+        if is_header and not marker:
+            # a run of unmarked beats is one dropped packet
+            if not self.stray:
+                self.stat(cycle, "drop")
+            self.stray = not last
+        elif is_header:
+            self.stray = False
             self.accept_header(cycle, data, last, xcfg_in)
         elif self.state == "pay":
-            self.accept_payload(cycle, data, last)
+            self.accept_payload(cycle, data, last, marker)
         elif last:
             self.state = "hdr"
 
@@ -270,7 +291,7 @@ class Model:
             self.xcfg = dict(xcfg_in)
             if end:
                 self.stat(cycle, "drop")
-            elif not config_valid(xcfg_in, self.dmax):
+            elif not config_valid(xcfg_in, self.dmax, self.decode_flags):
                 self.stat(cycle, "reject")
             elif last:
                 self.stat(cycle, "drop")
@@ -286,11 +307,11 @@ class Model:
         else:
             self.state = "hdr" if last else "drop"
 
-    def accept_payload(self, cycle, data, last):
+    def accept_payload(self, cycle, data, last, marker):
         pkt = self.pkt
         expected_last = len(pkt["beats"]) == pkt["n"] - 1
         pkt["beats"].append(data)
-        if last and expected_last:
+        if last and expected_last and not marker:
             self.state = "hdr"
             if pkt["first"]:
                 self.stat(cycle, "start")
@@ -300,7 +321,7 @@ class Model:
                 self.active = False
             self.unpack(cycle, pkt)
             return
-        if last != expected_last:
+        if marker or last != expected_last:
             if pkt["first"]:
                 self.stat(cycle, "drop")
             else:
@@ -429,7 +450,7 @@ class Env:
     # ---- helpers used by the tests --------------------------------------------
 
     def send(self, packet):
-        self.queue.extend(packet)
+        self.queue.extend((beat + (0,))[:3] for beat in packet)
 
     async def cycles(self, n):
         for _ in range(n):
@@ -483,11 +504,13 @@ class Env:
             self.write("s_axis_tvalid_i", 1)
             self.write("s_axis_tdata_i", self.offer[0])
             self.write("s_axis_tlast_i", int(self.offer[1]))
+            self.write("s_axis_tuser_i", int(self.offer[2]))
         else:
             self.write("s_axis_tvalid_i", 0)
             if self.rng.random() < 0.1:
                 self.write("s_axis_tdata_i", self.rng.getrandbits(64))
                 self.write("s_axis_tlast_i", self.rng.getrandbits(1))
+                self.write("s_axis_tuser_i", self.rng.getrandbits(1))
         self.write("cycle_load_i", int(self.cycle == 1))
         self.write("cycle_base_i", (self.base + 2) & CYCLE_MASK)
         cfg = self.cfg
@@ -500,6 +523,7 @@ class Env:
         self.write("cfg_budget_i", cfg["B"])
         self.write("cfg_init_basis_i", int(cfg["init"] == "Z"))
         self.write("cfg_readout_basis_i", int(cfg["ro"] == "Z"))
+        self.write("cfg_flags_i", cfg.get("flags", 0))
         self.freed = 0
         if self.table and not self.rst:
             self.table.sort()
@@ -553,8 +577,8 @@ class Env:
         # admission rules
         is_header = False
         if tvalid:
-            data, last = self.offer
-            is_header, fixes, index = m.classify(data, last)
+            data, last, marker = self.offer
+            is_header, fixes, index = m.classify(data, last, marker)
             reasons = []
             if not self.scrubbed:
                 reasons.append("scrub")
@@ -611,12 +635,12 @@ class Env:
 
         # acceptance
         if tvalid and tready:
-            data, last = self.offer
-            _, fixes, _ = m.classify(data, last)
+            data, last, marker = self.offer
+            _, fixes, _ = m.classify(data, last, marker)
             if fixes:
                 self.check_query(c)
             self.accepted.append((c, data, last, fixes))
-            m.accept(c, data, last, self.cfg)
+            m.accept(c, data, last, marker, self.cfg)
             self.offer = None
             self.credit -= int(fixes)
             # a planned free, a number of cycles after the n-th closing beat
@@ -915,7 +939,7 @@ async def test_header_errors(dut):
     await case(packets, "abort_gap")
     # header-only packet during an experiment
     exp, packets = exp_with([0, 1])
-    packets.append([(header_word(2, 0, 7), True)])
+    packets.append([(header_word(2, 0, 7), True, 1)])
     await case(packets, "abort_length")
     # early tlast and missing tlast
     for mode in ("early", "missing"):
@@ -956,6 +980,138 @@ async def test_header_errors(dut):
         await case([exp.round(), exp.round(), exp.closing()], "start")
     env.check()
     assert len(env.stats("start")) >= 9
+
+
+@cocotb.test()
+async def test_header_marker(dut):
+    """Beats without the header marker where a header is expected are
+    dropped as one packet per run, and a marked beat inside a packet is a
+    length error."""
+    env = await start(dut, 20)
+    await env.cycles(10)
+    d = min(11, dmax())
+    cfg = scaled_config(d)
+    env.cfg = cfg
+    m = env.model
+
+    async def drops_of(packets):
+        before = len(env.stats("drop"))
+        for packet in packets:
+            env.send(packet)
+        await env.drain()
+        return len(env.stats("drop")) - before
+
+    # outside an experiment: a run ends with its tlast or at a marked beat
+    stray = unmarked(Experiment(env, cfg).round())
+    assert await drops_of([stray]) == 1
+    assert await drops_of([stray, stray]) == 2
+    late = Experiment(env, cfg, first_index=5)
+    assert await drops_of([stray[:1], stray[:1], late.round(), stray]) == 3
+    assert not m.active
+
+    # inside an experiment: no abort, and the next marked round continues it
+    exp = Experiment(env, cfg)
+    env.send(exp.round())
+    env.send(exp.round())
+    other = Experiment(env, cfg, first_index=exp.index)
+    assert await drops_of([unmarked(other.round()), exp.round()]) == 1
+    assert await drops_of([unmarked(other.round())[:1] * 3, exp.round()]) == 1
+    assert await drops_of([unmarked(other.round())[1:], exp.round()]) == 1
+    assert m.active and not [n for n in ABORTS if env.stats(n)]
+
+    # unmarked beats right after an epoch-closing tlast, with the spacing
+    # answer negative: they wait at most their first cycle
+    while exp.index % (cfg["c"] + cfg["u"]) != 0:
+        env.send(exp.round())
+    await env.drain(extra=0)
+    env.spacing_ok = 0.3
+    for _ in range(4):
+        env.send(unmarked(other.round())[:2])
+    env.send(exp.round())
+    await env.drain()
+    env.spacing_ok = True
+    assert m.active and not [n for n in ABORTS if env.stats(n)]
+
+    # a marked payload beat: abort in an experiment, with or without tlast
+    beats = 1 + round_payload_beats(d)
+    for cut in (1, beats - 1):
+        packet = exp.round()
+        bad = packet[:cut] + [(packet[cut][0], packet[cut][1], 1)] + packet[cut + 1:]
+        before = len(env.stats("abort_length"))
+        env.send(bad)
+        env.send(exp.round())
+        await env.drain()
+        assert len(env.stats("abort_length")) == before + 1
+        assert not m.active
+        exp = Experiment(env, cfg)
+        env.send(exp.round())
+        env.send(exp.round())
+        await env.drain()
+        assert m.active
+
+    # a marked beat inside round 0 is a drop, and inside a dropped packet it
+    # only continues the drop
+    first = Experiment(env, cfg)
+    packet = first.round()
+    assert await drops_of([packet[:1] + [(0, False, 1), (0, True, 0)]]) == 1
+    assert not m.active
+    ignored = Experiment(env, cfg, first_index=5).round()
+    assert await drops_of([ignored[:1] + [(0, False, 1)] + ignored[1:]]) == 1
+    await run_experiment(env, cfg, 2)
+    await env.drain()
+    env.check()
+    assert not m.active and len(env.stats("start")) == 4
+
+
+@cocotb.test()
+async def test_flags_reject(dut):
+    """A round 0 with FLAGS set is an invalid configuration while the build
+    does not decode flags, and FLAGS is latched at round 0 with the rest."""
+    env = await start(dut, 21)
+    d = min(11, dmax())
+    cfg = scaled_config(d)
+    m = env.model
+    flagged = dict(cfg, flags=1)
+
+    # rejected at its header, whatever its length, and no experiment
+    env.cfg = flagged
+    exp = Experiment(env, cfg)
+    before = len(env.stats("reject"))
+    env.send(exp.round())
+    env.send(exp.round())
+    env.send([(header_word(0, 0, 3), True, 1)])
+    await env.drain()
+    assert len(env.stats("reject")) == before + 2 and not m.active
+    assert not env.stats("start")
+
+    # a round 0 with the end flag is a drop, not a reject
+    exp = Experiment(env, cfg)
+    before = len(env.stats("drop"))
+    env.send(exp.closing())
+    await env.drain()
+    assert len(env.stats("drop")) == before + 1
+
+    # FLAGS set in the shadow after round 0 changes nothing of the running
+    # experiment, and the next round 0 is rejected and aborts it
+    env.cfg = cfg
+    exp = Experiment(env, cfg)
+    env.send(exp.round())
+    await env.drain()
+    env.cfg = flagged
+    for _ in range(3):
+        env.send(exp.round())
+    await env.drain()
+    assert m.active and m.exp_events[-1]["xcfg"] == pack_xcfg(cfg)
+    before = len(env.stats("reject"))
+    env.send(Experiment(env, cfg).round())
+    await env.drain()
+    assert len(env.stats("reject")) == before + 1
+    assert len(env.stats("abort_restart")) == 1 and not m.active
+    env.cfg = cfg
+    await run_experiment(env, cfg, 2)
+    await env.drain()
+    env.check()
+    assert len(env.stats("start")) == 2
 
 
 @cocotb.test()
@@ -1129,19 +1285,22 @@ async def test_reset_tail(dut):
     env.send(exp.round())
     await env.drain()
     # reset after the header and one payload beat; the tail looks like round 0
+    # and carries no marker
     packet = exp.round()
-    tail = [((w & ~0xFFFF) if k else w, last) for k, (w, last) in enumerate(packet)]
+    tail = [((w & ~0xFFFF) if k else w, last, user)
+            for k, (w, last, user) in enumerate(packet)]
     env.send(tail[:2])
     await env.drain(extra=2)
     env.engines_ready = False
     await env.reset()
     env.send(tail[2:] if len(tail) > 2 else [(0, True)])
-    env.send([(0, False), (0, True)])
+    env.send([(0, False, 1), (0, True, 0)])
     await env.cycles(30)
     env.engines_ready = True
     await env.drain()
     assert not env.model.active and not int(dut.flags_o.value) >> 10 & 1
     assert not env.stats("start")[1:]
+    assert len(env.stats("drop")) == 2
     # round 0 in the first cycle after reset, engines already ready
     await env.reset()
     reset_end = env.cycle
@@ -1243,9 +1402,10 @@ def test_ingest_dmax11():
 
 def test_ingest_dmax17():
     run_build(17, ["test_rounds_random", "test_header_errors", "test_reset_tail",
-                   "test_reset_midtraffic"])
+                   "test_reset_midtraffic", "test_header_marker"])
 
 
 def test_ingest_dmax3():
     run_build(3, ["test_rounds_random", "test_round0_bases", "test_closing_readout",
-                  "test_admission_holds", "test_release_room", "test_index_wrap"])
+                  "test_admission_holds", "test_release_room", "test_index_wrap",
+                  "test_header_marker", "test_flags_reject"])

@@ -68,6 +68,7 @@ OFFSETS = {
     "WT_ADDR": 0x07C,
     "WT_DATA": 0x080,
     "WT_STATE": 0x084,
+    "FLAGS": 0x088,
 }
 NAMES = {offset: name for name, offset in OFFSETS.items()}
 
@@ -90,11 +91,11 @@ ACCESS = {
     "STATUS": "W1C", "IRQ_EN": "RW", "LIVE": "RO", "CNT_CLEAR": "WO",
     **{name: "RO" for name in COUNTERS},
     "LAST_ERR": "RO", "GRAPH": "RW", "WEIGHT_BANK": "RW", "WT_ADDR": "RW",
-    "WT_DATA": "RW", "WT_STATE": "RO",
+    "WT_DATA": "RW", "WT_STATE": "RO", "FLAGS": "RW",
 }
 
 RW_REGS = ["DIST", "WINDOW", "LATENCY", "BUDGET", "WEIGHT", "BASIS", "ENG_EN",
-           "IRQ_EN", "GRAPH", "WEIGHT_BANK", "WT_ADDR"]
+           "IRQ_EN", "GRAPH", "WEIGHT_BANK", "WT_ADDR", "FLAGS"]
 
 
 def record_beats(d):
@@ -125,12 +126,14 @@ class RegModel:
             "BUDGET": 0xFFFF, "WEIGHT": 0x0F0F, "BASIS": 0x3,
             "ENG_EN": self.eng_mask, "IRQ_EN": STATUS_MASK,
             "GRAPH": 0x1, "WEIGHT_BANK": 0x1, "WT_ADDR": 0x7FF,
+            "FLAGS": 0x1,
         }
         self.rw_reset = {
             "DIST": dist, "WINDOW": (dist << 8) | dist,
             "LATENCY": LATENCY_RESET, "BUDGET": BUDGET_RESET,
             "WEIGHT": WEIGHT_RESET, "BASIS": 0, "ENG_EN": self.eng_mask,
             "IRQ_EN": 0, "GRAPH": 0, "WEIGHT_BANK": 0, "WT_ADDR": 0,
+            "FLAGS": 0,
         }
         self.build = d_max | (engines << 8) | (record_beats(d_max) << 16)
         self.reset()
@@ -227,6 +230,7 @@ class RegModel:
             "cfg_readout_basis_o": (basis >> 1) & 1,
             "cfg_graph_o": self.rw["GRAPH"],
             "cfg_weight_bank_o": self.rw["WEIGHT_BANK"],
+            "cfg_flags_o": self.rw["FLAGS"],
         }
 
 
@@ -585,9 +589,10 @@ async def test_unmapped(dut):
         await bench.write(OFFSETS[name], 0x5A5A_5A5A)
     snapshot = {name: model.read(OFFSETS[name], QUIET_HW)[0] for name in LOCKSTEP}
 
-    unmapped = [0x064, 0x068, 0x06C, 0x088, 0x08C, 0x0FC, 0x100, 0x400, 0x800,
-                0xFFC, 0x001, 0x002, 0x003, 0x009, 0x00A, 0x033, 0x071, 0x081]
-    unmapped += [bench.rng.randrange(0x088, 0x1000) for _ in range(40)]
+    unmapped = [0x064, 0x068, 0x06C, 0x08C, 0x090, 0x0FC, 0x100, 0x400, 0x800,
+                0xFFC, 0x001, 0x002, 0x003, 0x009, 0x00A, 0x033, 0x071, 0x081,
+                0x089, 0x08A, 0x08B]
+    unmapped += [bench.rng.randrange(0x08C, 0x1000) for _ in range(40)]
     for addr in unmapped:
         read = await bench.read(addr)
         assert read.err and read.rdata == 0, f"0x{addr:03x}"

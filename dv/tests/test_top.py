@@ -645,7 +645,8 @@ async def test_core_reset(dut):
     # first cycle after the reset: an access, the tail and the next round 0
     read_id = bench.apb_submit(REG["ID"], at=rise)
     read_dist = bench.apb_submit(REG["DIST"], at=rise)
-    tail = Packet(tail_beats, at=rise, tag=victim.tag, label="tail")
+    tail = Packet(tail_beats, at=rise, tag=victim.tag, label="tail",
+                  markers=[0] * len(tail_beats))
     bench.send([tail], start=0)
     fresh = generate(d, 3 * d + 1, 0.02, seed=bench.seed + 1)
     bench.send_experiment(fresh, xcfg, start=rise + 1)

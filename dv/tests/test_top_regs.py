@@ -45,12 +45,13 @@ ACCESS = {
     "ENG_READY": "RO", "STATUS": "W1C", "IRQ_EN": "RW", "LIVE": "RO",
     "CNT_CLEAR": "WO", **{name: "RO" for name in COUNTERS},
     "LAST_ERR": "RO", "GRAPH": "RW", "WEIGHT_BANK": "RW", "WT_ADDR": "RW",
-    "WT_DATA": "RW", "WT_STATE": "RO",
+    "WT_DATA": "RW", "WT_STATE": "RO", "FLAGS": "RW",
 }
 FIELDS = {
     "DIST": 0x1F, "WINDOW": 0x1F1F, "LATENCY": 0xF_FFFF, "BUDGET": 0xFFFF,
     "WEIGHT": 0x0F0F, "BASIS": 0x3, "ENG_EN": ENGINE_MASK,
     "IRQ_EN": STATUS_ALL, "GRAPH": 0x1, "WEIGHT_BANK": 0x1, "WT_ADDR": 0x7FF,
+    "FLAGS": 0x1,
 }
 TABLE_FIELDS = {"WT_DATA": WORD}
 CONFIG = ["DIST", "WINDOW", "LATENCY", "BUDGET", "WEIGHT", "BASIS"]

@@ -53,9 +53,9 @@ class ModeCfg(XCfg):
     round 0 that latched it, which stands for the bank's loaded state."""
     table_ok: bool = True
 
-    def valid(self, d_max):
+    def valid(self, d_max, flags_decode=None):
         return XCfg.valid(dataclasses.replace(self, bank_loaded=self.table_ok),
-                          d_max)
+                          d_max, flags_decode)
 
 
 class TableShadow(RegShadow):
@@ -180,8 +180,8 @@ class TableBench(Bench):
 
     # ------------------------------------------------------------ round 0
 
-    def _accept(self, k, beat, last, packet, index):
-        header = not self.stream.in_packet
+    def _accept(self, k, beat, last, marker, packet, index):
+        header = not self.stream.in_packet and marker
         end = (beat >> 15) & 1
         if self.pin_level["core"] and header and \
                 (beat & ROUND_MASK) == 0 and not end and not last:
@@ -208,7 +208,7 @@ class TableBench(Bench):
         elif header:
             self.latched_packet = None
         first = len(self.events)
-        super()._accept(k, beat, last, packet, index)
+        super()._accept(k, beat, last, marker, packet, index)
         for event in self.events[first:]:
             # a latched round-0 packet that fails its length check gives
             # its bank back in that beat's cycle
@@ -348,7 +348,7 @@ async def test_table_registers(dut):
     expect(bench, "WT_STATE after writes", await state(bench), 0)
 
     # unaligned and unmapped addresses around the table
-    for addr in [WT_ADDR + 1, WT_DATA + 2, WT_STATE + 3, WT_STATE + 4]:
+    for addr in [WT_ADDR + 1, WT_DATA + 2, WT_STATE + 3, WT_STATE + 8]:
         for write in (False, True):
             op = bench.apb_submit(addr, write, 0x1111_1111)
             await op.event.wait()

@@ -191,10 +191,7 @@ larger need its dispatch; the stuck growth node is not retired within 20
 windows; and the two-core CI time of this tree, measured only beside
 layouts, was past the 120-minute limit.
 
-Erasure and leakage flags are specified but not built, because no unit
-decodes them yet. The RTL has no `FLAGS` register (an access to 0x088
-completes with `pslverr` and reads 0) and no `s_axis_syn_tuser` input, so it
-parses every beat in a header position as a header. The register tests that
-read the register map from the interface specification (`test_spec_fields`,
-`test_spec_reads_and_reset`, `test_reg_map`) fail until it is added. Once it is, a round 0 with `FLAGS.enable` set is rejected as an
-invalid configuration while `FlagsDecode` of `sbq_pkg` is cleared.
+Erasure and leakage flags are specified but not decoded yet. The `FLAGS`
+register and the header marker `s_axis_syn_tuser` are built, and
+`FlagsDecode` of `sbq_pkg` is cleared, so a round 0 with `FLAGS.enable` set
+is rejected as an invalid configuration.
