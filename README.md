@@ -58,10 +58,11 @@ the registers. `make pnr` passes on the current RTL, unit by unit.
 ## Documents
 
 - Sandbag-QEC interface specification (`doc/interface.rst`): ports, formats,
-  windows, release timing, registers, weight table and resets.
+  flag sections, windows, release timing, registers, weight table and resets.
 - Sandbag-QEC decoding engine reference (`doc/decoder.rst`): the reference
   union-find that the engines implement bit for bit, its step costs, the
-  circuit-level graph and the engine's implementation of it.
+  circuit-level graph and the engine's implementation of it, and erasure and
+  leakage flags.
 - Sandbag-QEC verification report (`doc/verification.rst`): every measured
   figure with its make target and RTL, and what was not run.
 - Sandbag-QEC design review (`doc/design_review.rst`): review findings and
@@ -185,3 +186,8 @@ in its layout by 0.1 ps only; `make soak-top` fails its fault probe and its
 stuck-bit probe; a pick that waits for scrubbing engines for its earliest
 window can, by reading, cost a later-deadline window with a much larger need
 its dispatch; and the stuck growth node is not retired within 20 windows.
+
+Erasure and leakage flags are specified but not decoded yet. The `FLAGS`
+register and the header marker `s_axis_syn_tuser` are built, and
+`FlagsDecode` of `sbq_pkg` is cleared, so a round 0 with `FLAGS.enable` set
+is rejected as an invalid configuration.
