@@ -1166,10 +1166,11 @@ no unit decodes flags.
        flags. A beat without it where a header is expected is dropped, a run
        of such beats counting as one dropped packet, and a marked beat
        inside a packet is a length error.
-     - planned, not yet written: a top-level test with a core reset at every
-       beat of a flagged packet, with ``FLAGS.enable`` and d changed in the
-       shadow registers, and an ingest bench case of marked and unmarked
-       beats in every position
+     - ``test_ingest.py``: ``test_header_marker`` (runs of unmarked beats in
+       and out of experiments, marked payload beats) and
+       ``test_flags_reject``. Planned, not yet written: a top-level test with
+       a core reset at every beat of a flagged packet, with ``FLAGS.enable``
+       and d changed in the shadow registers
    * - E4
      - d = 5 at the scaled ``BUDGET`` of 920. One interior qubit flagged in
        all 15 rounds of an A window makes 15 even two-vertex clusters, whose
