@@ -25,6 +25,9 @@ from model.constants import (  # noqa: E402
 from model.experiment import (  # noqa: E402
     XCfg, StreamModel, epoch_windows, predict_record, residual_syndrome,
     scaled_rates)
+from model.flag_noise import (  # noqa: E402
+    FlagNoiseGenerator, FlagRates)
+from model.flags import closing_section, round_section  # noqa: E402
 from model.noise import NoiseGenerator  # noqa: E402
 from model.record import (  # noqa: E402
     FLAG_DUPLICATED, FLAG_MISMATCH, FLAG_NOT_DECODED,
@@ -205,6 +208,40 @@ def packets_of(exp, period, start=0, gap=0.0, closing=True, label="exp"):
         out.append(Packet(list(exp.packets[n]), at=start + n * period,
                           gap=gap, tag=exp.tag, label=f"{label} {kind}"))
     return out
+
+
+# =============================================================================
+# Flag sections
+# =============================================================================
+
+def add_flag_sections(exp, data=None, measurement=None, readout=()):
+    """Appends a flag section to every packet of an experiment. data and
+    measurement map a round to its flagged data qubits (r, c) and
+    plaquettes (basis, i, j), and readout holds the readout flags (r, c).
+    Error injection repacks a packet without its section, so it must come
+    first."""
+    data = data or {}
+    measurement = measurement or {}
+    for rnd in range(exp.rounds):
+        exp.packets[rnd] = exp.packets[rnd] + round_section(
+            exp.d, data.get(rnd, ()), measurement.get(rnd, ()))
+    exp.packets[exp.rounds] = exp.packets[exp.rounds] + closing_section(
+        exp.d, readout)
+    return exp
+
+
+def generate_flagged(d, rounds, p, q=None, rates=FlagRates(), seed=1,
+                     init_basis=BASIS_X, readout_basis=None, stamp0=None):
+    """A noisy experiment with erasure and leakage flags from the model's
+    flag noise generator."""
+    gen = FlagNoiseGenerator(d, p, q, rates=rates, seed=seed)
+    if stamp0 is None:
+        stamp0 = int(gen.rng.integers(0, 1 << 47))
+    exp = gen.experiment(rounds, init_basis=init_basis,
+                         readout_basis=readout_basis, first_stamp=stamp0,
+                         stamp_step=int(gen.rng.integers(1, 5000)))
+    exp.tag = Tag(exp, seed, p, gen.q)
+    return exp
 
 
 # =============================================================================
