@@ -67,8 +67,9 @@ class CircuitCfg(XCfg):
     round 0 that latched it, which stands for the bank's loaded state."""
     table_ok: bool = True
 
-    def valid(self, d_max):
-        return XCfg.valid(replace(self, bank_loaded=self.table_ok), d_max)
+    def valid(self, d_max, flags_decode=None):
+        return XCfg.valid(replace(self, bank_loaded=self.table_ok), d_max,
+                          flags_decode)
 
 
 class CircuitShadow(RegShadow):

@@ -53,9 +53,9 @@ class ModeCfg(XCfg):
     round 0 that latched it, which stands for the bank's loaded state."""
     table_ok: bool = True
 
-    def valid(self, d_max):
+    def valid(self, d_max, flags_decode=None):
         return XCfg.valid(dataclasses.replace(self, bank_loaded=self.table_ok),
-                          d_max)
+                          d_max, flags_decode)
 
 
 class TableShadow(RegShadow):
