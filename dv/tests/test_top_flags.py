@@ -50,9 +50,10 @@ FLAGS_ADDR = 0x088
 # Pauli rate beside the flags of the random runs
 PAULI_RATE = 0.005
 
-# flag rates of the random runs, a few times those of the decoding sanity run
-# so that most windows take erased edges and growth spreads through them
-RANDOM_RATES = FlagRates(erase=0.02, measure=0.02, leak=0.004)
+# Flag rates of the random runs, twice those of the decoding sanity run, so
+# that most windows take erased edges. At twice these again a third of the
+# circuit-level windows at d = 5 overflow at the scaled BUDGET.
+RANDOM_RATES = FlagRates(erase=0.01, measure=0.01, leak=0.002)
 
 # Pauli rate of the windows whose every flag is set
 SPARSE_RATE = 0.002
