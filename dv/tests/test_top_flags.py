@@ -16,12 +16,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import sbq_env  # noqa: E402
 from sbq_env import (  # noqa: E402
-    RESET_GRACE, STATUS_BIT, Bench, Packet, SynDriver, add_flag_sections,
-    clear_sticky, generate, generate_flagged, scaled_cfg)
+    RESET_GRACE, STATUS_BIT, Packet, add_flag_sections, clear_sticky,
+    generate, generate_flagged, scaled_cfg)
 from sbq_top_build import TopBuilds  # noqa: E402
 from test_top_circuit import (  # noqa: E402
-    SANITY_RATE, CircuitBench, CircuitCfg, CircuitShadow, circuit_experiment,
-    class_slab, experiments_decoded, load_slabs, random_slab)
+    SANITY_RATE, CircuitBench, CircuitCfg, circuit_experiment, class_slab,
+    experiments_decoded, load_slabs, random_slab)
 from test_top_weights import access, expect  # noqa: E402
 from model.checker import check_result  # noqa: E402
 from model.circuit import uniform_slab  # noqa: E402
@@ -42,8 +42,6 @@ BASES = (BASIS_X, BASIS_Z)
 GRAPHS = (GRAPH_PHENOMENOLOGICAL, GRAPH_CIRCUIT)
 GRAPH_OF = {"phen": GRAPH_PHENOMENOLOGICAL, "circuit": GRAPH_CIRCUIT}
 GRAPH_NAMES = {graph: name for name, graph in GRAPH_OF.items()}
-
-FLAGS_ADDR = 0x088
 
 # ---------------------------------------------------------------- noise rates
 
@@ -69,36 +67,6 @@ NO_DECODE = ("this build does not decode flags (FlagsDecode of sbq_pkg is "
 # Configuration with FLAGS
 # =============================================================================
 
-@dataclass(frozen=True)
-class FlagCfg(CircuitCfg):
-    """Latched configuration with the table verdict, whose validity also
-    takes the build's FlagsDecode."""
-
-    def valid(self, d_max, flags_decode=None):
-        return XCfg.valid(replace(self, bank_loaded=self.table_ok), d_max,
-                          flags_decode)
-
-
-class FlagShadow(CircuitShadow):
-    """Configuration registers with FLAGS, latched like the others."""
-
-    def __init__(self, d_max, engines):
-        super().__init__(d_max, engines)
-        self.defaults["FLAGS"] = FLAGS_OFF
-        self.masks["FLAGS"] = 0x1
-        self.names[FLAGS_ADDR] = "FLAGS"
-        self.history = []
-        self.reset()
-
-    def xcfg(self, k=None):
-        plain = super().xcfg(k)
-        view = self.values if k is None else self.core_view(k)
-        flags = view.get("FLAGS", FLAGS_OFF)
-        if k is None:
-            return replace(plain, flags=flags)
-        return FlagCfg(**dict(plain.__dict__, flags=flags))
-
-
 def flag_cfg(d, flags=FLAGS_ON, **changes):
     """Configuration at the scaled rates of distance d."""
     return scaled_cfg(d, flags=flags, **changes)
@@ -111,86 +79,11 @@ def real_cfg(d, flags=FLAGS_ON, **changes):
 
 
 # =============================================================================
-# Header marker
-# =============================================================================
-
-@dataclass
-class MarkedPacket(Packet):
-    """A packet with its header marker per beat; None marks beat 0 only."""
-    marks: list = None
-
-
-def marker_of(packet, n):
-    marks = getattr(packet, "marks", None)
-    return int(n == 0) if marks is None else marks[n]
-
-
-def user_port(dut):
-    try:
-        return dut.s_axis_syn_tuser
-    except AttributeError:
-        return None
-
-
-class MarkedStream(StreamModel):
-    """The model's ingest, told the marker of every beat by the bench."""
-
-    def __init__(self, d_max, flags_decode=None):
-        super().__init__(d_max, flags_decode)
-        self.marker = None
-
-    def beat(self, data, last, cycle, xcfg_now, tag=None, marker=None):
-        if marker is None:
-            marker = self.marker
-        return super().beat(data, last, cycle, xcfg_now, tag, marker)
-
-
-class MarkedDriver(SynDriver):
-    """Syndrome driver that sets s_axis_syn_tuser from each packet's
-    markers, and a random bit while tvalid is low."""
-
-    def __init__(self, bench):
-        super().__init__(bench)
-        self.port = user_port(bench.dut)
-        self.marked = None
-
-    def drive(self, k):
-        super().drive(k)
-        if self.port is None or self.driven == self.marked:
-            return
-        self.marked = self.driven
-        if self.valid:
-            self.port.value = marker_of(self.packet, self.index)
-        else:
-            self.port.value = self.rng.getrandbits(1)
-
-
-# =============================================================================
 # Bench
 # =============================================================================
 
 class FlagBench(CircuitBench):
-    """Circuit bench with FLAGS in its registers and the header marker on
-    its syndrome stream. Unmarked beats where a header is expected never
-    reach the table model's round-0 check."""
-
-    def __init__(self, dut, seed, name):
-        super().__init__(dut, seed, name)
-        self.regs = FlagShadow(self.d_max, self.engines)
-        self.stream = MarkedStream(self.d_max)
-        self.syn = MarkedDriver(self)
-        if self.syn.port is None:
-            self.log.warning("no s_axis_syn_tuser port: beats are parsed "
-                             "without the header marker")
-
-    def _accept(self, k, beat, last, packet, index):
-        marker = marker_of(packet, index)
-        self.stream.marker = None if self.syn.port is None else marker
-        if self.syn.port is not None and not marker and \
-                not self.stream.in_packet:
-            Bench._accept(self, k, beat, last, packet, index)
-            return
-        super()._accept(k, beat, last, packet, index)
+    """Circuit bench with the stream events that the flag tests count."""
 
     def drops(self):
         """Dropped packets as STATUS.drop counts them: runs of unmarked
@@ -208,25 +101,12 @@ async def new_bench(dut, name, salt):
     return bench
 
 
-async def write_flags(bench, value):
-    op = await bench.access(FLAGS_ADDR, True, value)
-    if op.err:
-        bench.fail("write of FLAGS answered pslverr")
-    return op
-
-
-async def read_flags(bench):
-    op = await bench.access(FLAGS_ADDR)
-    if op.err:
-        bench.fail("read of FLAGS answered pslverr")
-    return op.rdata
-
-
 async def program(bench, xcfg):
-    """GRAPH, WEIGHT_BANK, FLAGS and the configuration registers."""
+    """GRAPH, WEIGHT_BANK and the configuration registers, FLAGS
+    included."""
     await access(bench, "GRAPH", True, xcfg.graph)
     await access(bench, "WEIGHT_BANK", True, xcfg.weight_bank)
-    await write_flags(bench, xcfg.flags)
+    await bench.write("FLAGS", xcfg.flags)
     await bench.configure(replace(xcfg, slabs=()))
 
 
@@ -357,7 +237,7 @@ def marked_packets(exp, period, label, start=0, gap=0.0):
     out = []
     for n, beats in enumerate(exp.packets):
         kind = "closing" if n == exp.rounds else f"round {exp.indices[n]}"
-        out.append(MarkedPacket(list(beats), at=start + n * period, gap=gap,
+        out.append(Packet(list(beats), at=start + n * period, gap=gap,
                                 tag=exp.tag, label=f"{label} {kind}"))
     return out
 
@@ -378,8 +258,8 @@ def offline(case, d_max=None):
     """The model's windows of an experiment at full BUDGET, in epoch order,
     for a build that decodes flags."""
     d_max = d_max or D_MAX
-    stream = MarkedStream(d_max, flags_decode=True)
-    latched = FlagCfg(**dict(case.xcfg.__dict__, slabs=tuple(case.slabs)))
+    stream = StreamModel(d_max, flags_decode=True)
+    latched = CircuitCfg(**dict(case.xcfg.__dict__, slabs=tuple(case.slabs)))
     windows = []
     cycle = 0
     for beats in case.exp.packets:
@@ -992,8 +872,8 @@ async def test_flag_lengths(dut):
 # =============================================================================
 
 def stray(beats, label, at, lasts=None):
-    return MarkedPacket(list(beats), lasts=lasts, at=at, label=label,
-                        marks=[0] * len(beats))
+    return Packet(list(beats), lasts=lasts, at=at, label=label,
+                        markers=[0] * len(beats))
 
 
 async def header_marker(dut, name, salt, flags):
@@ -1052,14 +932,14 @@ async def header_marker(dut, name, salt, flags):
 
     second = experiment(bench.seed + 1)
     sent = marked_packets(second, period, "second")
-    sent[4].marks = [1] + [0] * (len(sent[4].beats) - 1)
-    sent[4].marks[1] = 1
+    sent[4].markers = [1] + [0] * (len(sent[4].beats) - 1)
+    sent[4].markers[1] = 1
     header = second.packets[0][0] & ~0x7FFF
     length = packet_beats(d, False, flags)
     fake = [second.packets[5][0], header] + [
         rng.getrandbits(64) for _ in range(length - 1)]
     sent[5].beats = fake
-    sent[5].marks = [1, 1] + [0] * (length - 1)
+    sent[5].markers = [1, 1] + [0] * (length - 1)
     bench.send(sent[:7])
     await bench.drain()
     third = experiment(bench.seed + 2)
@@ -1191,11 +1071,11 @@ async def test_flags_latched(dut):
     each header), and starts an experiment that equals the model when it
     does. An experiment with FLAGS cleared is then decoded."""
     bench = await new_bench(dut, "test_flags_latched", 14)
-    expect(bench, "FLAGS after reset", await read_flags(bench), 0)
-    await write_flags(bench, 0xFFFF_FFFF)
-    expect(bench, "FLAGS after writing ones", await read_flags(bench), 1)
-    await write_flags(bench, 0)
-    expect(bench, "FLAGS after writing 0", await read_flags(bench), 0)
+    expect(bench, "FLAGS after reset", await bench.read("FLAGS"), 0)
+    await bench.write("FLAGS", 0xFFFF_FFFF)
+    expect(bench, "FLAGS after writing ones", await bench.read("FLAGS"), 1)
+    await bench.write("FLAGS", 0)
+    expect(bench, "FLAGS after writing 0", await bench.read("FLAGS"), 0)
     await clear_sticky(bench)
     d = 3
     xcfg = flag_cfg(d)
