@@ -1136,9 +1136,9 @@ no unit decodes flags.
        the window overflows.
      - model: ``test_fully_flagged_window``, every flag of an A window at
        ``D_MAX`` 11 and 17 in both graphs, overflow in the first pass within
-       the limit. Planned, not yet written: an engine bench case and a
-       top-level test of the same windows, overflow released on time, no
-       backstop, equal to the model
+       the limit. ``test_top_flags.py``: ``test_every_flag`` at ``D_MAX`` 11
+       and 17, written and skipped while ``FlagsDecode`` is cleared. Planned,
+       not yet written: an engine bench case of the same windows
    * - E2
      - d = 3, C = U = 3. A data error on qubit ``(0, 0)`` in round 5 and a
        measurement flag on ``(1, 1)`` in round 5. ``B_0`` (layers 3 to 5,
@@ -1152,8 +1152,8 @@ no unit decodes flags.
        which it commits.
      - model: ``test_review_e2_measurement_flag_top_of_closed_window`` and
        ``test_review_e2_circuit``, each window's corrections checked to
-       reproduce its defects. Planned, not yet written: a top-level test of
-       the same case
+       reproduce its defects. ``test_top_flags.py``: ``test_review_e2``,
+       written and skipped while ``FlagsDecode`` is cleared
    * - E3
      - d = 11 with flags (7-beat packets), and software has written
        ``FLAGS.enable`` = 0 for the next experiment. A core reset cuts a
@@ -1168,9 +1168,11 @@ no unit decodes flags.
        inside a packet is a length error.
      - ``test_ingest.py``: ``test_header_marker`` (runs of unmarked beats in
        and out of experiments, marked payload beats) and
-       ``test_flags_reject``. Planned, not yet written: a top-level test with
-       a core reset at every beat of a flagged packet, with ``FLAGS.enable``
-       and d changed in the shadow registers
+       ``test_flags_reject``. ``test_top_flags.py``: ``test_marker`` and
+       ``test_reset_cut_distance`` (a core reset at every beat of a packet,
+       d changed in the shadow registers), and ``test_reset_cut_flags`` (the
+       same for flagged packets with ``FLAGS.enable`` changed), written and
+       skipped while ``FlagsDecode`` is cleared
    * - E4
      - d = 5 at the scaled ``BUDGET`` of 920. One interior qubit flagged in
        all 15 rounds of an A window makes 15 even two-vertex clusters, whose
