@@ -293,8 +293,8 @@ module sbq_epoch_formal (
   always_ff @(posedge clk_i) first_q <= 1'b0;
 
   // a beat offered and not taken stays as it is
-  logic           held_q;
-  logic [DataW:0] beat_q;
+  logic             held_q;
+  logic [DataW+1:0] beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -302,14 +302,14 @@ module sbq_epoch_formal (
       beat_q <= '0;
     end else begin
       held_q <= s_tvalid_i && !s_tready;
-      beat_q <= {s_tlast_i, s_tdata_i};
+      beat_q <= {s_tuser_i, s_tlast_i, s_tdata_i};
     end
   end
 
   always @* begin
     if (first_q) assume (!rst_ni);
     if (!first_q) assume (rst_ni);
-    if (held_q) assume (s_tvalid_i && {s_tlast_i, s_tdata_i} == beat_q);
+    if (held_q) assume (s_tvalid_i && {s_tuser_i, s_tlast_i, s_tdata_i} == beat_q);
   end
 
 `ifdef SBQ_EPOCH_TIME
