@@ -112,7 +112,9 @@ were not made on it.
 
 The runs on the current RTL are listed below. The current RTL differs from
 that of the previous landing, the RTL before the registered abort, in the
-scheduler alone.
+scheduler, which sends its preemption abort and its not-decoded choice from
+flops, and in ingest, the register file and the top, which take the header
+marker ``s_axis_syn_tuser`` and the ``FLAGS`` register.
 
 .. list-table:: Runs on the current RTL
    :header-rows: 1
@@ -125,6 +127,15 @@ scheduler alone.
      - on a clean clone with an empty home folder, pinned to two cores,
        other runs on the other six
      - pass, 2,240 s (see `CI time`_)
+   * - ``test_ingest.py``, ``test_regs.py``, ``test_top.py``,
+       ``test_top_regs.py``, ``test_top_resets.py``, ``test_top_spec.py``,
+       ``test_top_weights.py``, ``test_top_circuit.py``,
+       ``test_top_flags.py``, ``test_model_flags.py`` and the other model
+       tests
+     - yes, with two workers, before the merge of the header marker and
+       the flag tests
+     - pass; ``test_top_flags.py`` 14 passed and 13 skipped, because those
+       decode flags and ``FlagsDecode`` is cleared
    * - ``test_scheduler.py``, ``test_top_dispatch.py``,
        ``test_top_dense.py``, ``test_top_release.py``,
        ``test_top_stuck.py``, ``test_top_withdraw.py``, ``make lint``,
@@ -140,9 +151,10 @@ scheduler alone.
    * - ``make synth-full``
      - yes, beside layouts
      - pass, +121.9 ps (see `Synthesis`_)
-   * - ``make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`` for the scheduler and
-       the engine's fusion and peeling units, ``make pnr-fuse SBQ_DMAX=11
-       SBQ_ENGINES=4``, ``make pnr-grow SBQ_DMAX=3 SBQ_ENGINES=2``
+   * - ``make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`` for the scheduler,
+       ingest, the register file and the engine's fusion and peeling units,
+       ``make pnr-fuse SBQ_DMAX=11 SBQ_ENGINES=4``, ``make pnr-grow
+       SBQ_DMAX=3 SBQ_ENGINES=2``
      - yes, two cores each to global routing and four in detailed
        routing, one detailed routing at a time
      - every layout check passes (see `Layout`_)
@@ -2251,10 +2263,13 @@ the resizer's default of 20 %.
 
 Every layout of ``make pnr`` has been made on RTL that is the same as the
 current RTL for its unit, with the current ``syn/config.mk`` and
-``syn/constraint.sdc``. The scheduler, the fusion units of both builds, the
-peeling unit at ``D_MAX`` 5 and the growth unit were laid out on this tree;
+``syn/constraint.sdc``. The scheduler, ingest, the register file, the
+fusion units of both builds, the peeling unit at ``D_MAX`` 5 and the growth
+unit were laid out on this tree (ingest and the register file after the
+header marker and the ``FLAGS`` register were added, the others before);
 the other units on the trees of earlier landings, since which their RTL has
-not changed. Each is routed with no DRC violation and no unrouted net, with
+not changed but for the ``flags`` field that leads the experiment
+configuration type, which none of them reads. Each is routed with no DRC violation and no unrouted net, with
 positive setup and hold slack at the WC and BC corners, and its layout
 check passes. Of each run the setup slack at WC and the worst hold slack of
 the two corners are given below.
@@ -2284,13 +2299,13 @@ the two corners are given below.
      - +29.8
    * - ingest, ``D_MAX`` 5
      - ``make pnr-ingest SBQ_DMAX=5 SBQ_ENGINES=2``
-     - 8,992
-     - +220.3
-     - +27.1
+     - 9,049
+     - +109.8
+     - +26.5
    * - register file, ``D_MAX`` 5
      - ``make pnr-regs SBQ_DMAX=5 SBQ_ENGINES=2``
-     - 3,288
-     - +238.3
+     - 3,351
+     - +279.8
      - +25.7
    * - release timer, ``D_MAX`` 5
      - ``make pnr-release SBQ_DMAX=5 SBQ_ENGINES=2``
@@ -2377,7 +2392,10 @@ at 10.5 GB for the scheduler, 14 minutes at 8.5 GB for the fusion unit at
 Their setup slack at BC is +406.9 ps (fusion, ``D_MAX`` 11), +405.8 ps
 (growth), +543.7 ps (scheduler), +523.7 ps (fusion, ``D_MAX`` 5) and
 +940.6 ps (peeling, ``D_MAX`` 5). Hold repair inserted 397, 2,175, 4,192, 664
-and 727 buffers in them.
+and 727 buffers in them. Ingest and the register file were laid out after
+the header marker and the ``FLAGS`` register were added, with two threads
+each beside the two-core CI run. Their setup slack at BC is +429.8 ps and
++508.2 ps.
 
 The fusion unit of the default engine meets setup at WC by 0.1 ps. Its worst
 path before placement is the one that ``make synth-fuse`` gives at +201.0 ps:
@@ -2679,8 +2697,8 @@ crossed from all nine macros of a table to one multiplexer.
 Gate-level run
 ==============
 
-On the current RTL, ``make gls`` passed in 10 minutes beside layouts and
-``make synth-full``, with 256 s of simulation. Every control output was
+On the current RTL, ``make gls`` passed beside layouts, ``make synth-full``
+and the two-core CI run, with 737 s of simulation. Every control output was
 known 18 cycles after the reset pins rose, and the d = 3 experiment ran to
 its end, releasing 3 records, each exactly ``L`` after its close and equal
 to the model. The run on release 1.0 RTL is described below.

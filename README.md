@@ -131,7 +131,8 @@ engine's timing cuts and the last scheduler mends, "before the input flops"
 for the RTL whose engine units took their clear, flush and distance from
 their ports into RAM macro pins, "before the registered abort" for the RTL
 of the previous landing, which differs from the current RTL in the
-scheduler alone, and "current" for the RTL of this tree. The layouts of
+scheduler and in the header marker and `FLAGS` register of ingest and the
+register file, and "current" for the RTL of this tree. The layouts of
 1.0 and before circuit mode used port constraints that have since changed
 (design review R56). The verification report gives each figure in full.
 
@@ -168,7 +169,7 @@ scheduler alone, and "current" for the RTL of this tree. The layouts of
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
 | Weight table, `D_MAX` 5, slow corner before placement | 2,114 cells, 2 macros, +340.5 ps | `make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2` | before the write stage |
 | Layout of the `D_MAX` 5 two-engine units with the earlier port constraints | ingest 8,490 cells (setup +219.1 ps, hold +24.8 ps at worst), handoff 3,633 (+891.0, +37.3), frame 2,714, checker 11,326 (+810.3, +37.8), each routed with 0 DRC violations; the other units all routed, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | before circuit mode; the others 1.0 |
-| Layout of the `D_MAX` 5 two-engine units | checker 19,267 cells (setup +312.4 ps at WC, hold +24.6 ps at the worse corner), frame 8,483 (+497.0, +32.7), handoff 3,683 (+887.0, +29.8), ingest 8,992 (+220.3, +27.1), register file 3,288 (+238.3, +25.7), release timer 13,921 (+392.7, +24.0), round buffer 7,622 (+786.5, +20.6), scheduler 33,006 (+205.1, +13.1), weight table 2,869 (+317.2, +22.5), each routed with 0 DRC violations and no unrouted net, setup and hold positive at WC and BC | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current |
+| Layout of the `D_MAX` 5 two-engine units | checker 19,267 cells (setup +312.4 ps at WC, hold +24.6 ps at the worse corner), frame 8,483 (+497.0, +32.7), handoff 3,683 (+887.0, +29.8), ingest 9,049 (+109.8, +26.5), register file 3,351 (+279.8, +25.7), release timer 13,921 (+392.7, +24.0), round buffer 7,622 (+786.5, +20.6), scheduler 33,006 (+205.1, +13.1), weight table 2,869 (+317.2, +22.5), each routed with 0 DRC violations and no unrouted net, setup and hold positive at WC and BC | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | current |
 | Layout of the `D_MAX` 5 two-engine engine, unit by unit | fusion 18,211 cells (setup +50.7 ps at WC, hold +29.4 ps at the worse corner), peeling 16,189 (+183.7, +27.9), load 1,004 (+125.5, +19.9), control 4,409 (+287.7, +27.8), correction 1,726 (+433.2, +26.5); growth at the reduced size of `D_MAX` 3, 39,990 cells (+54.3, +25.8); each routed with 0 DRC violations and no unrouted net | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`, `make pnr-grow SBQ_DMAX=3 SBQ_ENGINES=2` | current |
 | Layout of the default engine, unit by unit | fusion 31,944 cells (setup +0.1 ps at WC, hold +19.6 ps at the worse corner), peeling 23,807 (+45.0, +31.6), load 2,702 (+82.7, +22.9), control 6,950 (+250.5, +26.6), correction 3,724 (+524.6, +29.3), each routed with 0 DRC violations and no unrouted net | `make pnr-<unit> SBQ_DMAX=11 SBQ_ENGINES=4` | current |
 | Layout of the default engine before circuit mode, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
