@@ -150,7 +150,7 @@ marker ``s_axis_syn_tuser`` and the ``FLAGS`` register.
      - pass, +476.6 ps and +472.0 ps (see `Layout`_)
    * - ``make synth-full``
      - yes, beside layouts
-     - pass, +121.9 ps (see `Synthesis`_)
+     - pass, +116.5 ps (see `Synthesis`_)
    * - ``make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2`` for the scheduler,
        ingest, the register file and the engine's fusion and peeling units,
        ``make pnr-fuse SBQ_DMAX=11 SBQ_ENGINES=4``, ``make pnr-grow
@@ -1899,13 +1899,13 @@ Current RTL
 -----------
 
 ``make synth-full`` was run on the current RTL, with the same settings as
-the runs of the next section, beside layouts. It passed in 24 minutes at a
-peak of 4.0 GB, at +121.9 ps. Its worst path is the one that ``make
+the runs of the next section, beside layouts and the two-core CI run. It
+passed in 57 minutes at a peak of 4.0 GB, at +116.5 ps. Its worst path is the one that ``make
 synth-engine`` reports for the engine alone below: the fusion unit's landing
 register through the link follow into a root-table macro, with 22 levels.
 The worst path between two units runs from the growth evaluator's
-``data_valid_q`` into the fusion unit's ``side_q``, at +218.7 ps with 31
-levels. The worst port path is +339.7 ps (``s_axis_syn_tlast`` to
+``data_valid_q`` into the fusion unit's ``side_q``, at +254.8 ps with 32
+levels. The worst port path is +347.5 ps (``s_axis_syn_tlast`` to
 ``s_axis_syn_tready``). The hold figures are taken with ideal clocks before
 placement, where the minimum output delay of -80 ps is not met by a flop
 driving an output directly (-20.3 ps at ``flip_o``), and are no sign-off
@@ -1927,10 +1927,10 @@ before the RAM wrapper's write stage.
      - Setup slack (ps)
    * - full top, ``D_MAX`` 11, four engines
      - ``make synth-full``
-     - 641,846 (75,949 flops)
+     - 645,101 (75,953 flops)
      - 486
-     - +121.9, fusion landing register to a root-table macro (worst
-       internal), +218.7 between two units, +339.7 at the ports
+     - +116.5, fusion landing register to a root-table macro (worst
+       internal), +254.8 between two units, +347.5 at the ports
    * - weight table, ``D_MAX`` 5
      - ``make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2``
      - 2,114 (358 flops)
@@ -3037,7 +3037,7 @@ with its reason.
   flops. This was found by reading the synthesis report.
 * The engine and its growth, fusion and peeling units are below the aim of
   +300 ps before placement (+169.6, +165.9, +201.0 and +201.0 ps), and so
-  is the full top (+121.9 ps). The worst
+  is the full top (+116.5 ps). The worst
   paths of the engine and the full top are the link follow, where a landed
   link issues the next read in the same cycle and its address passes the
   RAM wrapper's read-address compare at a root-table macro, and the fusion

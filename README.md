@@ -165,7 +165,7 @@ register file, and "current" for the RTL of this tree. The layouts of
 | Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | engine 126,414 cells, 105 macros, +169.6 ps; growth 66,944 cells, 45 macros, +165.9 ps; fusion 24,996 cells, 36 macros, +201.0 ps; peeling 24,406 cells, 24 macros, +201.0 ps (missed for each); control 4,122 cells, +332.7 ps; no input port of the engine or its units reaches a macro pin through logic | `make synth-engine`, `make synth-<unit> SBQ_DMAX=11` | before the registered abort (engine RTL unchanged since) |
 | Engine correction and control units at `D_MAX` 11, slow corner before placement (aim +300 ps) | correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-engine_corr SBQ_DMAX=11`, `make synth-engine_ctrl SBQ_DMAX=11` | before the review fixes |
 | `D_MAX` 5 engine, slow corner before placement | 100,667 cells, 19 macros, +245.2 ps | `make synth-engine-d5` | before the registered abort (engine RTL unchanged since) |
-| Full top, `D_MAX` 11, four engines, slow corner before placement | 641,846 cells, 486 macros, +121.9 ps inside each engine (fusion landing register to a root-table macro), +218.7 ps between two units (growth evaluator to fusion), +339.7 ps at the ports (below the 300 ps aim) | `make synth-full` | current |
+| Full top, `D_MAX` 11, four engines, slow corner before placement | 645,101 cells, 486 macros, +116.5 ps inside each engine (fusion landing register to a root-table macro), +254.8 ps between two units (growth evaluator to fusion), +347.5 ps at the ports (below the 300 ps aim) | `make synth-full` | current |
 | Default top, slow corner before placement | 294,120 cells, +364.5 ps | `make synth` | 1.0 |
 | Weight table, `D_MAX` 5, slow corner before placement | 2,114 cells, 2 macros, +340.5 ps | `make synth-weight_table SBQ_DMAX=5 SBQ_ENGINES=2` | before the write stage |
 | Layout of the `D_MAX` 5 two-engine units with the earlier port constraints | ingest 8,490 cells (setup +219.1 ps, hold +24.8 ps at worst), handoff 3,633 (+891.0, +37.3), frame 2,714, checker 11,326 (+810.3, +37.8), each routed with 0 DRC violations; the other units all routed, setup +72.8 ps and hold +17.8 ps at worst | `make pnr-<unit> SBQ_DMAX=5 SBQ_ENGINES=2` | before circuit mode; the others 1.0 |
