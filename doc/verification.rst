@@ -1910,7 +1910,7 @@ levels. The worst port path is +347.5 ps (``s_axis_syn_tlast`` to
 placement, where the minimum output delay of -80 ps is not met by a flop
 driving an output directly (-20.3 ps at ``flip_o``), and are no sign-off
 figure. The run lists six input ports of the weight table's APB side that
-reach its bank macros through logic (``paddr_i`` at +383.3 ps to the macro,
+reach its bank macros through logic (``paddr_i`` at +448.6 ps to the macro,
 the worst), which fail no run, because the check fails the engine and its
 units only, and the weight table's layout passes hold and setup with them.
 The results are given below, with the weight table's run, which was made
