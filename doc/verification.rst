@@ -126,7 +126,7 @@ marker ``s_axis_syn_tuser`` and the ``FLAGS`` register.
    * - ``make ci`` (``.ci/run``)
      - on a clean clone with an empty home folder, pinned to two cores,
        other runs on the other six
-     - pass, 2,240 s (see `CI time`_)
+     - pass, 3,605 s (see `CI time`_)
    * - ``test_ingest.py``, ``test_regs.py``, ``test_top.py``,
        ``test_top_regs.py``, ``test_top_resets.py``, ``test_top_spec.py``,
        ``test_top_weights.py``, ``test_top_circuit.py``,
@@ -2723,12 +2723,13 @@ CI time
 On the current RTL, ``.ci/run`` was run on a clean clone with an empty home
 folder, pinned to two cores (``taskset -c 0,1``), while every other process
 was moved to the other six cores and layouts, ``make synth-full``, ``make
-gls`` and unit builds ran there. It passed in 2,240 s (37
+gls`` and unit builds ran there. It passed in 3,605 s (60
 minutes), inside the 120 minutes that CI has on a two-core machine. On two
-cores every target runs in turn. The coverage suite took 1,353 s and ended
-with 476 passed, 31 skipped and 3 expected failures, at 98.6 % of lines
-(4,556 of 4,620), 98.9 % of branches (1,525 of 1,542) and 114 of 114 cover
-points. Every formal task ended as its file expects, and the mutants gave
+cores every target runs in turn. The coverage suite took 2,090 s and ended
+with 555 passed, 44 skipped and 3 expected failures, at 98.6 % of lines
+(4,563 of 4,629), 98.9 % of branches (1,529 of 1,546) and 117 of 117 cover
+points. Of the skipped items, 13 are the flag tests of ``test_top_flags.py``
+that decode flags, skipped while ``FlagsDecode`` is cleared. Every formal task ended as its file expects, and the mutants gave
 30 killed, 2 proved equivalent, 2 waived, and M18 and M27 out of the table.
 The run was made on the tree before its last commit, which changes
 documents only. No eight-core run of this tree was made.

@@ -160,7 +160,7 @@ register file, and "current" for the RTL of this tree. The layouts of
 | Random engine windows | 8,000, 1,846 of them overflow, no failure, no assertion fired, 817 s | `make soak-engine` | before the input flops |
 | Engine-count sweep, 5 to 8 engines | 20 of 20 windows duplicated | `make top-sweep` | 1.0 |
 | Formal proofs | every task of `make formal` ends as its file expects (release at exactly `L` unbounded at d = 3 with two engines, under the proofs' assumptions; a circuit-level experiment with both slab feeds covered to its last release) | `make formal` | current |
-| Coverage | 98.6 % of lines, 98.9 % of branches, 114 of 114 cover points; suite 476 passed, 31 skipped, 3 expected failures | `make coverage` | current |
+| Coverage | 98.6 % of lines, 98.9 % of branches, 117 of 117 cover points; suite 555 passed, 44 skipped (13 of them the flag tests that wait for `FlagsDecode`), 3 expected failures | `make coverage` | current |
 | Mutants | 30 killed, 2 proved equivalent, 2 waived, 2 left the table with their line (M18 and M27, in the removed neighbour unit), of 36 rows | `make mutants` | current |
 | Circuit-mode units at `D_MAX` 11, slow corner before placement (aim +300 ps) | engine 126,414 cells, 105 macros, +169.6 ps; growth 66,944 cells, 45 macros, +165.9 ps; fusion 24,996 cells, 36 macros, +201.0 ps; peeling 24,406 cells, 24 macros, +201.0 ps (missed for each); control 4,122 cells, +332.7 ps; no input port of the engine or its units reaches a macro pin through logic | `make synth-engine`, `make synth-<unit> SBQ_DMAX=11` | before the registered abort (engine RTL unchanged since) |
 | Engine correction and control units at `D_MAX` 11, slow corner before placement (aim +300 ps) | correction 3,488 cells, +328 ps; control 4,185 cells, +379 ps | `make synth-engine_corr SBQ_DMAX=11`, `make synth-engine_ctrl SBQ_DMAX=11` | before the review fixes |
@@ -175,7 +175,7 @@ register file, and "current" for the RTL of this tree. The layouts of
 | Layout of the default engine before circuit mode, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the RAM wrapper of circuit mode |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records of a d = 3 experiment at exactly `L`, equal to the model | `make gls` | current |
-| CI time (limit 120 minutes on two cores) | 37 minutes (2,240 s) on a clean clone pinned to two cores, with every other run kept on the other six, coverage suite 1,353 s | `.ci/run` | current |
+| CI time (limit 120 minutes on two cores) | 60 minutes (3,605 s) on a clean clone pinned to two cores, with every other run kept on the other six, coverage suite 2,090 s | `.ci/run` | current |
 
 ## Known issues
 
