@@ -2731,7 +2731,7 @@ with 555 passed, 44 skipped and 3 expected failures, at 98.6 % of lines
 points. Of the skipped items, 13 are the flag tests of ``test_top_flags.py``
 that decode flags, skipped while ``FlagsDecode`` is cleared. Every formal task ended as its file expects, and the mutants gave
 30 killed, 2 proved equivalent, 2 waived, and M18 and M27 out of the table.
-The run was made on the tree before its last commit, which changes
+The run was made on the tree before its last commits, which change
 documents only. No eight-core run of this tree was made.
 
 On the RTL before the input flops, ``.ci/run`` was run on a clean clone with an empty home
