@@ -533,11 +533,53 @@ cycle.
 Ingest never holds the stream on the number of enabled engines.
 
 At one round per 480 cycles with C = U = d, the reset values of ``L`` and
-``BUDGET``, every engine in service and ``m_axis_cmt_tready`` high, no beat is
-held while every window gets its final result within 2,500 cycles of becoming
-ready (section *Dispatch and copies*). A window keeps its window entry and its
-round slots until its final result, so windows that take longer can hold a
-header at d = 3, and at d = 5 on a build with ``D_MAX`` 5.
+``BUDGET``, every engine in service and ``m_axis_cmt_tready`` high, and
+experiments that each have three rounds or more before their closing packet, a
+beat is held only when windows get their final results late, after waiting for
+engines or running long, because a window keeps its window entry and its round
+slots until its final result. The longest hold is given below. A run that
+mixes distances is held no longer than the longest hold among the rows of its
+distances.
+
+.. list-table:: Holds at one round per 480 cycles
+   :header-rows: 1
+
+   * - d
+     - Build
+     - Longest hold
+     - Removed by
+   * - 7, 9, 11
+     - any
+     - none
+     -
+   * - 5
+     - ``D_MAX`` 7 or more
+     - none
+     -
+   * - 5
+     - ``D_MAX`` 5
+     - no bound
+     - ``L`` of at most 8,160
+   * - 3
+     - ``D_MAX`` 5 or more
+     - about 1,750 cycles, and about 1,300 when every experiment of the run
+       has 30 rounds or more
+     - ``L`` of at most 8,160
+   * - 3
+     - ``D_MAX`` 3
+     - no bound
+     - ``L`` of at most 6,240
+
+Where a hold has no bound, the stream can fall further behind in every
+epoch, because each hold delays the closes whose windows a later header
+waits for. The ``L`` of the last column is taken with
+``BUDGET = (L - Tail) / 2``, because a smaller ``BUDGET`` moves the deadlines
+of the A windows later. A run of experiments of one or two rounds before
+their closing packets can be held at any d with no bound. Their F windows
+alone can fill the window entries, and experiments of one round close more
+records within ``L`` than there are release entries (section *Release
+entries*), so those are held whatever the windows take. An ``L`` of at most
+6,240 with the same ``BUDGET`` removes these holds as well.
 
 Windows and epochs
 ==================
