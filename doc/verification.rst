@@ -26,17 +26,20 @@ port held by a slab stream and takes them in the order the holds passed them
 over, a cancelled issue that passes nothing over, a not-decoded release that
 waits for the issue, the RAM wrapper's write stage, the engine's timing cuts,
 the engine units' registered clear and flush, the frame's section slots with
-the release gap, the reset pins through the fences, the reset ``pslverr``
-flop and the refusal of a table write in the latch cycle. The RTL before the
-input flops is that of the previous landing, in which the clear of the
-growth, fusion and peeling units, the flush of the fusion unit and the
-distance of the growth unit came from their ports and reached RAM macro
-pins through logic. The RTL before the write stage is that of the landing
-before it, which had a write buffer in place of the write stage and none of
-the engine's timing cuts and the scheduler changes after C12's first fix.
-The RTL before the review fixes is that of the landing before that, and the
-RTL before circuit mode that of the landing before that one, with the
-weight table and a round 0 in circuit mode rejected.
+the release gap, the reset pins through the fences, the reset ``pslverr`` flop
+and the refusal of a table write in the latch cycle, with the scheduler's
+preemption abort and not-decoded choice sent from flops, and the header marker
+and the ``FLAGS`` register. The earlier RTL is named after what it lacked,
+from the latest back. The RTL before the registered abort sent that abort and
+choice through logic and had neither the header marker nor the ``FLAGS``
+register. In the RTL before the input flops, the clear of the growth, fusion
+and peeling units, the flush of the fusion unit and the distance of the growth
+unit came from their ports and reached RAM macro pins through logic. The RTL
+before the write stage had a write buffer in place of the write stage and none
+of the engine's timing cuts and the scheduler changes after C12's first fix.
+The RTL before the review fixes is that of the landing that brought circuit
+mode, and the RTL before circuit mode that of the landings between release 1.0
+and it, with the weight table and a round 0 in circuit mode rejected.
 
 Runs
 ====
@@ -110,11 +113,11 @@ were not made on it.
      - no
      -
 
-The runs on the current RTL are listed below. The current RTL differs from
-that of the previous landing, the RTL before the registered abort, in the
-scheduler, which sends its preemption abort and its not-decoded choice from
-flops, and in ingest, the register file and the top, which take the header
-marker ``s_axis_syn_tuser`` and the ``FLAGS`` register.
+The runs on the current RTL are listed below. The current RTL differs from the
+RTL before the registered abort in the scheduler, which sends its preemption
+abort and its not-decoded choice from flops, and in ingest, the register file
+and the top, which take the header marker ``s_axis_syn_tuser`` and the
+``FLAGS`` register.
 
 .. list-table:: Runs on the current RTL
    :header-rows: 1
@@ -173,8 +176,7 @@ marker ``s_axis_syn_tuser`` and the ``FLAGS`` register.
      - no
      -
 
-The runs of the previous landing, on the RTL before the registered abort,
-are listed below.
+The runs on the RTL before the registered abort are listed below.
 
 .. list-table:: Runs on the RTL before the registered abort
    :header-rows: 1
@@ -232,8 +234,7 @@ are listed below.
      - no
      -
 
-The runs of the previous landing, on the RTL before the input flops, are
-listed below.
+The runs on the RTL before the input flops are listed below.
 
 .. list-table:: Runs on the RTL before the input flops
    :header-rows: 1
@@ -322,8 +323,7 @@ listed below.
      - no
      -
 
-The runs of the previous landing, on the RTL before the write stage, are
-listed below.
+The runs on the RTL before the write stage are listed below.
 
 .. list-table:: Runs on the RTL before the write stage
    :header-rows: 1
@@ -365,8 +365,8 @@ listed below.
      - no
      -
 
-The runs of the two landings before the previous one are listed below, on
-the RTL before the review fixes unless a row names another.
+The runs on the RTL before the review fixes are listed below, with runs on
+an earlier RTL where a row names it.
 
 .. list-table:: Runs on the RTL before the review fixes
    :header-rows: 1
@@ -393,7 +393,7 @@ the RTL before the review fixes unless a row names another.
        waiver of the engine
      - d = 7 lower than d = 5 (see `Decoding sanity`_)
    * - ``make engine-search``
-     - on the RTL of the previous landing
+     - on the RTL before circuit mode
      - no window past its step count, no backstop (see `Dense windows`_)
    * - ``make sanity-circuit-rtl``
      - yes
@@ -408,7 +408,7 @@ the RTL before the review fixes unless a row names another.
      - yes, in the two-core CI run
      - every task ends as its file expects
    * - ``make formal-deep``
-     - ``control`` bmc and cover only, on the RTL of the previous landing
+     - ``control`` bmc and cover only, on the RTL before circuit mode
      - pass
    * - ``make pnr-engine-units`` (default engine unit by unit)
      - yes
@@ -419,14 +419,14 @@ the RTL before the review fixes unless a row names another.
      - pass, 2,714 cells, setup +955.5 ps and hold +36.7 ps at worst, as
        on release 1.0 RTL
    * - ``make pnr-engine`` (default engine whole)
-     - yes, with the current RAM wrapper on release 1.0 RTL otherwise
+     - yes, on release 1.0 RTL with the RAM wrapper of circuit mode
      - global routing with no overflow, detailed routing stopped by memory
        (see `Layout`_)
    * - ``make synth-top SBQ_DMAX=3 SBQ_ENGINES=2``
-     - yes, with the current RAM wrapper on release 1.0 RTL otherwise
+     - yes, on release 1.0 RTL with the RAM wrapper of circuit mode
      - 119,324 cells, +363.5 ps, worst path between two units +730.8 ps
    * - ``make synth-engine-d5``
-     - on the RTL of the previous landing
+     - on the RTL before circuit mode
      - 36,138 cells, 21 macros, +257.9 ps
    * - ``make synth`` (full), ``make pnr`` of the ``D_MAX`` 5 units but
        the frame,
@@ -529,7 +529,8 @@ the two dispatch cases below beside its directed slab cases.
        disabled up to four times and brought back near the latest dispatch
        cycle of a ready window, most often one picked right behind a
        circuit-level window of its basis
-     - pass at seeds 1 to 22
+     - pass at seed 2, the seed of CI; at seeds 1 to 22 on the RTL before
+       the input flops
    * - ``test_slab_dropped_issue``
      - B_0 and F_1 of both bases of a circuit-level d = 5 experiment become
        ready together, every engine is disabled at a sweep of cuts after
@@ -561,11 +562,11 @@ after it and dispatched while it waited. Slab streams of one basis must not
 overlap, and every launch, dispatch, final and ring release is checked as in
 the other cases of the bench.
 
-A seed holds about 8,100 windows. On the current RTL it judges 2,879 to
-3,170 of them (3,010 on average over seeds 1 to 22), about 410 within 8
-cycles of their allowance and 300 passed over by a hold, and leaves out
-about 90 for the stated limit and 250 for aborts and second runs. A seed
-takes 27 s to 35 s on a shared machine. The results are given below.
+A seed holds about 8,100 windows. On the RTL before the input flops it
+judges 2,879 to 3,170 of them (3,010 on average over seeds 1 to 22), about
+410 within 8 cycles of their allowance and 300 passed over by a hold, and
+leaves out about 90 for the stated limit and 250 for aborts and second runs.
+A seed takes 27 s to 35 s on a shared machine. The results are given below.
 
 .. list-table:: Results of test_slab_random
    :header-rows: 1
@@ -591,7 +592,7 @@ takes 27 s to 35 s on a shared machine. The results are given below.
        dispatched 29 cycles after it could be picked against 24 (seed 3 case
        115), and the scheduler's assertion ``a_pick_latency`` (seed 21 case
        350, which fires on the RTL before the C12 changes too)
-   * - current
+   * - before the input flops
      - none of 1 to 22
      - none
 
@@ -761,8 +762,8 @@ equal to the model.
 On the RTL before the write stage, ``make sanity-circuit-rtl SANITY_PERIODS=4000
 SANITY_WORKERS=3`` ran 1,000 trials per distance (4,000 periods) in three
 simulations, in 100 minutes with 131 minutes of processor time beside other
-runs. Its tree lacked only the ``a_pick_latency`` assertion of the final
-RTL. Every record agreed with the model, and the model's own records give
+runs. Its tree lacked only the ``a_pick_latency`` assertion of that
+landing. Every record agreed with the model, and the model's own records give
 the same failure counts. The target is met. On the RTL before the review
 fixes, the 400-period run (100 trials per distance, one simulation, 1,426 s)
 gave no failure at d = 5 and 2 at d = 7, so its target was missed. At this
@@ -778,13 +779,13 @@ periods, so a 400-period run shows the target with a chance of about 78 %.
      - Logical failures
      - Overflow sections
      - Cycles
-   * - current
+   * - before the write stage
      - 5
      - 4,000
      - 17
      - 619
      - 9,846,843
-   * - current
+   * - before the write stage
      - 7
      - 4,000
      - 12
@@ -1987,10 +1988,11 @@ waits, and peeling reads a walk edge's state while its lookup is offered.
 Words of reads that are not taken are never used, so no cycle is added. The
 engine benches logged the result, idle and abort cycles, the step count and
 every correction's cycle of 1,135 windows on the RTL before the input flops
-and on the current RTL, and all matched. ``make synth-<unit>`` reports the
+and on the RTL with them, and all matched. ``make synth-<unit>`` reports the
 input ports that reach a macro pin through logic, and fails for the engine
-and its units when there is one. The results on the current RTL are given
-below, each with no such port.
+and its units when there is one. The results below were taken on the RTL
+before the registered abort, whose engine is that of the current RTL, each
+with no such port.
 
 .. list-table:: Synthesis of the engine and its units on the current RTL, slow corner, before placement
    :header-rows: 1
@@ -2205,10 +2207,14 @@ Circuit-mode units
 The units that changed for circuit mode were synthesized on their own during
 the work, by ``make synth-<unit> SBQ_DMAX=11`` (growth also at ``D_MAX`` 5),
 at the slow corner before placement, as listed below. The growth figures are
-of the current RTL; the peeling, correction and control figures are of the
-circuit-mode RTL before its last merge, which widened the pass entry count
-of the control unit. Growth and peeling are below the aim of 300 ps, and
-``make synth`` of the tops has not run on the current RTL.
+of the RTL before the write stage. The peeling, correction and control
+figures are of the RTL before the review fixes, taken before its last merge,
+which widened the pass entry count of the control unit. Growth and peeling
+were below the aim of 300 ps. Section *Current RTL* of this chapter gives
+the engine and its units on the current RTL. Of the tops, only ``make
+synth-full`` has run on the current RTL. ``make synth-top`` of the
+two-engine tops last ran on release 1.0 RTL, the ``D_MAX`` 3 one again with
+the RAM wrapper of circuit mode (sections `Timing`_ and `Runs`_).
 
 .. list-table:: Circuit-mode units at 2,083 ps, slow corner, before placement
    :header-rows: 1
@@ -2265,11 +2271,12 @@ Every layout of ``make pnr`` has been made on RTL that is the same as the
 current RTL for its unit, with the current ``syn/config.mk`` and
 ``syn/constraint.sdc``. The scheduler, ingest, the register file, the
 fusion units of both builds, the peeling unit at ``D_MAX`` 5 and the growth
-unit were laid out on this tree (ingest and the register file after the
-header marker and the ``FLAGS`` register were added, the others before);
-the other units on the trees of earlier landings, since which their RTL has
-not changed but for the ``flags`` field that leads the experiment
-configuration type, which none of them reads. Each is routed with no DRC violation and no unrouted net, with
+unit were laid out in the landing of the current RTL, ingest and the
+register file after the header marker and the ``FLAGS`` register were added
+and the others before. The other units were laid out on the trees of
+earlier landings, since which their RTL has not changed but for the
+``flags`` field that leads the experiment configuration type, which none of
+them reads. Each is routed with no DRC violation and no unrouted net, with
 positive setup and hold slack at the WC and BC corners, and its layout
 check passes. Of each run the setup slack at WC and the worst hold slack of
 the two corners are given below.
@@ -2383,8 +2390,8 @@ the two corners are given below.
      - +524.6
      - +29.3
 
-The runs of this tree had two flow threads each up to global routing, beside
-one another, and four threads in detailed routing, one detailed routing at a
+The runs on the current RTL had two flow threads each up to global routing,
+beside one another, and four threads in detailed routing, one detailed routing at a
 time. Detailed routing took 32 minutes at a peak of 19.6 GB for the fusion
 unit at ``D_MAX`` 11, 23 minutes at 14.8 GB for the growth unit, 18 minutes
 at 10.5 GB for the scheduler, 14 minutes at 8.5 GB for the fusion unit at
@@ -2423,9 +2430,10 @@ those of the flow steps, with synthesis, simulation and CI runs beside them on
 the eight cores. Every unit is routed with no DRC violation, no unrouted net
 and positive setup and hold slack at the WC and BC corners, as the layout
 check summaries below give. Each layout target removes the summary of an
-earlier run first, so that only its own check can pass. The layout targets
-now lay out the engine and the scheduler by ``make pnr-<unit>`` as well, at a
-core utilization of 30 % and 25 % and routed up to M7, which has not been run.
+earlier run first, so that only its own check can pass. ``make pnr`` now
+lays out the scheduler by ``make pnr-scheduler`` at a core utilization of
+25 %, and the engine unit by unit, each routed up to M7 (section *Current
+RTL* of this chapter).
 
 .. list-table:: Layout of the units, ``D_MAX`` 5, two engines
    :header-rows: 1
@@ -2559,9 +2567,9 @@ scheduler that followed them were stopped for the CI run and not finished.
      - 0, 0
      - 28 min
 
-None of the units has been laid out on the current RTL, which changes the
-ingest (round-0 bank latch), the scheduler (slab load and bank), the top
-(slab streams) and the engine (circuit mode).
+The layouts of this section are of release 1.0 RTL and of the RTL before
+circuit mode, with the port constraints of their time. Section *Current
+RTL* of this chapter gives the layouts of the current RTL.
 
 Each unit's SDC gives every port a third of the period, so a path between two
 units fits the clock when each side meets its own budget. The minimum input
@@ -2666,8 +2674,8 @@ them in its later passes. The growth unit left 4,610 and the peeling unit
 14.6 GB in detailed routing, so those two were routed one after the other.
 
 The engine was laid out whole once, by ``make pnr-engine`` on release 1.0
-RTL with the current RAM wrapper, at a core utilization of 30 % and a macro
-halo of 5 um by 2 um, on four cores. The figures follow.
+RTL with the RAM wrapper of circuit mode, at a core utilization of 30 % and a
+macro halo of 5 um by 2 um, on four cores. The figures follow.
 
 .. list-table:: Layout of the default engine whole
    :header-rows: 1
@@ -3154,20 +3162,16 @@ with its reason.
   path, and the table refusal path from ingest through the weight table to
   ``pslverr_o`` have been timed only where `Synthesis`_ and `Layout`_ name a
   run on the current RTL.
-* At one round per 480 cycles with C = U = d and the reset values of ``L``
-  and ``BUDGET``, a header can be held when windows get their final results
-  late, because every header waits for four free window entries and a window
-  keeps its entry and its round slots until its final result. At d = 3,
-  windows that run or wait close to their deadlines keep up to 14 of the 16
-  entries in use, and the header after a close then waits up to about 1,300
-  cycles. On the ``D_MAX`` 3 build at d = 3 a B window that ends late also
-  fills the ring of 21 round slots, and the header waits up to about 4,100
-  cycles, and on the ``D_MAX`` 5 build at d = 5 up to about 300 cycles. This
-  needs windows near their limits or a pool too small for them, so the
-  interface specification states that no beat is held at that rate only while
-  every window gets its final result within 2,500 cycles of becoming ready.
-  These figures are derived from the admission rules and the deadlines. No
-  test builds such windows or measures holds at that rate.
+* The holds at one round per 480 cycles of the interface specification
+  (section *Admission*) are derived, not measured. They come from a count of
+  window entries, round slots and release entries under the admission rules,
+  with every window keeping its entry and slots until 60 cycles after its
+  deadline (the 54 of the record assembly bound and the release of the
+  entry), over runs of experiments of one to 60 rounds at one d and at mixed
+  d, with lengths drawn at random and then varied toward the longest hold.
+  The count is a script that is not in the repository. It is not a proof,
+  and its longest holds are the largest it found. No test builds windows
+  that end at their deadlines at that rate or measures a hold there.
 * The longest delay from ``T_close`` to the dispatch of an A window whose
   engines are idle (``27 + d^2`` cycles, interface specification, section
   *Deadlines and limits*) is derived from the pipeline and was seen at d = 3

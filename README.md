@@ -125,16 +125,17 @@ run needs Icarus Verilog 13.
 Each figure below names the make target that measured it and the RTL it was
 taken on: "1.0" for release 1.0, "before circuit mode" for the RTL of the
 landings after it up to the engines' circuit mode, "before the review fixes"
-for the RTL of the landing that brought circuit mode, "before the write
-stage" for the RTL of the landing before the RAM wrapper's write stage, the
-engine's timing cuts and the last scheduler mends, "before the input flops"
-for the RTL whose engine units took their clear, flush and distance from
-their ports into RAM macro pins, "before the registered abort" for the RTL
-of the previous landing, which differs from the current RTL in the
-scheduler and in the header marker and `FLAGS` register of ingest and the
-register file, and "current" for the RTL of this tree. The layouts of
-1.0 and before circuit mode used port constraints that have since changed
-(design review R56). The verification report gives each figure in full.
+for the RTL of the landing that brought circuit mode, "before the write stage"
+for the RTL of the landing before the RAM wrapper's write stage, the engine's
+timing cuts and the last scheduler mends, "before the input flops" for the RTL
+whose engine units took their clear, flush and distance from their ports into
+RAM macro pins, "before the registered abort" for the RTL that differs from
+the current RTL in the scheduler's preemption abort and not-decoded choice,
+sent through logic, and in lacking the header marker and `FLAGS` register of
+ingest and the register file, and "current" for the RTL of this tree. The
+layouts of 1.0 and before circuit mode used port constraints that have since
+changed (design review R56). The verification report gives each figure in
+full.
 
 | Figure | Result | Make target | RTL |
 |---|---|---|---|
