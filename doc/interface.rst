@@ -570,12 +570,12 @@ distances.
      - no bound
      - ``L`` of at most 6,240
 
-Where a hold has no bound, the stream can fall further behind in every
-epoch, because each hold delays the closes whose windows a later header
-waits for. The ``L`` of the last column is taken with
+Where the table gives no bound, each hold delays the closes whose windows a
+later header waits for, so the stream falls further behind its source from
+epoch to epoch without limit. The ``L`` of the last column is taken with
 ``BUDGET = (L - Tail) / 2``, because a smaller ``BUDGET`` moves the deadlines
-of the A windows later. A run of experiments of one or two rounds before
-their closing packets can be held at any d with no bound. Their F windows
+of the A windows later. A run of experiments of one or two rounds before their
+closing packets can fall behind in the same way at any d. Their F windows
 alone can fill the window entries, and experiments of one round close more
 records within ``L`` than there are release entries (section *Release
 entries*), so those are held whatever the windows take. An ``L`` of at most

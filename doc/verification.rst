@@ -129,7 +129,7 @@ and the top, which take the header marker ``s_axis_syn_tuser`` and the
    * - ``make ci`` (``.ci/run``)
      - on a clean clone with an empty home folder, pinned to two cores,
        other runs on the other six
-     - pass, 3,605 s (see `CI time`_)
+     - pass, 3,605 s and 4,676 s (see `CI time`_)
    * - ``test_ingest.py``, ``test_regs.py``, ``test_top.py``,
        ``test_top_regs.py``, ``test_top_resets.py``, ``test_top_spec.py``,
        ``test_top_weights.py``, ``test_top_circuit.py``,
@@ -2728,19 +2728,22 @@ the gate-level run leaves reset with it known.
 CI time
 =======
 
-On the current RTL, ``.ci/run`` was run on a clean clone with an empty home
-folder, pinned to two cores (``taskset -c 0,1``), while every other process
-was moved to the other six cores and layouts, ``make synth-full``, ``make
-gls`` and unit builds ran there. It passed in 3,605 s (60
-minutes), inside the 120 minutes that CI has on a two-core machine. On two
-cores every target runs in turn. The coverage suite took 2,090 s and ended
-with 555 passed, 44 skipped and 3 expected failures, at 98.6 % of lines
-(4,563 of 4,629), 98.9 % of branches (1,529 of 1,546) and 117 of 117 cover
-points. Of the skipped items, 13 are the flag tests of ``test_top_flags.py``
-that decode flags, skipped while ``FlagsDecode`` is cleared. Every formal task ended as its file expects, and the mutants gave
-30 killed, 2 proved equivalent, 2 waived, and M18 and M27 out of the table.
-The run was made on the tree before its last commits, which change
-documents only. No eight-core run of this tree was made.
+On the current RTL, ``.ci/run`` was run twice on a clean clone with an empty
+home folder, pinned to two cores (``taskset -c 0,1``). The first run, on the
+landing that brought the current RTL, passed in 3,605 s (60 minutes) while
+layouts, ``make synth-full``, ``make gls`` and unit builds ran on the other
+six cores, and its coverage suite took 2,090 s. The second, on this tree
+before its last commits, which change documents only, passed in 4,676 s (78
+minutes) while top-level simulations and a Python count ran on the other six
+cores, and its coverage suite took 2,926 s. Both are inside the 120 minutes
+that CI has on a two-core machine. On two cores every target runs in turn.
+Both coverage suites ended with 555 passed, 44 skipped and 3 expected
+failures, at 98.6 % of lines (4,563 of 4,629), 98.9 % of branches (1,529 of
+1,546) and 117 of 117 cover points. Of the skipped items, 13 are the flag
+tests of ``test_top_flags.py`` that decode flags, skipped while
+``FlagsDecode`` is cleared. In both runs every formal task ended as its file
+expects, and the mutants gave 30 killed, 2 proved equivalent, 2 waived, and
+M18 and M27 out of the table. No eight-core run of the current RTL was made.
 
 On the RTL before the input flops, ``.ci/run`` was run on a clean clone with an empty home
 folder, pinned to two cores (``taskset -c 0,1``), while a scheduler layout,
@@ -3170,8 +3173,17 @@ with its reason.
   entry), over runs of experiments of one to 60 rounds at one d and at mixed
   d, with lengths drawn at random and then varied toward the longest hold.
   The count is a script that is not in the repository. It is not a proof,
-  and its longest holds are the largest it found. No test builds windows
-  that end at their deadlines at that rate or measures a hold there.
+  and its longest holds are the largest it found. No test of the repository
+  builds windows that end at their deadlines at that rate or measures a hold
+  there. A run outside the repository, on the top-level bench with every
+  engine copy held until its deadline abort, agreed with the table at d = 3
+  on the default build (a bounded hold after each close) and on the
+  ``D_MAX`` 3 build (a delay growing every epoch), at d = 5 on the default
+  build (no hold) and on the ``D_MAX`` 5 build in 20-round experiments (a
+  delay growing every experiment), and at d = 7 in one-round experiments
+  with normal decoding (a delay growing every experiment). In those runs the
+  checker retired two of the four engines after deadline aborts, as the
+  duplicate checking rules give it.
 * The longest delay from ``T_close`` to the dispatch of an A window whose
   engines are idle (``27 + d^2`` cycles, interface specification, section
   *Deadlines and limits*) is derived from the pipeline and was seen at d = 3

@@ -176,7 +176,7 @@ full.
 | Layout of the default engine before circuit mode, unit by unit | growth 16,892, fusion 23,136, peeling 11,100, load 2,572, control 5,476 and correction 2,845 cells, each routed with 0 DRC violations, setup +83.2 ps and hold +23.4 ps at worst | `make pnr-engine-units` | before circuit mode |
 | Worst path between two units, `D_MAX` 3 two-engine top before placement | +730.8 ps, scheduler window table to release timer | `make synth-top SBQ_DMAX=3 SBQ_ENGINES=2` | 1.0 with the RAM wrapper of circuit mode |
 | Gate-level run, synthesized `D_MAX` 3 top | control outputs known 18 cycles after reset, 3 records of a d = 3 experiment at exactly `L`, equal to the model | `make gls` | current |
-| CI time (limit 120 minutes on two cores) | 60 minutes (3,605 s) on a clean clone pinned to two cores, with every other run kept on the other six, coverage suite 2,090 s | `.ci/run` | current |
+| CI time (limit 120 minutes on two cores) | 60 and 78 minutes (3,605 s and 4,676 s) in two runs on a clean clone pinned to two cores, with every other run kept on the other six, coverage suite 2,090 s and 2,926 s | `.ci/run` | current |
 
 ## Known issues
 
