@@ -52,7 +52,7 @@ The table lists the parameters and the values derived from them.
    * - ``RING_SLOTS``
      - 77
      - derived
-     - ``7 * D_MAX``, round slots per basis
+     - ``7 * D_MAX``, round slots, each holding one round of both bases
    * - ``R_MAX``
      - 18
      - derived
@@ -65,6 +65,10 @@ The table lists the parameters and the values derived from them.
      - 8
      - fixed
      - entries of the release table
+   * - ``WIN_ENTRIES``
+     - 16
+     - fixed
+     - window entries of the scheduler, shared by both bases
    * - ``FLAG_WORDS``
      - 3
      - derived
@@ -507,8 +511,9 @@ Admission
 Ingest accepts one beat per cycle. It holds ``s_axis_syn_tready`` low only at
 a header beat, or at a beat that fixes a release cycle, in these cases:
 
-* the round buffer has no free slot or the scheduler no free window entry for
-  each basis, at a header;
+* the round buffer has no free slot, or the scheduler has fewer than four
+  free window entries plus four for each event of an earlier packet still on
+  its way to the scheduler, at a header;
 * the beat fixes a ``T_close`` and ingest holds no release entry for it
   (section *Release entries*);
 * the release spacing rule (section *Spacing*) fails for the beat;
@@ -526,7 +531,7 @@ cycle on, so it waits exactly one cycle more even when it fixes no
 beats, so the wait moves no release relative to its input.
 
 A beat in a header position whose marker is clear is held only by the rules
-that hold every header: a missing round slot or window entry, unpacking in
+that hold every header: a missing round slot or window entries, unpacking in
 progress and the one-cycle wait of a header not offered in the previous
 cycle.
 
