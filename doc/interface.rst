@@ -542,8 +542,10 @@ At one round per 480 cycles with C = U = d, the reset values of ``L`` and
 experiments that each have three rounds or more before their closing packet, a
 beat is held only when windows get their final results late, after waiting for
 engines or running long, because a window keeps its window entry and its round
-slots until its final result. The longest hold is given below. A run that
-mixes distances is held no longer than the longest hold among the rows of its
+slots until its final result. The longest hold is given below. It is the
+largest that a count of the worst case found over runs of experiments, not a
+proved bound (verification report, section *Known issues*). A run that mixes
+distances is held no longer than the longest hold among the rows of its
 distances.
 
 .. list-table:: Holds at one round per 480 cycles
@@ -567,7 +569,7 @@ distances.
      - ``L`` of at most 8,160
    * - 3
      - ``D_MAX`` 5 or more
-     - about 1,750 cycles, and about 1,300 when every experiment of the run
+     - about 2,000 cycles, and about 1,300 when every experiment of the run
        has 30 rounds or more
      - ``L`` of at most 8,160
    * - 3

@@ -3166,24 +3166,40 @@ with its reason.
   ``pslverr_o`` have been timed only where `Synthesis`_ and `Layout`_ name a
   run on the current RTL.
 * The holds at one round per 480 cycles of the interface specification
-  (section *Admission*) are derived, not measured. They come from a count of
-  window entries, round slots and release entries under the admission rules,
-  with every window keeping its entry and slots until 60 cycles after its
-  deadline (the 54 of the record assembly bound and the release of the
-  entry), over runs of experiments of one to 60 rounds at one d and at mixed
-  d, with lengths drawn at random and then varied toward the longest hold.
-  The count is a script that is not in the repository. It is not a proof,
-  and its longest holds are the largest it found. No test of the repository
-  builds windows that end at their deadlines at that rate or measures a hold
-  there. A run outside the repository, on the top-level bench with every
-  engine copy held until its deadline abort, agreed with the table at d = 3
-  on the default build (a bounded hold after each close) and on the
-  ``D_MAX`` 3 build (a delay growing every epoch), at d = 5 on the default
-  build (no hold) and on the ``D_MAX`` 5 build in 20-round experiments (a
-  delay growing every experiment), and at d = 7 in one-round experiments
-  with normal decoding (a delay growing every experiment). In those runs the
-  checker retired two of the four engines after deadline aborts, as the
-  duplicate checking rules give it.
+  (section *Admission*) are derived, not measured. They come from two counts,
+  written apart from each other, of window entries, round slots and release
+  entries under the admission rules, with every window keeping its entry and
+  slots until about 60 cycles after its deadline (the 54 of the record
+  assembly bound and the release of the entry), over runs of experiments of
+  one to 60 rounds at one d and at mixed d: every uniform run, random runs
+  varied toward the longest hold, every run of six experiments of 3 to 14, 18
+  or 24 rounds at d = 3 between two of 60 rounds, and every run of four
+  experiments of 3, 4, 5, 6, 8, 10, 12, 14 or 20 rounds at d = 3, 5 or 7
+  between two of 60 rounds at d = 3 on the default and the ``D_MAX`` 7 builds.
+  The counts are scripts that are not in the repository. They are not a proof,
+  and their longest holds are the largest they found. At d = 3 on builds with
+  ``D_MAX`` 5 or more both found about 2,000 cycles (2,021 and 2,019), in a
+  run such as 60, 3, 12, 3, 3 and 60 rounds, where a held closing header
+  delays the deadlines of its windows and so a later header. Longer chains of
+  such delays were searched only as far as the runs above.
+* The counts take the release of a window entry as at most about 6 cycles
+  after its final result. The entry waits for the window-record port and for
+  pending phantom ranges, which no bound of the specification covers. With
+  up to 300 cycles more, the rows without a hold and the ``L`` of 8,160 are
+  unchanged and the holds at d = 3 grow by as much. The ``D_MAX`` 3 build at
+  an ``L`` of 6,240 stays free of holds with 150 cycles more and is held
+  again with 300.
+* No test of the repository builds windows that end at their deadlines at
+  one round per 480 cycles or measures a hold there. A run outside the
+  repository, on the top-level bench with every engine copy held until its
+  deadline abort, agreed with the holds table at d = 3 on the default build
+  (a bounded hold after each close) and on the ``D_MAX`` 3 build (a delay
+  growing every epoch), at d = 5 on the default build (no hold) and on the
+  ``D_MAX`` 5 build in 20-round experiments (a delay growing every
+  experiment), and at d = 7 in one-round experiments with normal decoding (a
+  delay growing every experiment). In those runs the checker retired two of
+  the four engines after deadline aborts, as the duplicate checking rules
+  give it.
 * The longest delay from ``T_close`` to the dispatch of an A window whose
   engines are idle (``27 + d^2`` cycles, interface specification, section
   *Deadlines and limits*) is derived from the pipeline and was seen at d = 3
